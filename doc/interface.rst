@@ -1,0 +1,553 @@
+Interface specification
+=======================
+
+This document specifies what is seen at the ports and registers of
+``wb_top``. It is the reference for the testbench models, and where the RTL
+and this document disagree, this document decides.
+
+Types and widths are those of ``rtl/wb_pkg.sv``. Figures are given for the
+full build (two threads, 48 reorder-buffer rows, 256 integer and 192 FP
+registers). A port indexed by thread has one element per thread of the
+build.
+
+Clock and reset
+---------------
+
+The block has one clock, ``i_clk``, and one synchronous active-low reset,
+``i_rst_n``, which also resets the APB slave. There is one clock domain, so
+a reset of that domain resets the whole block. While ``i_rst_n`` is low,
+every valid and ready output (``o_dec_ready``, ``o_iss_valid``,
+``o_iss_cancel``, ``o_kill[t].valid``, ``o_trap_valid``, ``o_rt_valid``,
+``o_rt_rollback``, ``o_st_rel_valid``, ``o_pready``) is low, and no input is
+accepted. In the first cycle with ``i_rst_n`` high every port accepts a
+transfer: the decode queues can be taken, an APB access completes, and
+reports are accepted.
+
+Reset leaves each thread with an empty pipeline, its committed and
+speculative maps holding architectural register *i* at index ``32*t + i``
+of each domain, its sequence counter at 0 and its hardening point and retire
+point at 1023 (the sequence number before 0). Caps and limits take their
+reset values from the register map.
+
+Identifiers
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 12 68
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``tid``
+     - 1
+     - Thread. Always 0 in a one-thread build.
+   * - ``seq``
+     - 10
+     - Per-thread sequence number, row counter times four plus lane. Older
+       is a wrapped compare: *a* is older than *b* when ``(b - a) mod 1024``
+       is between 1 and 511. Sequence numbers of one thread increase in
+       program order but can skip values.
+   * - ``rob``
+     - 8
+     - Reorder-buffer index, ``{row, lane}``.
+   * - ``ptag``
+     - 9
+     - Physical tag, ``{fp, index}``. Index ``32*t`` of the integer domain is
+       thread *t*'s ``x0`` and is never written.
+
+Every issue packet carries ``tid``, ``rob`` and ``seq``, and every report
+names its micro-op with the same three fields.
+
+Decode queues
+-------------
+
+Each thread has a decode queue of four lanes. Lane 0 is the oldest micro-op.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 62
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``i_dec_valid[t][l]``
+     - in
+     - Lane *l* holds a micro-op. Valid lanes are a prefix.
+   * - ``i_dec_uop[t][l]``
+     - in
+     - The micro-op (``dec_uop_t``).
+   * - ``o_dec_ready[t][l]``
+     - out
+     - Lane *l* is taken in this cycle when it is also valid. Ready lanes
+       are a prefix, and at most one thread has any ready lane in a cycle.
+
+``o_dec_ready`` depends combinationally on ``i_dec_valid`` and
+``i_dec_uop`` of both threads, so the decode queue must drive them from
+flops. After taking *k* lanes the queue presents the next micro-op in lane 0
+of the following cycle. A lane's contents need not be held from cycle to
+cycle, because the engine decides on what is presented in each cycle.
+
+.. list-table:: Micro-op fields (``dec_uop_t``)
+   :header-rows: 1
+   :widths: 20 10 70
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``pc``
+     - 39
+     - PC of the micro-op's instruction, an Sv39 address without its sign
+       extension.
+   * - ``inst_end``
+     - 1
+     - Last micro-op of its instruction. An instruction has at most four
+       micro-ops.
+   * - ``cls``
+     - 4
+     - Class, see below.
+   * - ``ctrl``
+     - 12
+     - Operation detail for the cluster, passed through unchanged.
+   * - ``imm``
+     - 32
+     - Immediate, passed through unchanged. For a decode exception it is the
+       trap value, sign-extended.
+   * - ``src[3]``
+     - 3 x 7
+     - Sources, each ``{valid, fp, idx}``.
+   * - ``dst``
+     - 7
+     - Destination ``{valid, fp, idx}``. An integer destination of ``x0`` is
+       treated as no destination.
+   * - ``nonretry``
+     - 1
+     - The micro-op has side effects outside the core (a CSR write with side
+       effects, a fence). It is renamed alone, executes at the head, and
+       retires only with its thread's window empty.
+   * - ``exc``, ``cause``
+     - 1, 6
+     - Decode exception and its cause. The micro-op is not issued and traps
+       when it reaches the head.
+
+.. list-table:: Classes
+   :header-rows: 1
+   :widths: 14 22 14 50
+
+   * - Class
+     - Ports
+     - Latency
+     - Notes
+   * - ``CL_NOP``
+     - none
+     - none
+     - Completes at rename.
+   * - ``CL_ALU``
+     - ALU0, ALU/BR, ALU1, ALU/MUL/DIV
+     - 1
+     -
+   * - ``CL_BR``
+     - ALU/BR
+     - 1
+     - Branch or jump. Reports a resolution. At most one per rename group.
+   * - ``CL_CSR``
+     - ALU/BR
+     - 1
+     - Executes at the head when ``nonretry`` is set.
+   * - ``CL_MUL``
+     - ALU/MUL/DIV
+     - 3
+     -
+   * - ``CL_DIV``
+     - ALU/MUL/DIV
+     - variable
+     - Wakes its dependents with ``i_vwake_valid[0]``.
+   * - ``CL_LOAD``
+     - MEM0, MEM1
+     - 4 on a hit
+     - Reports hit, miss or bank conflict.
+   * - ``CL_STORE``
+     - MEM0, MEM1
+     - none
+     - Issues twice, address and data, each with its own completion.
+   * - ``CL_FENCE``
+     - MEM0, MEM1
+     - none
+     - Executes at the head.
+   * - ``CL_FMA``, ``CL_FMISC``
+     - FP0, FP1
+     - 4
+     - FP micro-ops. An FP micro-op is also any micro-op with an FP operand.
+   * - ``CL_FDIV``
+     - FP1
+     - variable
+     - Wakes its dependents with ``i_vwake_valid[1]``.
+
+In a build without FP, an FP micro-op is not issued and traps at the head
+with cause 2 (illegal instruction) and a trap value of 0.
+
+A rename group holds up to four micro-ops of one thread, whole instructions
+only, at most one branch, and a ``nonretry`` micro-op only alone.
+
+Issue ports
+-----------
+
+Ports are numbered ALU0 (0), ALU/BR (1), ALU1 (2), ALU/MUL/DIV (3), MEM0
+(4), MEM1 (5), FP0 (6) and FP1 (7).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 62
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``o_iss_valid[p]``
+     - out
+     - Port *p* issues ``o_iss_pkt[p]`` in this cycle, its first execute
+       cycle.
+   * - ``o_iss_pkt[p]``
+     - out
+     - ``iss_pkt_t``: thread, ROB index, sequence number, class, part
+       (whole, store address or store data), control, immediate, PC (ports
+       0 to 3 only, zero elsewhere), three sources with valid bits and the
+       destination with its valid bit.
+   * - ``o_iss_cancel[p]``
+     - out
+     - The packet that port *p* issued in the previous cycle is cancelled.
+
+Latencies are counted from the packet of the producer to the packet of its
+first dependent. A 1-cycle producer issued in cycle *c* can feed a
+dependent issued in *c* + 1, a multiply one in *c* + 3, a load hit and an
+FMA one in *c* + 4. The cluster must bypass accordingly.
+
+Port ALU/MUL/DIV never issues an ALU micro-op into the cycle in which a
+multiply issued two cycles earlier writes back. After a divide it issues
+nothing until two cycles after the divide's wakeup report.
+
+The cluster drops a cancelled packet completely: it reports no completion,
+branch resolution, LSU report or wakeup for it. Its register write does no
+harm, because the micro-op is issued again and writes the same register.
+
+Completion and wakeup reports
+-----------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 62
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``i_cmpl_valid[p]``, ``i_cmpl[p]``
+     - in
+     - Completion of a micro-op issued on port *p* (``cmpl_t``): tags, part,
+       exception with cause and trap value, FP flags and whether they replace
+       rather than accrue (``fflags_wr``), and a residue or parity error on
+       the result (``res_err``).
+   * - ``i_vwake_valid[0]``, ``i_vwake_tag[0]``
+     - in
+     - The integer divide whose destination is this tag can feed a
+       dependent issued three cycles later.
+   * - ``i_vwake_valid[1]``, ``i_vwake_tag[1]``
+     - in
+     - The same for an FP divide or square root.
+   * - ``i_cluster_err``
+     - in
+     - The cluster found an error whose micro-op it cannot name.
+
+The cluster reports exactly one completion for every issued micro-op that
+is neither cancelled nor killed, and one for each half of a store. A
+completion may come in any cycle after the packet, and the register must be
+written no later than the cycle of its completion. A completion makes the
+micro-op retirable from the next cycle on. A load that misses completes
+through ``i_lsu_fill`` instead of its port.
+
+Branch resolution
+-----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 62
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``i_br_valid``, ``i_br``
+     - in
+     - Resolution of a branch issued on ALU/BR: tags, mispredict, and the
+       correct next PC.
+
+The resolution comes in the same cycle as the branch's completion on port
+1\. On a mispredict reported in cycle *t*, the kill and redirect go out in
+*t* + 1, and when the branch holds a checkpoint, a correct-path micro-op
+that the front end presents in *t* + 2 is taken in *t* + 2 if resources
+allow. Without a checkpoint, the redirect also goes out in *t* + 1, and
+the thread's decode queue is not taken until the reorder-buffer walk ends.
+
+Load-store unit
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 62
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``i_lsu_rpt_valid[m]``, ``i_lsu_rpt[m]``
+     - in
+     - Hit, miss or bank conflict of the load issued on memory port *m*
+       exactly ``LSU_RPT_LAT`` (4) cycles earlier, and whether it is MMIO.
+   * - ``i_lsu_ordv_valid``, ``i_lsu_ordv``
+     - in
+     - Ordering violation: the named load and everything after it must be
+       executed again.
+   * - ``i_lsu_fill_valid``, ``i_lsu_fill``
+     - in
+     - A missed load completes: its completion report and its destination,
+       which wakes its dependents.
+
+A load's hit report arrives no later than the cycle in which the first
+micro-op woken speculatively by it executes. A dependent issued in the
+report cycle is cancelled with ``o_iss_cancel`` in the next cycle.
+Because the cluster drops a cancelled packet's completion and branch
+resolution, no branch resolves on a cancelled source.
+
+An MMIO report marks the load non-retryable. A load that misses must not be
+reported complete on its port.
+
+Store release
+-------------
+
+``o_st_rel_seq[t]`` is thread *t*'s hardening point H, and
+``o_st_rel_valid[t]`` is high in every cycle after reset. The store buffer
+may write to memory every store of thread *t* that is at or older than H.
+It must compare every unreleased store with H in every cycle and latch a
+released bit in the first cycle that H covers the store. A released store
+ignores every later kill and every later sequence compare, because its
+sequence number can be reused once the thread's numbers wrap.
+
+H never moves backwards. A store is released no earlier than twelve cycles
+after its retire.
+
+Kill and refetch
+----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 62
+
+   * - Field of ``o_kill[t]``
+     - Width
+     - Meaning
+   * - ``valid``
+     - 1
+     - A kill of thread *t* in this cycle.
+   * - ``seq``
+     - 10
+     - First killed sequence number. Every operation of the thread that is
+       not older than it is killed.
+   * - ``reason``
+     - 3
+     - Mispredict, ordering violation, exception, interrupt, retry,
+       rebuild, rollback or machine check.
+   * - ``refetch``, ``pc``
+     - 1, 39
+     - Fetch restarts at ``pc``. Clear for a trap, where the trap unit
+       redirects fetch.
+
+Neighbors drop every covered operation in the cycle of the kill and send no
+report for one afterwards. Reports that arrive in the cycle of the kill for
+covered micro-ops are dropped by the engine. The decode queue of the thread
+is not taken in the kill cycle. The front end may present the new path from
+the cycle after the kill.
+
+A kill can cover retired micro-ops only when its reason is rollback, and
+then only unhardened ones, so the store buffer drops unreleased stores that
+it covers and keeps released ones.
+
+Trap unit
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 62
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``o_trap_valid[t]``, ``o_trap[t]``
+     - out
+     - A trap of thread *t*: kind (exception, interrupt, machine check),
+       cause, PC and trap value. It goes out in the same cycle as the
+       thread's kill.
+   * - ``i_irq[t]``, ``i_irq_cause[t]``
+     - in
+     - An interrupt is pending for thread *t*, with its cause. Level.
+   * - ``o_fflags[t]``
+     - out
+     - Thread *t*'s committed FP flags.
+
+Exceptions and interrupts are taken at the head once the thread's window is
+empty, so no trap can later be undone by a rollback. An exception trap names
+the excepting micro-op's PC and the trap value from its report. A pending
+interrupt stops retire at the next instruction boundary and is taken before
+the instruction at the head, whose PC it names. It waits for a micro-op to
+reach the head. When an interrupt and an exception are both ready at the
+head, the interrupt is taken. The trap unit lowers ``i_irq[t]`` no later
+than the cycle after the interrupt's trap.
+
+Retire trace
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 62
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``o_rt_valid[l]``, ``o_rt_lane[l]``
+     - out
+     - Micro-ops of thread ``o_rt_tid`` retired in the previous cycle, in
+       program order from lane 0: tags, PC, instruction end, destination
+       with its committed tag, FP flags.
+   * - ``o_rt_harden[t]``
+     - out
+     - The hardening point H.
+   * - ``o_rt_rollback[t]``, ``o_rt_rollback_seq[t]``
+     - out
+     - A rollback of thread *t* to the named micro-op starts in this cycle.
+   * - ``o_rt_ckstop[t]``
+     - out
+     - Thread *t* is in check-stop.
+
+A micro-op retired in cycle *r* is reported in *r* + 1 and hardens at the
+end of *r* + 12. Its value can be read through ``dst_tag`` from *r* + 1 on.
+
+APB4 slave
+----------
+
+A 32-bit APB4 slave with a 12-bit byte address. Every access completes with
+no wait state. ``PSTRB`` selects the bytes written, ``PPROT`` is ignored,
+and an access to an unmapped offset returns zero and ``PSLVERR``. A write
+takes effect at the end of its access cycle, so the rename stage uses a new
+cap from the following cycle.
+
+.. list-table:: Register map
+   :header-rows: 1
+   :widths: 10 16 8 16 50
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x5742_0100
+     - Block identifier and version.
+   * - 0x004
+     - ``BUILD``
+     - RO
+     - build
+     - [0] two threads, [1] FP, [2] load-hit speculation, [15:8] ROB rows,
+       [23:16] checkpoints per thread.
+   * - 0x010, 0x014
+     - ``CAP_T0``, ``CAP_T1``
+     - RW
+     - see text
+     - [7:0] reorder-buffer entries, [15:8] scheduler entries the thread
+       may hold.
+   * - 0x020
+     - ``STARVE``
+     - RW
+     - 0x10
+     - [7:0] cycles a thread with valid micro-ops may go unpicked before it
+       is forced.
+   * - 0x024
+     - ``REPLAY``
+     - RW
+     - 0x4008
+     - [7:0] replays per 256 cycles that turn load-hit speculation off,
+       [15:8] cycles it stays off.
+   * - 0x040
+     - ``SYND``
+     - RO
+     - 0
+     - First logged error: [0] valid, [1] overflow, [5:2] source, [13:6]
+       index, [14] thread, [15] thread known.
+   * - 0x044
+     - ``SYND_CLR``
+     - WO
+     - none
+     - Writing 1 to [0] clears ``SYND``.
+   * - 0x050
+     - ``CNT_CE``
+     - RO
+     - 0
+     - Corrected errors (parity and result errors that were recovered).
+   * - 0x054
+     - ``CNT_ROLLBACK``
+     - RO
+     - 0
+     - Post-retire rollbacks.
+   * - 0x058
+     - ``CNT_REPLAY``
+     - RO
+     - 0
+     - Scheduler replays.
+   * - 0x05C
+     - ``CNT_MCHECK``
+     - RO
+     - 0
+     - Machine checks.
+   * - 0x060
+     - ``CNT_RETRY``
+     - RO
+     - 0
+     - Single-micro-op retries.
+
+The cap reset values let each thread use most but not all of each shared
+structure: a reorder-buffer cap of 160 entries and a scheduler cap of 96
+entries in a two-thread build, and the whole structure in a one-thread
+build. A cap is compared in rows of four, so a thread may hold a new row
+only while its rows times four plus four stay within its cap. Counters
+saturate.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Case
+     - Outcome
+   * - Two completions for one micro-op in one cycle
+     - Only the address and data halves of a store may do this. Both are
+       recorded.
+   * - A completion and the kill that covers its micro-op, same cycle
+     - The completion is dropped.
+   * - A completion and the retire of an older micro-op in its row
+     - Both take effect. The completed micro-op can retire from the next
+       cycle.
+   * - Mispredicts or flushes on both threads in one cycle
+     - Both proceed. A checkpoint copy on one thread proceeds while the
+       other walks. The single reorder-buffer walk alternates between
+       threads by row.
+   * - A mispredict and a flush of the same thread in one cycle
+     - The event on the older micro-op wins. The other is dropped.
+   * - A second event on a thread while a recovery is in progress
+     - An older event replaces the current one. A checkpoint copy ends a
+       walk, and an older walk continues from where the current one is. A
+       younger event is dropped.
+   * - An interrupt and an exception at the head
+     - The interrupt is taken.
+   * - An error report in the cycle a micro-op would harden
+     - H does not move in that cycle, so the report can still roll the
+       micro-op back.
+   * - An APB write to a cap and a rename decision in one cycle
+     - The rename decision uses the old value.

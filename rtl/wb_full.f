@@ -1,0 +1,1 @@
+-f rtl/wb_common.f

@@ -1,0 +1,2 @@
++define+WB_NO_FP
+-f rtl/wb_common.f

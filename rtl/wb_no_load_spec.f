@@ -1,0 +1,2 @@
++define+WB_NO_LOAD_SPEC
+-f rtl/wb_common.f

@@ -1,0 +1,2 @@
++define+WB_ONE_THREAD
+-f rtl/wb_common.f

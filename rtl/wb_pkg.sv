@@ -1,0 +1,447 @@
+package wb_pkg;
+
+  // build options, set by the file lists
+`ifdef WB_ONE_THREAD
+  localparam int NUM_THREADS = 1;
+`else
+  localparam int NUM_THREADS = 2;
+`endif
+
+`ifdef WB_NO_FP
+  localparam bit FP_EN = 1'b0;
+`else
+  localparam bit FP_EN = 1'b1;
+`endif
+
+`ifdef WB_NO_LOAD_SPEC
+  localparam bit LOAD_SPEC_EN = 1'b0;
+`else
+  localparam bit LOAD_SPEC_EN = 1'b1;
+`endif
+
+  // sizes
+`ifdef WB_REDUCED
+  localparam int ROB_ROWS = 16;
+  localparam int INT_PREGS = 96;
+  localparam int NUM_CKPT = 4;
+  localparam int IQ_INT_DEPTH = 12;
+  localparam int IQ_MEM_DEPTH = 16;
+`else
+  localparam int ROB_ROWS = 48;
+  localparam int INT_PREGS = 256;
+  localparam int NUM_CKPT = 12;
+  localparam int IQ_INT_DEPTH = 24;
+  localparam int IQ_MEM_DEPTH = 32;
+`endif
+  localparam int FP_PREGS = FP_EN ? 192 : 0;
+  localparam int IQ_FP_DEPTH = 32;
+  localparam int HARDEN_DELAY = 12;
+  localparam int SHADOW_DEPTH = 48;
+
+  localparam int RENAME_W = 4;
+  localparam int RETIRE_W = 4;
+  localparam int WALK_W = 4;
+  localparam int LANE_W = 2;
+  localparam int NUM_SRC = 3;
+
+  localparam int THREAD_W = 1;
+  localparam int SEQ_W = 10;
+  localparam int ROB_ENTRIES = ROB_ROWS * RENAME_W;
+  localparam int ROB_ROW_W = $clog2(ROB_ROWS);
+  localparam int ROB_IDX_W = ROB_ROW_W + LANE_W;
+  localparam int ROB_CNT_W = $clog2(ROB_ROWS + 1);
+
+  localparam int ARCH_REGS = 32;
+  localparam int ARCH_W = 5;
+  localparam int MAX_PREGS = (INT_PREGS > FP_PREGS) ? INT_PREGS : FP_PREGS;
+  localparam int PREG_W = $clog2(MAX_PREGS);
+  localparam int PTAG_W = PREG_W + 1;
+  localparam int NUM_DOMAINS = FP_EN ? 2 : 1;
+  localparam int DOM_INT = 0;
+  localparam int DOM_FP = 1;
+
+  localparam int CKPT_W = $clog2(NUM_CKPT);
+  localparam int SHADOW_W = $clog2(SHADOW_DEPTH);
+  localparam int IQ_INT_CNT_W = $clog2(IQ_INT_DEPTH + 1);
+  localparam int IQ_MEM_CNT_W = $clog2(IQ_MEM_DEPTH + 1);
+  localparam int IQ_FP_CNT_W = $clog2(IQ_FP_DEPTH + 1);
+  localparam int IQ_CNT_W = 8;
+
+  localparam int XLEN = 64;
+  localparam int VADDR_W = 39;
+  localparam int IMM_W = 32;
+  localparam int CTRL_W = 12;
+  localparam int CAUSE_W = 6;
+  localparam int FFLAGS_W = 5;
+
+  // scheduler queues and issue ports
+  localparam int NUM_QUEUES = 4;
+  localparam int Q_INT0 = 0;
+  localparam int Q_INT1 = 1;
+  localparam int Q_MEM = 2;
+  localparam int Q_FP = 3;
+
+  localparam int NUM_PORTS = 8;
+  localparam int P_ALU0 = 0;
+  localparam int P_ALUBR = 1;
+  localparam int P_ALU1 = 2;
+  localparam int P_ALUMD = 3;
+  localparam int P_MEM0 = 4;
+  localparam int P_MEM1 = 5;
+  localparam int P_FP0 = 6;
+  localparam int P_FP1 = 7;
+  localparam int NUM_MEM_PORTS = 2;
+
+  // wakeup bus slots
+  localparam int NUM_WAKE = 11;
+  localparam int W_ALU0 = 0;
+  localparam int W_ALUBR = 1;
+  localparam int W_ALU1 = 2;
+  localparam int W_ALUMD = 3;
+  localparam int W_DIV = 4;
+  localparam int W_MEM0 = 5;
+  localparam int W_MEM1 = 6;
+  localparam int W_FILL = 7;
+  localparam int W_FP0 = 8;
+  localparam int W_FP1 = 9;
+  localparam int W_FDIV = 10;
+
+  // fixed latencies, issue packet to first dependent packet
+  localparam int LAT_ALU = 1;
+  localparam int LAT_MUL = 3;
+  localparam int LAT_LOAD = 4;
+  localparam int LAT_FMA = 4;
+  localparam int LSU_RPT_LAT = 4;
+
+  // one poison bit per load port and report cycle in flight
+  localparam int POISON_W = NUM_MEM_PORTS * LSU_RPT_LAT;
+
+  localparam int APB_ADDR_W = 12;
+  localparam int APB_DATA_W = 32;
+
+  typedef logic [THREAD_W-1:0] tid_t;
+  typedef logic [SEQ_W-1:0] seq_t;
+  typedef logic [ROB_ROW_W-1:0] rob_row_t;
+  typedef logic [ROB_IDX_W-1:0] rob_idx_t;
+  typedef logic [ARCH_W-1:0] areg_t;
+  typedef logic [PREG_W-1:0] preg_t;
+  typedef logic [PTAG_W-1:0] ptag_t;
+  typedef logic [CKPT_W-1:0] ckpt_id_t;
+  typedef logic [NUM_CKPT-1:0] ckpt_mask_t;
+  typedef logic [POISON_W-1:0] poison_t;
+  typedef logic [VADDR_W-1:0] vaddr_t;
+  typedef logic [CAUSE_W-1:0] cause_t;
+  typedef logic [FFLAGS_W-1:0] fflags_t;
+
+  typedef enum logic [3:0] {
+    CL_NOP = 4'd0,
+    CL_ALU = 4'd1,
+    CL_BR = 4'd2,
+    CL_MUL = 4'd3,
+    CL_DIV = 4'd4,
+    CL_LOAD = 4'd5,
+    CL_STORE = 4'd6,
+    CL_FENCE = 4'd7,
+    CL_CSR = 4'd8,
+    CL_FMA = 4'd9,
+    CL_FDIV = 4'd10,
+    CL_FMISC = 4'd11
+  } uop_class_e;
+
+  typedef enum logic [1:0] {
+    PART_WHOLE = 2'd0,
+    PART_STA = 2'd1,
+    PART_STD = 2'd2
+  } uop_part_e;
+
+  typedef enum logic [1:0] {
+    LSU_HIT = 2'd0,
+    LSU_MISS = 2'd1,
+    LSU_BANK = 2'd2
+  } lsu_kind_e;
+
+  typedef enum logic [2:0] {
+    KR_MISPREDICT = 3'd0,
+    KR_ORDER = 3'd1,
+    KR_EXCEPTION = 3'd2,
+    KR_INTERRUPT = 3'd3,
+    KR_RETRY = 3'd4,
+    KR_REBUILD = 3'd5,
+    KR_ROLLBACK = 3'd6,
+    KR_MCHECK = 3'd7
+  } kill_reason_e;
+
+  typedef enum logic [1:0] {
+    TK_EXCEPTION = 2'd0,
+    TK_INTERRUPT = 2'd1,
+    TK_MCHECK = 2'd2
+  } trap_kind_e;
+
+  typedef enum logic [3:0] {
+    ES_NONE = 4'd0,
+    ES_RESULT = 4'd1,
+    ES_CLUSTER = 4'd2,
+    ES_IQ_PAYLOAD = 4'd3,
+    ES_SPEC_MAP = 4'd4,
+    ES_CKPT = 4'd5,
+    ES_COMMIT_MAP = 4'd6,
+    ES_FREE_LIST = 4'd7,
+    ES_SHADOW = 4'd8,
+    ES_ROB = 4'd9,
+    ES_ROLLBACK_NR = 4'd10,
+    ES_UNKNOWN_TAG = 4'd11
+  } err_src_e;
+
+  // RISC-V exception causes used by the engine itself
+  localparam cause_t CAUSE_ILLEGAL = 6'd2;
+  localparam cause_t CAUSE_MCHECK = 6'd63;
+
+  // architectural operand from decode
+  typedef struct packed {
+    logic valid;
+    logic fp;
+    areg_t idx;
+  } aop_t;
+
+  // decode queue lane
+  typedef struct packed {
+    vaddr_t pc;
+    logic inst_end;
+    uop_class_e cls;
+    logic [CTRL_W-1:0] ctrl;
+    logic [IMM_W-1:0] imm;
+    aop_t [NUM_SRC-1:0] src;
+    aop_t dst;
+    logic nonretry;
+    logic exc;
+    cause_t cause;
+  } dec_uop_t;
+
+  // issue packet to the execution cluster
+  typedef struct packed {
+    tid_t tid;
+    rob_idx_t rob;
+    seq_t seq;
+    uop_class_e cls;
+    uop_part_e part;
+    logic [CTRL_W-1:0] ctrl;
+    logic [IMM_W-1:0] imm;
+    vaddr_t pc;
+    logic [NUM_SRC-1:0] src_valid;
+    ptag_t [NUM_SRC-1:0] src;
+    logic dst_valid;
+    ptag_t dst;
+  } iss_pkt_t;
+
+  // completion report from the execution cluster
+  typedef struct packed {
+    tid_t tid;
+    rob_idx_t rob;
+    seq_t seq;
+    uop_part_e part;
+    logic exc;
+    cause_t cause;
+    logic [XLEN-1:0] tval;
+    fflags_t fflags;
+    logic fflags_wr;
+    logic res_err;
+  } cmpl_t;
+
+  // branch resolution
+  typedef struct packed {
+    tid_t tid;
+    rob_idx_t rob;
+    seq_t seq;
+    logic mispredict;
+    vaddr_t target;
+  } br_rsl_t;
+
+  // load-store unit reports
+  typedef struct packed {
+    tid_t tid;
+    rob_idx_t rob;
+    seq_t seq;
+    lsu_kind_e kind;
+    logic mmio;
+  } lsu_rpt_t;
+
+  typedef struct packed {
+    tid_t tid;
+    rob_idx_t rob;
+    seq_t seq;
+  } uop_ref_t;
+
+  typedef struct packed {
+    cmpl_t cmpl;
+    logic dst_valid;
+    ptag_t dst;
+  } lsu_fill_t;
+
+  // kill and refetch, one bundle per thread
+  typedef struct packed {
+    logic valid;
+    seq_t seq;
+    kill_reason_e reason;
+    logic refetch;
+    vaddr_t pc;
+  } kill_t;
+
+  // trap hand-off, one per thread
+  typedef struct packed {
+    trap_kind_e kind;
+    cause_t cause;
+    vaddr_t pc;
+    logic [XLEN-1:0] tval;
+  } trap_t;
+
+  // retire trace lane
+  typedef struct packed {
+    seq_t seq;
+    rob_idx_t rob;
+    vaddr_t pc;
+    logic inst_end;
+    logic dst_valid;
+    logic dst_fp;
+    areg_t dst_arch;
+    ptag_t dst_tag;
+    fflags_t fflags;
+  } rt_lane_t;
+
+  // wakeup broadcast
+  typedef struct packed {
+    logic valid;
+    ptag_t tag;
+    poison_t poison;
+  } wake_t;
+
+  // internal kill, seq is the first killed micro-op
+  typedef struct packed {
+    logic valid;
+    seq_t seq;
+    logic keep_rows;
+  } ikill_t;
+
+  // rename group lane in D1, built by wb_dispatch in D0
+  typedef struct packed {
+    logic valid;
+    dec_uop_t uop;
+    logic [NUM_SRC-1:0] src_hit;
+    logic [NUM_SRC-1:0][LANE_W-1:0] src_lane;
+    logic prev_hit;
+    logic [LANE_W-1:0] prev_lane;
+    logic map_we;
+    logic [1:0] iq_sel;
+    logic no_issue;
+  } d1_lane_t;
+
+  // renamed micro-op as written into a scheduler in D2
+  typedef struct packed {
+    tid_t tid;
+    rob_idx_t rob;
+    seq_t seq;
+    uop_class_e cls;
+    logic [CTRL_W-1:0] ctrl;
+    logic [IMM_W-1:0] imm;
+    vaddr_t pc;
+    logic [NUM_SRC-1:0] src_valid;
+    ptag_t [NUM_SRC-1:0] src;
+    logic [NUM_SRC-1:0] src_ready;
+    poison_t [NUM_SRC-1:0] src_poison;
+    logic dst_valid;
+    ptag_t dst;
+    logic at_head;
+  } iq_uop_t;
+
+  // reorder buffer entry as written in D2
+  typedef struct packed {
+    logic valid;
+    logic inst_end;
+    uop_class_e cls;
+    logic nonretry;
+    logic done;
+    logic exc;
+    cause_t cause;
+    logic dst_valid;
+    logic dst_fp;
+    areg_t dst_arch;
+    ptag_t new_tag;
+    ptag_t prev_tag;
+  } rob_wr_t;
+
+  // reorder buffer entry as read at the head and in a walk
+  typedef struct packed {
+    logic valid;
+    seq_t seq;
+    logic inst_end;
+    uop_class_e cls;
+    logic nonretry;
+    logic done;
+    logic exc;
+    cause_t cause;
+    logic res_err;
+    fflags_t fflags;
+    logic fflags_wr;
+    logic dst_valid;
+    logic dst_fp;
+    areg_t dst_arch;
+    ptag_t new_tag;
+    ptag_t prev_tag;
+    logic par_err;
+  } rob_rd_t;
+
+  // committed map write and shadow push at retire
+  typedef struct packed {
+    logic valid;
+    tid_t tid;
+    seq_t seq;
+    logic fp;
+    areg_t arch;
+    ptag_t new_tag;
+    ptag_t prev_tag;
+  } retire_map_t;
+
+  // walk step, one lane of a reverse walk
+  typedef struct packed {
+    logic valid;
+    logic fp;
+    areg_t arch;
+    ptag_t new_tag;
+    ptag_t prev_tag;
+  } walk_lane_t;
+
+  // error report to wb_ras and wb_recover
+  typedef struct packed {
+    logic valid;
+    err_src_e src;
+    logic [7:0] index;
+    logic tid_known;
+    tid_t tid;
+  } err_rpt_t;
+
+  // caps and controls from wb_ras
+  typedef struct packed {
+    logic [7:0] rob_cap;
+    logic [7:0] iq_cap;
+  } thread_caps_t;
+
+  // wrapped sequence compare, a is older than b
+  function automatic logic seq_older(seq_t a, seq_t b);
+    seq_t diff;
+    diff = b - a;
+    return (diff != '0) && !diff[SEQ_W-1];
+  endfunction
+
+  // a is at or after the first killed seq k
+  function automatic logic seq_killed(seq_t a, seq_t k);
+    return !seq_older(a, k);
+  endfunction
+
+  function automatic logic class_is_fp(uop_class_e c);
+    return (c == CL_FMA) || (c == CL_FDIV) || (c == CL_FMISC);
+  endfunction
+
+  function automatic logic class_is_mem(uop_class_e c);
+    return (c == CL_LOAD) || (c == CL_STORE) || (c == CL_FENCE);
+  endfunction
+
+endpackage
