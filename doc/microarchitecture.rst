@@ -116,6 +116,132 @@ writes in D2 with the wakeups of the D2 cycle. The ready table records a
 wakeup at the end of its cycle and clears a tag's ready bit at the end of
 the D1 cycle that allocates it.
 
+Issue
+-----
+
+Each scheduler selects, per port, the oldest ready micro-op of the port's
+classes with an age matrix. The second port of a queue selects after the
+first port's choice is masked out. Payload is read and checked for parity
+in the cycle after select, and the issue packet leaves from a register one
+cycle later, so a micro-op selected in cycle *c* executes in *c* + 2.
+
+A selected 1-cycle micro-op broadcasts its destination in its select cycle,
+so a dependent is selected in the next cycle. A multiply broadcasts two
+cycles after its select. A divide broadcasts nothing, and the cluster's
+wakeup report wakes its dependents. While a divide is in flight its port
+selects nothing, and the port is freed early when a kill covers the divide,
+because the cluster never reports killed work.
+
+A micro-op flagged execute-at-head is ready only while its sequence number
+is its thread's head sequence number and the thread's window is empty.
+
+Retire and hardening
+--------------------
+
+``wb_commit`` retires from one thread a cycle, alternating when both can
+retire, up to four lanes from the head row of that thread. It retires whole
+instructions only and stops at a lane that is not done, has an exception,
+a result error or an entry parity error, or is covered by a kill of the
+same cycle. It also stops when a shadow queue lacks room after the same
+cycle's pops, and retires nothing of a thread with a pending interrupt.
+
+Each thread keeps a retire point R and a hardening point H. R is the
+sequence number of the youngest retired micro-op. A 12-stage delay line
+carries R, and H takes its last stage, so a micro-op retired in cycle *r*
+hardens at the end of *r* + 12. H holds in any cycle with an error report,
+so a report in the last cycle of the window still finds the micro-op
+unhardened. The window of a thread is every micro-op with H < seq <= R, and
+it is empty when H equals R.
+
+The shadow queue of each domain pops from its head while the head entry is
+a hole or has hardened, and each pop frees the entry's previous mapping.
+At four retires a cycle the queue holds exactly 48 entries, and the pop of
+a cycle makes room for the push of the same cycle.
+
+An exception or interrupt is taken at the head once the thread's window is
+empty. ``wb_commit`` requests the flush, and the trap goes out together with
+the kill. Retired FP micro-ops accrue their flags into the committed FP
+flags of the thread.
+
+Recovery
+--------
+
+``wb_recover`` holds one recovery per thread. Its kill bundle is
+registered, so a report in cycle *t* kills in *t* + 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 30 30
+
+   * - Event
+     - First killed
+     - Map repair
+     - Registers released
+   * - Mispredict, checkpoint
+     - after the branch
+     - checkpoint copy
+     - the checkpoint's mask
+   * - Mispredict, no checkpoint
+     - after the branch
+     - reverse reorder-buffer walk
+     - each walked new mapping
+   * - Exception, interrupt
+     - head
+     - committed-map copy
+     - in-flight mask
+
+A checkpoint copy reads the checkpoint array in the cycle of the kill and
+writes the maps at its end, so the thread's next D1 group, which cannot come
+before *t* + 3, reads the repaired map. The released mask reaches the free
+register queue in *t* + 1, so D0 sees the registers in *t* + 2.
+
+A walk keeps the killed rows with the thread. The single walk engine reads
+one row a cycle, youngest first, alternating between threads that have rows
+to walk. The thread does not rename until its walk is finished.
+
+Per thread, the older of two events wins, and an event older than the
+running recovery replaces it. A checkpoint copy or committed-map copy ends a
+walk, because the copy repairs the whole map and releases every register
+that the unwalked rows hold. An older walk continues from where the running
+walk is. A younger event is dropped, because its micro-op is already
+killed.
+
+Rules for post-retire rollback
+------------------------------
+
+Post-retire rollback, result-error retry, check-stop and load-hit
+speculation are specified here and are not built yet.
+
+A rollback to micro-op X stops the thread's rename and retire, kills its
+in-flight micro-ops, holds its hardening point below X, copies its shadow
+entries at and after X into a walk buffer in one cycle and turns them into
+holes, and then walks the buffer in reverse, four entries a cycle per
+domain, restoring each previous mapping into the committed map and freeing
+each new mapping. The walk also trims the hardening delay line to X - 1,
+restores the FP flags, and ends with a committed-map copy into the
+speculative map.
+
+An older rollback of a thread whose walk is still running extends that
+walk. The entries not yet walked stay in the walk buffer, the older shadow
+entries are placed behind them, and the walk continues in reverse order, so
+no retired mapping younger than the new X is left unrestored.
+
+The window keeps each retired micro-op's own FP flags beside the flags
+saved before its retire group. A rollback into the middle of a group
+restores the saved value ORed with the flags of the group's older,
+surviving micro-ops.
+
+On entry to check-stop, a thread's in-flight registers return to the free
+list, its unreleased stores are killed, an unfinished walk is abandoned and
+its shadow entries become holes. Only its committed and shadow registers
+stay allocated until reset, so the other thread never runs out of
+registers.
+
+A mapping held in the reorder buffer carries parity from rename. An entry
+whose parity fails at the head does not retire, and the thread is flushed at
+its head and its committed map copied, so a flipped mapping never reaches
+the committed map.
+
 Internal interfaces
 -------------------
 

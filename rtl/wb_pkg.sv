@@ -1,3 +1,5 @@
+// not every build option uses every constant
+/* verilator lint_off UNUSEDPARAM */
 package wb_pkg;
 
   // build options, set by the file lists
@@ -445,3 +447,4 @@ package wb_pkg;
   endfunction
 
 endpackage
+/* verilator lint_on UNUSEDPARAM */

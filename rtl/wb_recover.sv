@@ -1,38 +1,295 @@
 module wb_recover
   import wb_pkg::*;
 (
-  input  logic                                         i_clk,
-  input  logic                                         i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  // events
-  input  logic                                         i_br_valid,
-  input  br_rsl_t                                      i_br,
-  input  logic                                         i_ordv_valid,
-  input  uop_ref_t                                     i_ordv,
-  input  logic     [NUM_THREADS-1:0]                   i_flush_req,
-  input  seq_t     [NUM_THREADS-1:0]                   i_flush_seq,
-  input  kill_reason_e [NUM_THREADS-1:0]               i_flush_reason,
+    // events
+    input logic                           i_br_valid,
+    input br_rsl_t                        i_br,
+    input logic                           i_ordv_valid,
+    input uop_ref_t                       i_ordv,
+    input logic         [NUM_THREADS-1:0] i_flush_req,
+    input seq_t         [NUM_THREADS-1:0] i_flush_seq,
+    input kill_reason_e [NUM_THREADS-1:0] i_flush_reason,
 
-  // checkpoints
-  input  ckpt_mask_t [NUM_THREADS-1:0]                 i_ckpt_valid,
-  input  seq_t     [NUM_THREADS-1:0][NUM_CKPT-1:0]     i_ckpt_seq,
-  output logic                                         o_ckpt_restore,
-  output tid_t                                         o_ckpt_restore_tid,
-  output ckpt_id_t                                     o_ckpt_restore_id,
-  output ckpt_mask_t [NUM_THREADS-1:0]                 o_ckpt_free,
-  output logic     [NUM_THREADS-1:0]                   o_copy_commit,
-  output logic     [NUM_THREADS-1:0]                   o_inflight_release,
+    // checkpoints
+    input  ckpt_mask_t [NUM_THREADS-1:0]               i_ckpt_valid,
+    input  seq_t       [NUM_THREADS-1:0][NUM_CKPT-1:0] i_ckpt_seq,
+    output logic                                       o_ckpt_restore,
+    output tid_t                                       o_ckpt_restore_tid,
+    output ckpt_id_t                                   o_ckpt_restore_id,
+    output ckpt_mask_t [NUM_THREADS-1:0]               o_ckpt_free,
+    output logic       [NUM_THREADS-1:0]               o_copy_commit,
+    output logic       [NUM_THREADS-1:0]               o_inflight_release,
 
-  // reorder buffer walk
-  output logic                                         o_walk_req,
-  output tid_t                                         o_walk_tid,
-  input  logic     [NUM_THREADS-1:0]                   i_walk_pending,
+    // reorder buffer walk
+    output logic                   o_walk_req,
+    output tid_t                   o_walk_tid,
+    input  logic [NUM_THREADS-1:0] i_walk_pending,
 
-  // kill bundles
-  output ikill_t   [NUM_THREADS-1:0]                   o_kill,
-  output kill_t    [NUM_THREADS-1:0]                   o_kill_ext,
-  output logic     [NUM_THREADS-1:0]                   o_rename_block,
-  output logic     [NUM_THREADS-1:0]                   o_retire_block
+    // kill bundles
+    output ikill_t [NUM_THREADS-1:0] o_kill,
+    output kill_t  [NUM_THREADS-1:0] o_kill_ext,
+    output logic   [NUM_THREADS-1:0] o_rename_block,
+    output logic   [NUM_THREADS-1:0] o_retire_block
 );
+
+  localparam int LAST_T = NUM_THREADS - 1;
+
+  // how the maps of a thread are repaired
+  typedef enum logic [1:0] {
+    RK_CKPT_COPY   = 2'd0,
+    RK_ROB_WALK    = 2'd1,
+    RK_COMMIT_COPY = 2'd2
+  } repair_kind_e;
+
+  typedef struct packed {
+    logic valid;
+    seq_t seq;
+    repair_kind_e kind;
+    kill_reason_e reason;
+    logic refetch;
+    vaddr_t pc;
+    ckpt_mask_t free;
+  } rec_event_t;
+
+  // alternate between two requesting threads, thread 0 only in a one-thread build
+  function automatic tid_t rr_pick(logic [NUM_THREADS-1:0] req, tid_t last);
+    return tid_t'((LAST_T != 0) && req[LAST_T] && (!req[0] || (last == '0)));
+  endfunction
+
+  // the older of two events, the first on a tie
+  function automatic rec_event_t pick_older(rec_event_t a, rec_event_t b);
+    if (b.valid && (!a.valid || seq_older(b.seq, a.seq))) begin
+      return b;
+    end
+    return a;
+  endfunction
+
+  // per-thread recovery state
+  logic       [NUM_THREADS-1:0] walk_act_r;
+  seq_t       [NUM_THREADS-1:0] walk_seq_r;
+  logic       [NUM_THREADS-1:0] walk_done;
+  logic       [NUM_THREADS-1:0] cur_act;
+  seq_t       [NUM_THREADS-1:0] cur_seq;
+
+  // branch lookup
+  logic       [NUM_THREADS-1:0] br_live;
+  ckpt_mask_t [NUM_THREADS-1:0] br_match;
+  ckpt_mask_t [NUM_THREADS-1:0] br_younger;
+  ckpt_id_t   [NUM_THREADS-1:0] br_ckpt_id;
+  ckpt_mask_t [NUM_THREADS-1:0] br_correct_free;
+
+  // event arbitration
+  rec_event_t [NUM_THREADS-1:0] ev_flush;
+  rec_event_t [NUM_THREADS-1:0] ev_branch;
+  rec_event_t [NUM_THREADS-1:0] ev_win;
+  logic       [NUM_THREADS-1:0] ev_accept;
+  ckpt_mask_t [NUM_THREADS-1:0] ckpt_sweep;
+
+  // registered commands
+  ikill_t     [NUM_THREADS-1:0] kill_r;
+  kill_t      [NUM_THREADS-1:0] kill_ext_r;
+  logic       [NUM_THREADS-1:0] ckpt_copy_r;
+  ckpt_id_t                     restore_id_r;
+  tid_t                         restore_tid_r;
+  ckpt_mask_t [NUM_THREADS-1:0] ckpt_free_r;
+  logic       [NUM_THREADS-1:0] copy_commit_r;
+
+  // walk engine
+  logic       [NUM_THREADS-1:0] walk_want;
+  tid_t                         walk_last_r;
+
+  // ordering violations are handled with the post-retire work, so the
+  // report is not read yet, nor is the branch's rob index
+  // verilator lint_off UNUSEDSIGNAL
+  logic                         unread_inputs;
+  assign unread_inputs = i_ordv_valid ^ (^i_ordv) ^ (^i_br.rob);
+  // verilator lint_on UNUSEDSIGNAL
+
+  // current kill point of each thread
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      cur_act[t] = kill_r[t].valid || walk_act_r[t];
+      cur_seq[t] = kill_r[t].valid ? kill_r[t].seq : walk_seq_r[t];
+    end
+  end
+
+  // branch resolution and checkpoint lookup
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      br_live[t] = i_br_valid && (i_br.tid == tid_t'(t)) &&
+          !(cur_act[t] && seq_killed(i_br.seq, cur_seq[t]));
+      br_ckpt_id[t] = '0;
+      for (int c = 0; c < NUM_CKPT; c++) begin
+        br_match[t][c]   = i_ckpt_valid[t][c] && (i_ckpt_seq[t][c] == i_br.seq);
+        br_younger[t][c] = i_ckpt_valid[t][c] && seq_older(i_br.seq, i_ckpt_seq[t][c]);
+        if (br_match[t][c]) begin
+          br_ckpt_id[t] = ckpt_id_t'(c);
+        end
+      end
+      br_correct_free[t] = (br_live[t] && !i_br.mispredict) ? br_match[t] : '0;
+
+      ev_branch[t].valid = br_live[t] && i_br.mispredict;
+      ev_branch[t].seq = i_br.seq + 1'b1;
+      ev_branch[t].kind = (|br_match[t]) ? RK_CKPT_COPY : RK_ROB_WALK;
+      ev_branch[t].reason = KR_MISPREDICT;
+      ev_branch[t].refetch = 1'b1;
+      ev_branch[t].pc = i_br.target;
+      ev_branch[t].free = br_match[t] | br_younger[t];
+
+      ev_flush[t].valid = i_flush_req[t];
+      ev_flush[t].seq = i_flush_seq[t];
+      ev_flush[t].kind = RK_COMMIT_COPY;
+      ev_flush[t].reason = i_flush_reason[t];
+      ev_flush[t].refetch = 1'b0;
+      ev_flush[t].pc = '0;
+      ev_flush[t].free = i_ckpt_valid[t];
+    end
+  end
+
+  // oldest event per thread; it replaces the current recovery only when older
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      ev_win[t] = pick_older(ev_flush[t], ev_branch[t]);
+      ev_accept[t] = ev_win[t].valid && (!cur_act[t] || seq_older(ev_win[t].seq, cur_seq[t]));
+    end
+  end
+
+  // a checkpoint saved in the cycle before a kill is not yet in the view that
+  // the event saw, so the kill cycle frees whatever live checkpoint it covers
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int c = 0; c < NUM_CKPT; c++) begin
+        ckpt_sweep[t][c] = kill_r[t].valid && i_ckpt_valid[t][c] &&
+            seq_killed(i_ckpt_seq[t][c], kill_r[t].seq);
+      end
+    end
+  end
+
+  // the first cycle of a walk is its kill cycle, where the pending flag is stale
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      walk_done[t] = walk_act_r[t] && !kill_r[t].valid && !i_walk_pending[t];
+    end
+  end
+
+  // commands and recovery state
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      kill_r <= '0;
+      kill_ext_r <= '0;
+      ckpt_copy_r <= '0;
+      restore_id_r <= '0;
+      restore_tid_r <= '0;
+      ckpt_free_r <= '0;
+      copy_commit_r <= '0;
+      walk_act_r <= '0;
+      walk_seq_r <= '0;
+    end else begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        kill_r[t].valid <= ev_accept[t];
+        kill_r[t].seq <= ev_win[t].seq;
+        kill_r[t].keep_rows <= ev_accept[t] && (ev_win[t].kind == RK_ROB_WALK);
+        kill_ext_r[t].valid <= ev_accept[t];
+        kill_ext_r[t].seq <= ev_win[t].seq;
+        kill_ext_r[t].reason <= ev_win[t].reason;
+        kill_ext_r[t].refetch <= ev_accept[t] && ev_win[t].refetch;
+        kill_ext_r[t].pc <= ev_win[t].pc;
+        ckpt_copy_r[t] <= ev_accept[t] && (ev_win[t].kind == RK_CKPT_COPY);
+        copy_commit_r[t] <= ev_accept[t] && (ev_win[t].kind == RK_COMMIT_COPY);
+        // a checkpoint being freed now is never named again, since its id
+        // may be handed out at the end of this cycle
+        ckpt_free_r[t] <= ((ev_accept[t] ? ev_win[t].free : '0) | br_correct_free[t] |
+            ckpt_sweep[t]) & ~ckpt_free_r[t];
+
+        // a copy ends a walk; an older walk moves the kill point and continues
+        if (ev_accept[t]) begin
+          walk_act_r[t] <= (ev_win[t].kind == RK_ROB_WALK);
+          walk_seq_r[t] <= ev_win[t].seq;
+        end else if (walk_done[t]) begin
+          walk_act_r[t] <= 1'b0;
+        end
+      end
+      if (i_br_valid) begin
+        restore_tid_r <= i_br.tid;
+        restore_id_r  <= br_ckpt_id[i_br.tid];
+      end
+    end
+  end
+
+  assign o_kill = kill_r;
+  assign o_ckpt_restore = |ckpt_copy_r;
+  assign o_ckpt_restore_tid = restore_tid_r;
+  assign o_ckpt_restore_id = restore_id_r;
+  assign o_ckpt_free = ckpt_free_r;
+  assign o_copy_commit = copy_commit_r;
+  assign o_inflight_release = copy_commit_r;
+  assign o_rename_block = walk_act_r;
+
+  // post-retire rollback is not built yet, so retire is never blocked
+  assign o_retire_block = '0;
+
+  // valid stays low in the reset cycle, as the port contract requires
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      o_kill_ext[t] = kill_ext_r[t];
+      o_kill_ext[t].valid = i_rst_n && kill_ext_r[t].valid;
+    end
+  end
+
+  // walk engine, one row a cycle, alternating by row; the request is gated by
+  // the pending flag itself so that the last row is never asked for twice
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      walk_want[t] = walk_act_r[t] && i_walk_pending[t];
+    end
+  end
+
+  assign o_walk_req = |walk_want;
+  assign o_walk_tid = rr_pick(walk_want, walk_last_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      walk_last_r <= '0;
+    end else if (o_walk_req) begin
+      walk_last_r <= o_walk_tid;
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_one_restore :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(ckpt_copy_r));
+
+  a_one_ckpt_per_branch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_br_valid |-> $onehot0(
+      br_match[i_br.tid]
+  ));
+
+  a_restore_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_ckpt_restore |-> i_ckpt_valid[o_ckpt_restore_tid][o_ckpt_restore_id]);
+
+  a_walk_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_walk_req |-> i_walk_pending[o_walk_tid]);
+
+  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_assert
+    a_keep_rows_blocked :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (o_kill[t].valid && o_kill[t].keep_rows) |-> o_rename_block[t]);
+
+    a_restore_with_kill :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        ckpt_copy_r[t] |-> (o_kill[t].valid && !o_kill[t].keep_rows));
+
+    a_kill_older :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        cur_act[t] |=> (!o_kill[t].valid || seq_older(
+        o_kill[t].seq, $past(cur_seq[t])
+    )));
+  end
+`endif
 
 endmodule

@@ -337,6 +337,11 @@ module wb_top
   assign poison_kill = '0;
   assign poison_clear = '0;
 
+  // inputs of the units that are not built yet
+  logic unbuilt_unused;
+  assign unbuilt_unused = ^{i_lsu_rpt_valid, i_lsu_rpt, replay_limit, replay_backoff,
+                            iq_wr_valid[Q_FP:Q_MEM]};
+
   // wakeup bus
   always_comb begin
     wake = '0;

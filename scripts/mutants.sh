@@ -1,0 +1,129 @@
+#!/usr/bin/env bash
+# Planted faults for mutation testing. These are deliberate test bugs, each
+# applied to a copy of the repository, never to the product.
+#   draw N UNIT...  add N rows drawn with shuf from the units' RTL lines
+#   run [DIR]       apply each row of an enabled unit to a copy and run its test
+set -u
+root=$(cd "$(dirname "$0")/.." && pwd)
+table=$root/dv/mutants/table.tsv
+enabled=$root/dv/mutants/enabled.txt
+
+# fixed operator list
+from_ops=('&&' '||' '==' '!=' ' + 1' ' - 1' '>=' ' < ' "1'b1" "1'b0" ' & ' ' | ' '(!' '~')
+to_ops=('||' '&&' '!=' '==' ' - 1' ' + 1' '>' ' <= ' "1'b0" "1'b1" ' | ' ' & ' '(' '')
+
+default_test() {
+  case $1 in
+    rat) echo "unit_rat full all 1" ;;
+    freelist) echo "unit_freelist full all 1" ;;
+    *) echo "tb full random_mix 1" ;;
+  esac
+}
+
+draw() {
+  local count=$1
+  shift
+  local candidates shuffled
+  candidates=$(mktemp)
+  shuffled=$(mktemp)
+  for unit in "$@"; do
+    for f in "$root"/rtl/wb_"$unit".sv "$root"/rtl/wb_"$unit"_*.sv; do
+      [[ -f $f ]] || continue
+      awk -v file="${f#"$root"/}" -v unit="$unit" '
+        /`ifndef SYNTHESIS/ { skip = 1 }
+        /`endif/ { skip = 0 }
+        !skip && !/^[[:space:]]*\/\// && !/assert|assume|cover|\$/ {
+          kind = ($0 ~ /if \(|\? |&&|\|\||!/) ? "control" : "data"
+          print kind "\t" unit "\t" file "\t" $0
+        }' "$f"
+    done
+  done >"$candidates"
+  shuf --random-source=<(yes wabash) "$candidates" >"$shuffled"
+
+  local id
+  id=$(grep -c '^m' "$table" 2>/dev/null)
+  local want_control=$(((count + 1) / 2)) want_data=$((count / 2))
+  while IFS=$'\t' read -r kind unit file text; do
+    if [[ $kind == control ]]; then
+      ((want_control > 0)) || continue
+    else
+      ((want_data > 0)) || continue
+    fi
+    grep -qxF -- "$text" "$table" 2>/dev/null && continue
+    [[ $(grep -cxF -- "$text" "$root/$file") == 1 ]] || continue
+    for i in "${!from_ops[@]}"; do
+      local from=${from_ops[$i]} to=${to_ops[$i]}
+      if [[ $text == *"$from"* ]]; then
+        id=$((id + 1))
+        printf 'm%02d\t%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$unit" "$kind" "$file" \
+          "$text" "${text/"$from"/"$to"}" "$(default_test "$unit")" >>"$table"
+        if [[ $kind == control ]]; then
+          want_control=$((want_control - 1))
+        else
+          want_data=$((want_data - 1))
+        fi
+        break
+      fi
+    done
+  done <"$shuffled"
+  rm -f "$candidates" "$shuffled"
+}
+
+run() {
+  local out=$1
+  mkdir -p "$out"
+  local killed=0 survived=0 skipped=0 nobuild=0
+  while IFS=$'\t' read -r id unit kind file old new test; do
+    [[ $id == m* ]] || continue
+    if ! grep -qx "$unit" "$enabled"; then
+      skipped=$((skipped + 1))
+      continue
+    fi
+    local copy=$out/$id
+    rm -rf "$copy"
+    mkdir -p "$copy"
+    (cd "$root" && git ls-files -z | xargs -0 cp --parents -t "$copy")
+    if [[ $(grep -cxF -- "$old" "$copy/$file") != 1 ]]; then
+      echo "$id: line gone from $file"
+      nobuild=$((nobuild + 1))
+      continue
+    fi
+    OLD="$old" NEW="$new" perl -pi -e '$_ = "$ENV{NEW}\n" if $_ eq "$ENV{OLD}\n"' "$copy/$file"
+    local tkind tlist tname tseed top tbf
+    read -r tkind tlist tname tseed <<<"$test"
+    case $tkind in
+      unit_rat) top=tb_rat tbf=dv/unit/rat/tb.f ;;
+      unit_freelist) top=tb_freelist tbf=dv/unit/freelist/tb.f ;;
+      *) top=tb_top tbf=dv/tb/tb.f ;;
+    esac
+    if ! (cd "$copy" && verilator --binary --timing --assert -Wno-fatal \
+        --x-initial unique -j 2 -f "rtl/wb_$tlist.f" -f "$tbf" \
+        --top-module "$top" -Mdir obj >build.log 2>&1); then
+      echo "$id: does not build"
+      nobuild=$((nobuild + 1))
+      continue
+    fi
+    local status=0
+    (cd "$copy" && timeout 600 obj/V"$top" +TEST="$tname" \
+      +verilator+rand+reset+2 +verilator+seed+"$tseed" >run.log 2>&1) || status=$?
+    if ((status == 124)); then
+      echo "$id: wall-clock time-out, not a kill"
+      survived=$((survived + 1))
+    elif ((status == 0)) && grep -qE '[0-9]+ passed, 0 failed' "$copy/run.log"; then
+      echo "$id: survived ($unit, $file)"
+      survived=$((survived + 1))
+    else
+      echo "$id: killed by $test"
+      killed=$((killed + 1))
+    fi
+    rm -rf "$copy"
+  done <"$table"
+  echo "mutants: $killed killed, $survived survived, $nobuild not built, $skipped not enabled"
+  ((survived == 0 && nobuild == 0))
+}
+
+case ${1:-} in
+  draw) shift; draw "$@" ;;
+  run) run "${2:-$root/build/mutants}" ;;
+  *) echo "usage: $0 draw N UNIT... | run [DIR]" >&2; exit 2 ;;
+esac
