@@ -1,56 +1,609 @@
 module wb_dispatch
   import wb_pkg::*;
 (
-  input  logic                                         i_clk,
-  input  logic                                         i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  // decode queues
-  input  logic     [NUM_THREADS-1:0][RENAME_W-1:0]     i_dec_valid,
-  output logic     [NUM_THREADS-1:0][RENAME_W-1:0]     o_dec_ready,
-  input  dec_uop_t [NUM_THREADS-1:0][RENAME_W-1:0]     i_dec_uop,
+    // decode queues
+    input  logic     [NUM_THREADS-1:0][RENAME_W-1:0] i_dec_valid,
+    output logic     [NUM_THREADS-1:0][RENAME_W-1:0] o_dec_ready,
+    input  dec_uop_t [NUM_THREADS-1:0][RENAME_W-1:0] i_dec_uop,
 
-  // recovery
-  input  ikill_t   [NUM_THREADS-1:0]                   i_kill,
-  input  logic     [NUM_THREADS-1:0]                   i_rename_block,
+    // recovery
+    input ikill_t [NUM_THREADS-1:0] i_kill,
+    input logic   [NUM_THREADS-1:0] i_rename_block,
 
-  // caps and starvation guard
-  input  thread_caps_t [NUM_THREADS-1:0]               i_caps,
-  input  logic     [7:0]                               i_starve_limit,
+    // caps and starvation guard
+    input thread_caps_t [NUM_THREADS-1:0] i_caps,
+    input logic         [            7:0] i_starve_limit,
 
-  // reorder buffer
-  input  logic     [ROB_CNT_W-1:0]                     i_rob_free_rows,
-  input  logic     [NUM_THREADS-1:0][ROB_CNT_W-1:0]    i_rob_thread_rows,
-  input  rob_row_t                                     i_rob_alloc_row,
-  input  seq_t     [NUM_THREADS-1:0]                   i_rob_alloc_seq,
-  output logic                                         o_rob_alloc,
-  output tid_t                                         o_rob_alloc_tid,
-  output logic                                         o_rob_wr_valid,
-  output tid_t                                         o_rob_wr_tid,
-  output rob_row_t                                     o_rob_wr_row,
-  output rob_wr_t  [RENAME_W-1:0]                      o_rob_wr,
-  output vaddr_t   [RENAME_W-1:0]                      o_rob_wr_pc,
+    // reorder buffer
+    input  logic     [  ROB_CNT_W-1:0]                i_rob_free_rows,
+    input  logic     [NUM_THREADS-1:0][ROB_CNT_W-1:0] i_rob_thread_rows,
+    input  rob_row_t                                  i_rob_alloc_row,
+    input  seq_t     [NUM_THREADS-1:0]                i_rob_alloc_seq,
+    output logic                                      o_rob_alloc,
+    output tid_t                                      o_rob_alloc_tid,
+    output logic                                      o_rob_wr_valid,
+    output tid_t                                      o_rob_wr_tid,
+    output rob_row_t                                  o_rob_wr_row,
+    output rob_wr_t  [   RENAME_W-1:0]                o_rob_wr,
+    output vaddr_t   [   RENAME_W-1:0]                o_rob_wr_pc,
 
-  // free lists
-  input  logic     [NUM_DOMAINS-1:0][2:0]              i_fl_avail,
-  output logic     [RENAME_W-1:0]                      o_fl_alloc,
-  output logic     [RENAME_W-1:0]                      o_fl_alloc_fp,
-  input  ptag_t    [RENAME_W-1:0]                      i_fl_new_tag,
+    // free lists
+    input  logic  [NUM_DOMAINS-1:0][2:0] i_fl_avail,
+    output logic  [   RENAME_W-1:0]      o_fl_alloc,
+    output logic  [   RENAME_W-1:0]      o_fl_alloc_fp,
+    input  ptag_t [   RENAME_W-1:0]      i_fl_new_tag,
 
-  // rename maps, D1
-  output logic                                         o_d1_valid,
-  output tid_t                                         o_d1_tid,
-  output seq_t                                         o_d1_seq,
-  output d1_lane_t [RENAME_W-1:0]                      o_d1_lane,
-  input  ptag_t    [RENAME_W-1:0][NUM_SRC-1:0]         i_rat_src_tag,
-  input  logic     [RENAME_W-1:0][NUM_SRC-1:0]         i_rat_src_ready,
-  input  poison_t  [RENAME_W-1:0][NUM_SRC-1:0]         i_rat_src_poison,
-  input  ptag_t    [RENAME_W-1:0]                      i_rat_prev_tag,
+    // rename maps, D1
+    output logic                                 o_d1_valid,
+    output tid_t                                 o_d1_tid,
+    output seq_t                                 o_d1_seq,
+    output d1_lane_t [RENAME_W-1:0]              o_d1_lane,
+    input  ptag_t    [RENAME_W-1:0][NUM_SRC-1:0] i_rat_src_tag,
+    input  logic     [RENAME_W-1:0][NUM_SRC-1:0] i_rat_src_ready,
+    input  poison_t  [RENAME_W-1:0][NUM_SRC-1:0] i_rat_src_poison,
+    input  ptag_t    [RENAME_W-1:0]              i_rat_prev_tag,
 
-  // schedulers
-  input  logic     [NUM_QUEUES-1:0][IQ_CNT_W-1:0]      i_iq_free,
-  input  logic     [NUM_QUEUES-1:0][NUM_THREADS-1:0][IQ_CNT_W-1:0] i_iq_thread_cnt,
-  output logic     [NUM_QUEUES-1:0][RENAME_W-1:0]      o_iq_wr_valid,
-  output iq_uop_t  [RENAME_W-1:0]                      o_iq_wr_uop
+    // schedulers
+    input  logic    [NUM_QUEUES-1:0][   IQ_CNT_W-1:0]               i_iq_free,
+    input  logic    [NUM_QUEUES-1:0][NUM_THREADS-1:0][IQ_CNT_W-1:0] i_iq_thread_cnt,
+    output logic    [NUM_QUEUES-1:0][   RENAME_W-1:0]               o_iq_wr_valid,
+    output iq_uop_t [  RENAME_W-1:0]                                o_iq_wr_uop
 );
+
+  localparam int OCC_W = IQ_CNT_W + 2;
+  localparam int MARGIN_W = OCC_W + 1;
+  localparam int PIPE_W = 4;
+  localparam int LANE_CNT_W = 3;
+  localparam int STARVE_W = 8;
+  localparam int CAP_W = 8;
+
+  // pipeline registers
+  logic                                    d1_valid_r;
+  tid_t                                    d1_tid_r;
+  d1_lane_t [  RENAME_W-1:0]               d1_lane_r;
+  logic                                    d2_valid_r;
+  tid_t                                    d2_tid_r;
+  rob_row_t                                d2_row_r;
+  rob_wr_t  [  RENAME_W-1:0]               d2_rob_wr_r;
+  iq_uop_t  [  RENAME_W-1:0]               d2_iq_uop_r;
+  logic     [NUM_QUEUES-1:0][RENAME_W-1:0] d2_iq_wr_r;
+
+  // stage kills
+  logic                                    d1_killed;
+  logic                                    d2_killed;
+  logic                                    d1_live;
+  logic                                    d2_live;
+
+  always_comb begin
+    d1_killed = 1'b0;
+    d2_killed = 1'b0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      d1_killed |= i_kill[t].valid && (d1_tid_r == tid_t'(t));
+      d2_killed |= i_kill[t].valid && (d2_tid_r == tid_t'(t));
+    end
+  end
+
+  assign d1_live = d1_valid_r && !d1_killed;
+  assign d2_live = d2_valid_r && !d2_killed;
+
+  // scheduler lanes held in D1 and D2, counted when the group was formed
+  // a kill is not taken off these counts, so they run high in the kill cycle.
+  // this keeps the kill out of the D0 path, and the killed thread cannot go then.
+  logic [ NUM_QUEUES-1:0][LANE_CNT_W-1:0] d1_queue_cnt_r;
+  logic [ LANE_CNT_W-1:0]                 d1_issue_cnt_r;
+  logic [NUM_THREADS-1:0]                 d1_thread_r;
+  logic [ NUM_QUEUES-1:0][    PIPE_W-1:0] pipe_queue_r;
+  logic [NUM_THREADS-1:0][    PIPE_W-1:0] pipe_thread_r;
+  logic [ NUM_QUEUES-1:0][  RENAME_W-1:0] d1_iq_wr;
+
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      for (int l = 0; l < RENAME_W; l++) begin
+        d1_iq_wr[q][l] = d1_lane_r[l].valid && !d1_lane_r[l].no_issue
+            && (d1_lane_r[l].iq_sel == 2'(q));
+      end
+    end
+  end
+
+  // scheduler room, one compare per group size against a threshold taken from flops
+  logic [NUM_QUEUES-1:0][RENAME_W-1:0] queue_fit;
+
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      for (int k = 0; k < RENAME_W; k++) begin
+        queue_fit[q][k] = i_iq_free[q] >= (IQ_CNT_W'(pipe_queue_r[q]) + IQ_CNT_W'(k + 1));
+      end
+    end
+  end
+
+  // alu lanes alternate between the integer queues, starting on the emptier one,
+  // unless one queue is nearly full and the other can take a whole group.
+  // the choice uses last cycle's counts to keep it out of the D0 path. a stale
+  // choice can shorten a group but never overfill a queue.
+  logic [NUM_QUEUES-1:0][IQ_CNT_W-1:0] queue_left;
+  logic                                alu_split_nxt;
+  logic                                alu_q1_nxt;
+  logic                                alu_split_r;
+  logic                                alu_q1_r;
+
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      queue_left[q] = (i_iq_free[q] > IQ_CNT_W'(pipe_queue_r[q])) ?
+          i_iq_free[q] - IQ_CNT_W'(pipe_queue_r[q]) : '0;
+    end
+    alu_split_nxt = 1'b1;
+    alu_q1_nxt = queue_left[Q_INT1] > queue_left[Q_INT0];
+    if ((queue_left[Q_INT0] < IQ_CNT_W'(2)) && (queue_left[Q_INT1] >= IQ_CNT_W'(RENAME_W))) begin
+      alu_split_nxt = 1'b0;
+      alu_q1_nxt = 1'b1;
+    end else if ((queue_left[Q_INT1] < IQ_CNT_W'(2))
+        && (queue_left[Q_INT0] >= IQ_CNT_W'(RENAME_W))) begin
+      alu_split_nxt = 1'b0;
+      alu_q1_nxt = 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      alu_split_r <= 1'b1;
+      alu_q1_r <= 1'b0;
+    end else begin
+      alu_split_r <= alu_split_nxt;
+      alu_q1_r <= alu_q1_nxt;
+    end
+  end
+
+  // thread caps
+  logic [NUM_THREADS-1:0][   OCC_W-1:0] occupancy;
+  logic [NUM_THREADS-1:0][MARGIN_W-1:0] cap_margin;
+  logic [NUM_THREADS-1:0][RENAME_W-1:0] cap_fit;
+  logic [NUM_THREADS-1:0][   CAP_W-1:0] rows_held;
+  logic [NUM_THREADS-1:0]               rob_ok;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      occupancy[t] = '0;
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        occupancy[t] += OCC_W'(i_iq_thread_cnt[q][t]);
+      end
+      cap_margin[t] = MARGIN_W'(i_caps[t].iq_cap) - MARGIN_W'(occupancy[t])
+          - MARGIN_W'(pipe_thread_r[t]);
+      for (int k = 0; k < RENAME_W; k++) begin
+        cap_fit[t][k] = !cap_margin[t][MARGIN_W-1] && (cap_margin[t] >= MARGIN_W'(k + 1));
+      end
+
+      // the cap counts whole rows, including the new one
+      rows_held[t] = CAP_W'(i_rob_thread_rows[t]) + CAP_W'(d1_thread_r[t]);
+      rob_ok[t] = (i_rob_free_rows != '0)
+          && (rows_held[t] < CAP_W'(i_caps[t].rob_cap[CAP_W-1:LANE_W]));
+    end
+  end
+
+  // group formation, one per thread
+  logic     [NUM_THREADS-1:0][  RENAME_W-1:0]                 take;
+  d1_lane_t [NUM_THREADS-1:0][  RENAME_W-1:0]                 group_lane;
+  logic     [NUM_THREADS-1:0][NUM_QUEUES-1:0][LANE_CNT_W-1:0] group_queue_cnt;
+  logic     [NUM_THREADS-1:0][LANE_CNT_W-1:0]                 group_issue_cnt;
+  logic     [NUM_THREADS-1:0]                                 eligible;
+
+  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_group
+    wb_dispatch_group u_group (
+        .i_dec_valid(i_dec_valid[t]),
+        .i_dec_uop  (i_dec_uop[t]),
+        .i_rob_ok   (rob_ok[t]),
+        .i_fl_avail (i_fl_avail),
+        .i_queue_fit(queue_fit),
+        .i_cap_fit  (cap_fit[t]),
+        .i_alu_split(alu_split_r),
+        .i_alu_q1   (alu_q1_r),
+        .o_take     (take[t]),
+        .o_lane     (group_lane[t]),
+        .o_queue_cnt(group_queue_cnt[t]),
+        .o_issue_cnt(group_issue_cnt[t])
+    );
+
+    assign eligible[t] = take[t][0] && !i_rename_block[t] && !i_kill[t].valid;
+  end
+
+  // thread select
+  logic pick_valid;
+  tid_t pick_tid;
+
+  assign pick_valid = |eligible;
+
+  if (NUM_THREADS == 1) begin : g_one_thread
+    assign pick_tid = '0;
+
+    // the starvation guard needs a second thread
+    logic unused_starve_limit;
+    assign unused_starve_limit = ^i_starve_limit;
+  end else begin : g_select
+    logic [NUM_THREADS-1:0][STARVE_W-1:0] starve_r;
+    tid_t                                 last_r;
+    logic [NUM_THREADS-1:0]               forced;
+
+    always_comb begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        forced[t] = eligible[t] && (starve_r[t] >= i_starve_limit);
+      end
+    end
+
+    always_comb begin
+      if (eligible[0] != eligible[1]) begin
+        pick_tid = tid_t'(eligible[1]);
+      end else if (forced[0] != forced[1]) begin
+        pick_tid = tid_t'(forced[1]);
+      end else if (occupancy[0] != occupancy[1]) begin
+        pick_tid = tid_t'(occupancy[1] < occupancy[0]);
+      end else begin
+        pick_tid = ~last_r;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        starve_r <= '0;
+        last_r   <= tid_t'(1);
+      end else begin
+        if (pick_valid) begin
+          last_r <= pick_tid;
+        end
+        for (int t = 0; t < NUM_THREADS; t++) begin
+          if (pick_valid && (pick_tid == tid_t'(t))) begin
+            starve_r[t] <= '0;
+          end else if (eligible[t] && (starve_r[t] != '1)) begin
+            starve_r[t] <= starve_r[t] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // D0 handshake
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      o_dec_ready[t] = (i_rst_n && pick_valid && (pick_tid == tid_t'(t))) ? take[t] : '0;
+    end
+  end
+
+  d1_lane_t [RENAME_W-1:0] d1_lane_nxt;
+  logic [NUM_QUEUES-1:0][LANE_CNT_W-1:0] d1_queue_cnt_nxt;
+  logic [LANE_CNT_W-1:0] d1_issue_cnt_nxt;
+
+  always_comb begin
+    d1_lane_nxt = group_lane[0];
+    d1_queue_cnt_nxt = group_queue_cnt[0];
+    d1_issue_cnt_nxt = group_issue_cnt[0];
+    for (int t = 1; t < NUM_THREADS; t++) begin
+      if (pick_tid == tid_t'(t)) begin
+        d1_lane_nxt = group_lane[t];
+        d1_queue_cnt_nxt = group_queue_cnt[t];
+        d1_issue_cnt_nxt = group_issue_cnt[t];
+      end
+    end
+  end
+
+  // D1
+  seq_t d1_seq;
+
+  always_comb begin
+    d1_seq = i_rob_alloc_seq[0];
+    for (int t = 1; t < NUM_THREADS; t++) begin
+      if (d1_tid_r == tid_t'(t)) begin
+        d1_seq = i_rob_alloc_seq[t];
+      end
+    end
+  end
+
+  assign o_d1_valid = d1_live;
+  assign o_d1_tid = d1_tid_r;
+  assign o_d1_seq = d1_seq;
+  assign o_rob_alloc = d1_live;
+  assign o_rob_alloc_tid = d1_tid_r;
+
+  always_comb begin
+    for (int l = 0; l < RENAME_W; l++) begin
+      o_d1_lane[l] = d1_lane_r[l];
+      o_d1_lane[l].valid = d1_live && d1_lane_r[l].valid;
+      o_fl_alloc[l] = o_d1_lane[l].valid && d1_lane_r[l].uop.dst.valid;
+      o_fl_alloc_fp[l] = o_fl_alloc[l] && d1_lane_r[l].uop.dst.fp;
+    end
+  end
+
+  // renamed group into D2
+  rob_wr_t [RENAME_W-1:0] rob_wr_nxt;
+  iq_uop_t [RENAME_W-1:0] iq_uop_nxt;
+
+  always_comb begin
+    for (int l = 0; l < RENAME_W; l++) begin
+      rob_wr_nxt[l].valid = d1_lane_r[l].valid;
+      rob_wr_nxt[l].inst_end = d1_lane_r[l].uop.inst_end;
+      rob_wr_nxt[l].cls = d1_lane_r[l].uop.cls;
+      rob_wr_nxt[l].nonretry = d1_lane_r[l].uop.nonretry;
+      rob_wr_nxt[l].done = d1_lane_r[l].no_issue;
+      rob_wr_nxt[l].exc = d1_lane_r[l].uop.exc;
+      rob_wr_nxt[l].cause = d1_lane_r[l].uop.cause;
+      rob_wr_nxt[l].dst_valid = d1_lane_r[l].uop.dst.valid;
+      rob_wr_nxt[l].dst_fp = d1_lane_r[l].uop.dst.fp;
+      rob_wr_nxt[l].dst_arch = d1_lane_r[l].uop.dst.idx;
+      rob_wr_nxt[l].new_tag = i_fl_new_tag[l];
+      rob_wr_nxt[l].prev_tag = i_rat_prev_tag[l];
+
+      iq_uop_nxt[l].tid = d1_tid_r;
+      iq_uop_nxt[l].rob = {i_rob_alloc_row, LANE_W'(l)};
+      iq_uop_nxt[l].seq = d1_seq + SEQ_W'(l);
+      iq_uop_nxt[l].cls = d1_lane_r[l].uop.cls;
+      iq_uop_nxt[l].ctrl = d1_lane_r[l].uop.ctrl;
+      iq_uop_nxt[l].imm = d1_lane_r[l].uop.imm;
+      iq_uop_nxt[l].pc = d1_lane_r[l].uop.pc;
+      for (int s = 0; s < NUM_SRC; s++) begin
+        iq_uop_nxt[l].src_valid[s] = d1_lane_r[l].uop.src[s].valid;
+      end
+      iq_uop_nxt[l].src = i_rat_src_tag[l];
+      iq_uop_nxt[l].src_ready = i_rat_src_ready[l];
+      iq_uop_nxt[l].src_poison = i_rat_src_poison[l];
+      iq_uop_nxt[l].dst_valid = d1_lane_r[l].uop.dst.valid;
+      iq_uop_nxt[l].dst = i_fl_new_tag[l];
+      iq_uop_nxt[l].at_head = d1_lane_r[l].uop.nonretry;
+    end
+  end
+
+  // next cycle's D1 and D2 lanes
+  logic [ NUM_QUEUES-1:0][PIPE_W-1:0] pipe_queue_nxt;
+  logic [NUM_THREADS-1:0][PIPE_W-1:0] pipe_thread_nxt;
+  logic [NUM_THREADS-1:0]             d1_thread_nxt;
+
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      pipe_queue_nxt[q] = PIPE_W'(pick_valid ? d1_queue_cnt_nxt[q] : '0)
+          + PIPE_W'(d1_live ? d1_queue_cnt_r[q] : '0);
+    end
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      d1_thread_nxt[t] = pick_valid && (pick_tid == tid_t'(t));
+      pipe_thread_nxt[t] = PIPE_W'(d1_thread_nxt[t] ? d1_issue_cnt_nxt : '0)
+          + PIPE_W'((d1_live && d1_thread_r[t]) ? d1_issue_cnt_r : '0);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      d1_valid_r    <= 1'b0;
+      d1_tid_r      <= '0;
+      d1_thread_r   <= '0;
+      d2_valid_r    <= 1'b0;
+      d2_tid_r      <= '0;
+      pipe_queue_r  <= '0;
+      pipe_thread_r <= '0;
+    end else begin
+      d1_valid_r    <= pick_valid;
+      d1_tid_r      <= pick_tid;
+      d1_thread_r   <= d1_thread_nxt;
+      d2_valid_r    <= d1_live;
+      d2_tid_r      <= d1_tid_r;
+      pipe_queue_r  <= pipe_queue_nxt;
+      pipe_thread_r <= pipe_thread_nxt;
+    end
+  end
+
+  // payload moves every cycle and is qualified by the stage valid
+  always_ff @(posedge i_clk) begin
+    d1_lane_r   <= d1_lane_nxt;
+    d1_queue_cnt_r <= d1_queue_cnt_nxt;
+    d1_issue_cnt_r <= d1_issue_cnt_nxt;
+    d2_row_r    <= i_rob_alloc_row;
+    d2_rob_wr_r <= rob_wr_nxt;
+    d2_iq_uop_r <= iq_uop_nxt;
+    d2_iq_wr_r  <= d1_iq_wr;
+  end
+
+  // D2
+  assign o_rob_wr_valid = d2_live;
+  assign o_rob_wr_tid = d2_tid_r;
+  assign o_rob_wr_row = d2_row_r;
+  assign o_iq_wr_valid = d2_live ? d2_iq_wr_r : '0;
+  assign o_iq_wr_uop = d2_iq_uop_r;
+
+  always_comb begin
+    for (int l = 0; l < RENAME_W; l++) begin
+      o_rob_wr[l] = d2_rob_wr_r[l];
+      o_rob_wr[l].valid = d2_live && d2_rob_wr_r[l].valid;
+      o_rob_wr_pc[l] = d2_iq_uop_r[l].pc;
+    end
+  end
+
+  // the kill sequence is not needed because D0 to D2 hold only micro-ops younger
+  // than any kill, and kept rows are the reorder buffer's concern
+  logic unused_kill;
+  logic unused_rob_cap;
+
+  always_comb begin
+    unused_kill = 1'b0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      unused_kill ^= ^{i_kill[t].seq, i_kill[t].keep_rows};
+    end
+  end
+
+  // the reorder-buffer cap is compared in whole rows
+  always_comb begin
+    unused_rob_cap = 1'b0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      unused_rob_cap ^= ^i_caps[t].rob_cap[LANE_W-1:0];
+    end
+  end
+
+`ifndef SYNTHESIS
+  // taken group as registered into D1
+  logic [NUM_THREADS-1:0]             ready_any;
+  logic [   RENAME_W-1:0]             taken;
+  logic [   RENAME_W-1:0]             taken_branch;
+  logic                               taken_ends_inst;
+  logic                               taken_nonretry_alone;
+  logic [     PIPE_W-1:0]             taken_int;
+  logic [     PIPE_W-1:0]             taken_fp;
+  logic [     PIPE_W-1:0]             taken_issue;
+  logic [ NUM_QUEUES-1:0][PIPE_W-1:0] taken_queue;
+  logic [ NUM_QUEUES-1:0][PIPE_W-1:0] written_queue;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      ready_any[t] = |o_dec_ready[t];
+    end
+    taken_ends_inst = 1'b1;
+    taken_nonretry_alone = 1'b1;
+    taken_int = '0;
+    taken_fp = '0;
+    taken_issue = '0;
+    taken_queue = '0;
+    written_queue = '0;
+    for (int l = 0; l < RENAME_W; l++) begin
+      taken[l] = pick_valid && d1_lane_nxt[l].valid;
+      taken_branch[l] = taken[l] && (d1_lane_nxt[l].uop.cls == CL_BR);
+      if (taken[l]) begin
+        taken_ends_inst = d1_lane_nxt[l].uop.inst_end;
+      end
+      if (taken[l] && d1_lane_nxt[l].uop.nonretry && ((l != 0) || taken[1])) begin
+        taken_nonretry_alone = 1'b0;
+      end
+      taken_int += PIPE_W'(taken[l] && d1_lane_nxt[l].uop.dst.valid && !d1_lane_nxt[l].uop.dst.fp);
+      taken_fp += PIPE_W'(taken[l] && d1_lane_nxt[l].uop.dst.valid && d1_lane_nxt[l].uop.dst.fp);
+      taken_issue += PIPE_W'(taken[l] && !d1_lane_nxt[l].no_issue);
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        taken_queue[q] += PIPE_W'(taken[l] && !d1_lane_nxt[l].no_issue
+            && (d1_lane_nxt[l].iq_sel == 2'(q)));
+        written_queue[q] += PIPE_W'(o_iq_wr_valid[q][l]);
+      end
+    end
+  end
+
+  logic [PIPE_W-1:0] d1_lane_issue;
+
+  always_comb begin
+    d1_lane_issue = '0;
+    for (int l = 0; l < RENAME_W; l++) begin
+      d1_lane_issue += PIPE_W'(d1_lane_r[l].valid && !d1_lane_r[l].no_issue);
+    end
+  end
+
+  logic [NUM_QUEUES-1:0][PIPE_W-1:0] d1_lane_queue;
+
+  always_comb begin
+    d1_lane_queue = '0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      for (int l = 0; l < RENAME_W; l++) begin
+        d1_lane_queue[q] += PIPE_W'(d1_iq_wr[q][l]);
+      end
+    end
+  end
+
+  a_d1_issue_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      d1_valid_r |-> (d1_lane_issue == PIPE_W'(d1_issue_cnt_r)));
+
+  a_no_ready_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> (o_dec_ready == '0));
+
+  a_one_thread_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(ready_any));
+
+  a_group_ends_inst :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) taken_ends_inst);
+
+  a_group_one_branch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(taken_branch));
+
+  a_group_nonretry_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) taken_nonretry_alone);
+
+  a_rob_row_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pick_valid |-> (i_rob_free_rows != '0));
+
+  a_int_regs :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      taken_int <= PIPE_W'(i_fl_avail[DOM_INT]));
+
+  if (FP_EN) begin : g_assert_fp
+    a_fp_regs :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        taken_fp <= PIPE_W'(i_fl_avail[DOM_FP]));
+  end else begin : g_assert_no_fp
+    a_no_fp_regs :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) taken_fp == '0);
+  end
+
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_assert_queue
+    a_queue_room :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (IQ_CNT_W'(taken_queue[q]) + IQ_CNT_W'(pipe_queue_r[q])) <= i_iq_free[q]);
+
+    a_queue_count :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        ((d1_live ? d1_lane_queue[q] : '0) + written_queue[q]) <= pipe_queue_r[q]);
+
+    a_queue_count_exact :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (i_kill == '0) |-> ((d1_valid_r ? d1_lane_queue[q] : '0) + written_queue[q])
+        == pipe_queue_r[q]);
+
+    a_queue_write :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        IQ_CNT_W'(written_queue[q]) <= i_iq_free[q]);
+  end
+
+  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_assert_thread
+    for (genvar l = 1; l < RENAME_W; l++) begin : g_lane
+      a_ready_prefix :
+      assert property (@(posedge i_clk) o_dec_ready[t][l] |-> o_dec_ready[t][l-1]);
+    end
+
+    a_ready_valid :
+    assert property (@(posedge i_clk) (o_dec_ready[t] & ~i_dec_valid[t]) == '0);
+
+    a_no_take_killed :
+    assert property (@(posedge i_clk) i_kill[t].valid || i_rename_block[t] |->
+        (o_dec_ready[t] == '0));
+
+    a_no_write_killed :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_kill[t].valid |->
+        !(o_d1_valid && (o_d1_tid == tid_t'(t)))
+        && !(o_rob_alloc && (o_rob_alloc_tid == tid_t'(t)))
+        && !(o_rob_wr_valid && (o_rob_wr_tid == tid_t'(t)))
+        && !((o_iq_wr_valid != '0) && (d2_tid_r == tid_t'(t))));
+
+    a_iq_cap :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        pick_valid && (pick_tid == tid_t'(t)) |->
+        (occupancy[t] + OCC_W'(pipe_thread_r[t]) + OCC_W'(taken_issue))
+        <= OCC_W'(i_caps[t].iq_cap));
+
+    a_rob_cap :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        pick_valid && (pick_tid == tid_t'(t)) |->
+        ((10'(rows_held[t]) + 10'd1) * 10'(RENAME_W)) <= 10'(i_caps[t].rob_cap));
+  end
+
+  a_d1_lane_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_d1_valid |-> o_d1_lane[0].valid);
+
+  for (genvar l = 1; l < RENAME_W; l++) begin : g_assert_d1_lane
+    a_d1_lanes_prefix :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_d1_lane[l].valid |-> o_d1_lane[l-1].valid);
+  end
+
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_assert_d1_count
+    a_d1_queue_count :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        d1_valid_r |-> (d1_lane_queue[q] == PIPE_W'(d1_queue_cnt_r[q])));
+  end
+
+  a_fl_alloc_in_d1 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_fl_alloc != '0) |-> o_d1_valid);
+
+  a_fl_alloc_fp_lane :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_fl_alloc_fp & ~o_fl_alloc) == '0);
+`endif
 
 endmodule
