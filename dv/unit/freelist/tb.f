@@ -1,0 +1,1 @@
+dv/unit/freelist/tb_freelist.sv

@@ -1,0 +1,1213 @@
+module tb_freelist;
+  import wb_pkg::*;
+
+  localparam int DOMS = NUM_DOMAINS;
+  localparam int OWN_FREE = 0;
+  localparam int OWN_INFLIGHT = 1;
+  localparam int OWN_COMMITTED = 2;
+  localparam int OWN_SHADOW = 3;
+  localparam int ROB_CAP = 96;
+  localparam int SEQ_MOD = 1 << SEQ_W;
+
+  function automatic int pregs_of(int d);
+    return (d == DOM_FP) ? FP_PREGS : INT_PREGS;
+  endfunction
+
+  logic                                                          clk;
+  logic                                                          rst_n;
+  logic                                                          alloc_valid;
+  tid_t                                                          alloc_tid;
+  logic        [   RENAME_W-1:0]                                 alloc_lane;
+  logic        [   RENAME_W-1:0]                                 alloc_fp;
+  ptag_t       [   RENAME_W-1:0]                                 new_tag;
+  logic        [NUM_DOMAINS-1:0][            2:0]                avail;
+  logic                                                          ckpt_alloc;
+  tid_t                                                          ckpt_alloc_tid;
+  ckpt_id_t                                                      ckpt_alloc_id;
+  logic        [     LANE_W-1:0]                                 ckpt_alloc_lane;
+  logic                                                          ckpt_restore;
+  tid_t                                                          ckpt_restore_tid;
+  ckpt_id_t                                                      ckpt_restore_id;
+  ckpt_mask_t  [NUM_THREADS-1:0]                                 ckpt_free;
+  logic        [NUM_THREADS-1:0]                                 inflight_release;
+  logic                                                          walk_valid;
+  tid_t                                                          walk_tid;
+  walk_lane_t  [     WALK_W-1:0]                                 walk_lane;
+  retire_map_t [   RETIRE_W-1:0]                                 retire;
+  seq_t        [NUM_THREADS-1:0]                                 harden_seq;
+  logic        [NUM_DOMAINS-1:0][     SHADOW_W:0]                shadow_room;
+  ptag_t       [NUM_THREADS-1:0][NUM_DOMAINS-1:0][ARCH_REGS-1:0] cmap;
+  err_rpt_t                                                      err;
+
+  wb_freelist dut (
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_alloc_valid     (alloc_valid),
+      .i_alloc_tid       (alloc_tid),
+      .i_alloc_lane      (alloc_lane),
+      .i_alloc_fp        (alloc_fp),
+      .o_new_tag         (new_tag),
+      .o_avail           (avail),
+      .i_ckpt_alloc      (ckpt_alloc),
+      .i_ckpt_alloc_tid  (ckpt_alloc_tid),
+      .i_ckpt_alloc_id   (ckpt_alloc_id),
+      .i_ckpt_alloc_lane (ckpt_alloc_lane),
+      .i_ckpt_restore    (ckpt_restore),
+      .i_ckpt_restore_tid(ckpt_restore_tid),
+      .i_ckpt_restore_id (ckpt_restore_id),
+      .i_ckpt_free       (ckpt_free),
+      .i_inflight_release(inflight_release),
+      .i_walk_valid      (walk_valid),
+      .i_walk_tid        (walk_tid),
+      .i_walk_lane       (walk_lane),
+      .i_retire          (retire),
+      .i_harden_seq      (harden_seq),
+      .o_shadow_room     (shadow_room),
+      .o_cmap            (cmap),
+      .o_err             (err)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // free registers as the design holds them, vector and queue
+  logic [DOMS-1:0][MAX_PREGS-1:0] design_free;
+
+  for (genvar d = 0; d < DOMS; d++) begin : g_peek
+    assign design_free[d] = MAX_PREGS'(dut.g_domain[d].u_domain.u_pool.own_free);
+  end
+
+  // reference model
+  typedef struct {
+    int seq;
+    bit dst;
+    bit fp;
+    int arch;
+    int new_tag;
+    int prev_tag;
+    bit branch;
+    int ckpt;
+    bit resolved;
+  } uop_t;
+
+  typedef struct {
+    int tid;
+    int seq;
+    int prev_tag;
+  } shadow_t;
+
+  uop_t        rob              [NUM_THREADS] [        $];
+  uop_t        walk_list        [NUM_THREADS] [        $];
+  shadow_t     shadow_q         [       DOMS] [        $];
+  int          owner            [       DOMS] [MAX_PREGS];
+  int          owner_tid        [       DOMS] [MAX_PREGS];
+  int          cmap_m           [NUM_THREADS] [     DOMS] [ARCH_REGS];
+  bit          ck_live          [NUM_THREADS] [ NUM_CKPT];
+  bit          ck_mask          [NUM_THREADS] [ NUM_CKPT] [     DOMS] [MAX_PREGS];
+  int          retire_pt        [NUM_THREADS];
+  int          r_hist           [NUM_THREADS] [        $];
+  int          row_cnt          [NUM_THREADS];
+  int          avail_m          [       DOMS];
+
+  // plan of the next cycle
+  bit          p_rename;
+  int          p_rename_tid;
+  int          p_lanes;
+  bit          p_dst            [   RENAME_W];
+  bit          p_fp             [   RENAME_W];
+  int          p_arch           [   RENAME_W];
+  int          p_branch_lane;
+  bit          p_ckpt;
+  bit          p_retire;
+  int          p_retire_tid;
+  int          p_retire_n;
+  bit          p_resolve;
+  int          p_resolve_tid;
+  int          p_resolve_idx;
+  bit          p_mispredict;
+  bit          p_release        [NUM_THREADS];
+
+  // observed results
+  int          granted          [       DOMS];
+  int          retired_n;
+  int          room_seen        [       DOMS];
+  int          avail_seen       [       DOMS];
+  int          errors;
+  int          passed;
+  int          failed;
+  int          cycle_cnt;
+  int          freed_by_release;
+  int          cnt_alloc;
+  int          cnt_retire;
+  int          cnt_restore;
+  int          cnt_walk;
+  int          cnt_release;
+  int unsigned rng;
+
+  // loop bounds held in variables keep the simulator from unrolling the model
+  int          n_threads;
+  int          n_doms;
+  int          n_ckpt;
+  int          n_arch;
+  int          n_lanes;
+  int          n_max_pregs;
+
+  function automatic int rnd(int n);
+    rng = rng ^ (rng << 13);
+    rng = rng ^ (rng >> 17);
+    rng = rng ^ (rng << 5);
+    return (n <= 1) ? 0 : int'(rng % n);
+  endfunction
+
+  function automatic void fail(string msg);
+    errors++;
+    if (errors < 20) begin
+      $display("  error at cycle %0d: %s", cycle_cnt, msg);
+    end
+  endfunction
+
+  function automatic int harden_of(int t);
+    int n;
+    n = r_hist[t].size();
+    return (n >= HARDEN_DELAY) ? r_hist[t][n-HARDEN_DELAY] : SEQ_MOD - 1;
+  endfunction
+
+  function automatic int free_count(int d);
+    int n;
+    n = 0;
+    for (int r = 0; r < pregs_of(d); r++) begin
+      n += int'(owner[d][r] == OWN_FREE);
+    end
+    return n;
+  endfunction
+
+  function automatic void clear_plan();
+    p_rename      = 1'b0;
+    p_lanes       = 0;
+    p_branch_lane = -1;
+    p_ckpt        = 1'b0;
+    p_retire      = 1'b0;
+    p_retire_n    = 0;
+    p_resolve     = 1'b0;
+    p_mispredict  = 1'b0;
+    for (int l = 0; l < n_lanes; l++) begin
+      p_dst[l]  = 1'b0;
+      p_fp[l]   = 1'b0;
+      p_arch[l] = 1;
+    end
+    for (int t = 0; t < n_threads; t++) begin
+      p_release[t] = 1'b0;
+    end
+  endfunction
+
+  function automatic void model_reset();
+    for (int d = 0; d < n_doms; d++) begin
+      shadow_q[d].delete();
+      avail_m[d] = RENAME_W;
+      for (int r = 0; r < n_max_pregs; r++) begin
+        owner[d][r]     = (r < ARCH_REGS * NUM_THREADS) ? OWN_COMMITTED : OWN_FREE;
+        owner_tid[d][r] = r / ARCH_REGS;
+      end
+    end
+    for (int t = 0; t < n_threads; t++) begin
+      rob[t].delete();
+      walk_list[t].delete();
+      r_hist[t].delete();
+      retire_pt[t] = SEQ_MOD - 1;
+      row_cnt[t]   = 0;
+      for (int d = 0; d < n_doms; d++) begin
+        for (int a = 0; a < n_arch; a++) begin
+          cmap_m[t][d][a] = ARCH_REGS * t + a;
+        end
+      end
+      for (int c = 0; c < n_ckpt; c++) begin
+        ck_live[t][c] = 1'b0;
+        for (int d = 0; d < n_doms; d++) begin
+          for (int r = 0; r < n_max_pregs; r++) begin
+            ck_mask[t][c][d][r] = 1'b0;
+          end
+        end
+      end
+    end
+  endfunction
+
+  // a register leaves the in-flight state
+  function automatic void leave_inflight(int t, int d, int r, int to);
+    if (owner[d][r] != OWN_INFLIGHT || owner_tid[d][r] != t) begin
+      fail($sformatf(
+           "dom %0d reg %0d leaves flight but owner %0d tid %0d", d, r, owner[d][r], owner_tid[d][r]
+           ));
+    end
+    owner[d][r] = to;
+    owner_tid[d][r] = t;
+    for (int c = 0; c < n_ckpt; c++) begin
+      ck_mask[t][c][d][r] = 1'b0;
+    end
+  endfunction
+
+  function automatic int first_free_ckpt(int t);
+    for (int c = 0; c < n_ckpt; c++) begin
+      if (!ck_live[t][c]) begin
+        return c;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic int prev_of(int t, bit fp, int arch);
+    int p;
+    p = cmap_m[t][int'(fp)][arch];
+    foreach (rob[t][i]) begin
+      if (rob[t][i].dst && rob[t][i].fp == fp && rob[t][i].arch == arch) begin
+        p = rob[t][i].new_tag;
+      end
+    end
+    return p;
+  endfunction
+
+  function automatic void clear_inputs();
+    alloc_valid      = 1'b0;
+    alloc_tid        = '0;
+    alloc_lane       = '0;
+    alloc_fp         = '0;
+    ckpt_alloc       = 1'b0;
+    ckpt_alloc_tid   = '0;
+    ckpt_alloc_id    = '0;
+    ckpt_alloc_lane  = '0;
+    ckpt_restore     = 1'b0;
+    ckpt_restore_tid = '0;
+    ckpt_restore_id  = '0;
+    ckpt_free        = '0;
+    inflight_release = '0;
+    walk_valid       = 1'b0;
+    walk_tid         = '0;
+    walk_lane        = '0;
+    retire           = '0;
+    harden_seq       = '0;
+  endfunction
+
+  function automatic void idle_inputs();
+    clear_inputs();
+    for (int t = 0; t < n_threads; t++) begin
+      harden_seq[t] = seq_t'(harden_of(t));
+    end
+  endfunction
+
+  // one clock cycle of stimulus, model and checks
+  task automatic cycle();
+    int kill_from[NUM_THREADS];
+    bit restore_now;
+    int restore_t;
+    int restore_c;
+    int walk_t;
+    int pops[DOMS];
+    int pushes[DOMS];
+    bit stop;
+    int lane;
+    uop_t u;
+    uop_t killed[$];
+
+    clear_inputs();
+    for (int t = 0; t < n_threads; t++) begin
+      kill_from[t]  = -1;
+      harden_seq[t] = seq_t'(harden_of(t));
+    end
+    for (int d = 0; d < n_doms; d++) begin
+      granted[d] = 0;
+      pushes[d]  = 0;
+    end
+    retired_n   = 0;
+    restore_now = 1'b0;
+    restore_t   = 0;
+    restore_c   = 0;
+
+    // branch resolution
+    if (p_resolve && p_resolve_idx < rob[p_resolve_tid].size()) begin
+      u = rob[p_resolve_tid][p_resolve_idx];
+      rob[p_resolve_tid][p_resolve_idx].resolved = 1'b1;
+      rob[p_resolve_tid][p_resolve_idx].ckpt = -1;
+      if (!p_mispredict) begin
+        if (u.ckpt >= 0) begin
+          ckpt_free[p_resolve_tid][u.ckpt] = 1'b1;
+        end
+      end else begin
+        kill_from[p_resolve_tid] = p_resolve_idx + 1;
+        if (u.ckpt >= 0) begin
+          restore_now = 1'b1;
+          restore_t = p_resolve_tid;
+          restore_c = u.ckpt;
+          ckpt_free[p_resolve_tid][u.ckpt] = 1'b1;
+        end
+      end
+    end
+    for (int t = 0; t < n_threads; t++) begin
+      if (p_release[t]) begin
+        kill_from[t] = 0;
+        inflight_release[t] = 1'b1;
+        cnt_release++;
+      end
+    end
+
+    // kills, younger checkpoints go with their branches
+    for (int t = 0; t < n_threads; t++) begin
+      if (kill_from[t] >= 0) begin
+        killed.delete();
+        while (rob[t].size() > kill_from[t]) begin
+          u = rob[t].pop_back();
+          killed.push_back(u);
+          if (u.ckpt >= 0) begin
+            ckpt_free[t][u.ckpt] = 1'b1;
+          end
+        end
+        if (p_release[t] || (restore_now && restore_t == t)) begin
+          walk_list[t].delete();
+        end else begin
+          foreach (killed[i]) begin
+            if (killed[i].dst) begin
+              walk_list[t].push_back(killed[i]);
+            end
+          end
+        end
+      end
+    end
+    if (restore_now) begin
+      cnt_restore++;
+      ckpt_restore     = 1'b1;
+      ckpt_restore_tid = tid_t'(restore_t);
+      ckpt_restore_id  = ckpt_id_t'(restore_c);
+    end
+
+    // one walk row, youngest entries first, lane 0 oldest
+    walk_t = -1;
+    for (int t = n_threads - 1; t >= 0; t--) begin
+      if (walk_list[t].size() > 0 && kill_from[t] < 0) begin
+        walk_t = t;
+      end
+    end
+    if (walk_t >= 0) begin
+      int n;
+      n = (walk_list[walk_t].size() < WALK_W) ? walk_list[walk_t].size() : WALK_W;
+      walk_valid = 1'b1;
+      cnt_walk++;
+      walk_tid = tid_t'(walk_t);
+      for (int i = 0; i < n; i++) begin
+        u                        = walk_list[walk_t].pop_front();
+        lane                     = n - 1 - i;
+        walk_lane[lane].valid    = 1'b1;
+        walk_lane[lane].fp       = u.fp;
+        walk_lane[lane].arch     = areg_t'(u.arch);
+        walk_lane[lane].new_tag  = {u.fp, preg_t'(u.new_tag)};
+        walk_lane[lane].prev_tag = {u.fp, preg_t'(u.prev_tag)};
+      end
+    end
+
+    // rename group, lanes beyond the availability carry no destination
+    if (p_rename) begin
+      int want[DOMS];
+      for (int d = 0; d < n_doms; d++) want[d] = 0;
+      for (int l = 0; l < p_lanes; l++) begin
+        if (p_dst[l]) begin
+          if (want[int'(p_fp[l])] >= avail_m[int'(p_fp[l])]) begin
+            p_dst[l] = 1'b0;
+          end else begin
+            want[int'(p_fp[l])]++;
+          end
+        end
+      end
+      alloc_valid = 1'b1;
+      alloc_tid   = tid_t'(p_rename_tid);
+      for (int l = 0; l < p_lanes; l++) begin
+        alloc_lane[l] = p_dst[l];
+        alloc_fp[l]   = p_fp[l];
+      end
+    end
+    #1;
+
+    // shadow pops and room
+    for (int d = 0; d < n_doms; d++) begin
+      int depth_before;
+      depth_before = shadow_q[d].size();
+      pops[d] = 0;
+      while (pops[d] < RETIRE_W && shadow_q[d].size() > 0) begin
+        shadow_t e;
+        e = shadow_q[d][0];
+        if (seq_older(seq_t'(harden_seq[e.tid]), seq_t'(e.seq))) begin
+          break;
+        end
+        void'(shadow_q[d].pop_front());
+        if (owner[d][e.prev_tag] != OWN_SHADOW) begin
+          fail($sformatf("pop of dom %0d reg %0d not in shadow", d, e.prev_tag));
+        end
+        owner[d][e.prev_tag] = OWN_FREE;
+        pops[d]++;
+      end
+      room_seen[d] = int'(shadow_room[d]);
+      if (room_seen[d] != SHADOW_DEPTH - depth_before + pops[d]) begin
+        fail($sformatf(
+             "dom %0d shadow room %0d, expected %0d",
+             d,
+             room_seen[d],
+             SHADOW_DEPTH - depth_before + pops[d]
+             ));
+      end
+    end
+
+    // retire from the head, within the room
+    if (p_retire && kill_from[p_retire_tid] != 0) begin
+      int t;
+      t = p_retire_tid;
+      lane = 0;
+      stop = 1'b0;
+      while (!stop && lane < p_retire_n && lane < RETIRE_W && rob[t].size() > 0) begin
+        u = rob[t][0];
+        if ((u.branch && !u.resolved) || (kill_from[t] == 0)) begin
+          stop = 1'b1;
+        end else if (u.dst && pushes[int'(u.fp)] >= room_seen[int'(u.fp)]) begin
+          stop = 1'b1;
+        end else begin
+          void'(rob[t].pop_front());
+          if (u.dst) begin
+            retire[lane].valid    = 1'b1;
+            retire[lane].tid      = tid_t'(t);
+            retire[lane].seq      = seq_t'(u.seq);
+            retire[lane].fp       = u.fp;
+            retire[lane].arch     = areg_t'(u.arch);
+            retire[lane].new_tag  = {u.fp, preg_t'(u.new_tag)};
+            retire[lane].prev_tag = {u.fp, preg_t'(u.prev_tag)};
+            pushes[int'(u.fp)]++;
+            leave_inflight(t, int'(u.fp), u.new_tag, OWN_COMMITTED);
+            if (owner[int'(u.fp)][u.prev_tag] != OWN_COMMITTED) begin
+              fail($sformatf("retire prev reg %0d not committed", u.prev_tag));
+            end
+            owner[int'(u.fp)][u.prev_tag] = OWN_SHADOW;
+            cmap_m[t][int'(u.fp)][u.arch] = u.new_tag;
+            shadow_q[int'(u.fp)].push_back('{tid: t, seq: u.seq, prev_tag: u.prev_tag});
+          end
+          retire_pt[t] = u.seq;
+          cnt_retire++;
+          lane++;
+          retired_n++;
+        end
+      end
+    end
+
+    // walk frees
+    if (walk_t >= 0) begin
+      for (int l = 0; l < n_lanes; l++) begin
+        if (walk_lane[l].valid) begin
+          leave_inflight(walk_t, int'(walk_lane[l].fp), int'(walk_lane[l].new_tag[PREG_W-1:0]),
+                         OWN_FREE);
+        end
+      end
+    end
+
+    // checkpoint restore and in-flight release
+    freed_by_release = 0;
+    if (restore_now) begin
+      for (int d = 0; d < n_doms; d++) begin
+        for (int r = 0; r < pregs_of(d); r++) begin
+          if (ck_mask[restore_t][restore_c][d][r]) begin
+            leave_inflight(restore_t, d, r, OWN_FREE);
+            freed_by_release++;
+          end
+        end
+      end
+    end
+    for (int t = 0; t < n_threads; t++) begin
+      if (p_release[t]) begin
+        for (int d = 0; d < n_doms; d++) begin
+          for (int r = 0; r < pregs_of(d); r++) begin
+            if (owner[d][r] == OWN_INFLIGHT && owner_tid[d][r] == t) begin
+              leave_inflight(t, d, r, OWN_FREE);
+              freed_by_release++;
+            end
+          end
+        end
+      end
+    end
+
+    // every register of a killed micro-op is free or waits for the walk
+    for (int t = 0; t < n_threads; t++) begin
+      if (kill_from[t] >= 0) begin
+        for (int d = 0; d < n_doms; d++) begin
+          for (int r = 0; r < pregs_of(d); r++) begin
+            if (owner[d][r] == OWN_INFLIGHT && owner_tid[d][r] == t) begin
+              bit found;
+              found = 1'b0;
+              foreach (rob[t][i]) begin
+                found |= rob[t][i].dst && rob[t][i].fp == (d == DOM_FP) && rob[t][i].new_tag == r;
+              end
+              foreach (walk_list[t][i]) begin
+                found |= walk_list[t][i].fp == (d == DOM_FP) && walk_list[t][i].new_tag == r;
+              end
+              if (!found) begin
+                fail($sformatf("dom %0d reg %0d of a killed micro-op left in flight", d, r));
+              end
+            end
+          end
+        end
+      end
+    end
+
+    // allocation
+    if (p_rename) begin
+      int t;
+      int ck;
+      t  = p_rename_tid;
+      ck = -1;
+      if (p_branch_lane >= 0 && p_ckpt) begin
+        ck = first_free_ckpt(t);
+      end
+      for (int l = 0; l < p_lanes; l++) begin
+        u.seq      = (row_cnt[t] * RENAME_W + l) % SEQ_MOD;
+        u.dst      = p_dst[l];
+        u.fp       = p_fp[l];
+        u.arch     = p_arch[l];
+        u.branch   = (l == p_branch_lane);
+        u.ckpt     = u.branch ? ck : -1;
+        u.resolved = 1'b0;
+        u.new_tag  = 0;
+        u.prev_tag = 0;
+        if (u.dst) begin
+          int d;
+          d = int'(u.fp);
+          u.prev_tag = prev_of(t, u.fp, u.arch);
+          u.new_tag = int'(new_tag[l][PREG_W-1:0]);
+          if (new_tag[l][PTAG_W-1] != u.fp) begin
+            fail($sformatf("lane %0d tag %0h has the wrong domain", l, new_tag[l]));
+          end
+          if (u.new_tag >= pregs_of(d) || owner[d][u.new_tag] != OWN_FREE) begin
+            fail($sformatf(
+                 "lane %0d allocated dom %0d reg %0d owned by %0d",
+                 l,
+                 d,
+                 u.new_tag,
+                 owner[d][u.new_tag]
+                 ));
+          end
+          if (granted[d] >= avail_m[d]) begin
+            fail($sformatf("lane %0d allocates beyond the availability", l));
+          end
+          owner[d][u.new_tag]     = OWN_INFLIGHT;
+          owner_tid[d][u.new_tag] = t;
+          granted[d]++;
+          cnt_alloc++;
+          for (int c = 0; c < n_ckpt; c++) begin
+            if (ck_live[t][c]) begin
+              ck_mask[t][c][d][u.new_tag] = 1'b1;
+            end
+          end
+          if (ck >= 0 && l > p_branch_lane) begin
+            ck_mask[t][ck][d][u.new_tag] = 1'b1;
+          end
+        end
+        rob[t].push_back(u);
+      end
+      row_cnt[t]++;
+      if (ck >= 0) begin
+        ckpt_alloc      = 1'b1;
+        ckpt_alloc_tid  = tid_t'(t);
+        ckpt_alloc_id   = ckpt_id_t'(ck);
+        ckpt_alloc_lane = LANE_W'(p_branch_lane);
+      end
+    end
+    #1;
+
+    for (int d = 0; d < n_doms; d++) begin
+      avail_seen[d] = int'(avail[d]);
+      if (avail_seen[d] > RENAME_W || avail_seen[d] > free_count(d)) begin
+        fail($sformatf("dom %0d avail %0d with %0d free", d, avail_seen[d], free_count(d)));
+      end
+    end
+
+    // checkpoint live state after this cycle
+    for (int t = 0; t < n_threads; t++) begin
+      for (int c = 0; c < n_ckpt; c++) begin
+        if (ckpt_free[t][c]) begin
+          ck_live[t][c] = 1'b0;
+          for (int d = 0; d < n_doms; d++) begin
+            for (int r = 0; r < n_max_pregs; r++) begin
+              ck_mask[t][c][d][r] = 1'b0;
+            end
+          end
+        end
+      end
+      if (ckpt_alloc && int'(ckpt_alloc_tid) == t) begin
+        ck_live[t][int'(ckpt_alloc_id)] = 1'b1;
+      end
+      r_hist[t].push_back(retire_pt[t]);
+      if (r_hist[t].size() > 2 * HARDEN_DELAY) begin
+        void'(r_hist[t].pop_front());
+      end
+    end
+
+    @(posedge clk);
+    cycle_cnt++;
+    #1;
+    for (int d = 0; d < n_doms; d++) begin
+      avail_m[d] = avail_seen[d];
+    end
+    check_state();
+    clear_plan();
+  endtask
+
+  // one process runs every cycle, so the large task has a single call site
+  bit step_req;
+
+  task automatic step();
+    step_req = 1'b1;
+    wait (!step_req);
+  endtask
+
+  initial begin
+    step_req = 1'b0;
+    forever begin
+      wait (step_req);
+      cycle();
+      step_req = 1'b0;
+    end
+  end
+
+  function automatic void check_state();
+    for (int d = 0; d < n_doms; d++) begin
+      for (int r = 0; r < pregs_of(d); r++) begin
+        if (design_free[d][r] != (owner[d][r] == OWN_FREE)) begin
+          fail($sformatf(
+               "dom %0d reg %0d free %0b, model owner %0d", d, r, design_free[d][r], owner[d][r]));
+        end
+      end
+    end
+    for (int t = 0; t < n_threads; t++) begin
+      for (int d = 0; d < n_doms; d++) begin
+        for (int a = 0; a < n_arch; a++) begin
+          if (cmap[t][d][a] != {d == DOM_FP, preg_t'(cmap_m[t][d][a])}) begin
+            fail($sformatf(
+                 "cmap t%0d d%0d a%0d is %0h, expected %0h", t, d, a, cmap[t][d][a], cmap_m[t][d][a]
+                 ));
+          end
+        end
+      end
+    end
+    if (err.valid) begin
+      fail($sformatf("unexpected error report, source %0d index %0d", err.src, err.index));
+    end
+  endfunction
+
+  task automatic do_reset();
+    clear_inputs();
+    clear_plan();
+    rst_n = 1'b0;
+    repeat (2) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+    model_reset();
+  endtask
+
+  // random plan for one cycle
+  function automatic void plan_random(int rename_pct, int fp_pct, int branch_pct,
+                                      int mispredict_pct, int release_pct);
+    int t;
+    int budget[DOMS];
+
+    for (int d = 0; d < n_doms; d++) begin
+      budget[d] = avail_m[d];
+    end
+
+    t = rnd(NUM_THREADS);
+    if (rnd(100) < 60 && rob[t].size() > 0) begin
+      p_resolve     = 1'b1;
+      p_resolve_tid = t;
+      p_resolve_idx = -1;
+      foreach (rob[t][i]) begin
+        if (rob[t][i].branch && !rob[t][i].resolved && p_resolve_idx < 0) begin
+          if (rnd(100) < 50 || i == rob[t].size() - 1) begin
+            p_resolve_idx = i;
+          end
+        end
+      end
+      if (p_resolve_idx < 0) begin
+        p_resolve = 1'b0;
+      end else begin
+        p_mispredict = rnd(100) < mispredict_pct;
+        if (p_mispredict && rob[t][p_resolve_idx].ckpt < 0 && walk_list[t].size() > 0) begin
+          p_mispredict = 1'b0;
+        end
+      end
+    end
+
+    for (int tt = 0; tt < n_threads; tt++) begin
+      if (rnd(1000) < release_pct * 10 && !(p_resolve && p_resolve_tid == tt)) begin
+        p_release[tt] = 1'b1;
+      end
+    end
+
+    t = rnd(NUM_THREADS);
+    if (rnd(
+            100
+        ) < rename_pct && walk_list[t].size() == 0 && rob[t].size() < ROB_CAP && !p_release[t] &&
+            !(p_resolve && p_resolve_tid == t && p_mispredict)) begin
+      p_rename     = 1'b1;
+      p_rename_tid = t;
+      p_lanes      = 1 + rnd(RENAME_W);
+      p_ckpt       = rnd(100) < 50;
+      for (int l = 0; l < p_lanes; l++) begin
+        p_fp[l]   = FP_EN && (rnd(100) < fp_pct);
+        p_arch[l] = p_fp[l] ? rnd(ARCH_REGS) : 1 + rnd(ARCH_REGS - 1);
+        p_dst[l]  = (rnd(100) < 85) && (budget[int'(p_fp[l])] > 0);
+        if (p_dst[l]) begin
+          budget[int'(p_fp[l])]--;
+        end
+        if (p_branch_lane < 0 && rnd(100) < branch_pct) begin
+          p_branch_lane = l;
+        end
+      end
+    end
+
+    p_retire     = 1'b1;
+    p_retire_tid = rnd(NUM_THREADS);
+    p_retire_n   = rnd(RENAME_W + 1);
+  endfunction
+
+  task automatic run_random(int seed, int cycles, int fp_pct, int mispredict_pct, int release_pct);
+    rng = 32'h9e3779b9 ^ seed;
+    for (int i = 0; i < cycles; i++) begin
+      plan_random(85, fp_pct, 20, mispredict_pct, release_pct);
+      step();
+    end
+  endtask
+
+  // drain a thread through retire and hardening
+  task automatic drain();
+    for (int i = 0; i < 400; i++) begin
+      clear_plan();
+      p_retire     = 1'b1;
+      p_retire_tid = i % NUM_THREADS;
+      p_retire_n   = RETIRE_W;
+      for (int t = 0; t < n_threads; t++) begin
+        foreach (rob[t][j]) begin
+          if (rob[t][j].branch && !rob[t][j].resolved && !p_resolve) begin
+            p_resolve     = 1'b1;
+            p_resolve_tid = t;
+            p_resolve_idx = j;
+          end
+        end
+      end
+      step();
+    end
+  endtask
+
+  task automatic finish_test(string name, int err_before);
+    if (errors == err_before) begin
+      passed++;
+      $display("tb_freelist: %s passed", name);
+    end else begin
+      failed++;
+      $display("tb_freelist: %s FAILED", name);
+    end
+  endtask
+
+  function automatic void plan_group(int t, int n, bit fp_mix, int branch_lane);
+    p_rename      = 1'b1;
+    p_rename_tid  = t;
+    p_lanes       = n;
+    p_branch_lane = branch_lane;
+    p_ckpt        = 1'b1;
+    for (int l = 0; l < n; l++) begin
+      p_dst[l]  = 1'b1;
+      p_fp[l]   = fp_mix;
+      p_arch[l] = 1 + rnd(ARCH_REGS - 1);
+    end
+  endfunction
+
+  // tests
+  task automatic test_reset_state();
+    int e;
+    e = errors;
+    do_reset();
+    for (int d = 0; d < n_doms; d++) begin
+      if (avail[d] != 3'(RENAME_W)) fail("avail not full after reset");
+      if (int'(shadow_room[d]) != SHADOW_DEPTH) fail("shadow room not full after reset");
+    end
+    check_state();
+    plan_group(0, RENAME_W, 1'b0, -1);
+    step();
+    if (FP_EN) begin
+      plan_group(NUM_THREADS - 1, RENAME_W, 1'b1, -1);
+      step();
+    end
+    finish_test("reset_state", e);
+  endtask
+
+  // pools smaller than the shadow queue plus the refill loop cannot sustain four a cycle
+  localparam bit LARGE_POOL = (INT_PREGS - ARCH_REGS * NUM_THREADS) >= 128;
+
+  task automatic sustained(bit fp_mix, bit mixed, string name);
+    int e;
+    int stalls;
+    int total;
+    int retire_lag;
+    retire_lag = LARGE_POOL ? 8 * RENAME_W / NUM_THREADS : 1;
+    e = errors;
+    do_reset();
+    stalls = 0;
+    total = 0;
+    rng = 32'h1234 + 32'(fp_mix);
+    for (int i = 0; i < 300; i++) begin
+      plan_group(i % NUM_THREADS, RENAME_W, fp_mix, -1);
+      if (mixed) begin
+        for (int l = 0; l < n_lanes; l++) begin
+          p_fp[l]   = FP_EN && (rnd(2) == 1);
+          p_arch[l] = p_fp[l] ? rnd(ARCH_REGS) : 1 + rnd(ARCH_REGS - 1);
+        end
+      end
+      for (int d = 0; d < n_doms; d++) begin
+        if (avail_m[d] < RENAME_W) stalls++;
+      end
+      p_retire     = 1'b1;
+      p_retire_tid = (i + 1) % NUM_THREADS;
+      p_retire_n   = (rob[p_retire_tid].size() >= retire_lag) ? RETIRE_W : 0;
+      step();
+      for (int d = 0; d < n_doms; d++) begin
+        total += granted[d];
+      end
+    end
+    $display("MEASURE %s: %0d registers in 300 cycles, %0d cycles with avail below 4", name, total,
+             stalls);
+    if (LARGE_POOL && stalls != 0) fail($sformatf("%0d cycles with avail below 4", stalls));
+    if (LARGE_POOL && total != 300 * RENAME_W) fail("groups not fully allocated");
+    drain();
+    finish_test(name, e);
+  endtask
+
+  task automatic test_shadow_rate();
+    int e;
+    int low_room;
+    int full;
+    e = errors;
+    do_reset();
+    low_room = 0;
+    full = 0;
+    for (int i = 0; i < 200; i++) begin
+      plan_group(0, RENAME_W, 1'b0, -1);
+      p_retire     = 1'b1;
+      p_retire_tid = 0;
+      p_retire_n   = (i >= 1) ? RETIRE_W : 0;
+      step();
+      if (room_seen[DOM_INT] < RETIRE_W) low_room++;
+      if (shadow_q[DOM_INT].size() == SHADOW_DEPTH) full++;
+      if (LARGE_POOL && i >= 20 && room_seen[DOM_INT] != RETIRE_W) begin
+        fail("room not exactly 4 at steady state");
+      end
+    end
+    $display("MEASURE shadow_full_rate: queue full in %0d of 200 cycles", full);
+    if (low_room != 0) fail($sformatf("%0d cycles with room below 4", low_room));
+    if (LARGE_POOL && full < 150) fail($sformatf("queue full in only %0d cycles", full));
+    drain();
+    finish_test("shadow_full_rate", e);
+  endtask
+
+  task automatic test_ckpt_exhaust();
+    int e;
+    int idx_old;
+    e = errors;
+    do_reset();
+    rng = 32'h5151;
+
+    // every group carries a branch, checkpoints run out after NUM_CKPT groups
+    for (int i = 0; i < NUM_CKPT + 6; i++) begin
+      plan_group(0, RENAME_W, 1'b0, i % RENAME_W);
+      if (FP_EN) p_fp[3] = 1'b1;
+      step();
+    end
+    for (int c = 0; c < n_ckpt; c++) begin
+      if (!ck_live[0][c]) fail("checkpoints not exhausted");
+    end
+
+    // youngest branch without a checkpoint mispredicts, walk runs to the end
+    p_resolve     = 1'b1;
+    p_resolve_tid = 0;
+    p_resolve_idx = (NUM_CKPT + 4) * RENAME_W + ((NUM_CKPT + 4) % RENAME_W);
+    p_mispredict  = 1'b1;
+    step();
+    while (walk_list[0].size() > 0) step();
+
+    // then an older checkpoint restores, registers already walked are not freed again
+    idx_old = (NUM_CKPT - 2) * RENAME_W + ((NUM_CKPT - 2) % RENAME_W);
+    if (rob[0][idx_old].ckpt < 0) fail("expected a checkpoint on the older branch");
+    p_resolve     = 1'b1;
+    p_resolve_tid = 0;
+    p_resolve_idx = idx_old;
+    p_mispredict  = 1'b1;
+    step();
+
+    // second round: restore an older checkpoint while a walk is still pending
+    for (int i = 0; i < NUM_CKPT + 6; i++) begin
+      plan_group(0, RENAME_W, 1'b0, (i + 1) % RENAME_W);
+      step();
+    end
+    p_resolve     = 1'b1;
+    p_resolve_tid = 0;
+    p_resolve_idx = rob[0].size() - 14;
+    while (!rob[0][p_resolve_idx].branch) p_resolve_idx--;
+    p_mispredict = 1'b1;
+    if (rob[0][p_resolve_idx].ckpt >= 0) fail("expected a branch without checkpoint");
+    step();
+    step();
+    idx_old = 2 * RENAME_W;
+    while (rob[0][idx_old].ckpt < 0) idx_old++;
+    p_resolve     = 1'b1;
+    p_resolve_tid = 0;
+    p_resolve_idx = idx_old;
+    p_mispredict  = 1'b1;
+    step();
+    if (walk_list[0].size() != 0) fail("walk not abandoned by the restore");
+    drain();
+    finish_test("ckpt_exhaust_nested", e);
+  endtask
+
+  task automatic test_release_bypass(bit use_release);
+    int e;
+    int guard;
+    e = errors;
+    do_reset();
+    rng = 32'h777;
+    plan_group(0, RENAME_W, 1'b0, 0);
+    step();
+    guard = 0;
+    while (free_count(
+        DOM_INT
+    ) > 0 && guard < 200) begin
+      if (avail_m[DOM_INT] > 0) begin
+        plan_group(0, avail_m[DOM_INT], 1'b0, -1);
+      end
+      step();
+      guard++;
+    end
+    if (avail_m[DOM_INT] != 0) fail("integer pool not exhausted");
+    p_resolve     = 1'b1;
+    p_resolve_tid = 0;
+    p_resolve_idx = 0;
+    p_mispredict  = 1'b1;
+    if (use_release) begin
+      p_resolve    = 1'b0;
+      p_release[0] = 1'b1;
+    end
+    step();
+    if (freed_by_release < (INT_PREGS - ARCH_REGS * NUM_THREADS) / 2) begin
+      fail($sformatf("only %0d registers released", freed_by_release));
+    end
+    if (avail_seen[DOM_INT] == 0) fail("released registers missing from the refill");
+    step();
+    if (avail_seen[DOM_INT] != RENAME_W) begin
+      fail($sformatf("avail %0d the cycle after the release", avail_seen[DOM_INT]));
+    end
+    plan_group(0, RENAME_W, 1'b0, -1);
+    step();
+    drain();
+    finish_test(use_release ? "inflight_release_bypass" : "ckpt_release_bypass", e);
+  endtask
+
+  task automatic test_inflight_release();
+    int e;
+    e = errors;
+    do_reset();
+    rng = 32'h4242;
+    for (int i = 0; i < 30; i++) begin
+      plan_group(i % NUM_THREADS, RENAME_W, FP_EN && (i % 3 == 0), (i % 5 == 0) ? 1 : -1);
+      p_retire     = 1'b1;
+      p_retire_tid = (i + 1) % NUM_THREADS;
+      p_retire_n   = (i % 4 == 0) ? 2 : 0;
+      step();
+    end
+    p_release[0] = 1'b1;
+    p_retire     = 1'b1;
+    p_retire_tid = NUM_THREADS - 1;
+    p_retire_n   = RETIRE_W;
+    step();
+    for (int c = 0; c < n_ckpt; c++) begin
+      if (ck_live[0][c]) fail("checkpoint left live after release");
+    end
+    if (rob[0].size() != 0) fail("thread 0 not empty after release");
+    for (int i = 0; i < 10; i++) begin
+      plan_group(0, RENAME_W, 1'b0, -1);
+      step();
+    end
+    drain();
+    finish_test("inflight_release", e);
+  endtask
+
+  task automatic test_cmap_order();
+    int e;
+    int want;
+    e = errors;
+    do_reset();
+    plan_group(0, RENAME_W, 1'b0, -1);
+    for (int l = 0; l < n_lanes; l++) p_arch[l] = 7;
+    step();
+    want = rob[0][RENAME_W-1].new_tag;
+    plan_group(0, RENAME_W, FP_EN, -1);
+    p_arch[0] = 3;
+    p_arch[1] = 5;
+    p_arch[2] = 3;
+    p_arch[3] = 5;
+    step();
+    p_retire     = 1'b1;
+    p_retire_tid = 0;
+    p_retire_n   = RETIRE_W;
+    step();
+    p_retire     = 1'b1;
+    p_retire_tid = 0;
+    p_retire_n   = RETIRE_W;
+    step();
+    if (int'(cmap[0][DOM_INT][7][PREG_W-1:0]) != want) fail("last lane did not win");
+    drain();
+    finish_test("cmap_lane_order", e);
+  endtask
+
+  task automatic expect_err(err_src_e src, logic [7:0] index, string what);
+    @(posedge clk);
+    #1;
+    if (!err.valid || err.src != src || err.index != index) begin
+      fail($sformatf(
+           "%s: error %0b source %0d index %0h, expected %0d %0h",
+           what,
+           err.valid,
+           err.src,
+           err.index,
+           src,
+           index
+           ));
+    end
+  endtask
+
+  task automatic test_parity();
+    int e;
+    e = errors;
+    do_reset();
+    for (int i = 0; i < 8; i++) begin
+      plan_group(0, RENAME_W, 1'b0, -1);
+      p_retire     = 1'b1;
+      p_retire_tid = 0;
+      p_retire_n   = (i > 2) ? RETIRE_W : 0;
+      step();
+    end
+    idle_inputs();
+
+    dut.g_domain[0].u_domain.u_pool.free_par_r[2] = ~dut.g_domain[0].u_domain.u_pool.free_par_r[2];
+    expect_err(ES_FREE_LIST, 8'h02, "free vector bank 2");
+    dut.g_domain[0].u_domain.u_pool.free_par_r[2] = ~dut.g_domain[0].u_domain.u_pool.free_par_r[2];
+
+    dut.g_domain[0].u_domain.u_pool.queue_par_r[5] = ~dut.g_domain[0].u_domain.u_pool.queue_par_r[5];
+    expect_err(ES_FREE_LIST, 8'h45, "allocation queue entry 5");
+    dut.g_domain[0].u_domain.u_pool.queue_par_r[5] = ~dut.g_domain[0].u_domain.u_pool.queue_par_r[5];
+
+    dut.g_domain[0].u_domain.u_cmap.par_r[NUM_THREADS-1][9] =
+        ~dut.g_domain[0].u_domain.u_cmap.par_r[NUM_THREADS-1][9];
+    expect_err(ES_COMMIT_MAP, 8'h09, "committed map arch 9");
+    if (err.tid_known != 1'b1 || int'(err.tid) != NUM_THREADS - 1) fail("map error thread");
+    dut.g_domain[0].u_domain.u_cmap.par_r[NUM_THREADS-1][9] =
+        ~dut.g_domain[0].u_domain.u_cmap.par_r[NUM_THREADS-1][9];
+
+    dut.g_domain[0].u_domain.u_shadow.entry_par_r[3] = ~dut.g_domain[0].u_domain.u_shadow.entry_par_r[3];
+    expect_err(ES_SHADOW, 8'h03, "shadow entry 3");
+    dut.g_domain[0].u_domain.u_shadow.entry_par_r[3] = ~dut.g_domain[0].u_domain.u_shadow.entry_par_r[3];
+
+    @(posedge clk);
+    #1;
+    if (err.valid) fail("error report stays after the flip is undone");
+    finish_test("parity_errors", e);
+  endtask
+
+  task automatic test_random(int seed, int fp_pct, int mispredict_pct, int release_pct,
+                             string name);
+    int e;
+    e = errors;
+    do_reset();
+    cnt_alloc   = 0;
+    cnt_retire  = 0;
+    cnt_restore = 0;
+    cnt_walk    = 0;
+    cnt_release = 0;
+    run_random(seed, 3000, fp_pct, mispredict_pct, release_pct);
+    drain();
+    $display("MEASURE %s: %0d allocated, %0d retired, %0d restores, %0d walk rows, %0d releases",
+             name, cnt_alloc, cnt_retire, cnt_restore, cnt_walk, cnt_release);
+    for (int d = 0; d < n_doms; d++) begin
+      if (free_count(d) != pregs_of(d) - ARCH_REGS * NUM_THREADS) begin
+        fail($sformatf("dom %0d has %0d free after drain", d, free_count(d)));
+      end
+    end
+    finish_test(name, e);
+  endtask
+
+  task automatic test_reset_mid_traffic();
+    int e;
+    e = errors;
+    do_reset();
+    run_random(99, 400, 30, 20, 1);
+    rst_n = 1'b0;
+    for (int i = 0; i < 2; i++) begin
+      alloc_valid = 1'b1;
+      alloc_lane  = RENAME_W'(rnd(1 << RENAME_W));
+      alloc_fp    = FP_EN ? RENAME_W'(rnd(1 << RENAME_W)) : '0;
+      ckpt_restore = 1'b1;
+      inflight_release = '1;
+      @(posedge clk);
+      #1;
+    end
+    rst_n = 1'b1;
+    model_reset();
+    clear_plan();
+    for (int d = 0; d < n_doms; d++) begin
+      if (avail[d] != 3'(RENAME_W)) fail("avail not full after reset");
+    end
+    check_state();
+    plan_group(0, RENAME_W, 1'b0, 0);
+    step();
+    run_random(100, 300, 30, 20, 1);
+    drain();
+    finish_test("reset_mid_traffic", e);
+  endtask
+
+  initial begin
+    n_threads   = NUM_THREADS;
+    n_doms      = DOMS;
+    n_ckpt      = NUM_CKPT;
+    n_arch      = ARCH_REGS;
+    n_lanes     = RENAME_W;
+    n_max_pregs = MAX_PREGS;
+    errors      = 0;
+    passed      = 0;
+    failed      = 0;
+    cycle_cnt   = 0;
+    rng         = 32'h1;
+    rst_n       = 1'b0;
+    clear_inputs();
+    clear_plan();
+    model_reset();
+    @(posedge clk);
+    #1;
+
+    test_reset_state();
+    sustained(1'b0, 1'b0, "int_sustained");
+    if (FP_EN) sustained(1'b1, 1'b0, "fp_sustained");
+    sustained(1'b0, 1'b1, "mixed_sustained");
+    test_shadow_rate();
+    test_ckpt_exhaust();
+    test_release_bypass(1'b0);
+    test_release_bypass(1'b1);
+    test_inflight_release();
+    test_cmap_order();
+    test_parity();
+    test_random(1, 30, 30, 1, "random_seed1");
+    test_random(2, 50, 10, 0, "random_seed2");
+    test_reset_mid_traffic();
+
+    $display("tb_freelist: %0d passed, %0d failed", passed, failed);
+    if (failed != 0) begin
+      $fatal(1, "tb_freelist: failures");
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,123 @@
+module wb_freelist_masks
+  import wb_pkg::*;
+#(
+    parameter int PREGS = 256
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // allocation of this cycle
+    input tid_t                         i_alloc_tid,
+    input logic       [      PREGS-1:0] i_alloc_vec,
+    input logic                         i_ckpt_alloc,
+    input tid_t                         i_ckpt_alloc_tid,
+    input ckpt_id_t                     i_ckpt_alloc_id,
+    input logic       [      PREGS-1:0] i_ckpt_start_vec,
+    input ckpt_mask_t [NUM_THREADS-1:0] i_ckpt_live,
+
+    // releases
+    input  logic                                  i_ckpt_restore,
+    input  tid_t                                  i_ckpt_restore_tid,
+    input  ckpt_id_t                              i_ckpt_restore_id,
+    input  logic     [NUM_THREADS-1:0]            i_inflight_release,
+    input  logic     [NUM_THREADS-1:0][PREGS-1:0] i_leave_vec,
+    output logic     [      PREGS-1:0]            o_release
+);
+
+  typedef logic [PREGS-1:0] mask_t;
+
+  mask_t [NUM_THREADS-1:0]               inflight_r;
+  mask_t [NUM_THREADS-1:0]               inflight_nxt;
+  mask_t [NUM_THREADS-1:0][NUM_CKPT-1:0] ckpt_r;
+  mask_t [NUM_THREADS-1:0][NUM_CKPT-1:0] ckpt_nxt;
+  mask_t [NUM_THREADS-1:0]               release_vec;
+
+  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_thread
+    mask_t restore_vec;
+    mask_t leave;
+    mask_t alloc;
+
+    // restore reads one checkpoint mask of the thread, as an and-or select
+    always_comb begin
+      restore_vec = '0;
+      for (int c = 0; c < NUM_CKPT; c++) begin
+        if (i_ckpt_restore && (int'(i_ckpt_restore_tid) == t) && (int'(i_ckpt_restore_id) == c)) begin
+          restore_vec |= ckpt_r[t][c];
+        end
+      end
+    end
+
+    assign release_vec[t]  = restore_vec | (i_inflight_release[t] ? inflight_r[t] : '0);
+    assign leave           = i_leave_vec[t] | release_vec[t];
+    assign alloc           = (int'(i_alloc_tid) == t) ? i_alloc_vec : '0;
+
+    assign inflight_nxt[t] = (inflight_r[t] & ~leave) | alloc;
+
+    // a new checkpoint starts with the lanes after its branch
+    for (genvar c = 0; c < NUM_CKPT; c++) begin : g_ckpt
+      logic start;
+
+      assign start = i_ckpt_alloc && (int'(i_ckpt_alloc_tid) == t) && (int'(i_ckpt_alloc_id) == c);
+
+      always_comb begin
+        if (start) begin
+          ckpt_nxt[t][c] = i_ckpt_start_vec;
+        end else if (i_ckpt_live[t][c]) begin
+          ckpt_nxt[t][c] = (ckpt_r[t][c] & ~leave) | alloc;
+        end else begin
+          ckpt_nxt[t][c] = '0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    o_release = '0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      o_release |= release_vec[t];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      inflight_r <= '0;
+      ckpt_r     <= '0;
+    end else begin
+      inflight_r <= inflight_nxt;
+      ckpt_r     <= ckpt_nxt;
+    end
+  end
+
+`ifndef SYNTHESIS
+  logic [PREGS-1:0] own_inflight;
+  logic             inflight_disjoint;
+  logic             ckpt_within;
+
+  always_comb begin
+    own_inflight      = '0;
+    inflight_disjoint = 1'b1;
+    ckpt_within       = 1'b1;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      inflight_disjoint &= (own_inflight & inflight_r[t]) == '0;
+      own_inflight |= inflight_r[t];
+      for (int c = 0; c < NUM_CKPT; c++) begin
+        ckpt_within &= (ckpt_r[t][c] & ~inflight_r[t]) == '0;
+      end
+    end
+  end
+
+  a_inflight_disjoint :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) inflight_disjoint);
+
+  a_ckpt_within_inflight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ckpt_within);
+
+  a_alloc_not_inflight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_alloc_vec & own_inflight) == '0);
+
+  a_restore_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_ckpt_restore |-> i_ckpt_live[i_ckpt_restore_tid][i_ckpt_restore_id]);
+`endif
+
+endmodule
