@@ -322,7 +322,10 @@ of the cycle in which they are seen.
      - Free shadow entries in domain *d* after this cycle's pops.
    * - ``harden_seq[t]``
      - commit, freelist
-     - The hardening point H. Every micro-op at or older than H has hardened.
+     - The hardening point as it will be at the end of this cycle. The
+       shadow queues pop the entries it covers in this cycle, so a
+       previous mapping is allocatable from the cycle after its
+       micro-op hardens.
    * - ``head_seq[t]``, ``window_empty[t]``
      - commit, schedulers
      - Execute-at-head gating: the oldest unretired sequence number of the

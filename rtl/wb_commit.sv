@@ -66,6 +66,7 @@ module wb_commit
   seq_t       [NUM_THREADS-1:0]                   retire_seq_nxt;
   seq_t       [NUM_THREADS-1:0][HARDEN_DELAY-1:0] delay_r;
   seq_t       [NUM_THREADS-1:0]                   harden_r;
+  seq_t       [NUM_THREADS-1:0]                   harden_nxt;
   logic       [NUM_THREADS-1:0]                   window_empty;
 
   // head row decode
@@ -300,9 +301,7 @@ module wb_commit
         for (int k = 1; k < HARDEN_DELAY; k++) begin
           delay_r[t][k] <= delay_r[t][k-1];
         end
-        if (!i_err_freeze) begin
-          harden_r[t] <= delay_r[t][HARDEN_DELAY-1];
-        end
+        harden_r[t] <= harden_nxt[t];
       end
     end
   end
@@ -313,8 +312,16 @@ module wb_commit
     end
   end
 
+  // the shadow queues pop in the hardening cycle itself, so at four retires a
+  // cycle the 48 entries of twelve cycles are enough
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      harden_nxt[t] = i_err_freeze ? harden_r[t] : delay_r[t][HARDEN_DELAY-1];
+    end
+  end
+
   assign o_window_empty = window_empty;
-  assign o_harden_seq   = harden_r;
+  assign o_harden_seq   = harden_nxt;
   assign o_st_rel_seq   = harden_r;
 
   // release is valid in every cycle out of reset, including the first

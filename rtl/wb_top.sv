@@ -393,7 +393,7 @@ module wb_top
     .o_rt_lane     (o_rt_lane)
   );
 
-  assign o_rt_harden = harden_seq;
+  assign o_rt_harden = o_st_rel_seq;
 
   // post-retire rollback is not built yet
   assign o_rt_rollback = '0;
