@@ -1,0 +1,103 @@
+module wb_iq_age #(
+    parameter int DEPTH   = 24,
+    parameter int NUM_WR  = 4,
+    parameter int NUM_SEL = 2
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // entries written this cycle, one vector per lane, lane 0 oldest
+    input logic [NUM_WR-1:0][DEPTH-1:0] i_wr,
+
+    // requests per port, ports served in index order
+    input  logic [NUM_SEL-1:0][DEPTH-1:0] i_req,
+    input  logic [NUM_SEL-1:0]            i_port_en,
+    output logic [NUM_SEL-1:0][DEPTH-1:0] o_grant
+);
+
+  // older_than[e][k] is set when entry k is older than entry e
+  logic [DEPTH-1:0][DEPTH-1:0] older_than;
+  logic [DEPTH-1:0]            written;
+
+  always_comb begin
+    written = '0;
+    for (int l = 0; l < NUM_WR; l++) begin
+      written |= i_wr[l];
+    end
+  end
+
+  // one flop per pair, upper triangle only
+  for (genvar i = 0; i < DEPTH; i++) begin : g_row
+    assign older_than[i][i] = 1'b0;
+
+    for (genvar j = i + 1; j < DEPTH; j++) begin : g_col
+      logic older_r;
+      logic lane_before;
+      logic older_nxt;
+
+      // a new entry is younger than every entry present, lane order within a group
+      always_comb begin
+        lane_before = 1'b0;
+        for (int a = 0; a < NUM_WR; a++) begin
+          for (int b = a + 1; b < NUM_WR; b++) begin
+            lane_before |= i_wr[a][i] & i_wr[b][j];
+          end
+        end
+        older_nxt = (written[j] & ~written[i]) | lane_before;
+      end
+
+      always_ff @(posedge i_clk) begin
+        if (written[i] || written[j]) begin
+          older_r <= older_nxt;
+        end
+      end
+
+      assign older_than[j][i] = older_r;
+      assign older_than[i][j] = ~older_r;
+    end
+  end
+
+  // oldest request per port, earlier ports' grants masked
+  always_comb begin
+    logic [DEPTH-1:0] taken;
+    logic [DEPTH-1:0] req;
+    taken = '0;
+    for (int p = 0; p < NUM_SEL; p++) begin
+      req = i_req[p] & ~taken;
+      for (int e = 0; e < DEPTH; e++) begin
+        o_grant[p][e] = i_port_en[p] & req[e] & ~|(req & older_than[e]);
+      end
+      taken |= o_grant[p];
+    end
+  end
+
+`ifndef SYNTHESIS
+  for (genvar p = 0; p < NUM_SEL; p++) begin : g_sel_chk
+    a_grant_onehot :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_grant[p]))
+    else $error("more than one grant on port %0d", p);
+
+    a_grant_requested :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_grant[p] & ~i_req[p]) == '0)
+    else $error("grant without request on port %0d", p);
+  end
+
+  a_first_port_progress :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_port_en[0] && (i_req[0] != '0)) |-> (o_grant[0] != '0))
+  else $error("first port has a request and no grant");
+
+  for (genvar l = 0; l < NUM_WR; l++) begin : g_wr_chk
+    a_write_onehot :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(i_wr[l]))
+    else $error("lane %0d writes more than one entry", l);
+
+    for (genvar m = l + 1; m < NUM_WR; m++) begin : g_pair_chk
+      a_write_distinct :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_wr[l] & i_wr[m]) == '0)
+      else $error("lanes %0d and %0d write one entry", l, m);
+    end
+  end
+`endif
+
+endmodule
