@@ -25,7 +25,7 @@ Findings against the plan
      - critical
      - All four integer ports execute ALU micro-ops. ALU/MUL/DIV never takes
        an ALU micro-op into a writeback cycle that a multiply holds.
-     - ``t1_two``, ``t1_one``, ``t1_one_thread``; ``mul_collision``
+     - ``t1_two``, ``t1_one`` (full and one-thread builds); ``md_collision``
    * - 2
      - An issued MMIO load is killed by an interrupt, a retry, a rebuild or
        a both-thread rollback before it retires and is executed twice. A
@@ -43,7 +43,7 @@ Findings against the plan
      - high
      - Rows killed ahead of a reorder-buffer walk stay with their thread
        until the walk has read them.
-     - ``mispredict_walk`` with both threads renaming; ownership assertion
+     - ``br_nockpt`` with both threads renaming; ownership assertion
        in ``wb_freelist``
    * - 4
      - A register freed by a walk stays in an older checkpoint's mask, is
@@ -53,7 +53,7 @@ Findings against the plan
      - Every register leaving the in-flight state is cleared from the
        thread's in-flight mask and every checkpoint mask in the same cycle.
        A new mask starts with the lanes after its branch.
-     - ``nested_mispredict``; ``tb_freelist`` nested-release cases;
+     - ``br_nested``; ``tb_freelist`` nested-release cases;
        ownership assertion
    * - 5
      - The ready table held no poison. A micro-op in D1 or D2 issued on a
@@ -62,21 +62,21 @@ Findings against the plan
      - Poison vector beside each ready bit. Wakeups, hit reports and poison
        broadcasts of the D1 and D2 cycles reach the micro-ops in those
        stages.
-     - wakeup part: ``b2b_deps`` and ``tb_rat`` D1 bypass case; poison
+     - wakeup part: ``b2b_dep`` and ``tb_rat`` D1 bypass case; poison
        part not yet covered, load-hit speculation is not built
    * - 6
      - A wakeup broadcast while its consumer is written into the scheduler
        in D2 is lost, and the consumer never issues.
      - high
      - D2 applies the cycle's wakeups to the entries it writes.
-     - ``b2b_deps`` with 1-cycle, multiply and divide producers and the
+     - ``b2b_dep`` with 1-cycle, multiply and divide producers and the
        cycle watchdog
    * - 7
      - A thread that keeps retiring never empties its window, so a pending
        interrupt is never taken.
      - medium
      - A pending interrupt stops retire at the next instruction boundary.
-     - ``irq_dense``
+     - ``irq_loop``
    * - 8
      - During a rollback the oldest suspect entry blocks the shadow-queue
        head until the walk reaches it, so the other thread stops retiring.
@@ -112,7 +112,7 @@ Findings against the plan
      - medium
      - The released mask is bypassed into the refill and the killed-entry
        counts are exact in the cycle after the kill.
-     - ``t2_full`` (wrong path that used up registers and reached the cap);
+     - ``t2_latency`` (wrong path that used up registers and reached the cap);
        ``tb_freelist`` refill case
    * - 13
      - The hardening delay was off by one, so the 48-entry queue stalled one
@@ -183,3 +183,98 @@ Findings of the second review
        restored value.
      - protocol model ``wb_commit_pipe``; simulation test not yet written,
        rollback is not built
+
+Findings of the protocol models
+-------------------------------
+
+The rumur models of the retire, hardening and rollback protocol
+(``model/README.rst``) found these faults in addition to rows 14 and 18,
+which they also reproduce.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 19
+     - An error on a micro-op retired in cycle r arrives in r+12. The
+       rollback takes effect in r+13, but the freeze held H only in r+12, so
+       the micro-op hardened and its store could be released first.
+     - high
+     - Hardening of every thread holds from the report cycle until the
+       rollback has trimmed the delay line.
+     - model case C1; simulation test not yet written, rollback is not built
+   * - 20
+     - An older report extends a rollback in the cycle the walk reads its
+       last entry, and the thread refetched before the extension was walked.
+     - high
+     - A walk ends only with no walk-buffer entry left and no extension in
+       that cycle, and the refetch waits for the walk end that names the
+       current target.
+     - model case C4; simulation test not yet written
+   * - 21
+     - A second report naming an already rolled-back micro-op started a new
+       rollback to a micro-op that was no longer retired.
+     - medium
+     - A report at or after the running rollback's target, or naming a
+       micro-op that is not retired, never starts a rollback.
+     - model case C5; simulation test not yet written
+   * - 22
+     - A rollback kill reached the store buffer after the refetched copy of
+       a store, with the same sequence number, had been released.
+     - high
+     - The store buffer applies a kill in the kill cycle, before the thread
+       can retire again. Stated in the interface specification.
+     - model case C6; simulation test not yet written
+   * - 23
+     - Holes popped at once let the other thread refill the shadow queue,
+       and a second rollback then overflowed the walk buffer.
+     - high
+     - The shadow queue and the walk buffer share one capacity. Holes leave
+       through the pop lanes, at most four a cycle, and the walk reads at
+       least as many.
+     - model case C7; simulation test not yet written
+
+Findings during integration
+---------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 24
+     - The shadow queues popped an entry one cycle after its micro-op
+       hardened, so at four retires a cycle they needed 52 entries. Retire
+       stalled, rows came out partly filled, registers ran out and T1 fell
+       to 3.16.
+     - high
+     - The pop uses the hardening point as it will be at the end of the
+       cycle, so the previous mapping is freed in the hardening cycle and
+       the 48 entries suffice.
+     - ``t1_two``, ``t1_one``
+   * - 25
+     - A group renamed in the cycle of a mispredict report reached D2 in the
+       kill cycle and was dropped before its row was written. Its map writes
+       were already done, so the walk never undid them and its registers
+       leaked (ownership assertion, register with no owner).
+     - high
+     - The D2 row write goes ahead in the kill cycle. Under a kill that
+       keeps rows its lanes are marked for the walk, and the walk starts at
+       that row.
+     - ``br_nockpt`` in the reduced build; ownership assertion
+   * - 26
+     - The trap value of a decode exception travelled only in the
+       immediate and never reached the trap port.
+     - medium
+     - The row write carries the trap value of the oldest decode exception
+       in the row into the reorder buffer's exception register.
+     - ``rand_mix`` (reduced build, seed 6)

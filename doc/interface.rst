@@ -256,6 +256,12 @@ Completion and wakeup reports
      - in
      - The cluster found an error whose micro-op it cannot name.
 
+After decode, only branches, jumps, CSR accesses and memory accesses can
+raise an exception in RV64GC, so exceptions are reported only on ALU/BR,
+MEM0, MEM1 and ``i_lsu_fill``. FP flags are reported only on FP0 and FP1,
+and store halves only on MEM0 and MEM1. A report that breaks these rules
+is a protocol error of the cluster.
+
 The cluster reports exactly one completion for every issued micro-op that
 is neither cancelled nor killed, and one for each half of a store. A
 completion may come in any cycle after the packet, and the register must be
@@ -327,6 +333,9 @@ It must compare every unreleased store with H in every cycle and latch a
 released bit in the first cycle that H covers the store. A released store
 ignores every later kill and every later sequence compare, because its
 sequence number can be reused once the thread's numbers wrap.
+
+The store buffer applies a kill in the kill cycle itself, because a
+refetched store can reuse a killed sequence number once it retires.
 
 H never moves backwards. A store is released no earlier than twelve cycles
 after its retire.

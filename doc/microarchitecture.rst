@@ -221,6 +221,18 @@ each new mapping. The walk also trims the hardening delay line to X - 1,
 restores the FP flags, and ends with a committed-map copy into the
 speculative map.
 
+A report is registered, so a rollback takes effect in the cycle after the
+report. Hardening of every thread holds from the report cycle until the
+rollback has trimmed the delay line, so a report in the last cycle of a
+window still catches its micro-op. A report that names a micro-op at or
+after the running rollback's target, or one that is not retired, starts no
+rollback. A walk ends only when no walk-buffer entry is left and no
+extension arrived in that cycle, and the refetch waits for that end.
+
+The shadow queue and the walk buffer share one capacity. Holes leave
+through the pop lanes, at most four a cycle, and the walk reads at least as
+many entries a cycle.
+
 An older rollback of a thread whose walk is still running extends that
 walk. The entries not yet walked stay in the walk buffer, the older shadow
 entries are placed behind them, and the walk continues in reverse order, so

@@ -29,6 +29,7 @@ module wb_dispatch
     output rob_row_t                                  o_rob_wr_row,
     output rob_wr_t  [   RENAME_W-1:0]                o_rob_wr,
     output vaddr_t   [   RENAME_W-1:0]                o_rob_wr_pc,
+    output logic     [      IMM_W-1:0]                o_rob_wr_tval,
 
     // free lists
     input  logic  [NUM_DOMAINS-1:0][2:0] i_fl_avail,
@@ -399,8 +400,9 @@ module wb_dispatch
     d2_iq_wr_r  <= d1_iq_wr;
   end
 
-  // D2
-  assign o_rob_wr_valid = d2_live;
+  // D2, the row is written even in its kill cycle, because its map writes are
+  // already done and a walk must find them
+  assign o_rob_wr_valid = d2_valid_r;
   assign o_rob_wr_tid = d2_tid_r;
   assign o_rob_wr_row = d2_row_r;
   assign o_iq_wr_valid = d2_live ? d2_iq_wr_r : '0;
@@ -409,8 +411,18 @@ module wb_dispatch
   always_comb begin
     for (int l = 0; l < RENAME_W; l++) begin
       o_rob_wr[l] = d2_rob_wr_r[l];
-      o_rob_wr[l].valid = d2_live && d2_rob_wr_r[l].valid;
+      o_rob_wr[l].valid = d2_valid_r && d2_rob_wr_r[l].valid;
       o_rob_wr_pc[l] = d2_iq_uop_r[l].pc;
+    end
+  end
+
+  // trap value of the oldest decode exception in the row
+  always_comb begin
+    o_rob_wr_tval = '0;
+    for (int l = RENAME_W - 1; l >= 0; l--) begin
+      if (d2_rob_wr_r[l].valid && d2_rob_wr_r[l].exc) begin
+        o_rob_wr_tval = d2_iq_uop_r[l].imm;
+      end
     end
   end
 
@@ -569,7 +581,6 @@ module wb_dispatch
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_kill[t].valid |->
         !(o_d1_valid && (o_d1_tid == tid_t'(t)))
         && !(o_rob_alloc && (o_rob_alloc_tid == tid_t'(t)))
-        && !(o_rob_wr_valid && (o_rob_wr_tid == tid_t'(t)))
         && !((o_iq_wr_valid != '0) && (d2_tid_r == tid_t'(t))));
 
     a_iq_cap :

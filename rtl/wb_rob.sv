@@ -20,6 +20,7 @@ module wb_rob
     input rob_row_t                i_wr_row,
     input rob_wr_t  [RENAME_W-1:0] i_wr,
     input vaddr_t   [RENAME_W-1:0] i_wr_pc,
+    input logic     [   IMM_W-1:0] i_wr_tval,
 
     // completion
     input logic      [NUM_PORTS-1:0] i_cmpl_valid,
@@ -315,17 +316,35 @@ module wb_rob
   end
 
   // oldest reported exception, its cause and trap value
+  // a decode exception enters the exception register at its row write
+  logic   dec_exc_valid;
+  cause_t dec_exc_cause;
+  seq_t   dec_exc_seq;
+
+  always_comb begin
+    dec_exc_valid = 1'b0;
+    dec_exc_cause = '0;
+    dec_exc_seq   = '0;
+    for (int l = RENAME_W - 1; l >= 0; l--) begin
+      if (i_wr_valid && i_wr[l].valid && i_wr[l].exc && !lane_kill[i_wr_row][l]) begin
+        dec_exc_valid = 1'b1;
+        dec_exc_cause = i_wr[l].cause;
+        dec_exc_seq   = {row_cnt_r[i_wr_row], LANE_W'(l)};
+      end
+    end
+  end
+
   wb_rob_exc #(
-      .NUM_RPT(NUM_RPT)
+      .NUM_RPT(NUM_RPT + 1)
   ) u_exc (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_kill     (i_kill),
-      .i_rpt_valid(exc_valid),
-      .i_rpt_tid  (exc_tid),
-      .i_rpt_seq  (exc_seq),
-      .i_rpt_cause(exc_cause),
-      .i_rpt_tval (exc_tval),
+      .i_rpt_valid({dec_exc_valid, exc_valid}),
+      .i_rpt_tid  ({i_wr_tid, exc_tid}),
+      .i_rpt_seq  ({dec_exc_seq, exc_seq}),
+      .i_rpt_cause({dec_exc_cause, exc_cause}),
+      .i_rpt_tval ({XLEN'(signed'(i_wr_tval)), exc_tval}),
       .o_valid    (exc_hold),
       .o_seq      (exc_hold_seq),
       .o_cause    (exc_hold_cause),
@@ -386,7 +405,7 @@ module wb_rob
 
         if (wr_hit[r]) begin
           live_early[r][l] = i_wr[l].valid && !lane_kill[r][l];
-          walk_nxt[r][l] = 1'b0;
+          walk_nxt[r][l] = i_wr[l].valid && lane_kill[r][l] && row_keep[r];
           sta_nxt[r][l] = i_wr[l].done;
           std_nxt[r][l] = i_wr[l].done;
           res_err_nxt[r][l] = 1'b0;

@@ -42,7 +42,6 @@ module wb_rob_list
   rob_row_t             head_row_nxt;
   rob_row_t             walk_row_r;
   rob_row_t             walk_row_nxt;
-  logic                 pend_r;
 
   logic     [CNT_W-1:0] kill_cnt;
   logic     [CNT_W-1:0] kill_tail;
@@ -100,7 +99,7 @@ module wb_rob_list
 
   // walk pointer
   always_comb begin
-    keep_top = tail_cnt_r - CNT_W'(1) - CNT_W'(pend_r);
+    keep_top = tail_cnt_r - CNT_W'(1);
     top_step = i_walk_step ? walk_top_r - CNT_W'(1) : walk_top_r;
 
     // a kept kill during a walk only adds rows below the pointer, but its boundary row
@@ -127,14 +126,12 @@ module wb_rob_list
       walk_top_r <= '0;
       head_row_r <= '0;
       walk_row_r <= '0;
-      pend_r <= 1'b0;
     end else begin
       head_cnt_r <= head_cnt_nxt;
       tail_cnt_r <= tail_cnt_nxt;
       walk_top_r <= walk_top_nxt;
       head_row_r <= head_row_nxt;
       walk_row_r <= walk_row_nxt;
-      pend_r <= i_alloc;
     end
   end
 

@@ -106,6 +106,7 @@ module wb_top
   rob_row_t                                            rob_wr_row;
   rob_wr_t      [RENAME_W-1:0]                         rob_wr;
   vaddr_t       [RENAME_W-1:0]                         rob_wr_pc;
+  logic         [IMM_W-1:0]                            rob_wr_tval;
   logic         [NUM_DOMAINS-1:0][2:0]                 fl_avail;
   logic         [RENAME_W-1:0]                         fl_alloc;
   logic         [RENAME_W-1:0]                         fl_alloc_fp;
@@ -181,6 +182,7 @@ module wb_top
     .o_rob_wr_row     (rob_wr_row),
     .o_rob_wr         (rob_wr),
     .o_rob_wr_pc      (rob_wr_pc),
+    .o_rob_wr_tval    (rob_wr_tval),
     .i_fl_avail       (fl_avail),
     .o_fl_alloc       (fl_alloc),
     .o_fl_alloc_fp    (fl_alloc_fp),
@@ -279,6 +281,7 @@ module wb_top
     .i_wr_row      (rob_wr_row),
     .i_wr          (rob_wr),
     .i_wr_pc       (rob_wr_pc),
+    .i_wr_tval     (rob_wr_tval),
     .i_cmpl_valid  (i_cmpl_valid),
     .i_cmpl        (i_cmpl),
     .i_fill_valid  (i_lsu_fill_valid),
