@@ -4,10 +4,22 @@ rtl/wb_parity_chk.sv
 rtl/wb_ram_1r1w.sv
 rtl/wb_regfile_macro.sv
 rtl/wb_clk_gate.sv
+rtl/wb_dispatch_group.sv
 rtl/wb_dispatch.sv
+rtl/wb_rat_ready.sv
 rtl/wb_rat.sv
+rtl/wb_freelist_pool.sv
+rtl/wb_freelist_masks.sv
+rtl/wb_freelist_shadow.sv
+rtl/wb_freelist_cmap.sv
+rtl/wb_freelist_domain.sv
 rtl/wb_freelist.sv
+rtl/wb_rob_list.sv
+rtl/wb_rob_exc.sv
 rtl/wb_rob.sv
+rtl/wb_iq_mux.sv
+rtl/wb_iq_age.sv
+rtl/wb_iq_queue.sv
 rtl/wb_iq_int.sv
 rtl/wb_commit.sv
 rtl/wb_recover.sv

@@ -1,0 +1,1 @@
+dv/unit/rat/tb_rat.sv
