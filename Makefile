@@ -29,5 +29,34 @@ model:
 mutants:
 	scripts/mutants.sh run $(OUT)/mutants
 
+SYN_OUT    := $(OUT)/syn
+PNR_OUT    := $(OUT)/pnr
+CELL_LIMIT := 40000
+ORFS       = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile NUM_CORES=4
+PNR_ORFS   = $(ORFS) DESIGN_CONFIG=$(CURDIR)/$(PNR_OUT)/src/syn/config.mk WB_BUILD=reduced \
+             WORK_HOME=$(CURDIR)/$(PNR_OUT)
+
+.PHONY: pnr
+synth:
+	@set -e; for b in full reduced; do \
+	  mkdir -p $(SYN_OUT)/$$b; \
+	  echo "synth $$b: $(SYN_OUT)/$$b/synth.log"; \
+	  $(ORFS) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WB_BUILD=$$b \
+	    WORK_HOME=$(CURDIR)/$(SYN_OUT)/$$b synth > $(SYN_OUT)/$$b/synth.log 2>&1; \
+	  syn/cells.sh $(SYN_OUT)/$$b/reports/asap7/wb_top_$$b/base/synth_stat.txt; \
+	  WB_NETLIST=$(SYN_OUT)/$$b/results/asap7/wb_top_$$b/base/1_2_yosys.v WB_SDC=syn/constraints.sdc \
+	    sta -no_init -no_splash -exit syn/sta.tcl > $(SYN_OUT)/$$b/sta.rpt 2>&1; \
+	  grep "^worst slack" $(SYN_OUT)/$$b/sta.rpt; \
+	  echo "ten worst paths: $(SYN_OUT)/$$b/sta.rpt"; \
+	done
+
+pnr:
+	@rm -rf $(PNR_OUT)/src && mkdir -p $(PNR_OUT)/src && cp -rp rtl syn $(PNR_OUT)/src/
+	@echo "pnr reduced: $(PNR_OUT)/pnr.log"
+	@$(PNR_ORFS) synth > $(PNR_OUT)/pnr.log 2>&1
+	@syn/cells.sh $(PNR_OUT)/reports/asap7/wb_top_reduced/base/synth_stat.txt $(CELL_LIMIT)
+	@$(PNR_ORFS) route >> $(PNR_OUT)/pnr.log 2>&1
+	@$(PNR_ORFS) run RUN_SCRIPT=$(CURDIR)/syn/pnr_check.tcl RUN_LOG_NAME_STEM=pnr_check
+
 clean:
 	rm -rf $(OUT)

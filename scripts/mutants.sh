@@ -16,7 +16,8 @@ default_test() {
   case $1 in
     rat) echo "unit_rat full all 1" ;;
     freelist) echo "unit_freelist full all 1" ;;
-    *) echo "tb full random_mix 1" ;;
+    ras) echo "tb full apb_regs 1" ;;
+    *) echo "tb full smoke 1" ;;
   esac
 }
 
@@ -69,55 +70,63 @@ draw() {
   rm -f "$candidates" "$shuffled"
 }
 
+one() {
+  local out=$1 id=$2 unit=$3 file=$4 old=$5 new=$6 test=$7
+  local copy=$out/$id
+  rm -rf "$copy"
+  mkdir -p "$copy"
+  (cd "$root" && git ls-files -z | xargs -0 cp --parents -t "$copy")
+  if [[ $(grep -cxF -- "$old" "$copy/$file") != 1 ]]; then
+    echo "$id: line gone from $file" >"$out/$id.result"
+    return
+  fi
+  OLD="$old" NEW="$new" perl -pi -e '$_ = "$ENV{NEW}\n" if $_ eq "$ENV{OLD}\n"' "$copy/$file"
+  local tkind tlist tname tseed top tbf
+  read -r tkind tlist tname tseed <<<"$test"
+  case $tkind in
+    unit_rat) top=tb_rat tbf=dv/unit/rat/tb.f ;;
+    unit_freelist) top=tb_freelist tbf=dv/unit/freelist/tb.f ;;
+    *) top=tb_top tbf=dv/tb/tb.f ;;
+  esac
+  if ! (cd "$copy" && verilator --binary --timing --assert -Wno-fatal \
+      --x-initial unique -j 2 -f "rtl/wb_$tlist.f" -f "$tbf" \
+      --top-module "$top" -Mdir obj >build.log 2>&1); then
+    echo "$id: does not build" >"$out/$id.result"
+    return
+  fi
+  local status=0
+  (cd "$copy" && timeout 600 obj/V"$top" +TEST="$tname" \
+    +verilator+rand+reset+2 +verilator+seed+"$tseed" >run.log 2>&1) || status=$?
+  if ((status == 124)); then
+    echo "$id: wall-clock time-out, not a kill" >"$out/$id.result"
+  elif ((status == 0)) && grep -qE '[0-9]+ passed, 0 failed' "$copy/run.log"; then
+    echo "$id: survived ($unit, $file)" >"$out/$id.result"
+  else
+    echo "$id: killed by $test" >"$out/$id.result"
+  fi
+  rm -rf "$copy"
+}
+
 run() {
   local out=$1
   mkdir -p "$out"
-  local killed=0 survived=0 skipped=0 nobuild=0
+  rm -f "$out"/*.result
+  local skipped=0
   while IFS=$'\t' read -r id unit kind file old new test; do
     [[ $id == m* ]] || continue
     if ! grep -qx "$unit" "$enabled"; then
       skipped=$((skipped + 1))
       continue
     fi
-    local copy=$out/$id
-    rm -rf "$copy"
-    mkdir -p "$copy"
-    (cd "$root" && git ls-files -z | xargs -0 cp --parents -t "$copy")
-    if [[ $(grep -cxF -- "$old" "$copy/$file") != 1 ]]; then
-      echo "$id: line gone from $file"
-      nobuild=$((nobuild + 1))
-      continue
-    fi
-    OLD="$old" NEW="$new" perl -pi -e '$_ = "$ENV{NEW}\n" if $_ eq "$ENV{OLD}\n"' "$copy/$file"
-    local tkind tlist tname tseed top tbf
-    read -r tkind tlist tname tseed <<<"$test"
-    case $tkind in
-      unit_rat) top=tb_rat tbf=dv/unit/rat/tb.f ;;
-      unit_freelist) top=tb_freelist tbf=dv/unit/freelist/tb.f ;;
-      *) top=tb_top tbf=dv/tb/tb.f ;;
-    esac
-    if ! (cd "$copy" && verilator --binary --timing --assert -Wno-fatal \
-        --x-initial unique -j 2 -f "rtl/wb_$tlist.f" -f "$tbf" \
-        --top-module "$top" -Mdir obj >build.log 2>&1); then
-      echo "$id: does not build"
-      nobuild=$((nobuild + 1))
-      continue
-    fi
-    local status=0
-    (cd "$copy" && timeout 600 obj/V"$top" +TEST="$tname" \
-      +verilator+rand+reset+2 +verilator+seed+"$tseed" >run.log 2>&1) || status=$?
-    if ((status == 124)); then
-      echo "$id: wall-clock time-out, not a kill"
-      survived=$((survived + 1))
-    elif ((status == 0)) && grep -qE '[0-9]+ passed, 0 failed' "$copy/run.log"; then
-      echo "$id: survived ($unit, $file)"
-      survived=$((survived + 1))
-    else
-      echo "$id: killed by $test"
-      killed=$((killed + 1))
-    fi
-    rm -rf "$copy"
+    one "$out" "$id" "$unit" "$file" "$old" "$new" "$test" &
+    while (($(jobs -rp | wc -l) >= ${JOBS:-4})); do wait -n; done
   done <"$table"
+  wait
+  cat "$out"/*.result 2>/dev/null
+  local killed survived nobuild
+  killed=$(cat "$out"/*.result 2>/dev/null | grep -c 'killed by')
+  survived=$(cat "$out"/*.result 2>/dev/null | grep -c 'survived\|time-out')
+  nobuild=$(cat "$out"/*.result 2>/dev/null | grep -c 'does not build\|line gone')
   echo "mutants: $killed killed, $survived survived, $nobuild not built, $skipped not enabled"
   ((survived == 0 && nobuild == 0))
 }
