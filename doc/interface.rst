@@ -187,7 +187,10 @@ In a build without FP, an FP micro-op is not issued and traps at the head
 with cause 2 (illegal instruction) and a trap value of 0.
 
 A rename group holds up to four micro-ops of one thread, whole instructions
-only, at most one branch, and a ``nonretry`` micro-op only alone.
+only, at most one branch, and a ``nonretry`` micro-op only alone. Decode
+must therefore never produce an instruction with two branch micro-ops or a
+``nonretry`` micro-op inside a longer instruction, because such an
+instruction can never be renamed.
 
 Issue ports
 -----------
@@ -248,7 +251,9 @@ Completion and wakeup reports
    * - ``i_vwake_valid[0]``, ``i_vwake_tag[0]``
      - in
      - The integer divide whose destination is this tag can feed a
-       dependent issued three cycles later.
+       dependent issued three cycles later. The report is sent for every
+       divide that is not killed, also one without a destination, because
+       it frees the ALU/MUL/DIV port.
    * - ``i_vwake_valid[1]``, ``i_vwake_tag[1]``
      - in
      - The same for an FP divide or square root.

@@ -1,8 +1,8 @@
 module wb_clk_gate (
-  input  logic i_clk,
-  input  logic i_en,
-  input  logic i_test_en,
-  output logic o_gclk
+    input  logic i_clk,
+    input  logic i_en,
+    input  logic i_test_en,
+    output logic o_gclk
 );
 
   // latch-based integrated clock gate; synthesis maps it to the PDK cell

@@ -152,12 +152,12 @@ package wb_pkg;
 
   typedef enum logic [1:0] {
     PART_WHOLE = 2'd0,
-    PART_STA = 2'd1,
-    PART_STD = 2'd2
+    PART_STA   = 2'd1,
+    PART_STD   = 2'd2
   } uop_part_e;
 
   typedef enum logic [1:0] {
-    LSU_HIT = 2'd0,
+    LSU_HIT  = 2'd0,
     LSU_MISS = 2'd1,
     LSU_BANK = 2'd2
   } lsu_kind_e;
@@ -200,8 +200,8 @@ package wb_pkg;
 
   // architectural operand from decode
   typedef struct packed {
-    logic valid;
-    logic fp;
+    logic  valid;
+    logic  fp;
     areg_t idx;
   } aop_t;
 
@@ -275,7 +275,7 @@ package wb_pkg;
 
   typedef struct packed {
     cmpl_t cmpl;
-    logic dst_valid;
+    logic  dst_valid;
     ptag_t dst;
   } lsu_fill_t;
 
@@ -393,10 +393,10 @@ package wb_pkg;
 
   // committed map write and shadow push at retire
   typedef struct packed {
-    logic valid;
-    tid_t tid;
-    seq_t seq;
-    logic fp;
+    logic  valid;
+    tid_t  tid;
+    seq_t  seq;
+    logic  fp;
     areg_t arch;
     ptag_t new_tag;
     ptag_t prev_tag;
@@ -404,8 +404,8 @@ package wb_pkg;
 
   // walk step, one lane of a reverse walk
   typedef struct packed {
-    logic valid;
-    logic fp;
+    logic  valid;
+    logic  fp;
     areg_t arch;
     ptag_t new_tag;
     ptag_t prev_tag;

@@ -1,15 +1,15 @@
 module wb_ram_1r1w #(
-  parameter int DEPTH = 64,
-  parameter int WIDTH = 64,
-  localparam int ADDR_W = $clog2(DEPTH)
+    parameter  int DEPTH  = 64,
+    parameter  int WIDTH  = 64,
+    localparam int ADDR_W = $clog2(DEPTH)
 ) (
-  input  logic              i_clk,
-  input  logic              i_we,
-  input  logic [ADDR_W-1:0] i_waddr,
-  input  logic [WIDTH-1:0]  i_wdata,
-  input  logic              i_re,
-  input  logic [ADDR_W-1:0] i_raddr,
-  output logic [WIDTH-1:0]  o_rdata
+    input  logic              i_clk,
+    input  logic              i_we,
+    input  logic [ADDR_W-1:0] i_waddr,
+    input  logic [ WIDTH-1:0] i_wdata,
+    input  logic              i_re,
+    input  logic [ADDR_W-1:0] i_raddr,
+    output logic [ WIDTH-1:0] o_rdata
 );
 
   // arrays over the flow's memory limit go to a macro; smaller ones stay in flops
@@ -18,16 +18,16 @@ module wb_ram_1r1w #(
   generate
     if (DEPTH * WIDTH > MACRO_BITS) begin : g_macro
       wb_regfile_macro #(
-        .DEPTH(DEPTH),
-        .WIDTH(WIDTH)
+          .DEPTH(DEPTH),
+          .WIDTH(WIDTH)
       ) u_macro (
-        .i_clk  (i_clk),
-        .i_we   (i_we),
-        .i_waddr(i_waddr),
-        .i_wdata(i_wdata),
-        .i_re   (i_re),
-        .i_raddr(i_raddr),
-        .o_rdata(o_rdata)
+          .i_clk  (i_clk),
+          .i_we   (i_we),
+          .i_waddr(i_waddr),
+          .i_wdata(i_wdata),
+          .i_re   (i_re),
+          .i_raddr(i_raddr),
+          .o_rdata(o_rdata)
       );
     end else begin : g_flops
       logic [WIDTH-1:0] mem_r[DEPTH];

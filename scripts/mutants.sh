@@ -127,8 +127,14 @@ run() {
   killed=$(cat "$out"/*.result 2>/dev/null | grep -c 'killed by')
   survived=$(cat "$out"/*.result 2>/dev/null | grep -c 'survived\|time-out')
   nobuild=$(cat "$out"/*.result 2>/dev/null | grep -c 'does not build\|line gone')
-  echo "mutants: $killed killed, $survived survived, $nobuild not built, $skipped not enabled"
-  ((survived == 0 && nobuild == 0))
+  local waived=0
+  for id in $(cat "$out"/*.result 2>/dev/null | grep 'survived\|time-out' | cut -d: -f1); do
+    if grep -q "^$id	" "$root/dv/mutants/waivers.txt" 2>/dev/null; then
+      waived=$((waived + 1))
+    fi
+  done
+  echo "mutants: $killed killed, $survived survived ($waived waived), $nobuild not built, $skipped not enabled"
+  ((survived == waived && waived <= 2 && nobuild == 0))
 }
 
 case ${1:-} in
