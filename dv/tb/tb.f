@@ -1,0 +1,8 @@
+dv/tb/wb_tb_pkg.sv
+dv/tb/tb_frontend.sv
+dv/tb/tb_cluster.sv
+dv/tb/tb_trap.sv
+dv/tb/tb_store_check.sv
+dv/tb/tb_apb.sv
+dv/tb/tb_top.sv
+dv/tb/tb_dpi.cpp

@@ -1,0 +1,1013 @@
+`timescale 1ns / 10ps
+
+module tb_top;
+  import wb_pkg::*;
+  import wb_tb_pkg::*;
+
+  import "DPI-C" function void exit(int code);
+  import "DPI-C" function void tb_error_limit(int limit);
+  import "DPI-C" function int tb_error_count();
+
+  localparam int MAX_CYCLES = 400000;
+
+  logic i_clk;
+  logic i_rst_n;
+
+  // dut ports
+  logic     [NUM_THREADS-1:0][RENAME_W-1:0] i_dec_valid;
+  logic     [NUM_THREADS-1:0][RENAME_W-1:0] o_dec_ready;
+  dec_uop_t [NUM_THREADS-1:0][RENAME_W-1:0] i_dec_uop;
+  logic     [NUM_PORTS-1:0]                 o_iss_valid;
+  iss_pkt_t [NUM_PORTS-1:0]                 o_iss_pkt;
+  logic     [NUM_PORTS-1:0]                 o_iss_cancel;
+  logic     [NUM_PORTS-1:0]                 i_cmpl_valid;
+  cmpl_t    [NUM_PORTS-1:0]                 i_cmpl;
+  logic     [1:0]                           i_vwake_valid;
+  ptag_t    [1:0]                           i_vwake_tag;
+  logic                                     i_cluster_err;
+  logic                                     i_br_valid;
+  br_rsl_t                                  i_br;
+  logic     [NUM_MEM_PORTS-1:0]             i_lsu_rpt_valid;
+  lsu_rpt_t [NUM_MEM_PORTS-1:0]             i_lsu_rpt;
+  logic                                     i_lsu_ordv_valid;
+  uop_ref_t                                 i_lsu_ordv;
+  logic                                     i_lsu_fill_valid;
+  lsu_fill_t                                i_lsu_fill;
+  logic     [NUM_THREADS-1:0]               o_st_rel_valid;
+  seq_t     [NUM_THREADS-1:0]               o_st_rel_seq;
+  kill_t    [NUM_THREADS-1:0]               o_kill;
+  logic     [NUM_THREADS-1:0]               o_trap_valid;
+  trap_t    [NUM_THREADS-1:0]               o_trap;
+  logic     [NUM_THREADS-1:0]               i_irq;
+  cause_t   [NUM_THREADS-1:0]               i_irq_cause;
+  fflags_t  [NUM_THREADS-1:0]               o_fflags;
+  logic     [RETIRE_W-1:0]                  o_rt_valid;
+  tid_t                                     o_rt_tid;
+  rt_lane_t [RETIRE_W-1:0]                  o_rt_lane;
+  seq_t     [NUM_THREADS-1:0]               o_rt_harden;
+  logic     [NUM_THREADS-1:0]               o_rt_rollback;
+  seq_t     [NUM_THREADS-1:0]               o_rt_rollback_seq;
+  logic     [NUM_THREADS-1:0]               o_rt_ckstop;
+  logic                                     i_psel;
+  logic                                     i_penable;
+  logic                                     i_pwrite;
+  logic     [APB_ADDR_W-1:0]                i_paddr;
+  logic     [APB_DATA_W-1:0]                i_pwdata;
+  logic     [APB_DATA_W/8-1:0]              i_pstrb;
+  logic     [2:0]                           i_pprot;
+  logic     [APB_DATA_W-1:0]                o_prdata;
+  logic                                     o_pready;
+  logic                                     o_pslverr;
+
+  logic     [NUM_THREADS-1:0]               redirect_valid;
+  vaddr_t   [NUM_THREADS-1:0]               redirect_pc;
+
+  // clock, 2.6 ns
+  initial i_clk = 1'b0;
+  always #1.3 i_clk = ~i_clk;
+
+  // no loads or stores yet, so the lsu is quiet
+  assign i_lsu_rpt_valid = '0;
+  assign i_lsu_rpt = '0;
+  assign i_lsu_ordv_valid = 1'b0;
+  assign i_lsu_ordv = '0;
+  assign i_lsu_fill_valid = 1'b0;
+  assign i_lsu_fill = '0;
+
+  wb_top u_dut (
+    .i_clk             (i_clk),
+    .i_rst_n           (i_rst_n),
+    .i_dec_valid       (i_dec_valid),
+    .o_dec_ready       (o_dec_ready),
+    .i_dec_uop         (i_dec_uop),
+    .o_iss_valid       (o_iss_valid),
+    .o_iss_pkt         (o_iss_pkt),
+    .o_iss_cancel      (o_iss_cancel),
+    .i_cmpl_valid      (i_cmpl_valid),
+    .i_cmpl            (i_cmpl),
+    .i_vwake_valid     (i_vwake_valid),
+    .i_vwake_tag       (i_vwake_tag),
+    .i_cluster_err     (i_cluster_err),
+    .i_br_valid        (i_br_valid),
+    .i_br              (i_br),
+    .i_lsu_rpt_valid   (i_lsu_rpt_valid),
+    .i_lsu_rpt         (i_lsu_rpt),
+    .i_lsu_ordv_valid  (i_lsu_ordv_valid),
+    .i_lsu_ordv        (i_lsu_ordv),
+    .i_lsu_fill_valid  (i_lsu_fill_valid),
+    .i_lsu_fill        (i_lsu_fill),
+    .o_st_rel_valid    (o_st_rel_valid),
+    .o_st_rel_seq      (o_st_rel_seq),
+    .o_kill            (o_kill),
+    .o_trap_valid      (o_trap_valid),
+    .o_trap            (o_trap),
+    .i_irq             (i_irq),
+    .i_irq_cause       (i_irq_cause),
+    .o_fflags          (o_fflags),
+    .o_rt_valid        (o_rt_valid),
+    .o_rt_tid          (o_rt_tid),
+    .o_rt_lane         (o_rt_lane),
+    .o_rt_harden       (o_rt_harden),
+    .o_rt_rollback     (o_rt_rollback),
+    .o_rt_rollback_seq (o_rt_rollback_seq),
+    .o_rt_ckstop       (o_rt_ckstop),
+    .i_psel            (i_psel),
+    .i_penable         (i_penable),
+    .i_pwrite          (i_pwrite),
+    .i_paddr           (i_paddr),
+    .i_pwdata          (i_pwdata),
+    .i_pstrb           (i_pstrb),
+    .i_pprot           (i_pprot),
+    .o_prdata          (o_prdata),
+    .o_pready          (o_pready),
+    .o_pslverr         (o_pslverr)
+  );
+
+  // neighbor models
+  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_fe
+    tb_frontend #(
+      .TID(t)
+    ) u_fe (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .o_valid          (i_dec_valid[t]),
+      .o_uop            (i_dec_uop[t]),
+      .i_ready          (o_dec_ready[t]),
+      .i_kill           (o_kill[t]),
+      .i_redirect_valid (redirect_valid[t]),
+      .i_redirect_pc    (redirect_pc[t])
+    );
+  end
+
+  tb_cluster u_cluster (
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_iss_valid   (o_iss_valid),
+    .i_iss_pkt     (o_iss_pkt),
+    .i_iss_cancel  (o_iss_cancel),
+    .i_kill        (o_kill),
+    .i_rt_valid    (o_rt_valid),
+    .i_rt_tid      (o_rt_tid),
+    .i_rt_lane     (o_rt_lane),
+    .i_rt_harden   (o_rt_harden),
+    .i_st_rel_seq  (o_st_rel_seq),
+    .o_cmpl_valid  (i_cmpl_valid),
+    .o_cmpl        (i_cmpl),
+    .o_vwake_valid (i_vwake_valid),
+    .o_vwake_tag   (i_vwake_tag),
+    .o_cluster_err (i_cluster_err),
+    .o_br_valid    (i_br_valid),
+    .o_br          (i_br)
+  );
+
+  tb_trap u_trap (
+    .i_clk            (i_clk),
+    .i_rst_n          (i_rst_n),
+    .i_trap_valid     (o_trap_valid),
+    .i_trap           (o_trap),
+    .i_kill           (o_kill),
+    .o_irq            (i_irq),
+    .o_irq_cause      (i_irq_cause),
+    .o_redirect_valid (redirect_valid),
+    .o_redirect_pc    (redirect_pc)
+  );
+
+  tb_store_check u_store (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_st_rel_valid (o_st_rel_valid),
+    .i_st_rel_seq   (o_st_rel_seq),
+    .i_rt_harden    (o_rt_harden),
+    .i_rt_valid     (o_rt_valid),
+    .i_rt_tid       (o_rt_tid),
+    .i_rt_lane      (o_rt_lane),
+    .i_rt_rollback  (o_rt_rollback)
+  );
+
+  tb_apb u_apb (
+    .i_clk     (i_clk),
+    .i_rst_n   (i_rst_n),
+    .o_psel    (i_psel),
+    .o_penable (i_penable),
+    .o_pwrite  (i_pwrite),
+    .o_paddr   (i_paddr),
+    .o_pwdata  (i_pwdata),
+    .o_pstrb   (i_pstrb),
+    .o_pprot   (i_pprot),
+    .i_prdata  (o_prdata),
+    .i_pready  (o_pready),
+    .i_pslverr (o_pslverr)
+  );
+
+  // scoreboard
+  longint cyc;
+  logic rst_prev;
+  logic first_after_reset;
+  longint last_retire_cycle;
+  logic hang_reported;
+  seq_t harden_prev[NUM_THREADS];
+  logic [NUM_THREADS-1:0] kill_due;
+  br_rsl_t br_pending[NUM_THREADS];
+  logic [NUM_THREADS-1:0] t2_pending;
+  longint t2_start[NUM_THREADS];
+  int t2_hist[8] = '{default: 0};
+  int take_hist[RENAME_W+1] = '{default: 0};
+  int design_errors = 0;
+  int stall_run[NUM_THREADS] = '{default: 0};
+  longint stall_end[NUM_THREADS] = '{default: -100};
+
+
+  function automatic logic any_valid_out();
+    logic any;
+    any = |o_dec_ready || |o_iss_valid || |o_iss_cancel || |o_trap_valid || |o_rt_valid ||
+        |o_rt_rollback || |o_st_rel_valid || o_pready;
+    for (int t = 0; t < NUM_THREADS; t++) any |= o_kill[t].valid;
+    return any;
+  endfunction
+
+  function automatic logic all_halted();
+    logic halted;
+    halted = 1'b1;
+    for (int t = 0; t < NUM_THREADS; t++) halted &= !env.fe_enable[t] || env.refm[t].halted();
+    return halted;
+  endfunction
+
+  always @(posedge i_clk) begin
+    int ready_threads;
+    bit lost;
+    logic [XLEN-1:0] got;
+    string msg;
+    int t;
+    env.cycle = cyc;
+    if (tb_error_count() > design_errors) begin
+      if (design_errors < 3)
+        env.fail($sformatf("design assertion failed in cycle %0d, see the %%Error line", cyc));
+      else env.n_fail++;
+      design_errors = tb_error_count();
+    end
+    if (!i_rst_n) begin
+      env.reset_models();
+      if (!rst_prev)
+        env.check(!any_valid_out(), "a valid, ready or PREADY output is high during reset");
+      first_after_reset = 1'b1;
+      for (int i = 0; i < NUM_THREADS; i++) env.lost_sync[i] = 1'b0;
+      kill_due = '0;
+      t2_pending = '0;
+      last_retire_cycle = cyc;
+      for (int i = 0; i < NUM_THREADS; i++) harden_prev[i] = '1;
+    end else begin
+      // decode handshake
+      ready_threads = 0;
+      for (int i = 0; i < NUM_THREADS; i++) ready_threads += (o_dec_ready[i] != '0);
+      env.check(ready_threads <= 1, $sformatf("o_dec_ready high for %0d threads", ready_threads));
+      if (first_after_reset && env.check_first_take)
+        env.check((o_dec_ready & i_dec_valid) != '0,
+                  "no decode lane taken in the first cycle after reset");
+      first_after_reset = 1'b0;
+      begin
+        automatic int lanes = 0;
+        for (int i = 0; i < NUM_THREADS; i++) lanes += $countones(o_dec_ready[i] & i_dec_valid[i]);
+        take_hist[lanes]++;
+      end
+
+      // retire trace against the reference model
+      if (o_rt_valid != '0) begin
+        t = int'(o_rt_tid);
+        env.check(((o_rt_valid + 1'b1) & o_rt_valid) == '0,
+                  $sformatf("o_rt_valid %b is not a prefix", o_rt_valid));
+        if (t >= NUM_THREADS) env.fail($sformatf("retire trace for thread %0d", t));
+        else begin
+          for (int l = 0; l < RETIRE_W; l++) begin
+            if (o_rt_valid[l]) begin
+              got = o_rt_lane[l].dst_valid ? env.regfile[o_rt_lane[l].dst_tag] : '0;
+              if (env.refm[t].cur.n > 0 && env.refm[t].next_uop().nonretry) begin
+                env.check(harden_prev[t] == env.refm[t].last_seq,
+                          $sformatf("thread %0d nonretry seq %0d retired with its window open (H %0d R %0d)",
+                                    t, o_rt_lane[l].seq, harden_prev[t], env.refm[t].last_seq));
+                env.csr_retired++;
+              end
+              if (env.lost_sync[t]) continue;
+              msg = env.refm[t].check_retire(o_rt_lane[l], got, lost);
+              env.check(msg == "", $sformatf("thread %0d %s", t, msg));
+              if (lost) begin
+                env.lost_sync[t] = 1'b1;
+                env.note($sformatf("thread %0d left program order, its later retires are not checked",
+                                   t));
+              end
+              env.check(o_rt_lane[l].fflags == '0,
+                        $sformatf("thread %0d seq %0d fflags %b", t, o_rt_lane[l].seq,
+                                  o_rt_lane[l].fflags));
+              env.retired[t]++;
+            end
+          end
+          env.check(o_rt_lane[$countones(o_rt_valid)-1].inst_end,
+                    $sformatf("thread %0d retire group ends inside an instruction", t));
+          last_retire_cycle = cyc;
+        end
+      end
+
+      // kills, and the kill due for last cycle's mispredict
+      for (int i = 0; i < NUM_THREADS; i++) begin
+        if (o_kill[i].valid) begin
+          env.kills++;
+          env.check(o_kill[i].reason inside {KR_MISPREDICT, KR_EXCEPTION, KR_INTERRUPT},
+                    $sformatf("thread %0d kill reason %0d with no error or load in flight", i,
+                              o_kill[i].reason));
+          if (env.verbose)
+            env.note($sformatf("kill t%0d seq %0d reason %0d refetch %0d pc %h", i,
+                               o_kill[i].seq, o_kill[i].reason, o_kill[i].refetch, o_kill[i].pc));
+        end
+        if (kill_due[i]) begin
+          env.check(o_kill[i].valid, $sformatf("thread %0d no kill in the cycle after the mispredict of seq %0d",
+                                               i, br_pending[i].seq));
+          if (o_kill[i].valid && o_kill[i].reason == KR_MISPREDICT)
+            env.check(o_kill[i].refetch && o_kill[i].pc == br_pending[i].target &&
+                      seq_older(br_pending[i].seq, o_kill[i].seq),
+                      $sformatf("thread %0d mispredict kill seq %0d refetch %0d pc %h, branch seq %0d target %h",
+                                i, o_kill[i].seq, o_kill[i].refetch, o_kill[i].pc,
+                                br_pending[i].seq, br_pending[i].target));
+        end
+      end
+      // a resource stall of 5 cycles or more, remembered for a few cycles after it ends
+      for (int i = 0; i < NUM_THREADS; i++) begin
+        if (i_dec_valid[i][0] && !o_dec_ready[i][0]) stall_run[i]++;
+        else begin
+          if (stall_run[i] >= 5) stall_end[i] = cyc;
+          stall_run[i] = 0;
+        end
+      end
+      kill_due = '0;
+      if (i_br_valid && i_br.mispredict && int'(i_br.tid) < NUM_THREADS &&
+          !(o_kill[i_br.tid].valid && seq_killed(i_br.seq, o_kill[i_br.tid].seq))) begin
+        kill_due[i_br.tid] = 1'b1;
+        br_pending[i_br.tid] = i_br;
+        env.mispredicts++;
+        if (stall_run[i_br.tid] >= 5 || cyc - stall_end[i_br.tid] <= 4) env.t2_after_stall++;
+      end
+
+      // T2, mispredict report to the first lane taken on that thread
+      for (int i = 0; i < NUM_THREADS; i++) begin
+        if (t2_pending[i] && (o_dec_ready[i] & i_dec_valid[i]) != '0) begin
+          automatic int delta = int'(cyc - t2_start[i]);
+          t2_pending[i] = 1'b0;
+          env.t2_count++;
+          env.t2_sum += delta;
+          if (delta < env.t2_min) env.t2_min = delta;
+          if (delta > env.t2_max) env.t2_max = delta;
+          t2_hist[(delta < 7) ? delta : 7]++;
+          if (delta != 2) begin
+            env.t2_target_miss++;
+            if (env.t2_enforce)
+              env.fail($sformatf("T2 thread %0d first correct-path lane taken %0d cycles after the mispredict report",
+                                 i, delta));
+          end
+        end
+      end
+      if (kill_due != '0) begin
+        t2_pending[i_br.tid] = 1'b1;
+        t2_start[i_br.tid] = cyc;
+      end
+
+      env.check(o_rt_rollback == '0 && o_rt_ckstop == '0,
+                $sformatf("rollback %b or check-stop %b with no error injected", o_rt_rollback,
+                          o_rt_ckstop));
+
+      // watchdog on retire progress
+      if (!hang_reported && cyc - last_retire_cycle > env.hang_limit && !all_halted()) begin
+        env.fail($sformatf("nothing retired for %0d cycles", env.hang_limit));
+        hang_reported = 1'b1;
+      end
+    end
+    for (int i = 0; i < NUM_THREADS; i++) harden_prev[i] = o_rt_harden[i];
+    rst_prev = i_rst_n;
+    cyc++;
+    if (cyc > MAX_CYCLES) begin
+      env.fail($sformatf("cycle watchdog at %0d cycles", MAX_CYCLES));
+      end_test();
+    end
+  end
+
+  // test helpers
+  task automatic reset_dut(int cycles);
+    if ($test$plusargs("dump")) dump_programs();
+    i_rst_n <= 1'b0;
+    repeat (cycles) @(posedge i_clk);
+    i_rst_n <= 1'b1;
+  endtask
+
+  task automatic run(int cycles);
+    repeat (cycles) begin
+      @(posedge i_clk);
+      if (hang_reported) break;
+    end
+  endtask
+
+  function automatic longint total_retired();
+    longint sum;
+    sum = 0;
+    for (int t = 0; t < NUM_THREADS; t++) sum += env.retired[t];
+    return sum;
+  endfunction
+
+  task automatic clear_programs();
+    for (int t = 0; t < NUM_THREADS; t++) env.prog[t].insts.delete();
+  endtask
+
+  function automatic gen_weights_t mix_weights(bit traps, bit csr);
+    gen_weights_t w;
+    w.alu = 40;
+    w.mul = 8;
+    w.div = 3;
+    w.br = 12;
+    w.multi = 8;
+    w.nop = 2;
+    w.csr = csr ? 2 : 0;
+    w.exc = traps ? 2 : 0;
+    w.loop = 4;
+    return w;
+  endfunction
+
+  task automatic expect_retired(int t, longint minimum);
+    env.check(env.retired[t] >= minimum,
+              $sformatf("thread %0d retired %0d micro-ops, expected at least %0d", t,
+                        env.retired[t], minimum));
+  endtask
+
+  task automatic print_stats();
+    for (int t = 0; t < NUM_THREADS; t++)
+      $display("thread %0d: retired %0d, traps %0d, interrupts %0d, decode lanes taken %0d", t,
+               env.retired[t], env.refm[t].traps, env.irq_count[t], env.fe_taken_lanes[t]);
+    $display("issued %0d, multiplies %0d, divides %0d, ALU on ALU/MUL/DIV %0d, mispredicts %0d, kills %0d",
+             env.iss_count, env.mul_count, env.div_count, env.alu_on_md, env.mispredicts,
+             env.kills);
+    $display("rename lanes per cycle (0..4): %0d %0d %0d %0d %0d", take_hist[0], take_hist[1],
+             take_hist[2], take_hist[3], take_hist[4]);
+    if (env.t2_count > 0)
+      $display("T2 histogram (cycles 0..7+): %0d %0d %0d %0d %0d %0d %0d %0d", t2_hist[0],
+               t2_hist[1], t2_hist[2], t2_hist[3], t2_hist[4], t2_hist[5], t2_hist[6], t2_hist[7]);
+  endtask
+
+  task automatic dump_programs();
+    tb_inst_t inst;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int i = 0; i < env.prog[t].size(); i++) begin
+        inst = env.prog[t].fetch(env.prog[t].base + 39'(4 * i));
+        if (inst.n == 0) $display("t%0d %h: halt", t, env.prog[t].base + 39'(4 * i));
+        for (int k = 0; k < inst.n; k++) $display("t%0d %s", t, uop_str(inst.uop[k]));
+      end
+    end
+  endtask
+
+  task automatic end_test();
+    if (tb_error_count() > design_errors)
+      env.fail($sformatf("design assertion failed in cycle %0d, see the %%Error line", cyc));
+    print_stats();
+    if (env.n_fail == 0) $display("PASS %s", env.test_name);
+    else $display("FAIL %s: %s", env.test_name, env.first_fail);
+    $finish;
+  endtask
+
+  final begin
+    $display("%s: %0d passed, %0d failed", env.test_name, env.n_pass, env.n_fail);
+    exit((env.n_fail != 0) ? 1 : 0);
+  end
+
+  // tests
+  task automatic test_smoke();
+    wb_prog_gen gen;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      gen = new(env.prog[t]);
+      for (int i = 0; i < 48; i++) gen.rand_alu();
+      gen.jump_to(0);
+      env.fe_bubble_pct[t] = 20;
+    end
+    reset_dut(8);
+    run(3000);
+    for (int t = 0; t < NUM_THREADS; t++) expect_retired(t, 500);
+  endtask
+
+  task automatic test_apb_regs();
+    logic [31:0] data;
+    logic err;
+    wb_prog_gen gen;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      gen = new(env.prog[t]);
+      gen.gen_independent(64);
+    end
+    reset_dut(8);
+
+    // setup phase in the first cycle after reset
+    u_apb.expect_read(12'h000, 32'h5742_0100, 1'b0, "ID after reset");
+    u_apb.check_reset_values();
+
+    // read-write registers with byte strobes
+    u_apb.write(12'h020, 32'h0000_0033, 4'b0001, err);
+    env.check(!err, "STARVE write raised PSLVERR");
+    u_apb.expect_read(12'h020, 32'h33, 1'b0, "STARVE");
+    u_apb.write(12'h024, 32'hffff_5a7e, 4'b0010, err);
+    u_apb.expect_read(12'h024, 32'h5a08, 1'b0, "REPLAY after a byte-1 write");
+    u_apb.write(12'h024, 32'h0000_4008, 4'b0011, err);
+    u_apb.write(12'h010, 32'h0000_4080, 4'b0011, err);
+    u_apb.expect_read(12'h010, 32'h4080, 1'b0, "CAP_T0");
+    u_apb.write(12'h010, u_apb.cap_reset(), 4'b1111, err);
+    u_apb.expect_read(12'h010, u_apb.cap_reset(), 1'b0, "CAP_T0 restored");
+    if (NUM_THREADS > 1) begin
+      u_apb.write(12'h014, 32'h0000_3050, 4'b1111, err);
+      env.check(!err, "CAP_T1 write raised PSLVERR");
+      u_apb.expect_read(12'h014, 32'h3050, 1'b0, "CAP_T1");
+      u_apb.expect_read(12'h010, u_apb.cap_reset(), 1'b0, "CAP_T0 after a CAP_T1 write");
+      u_apb.write(12'h014, 32'h0000_192c, 4'b0011, err);
+      u_apb.expect_read(12'h014, 32'h192c, 1'b0, "CAP_T1 after a two-byte write");
+      u_apb.write(12'h014, u_apb.cap_reset(), 4'b1111, err);
+    end
+
+    // read-only registers ignore writes
+    u_apb.write(12'h000, 32'h1234_5678, 4'b1111, err);
+    u_apb.expect_read(12'h000, 32'h5742_0100, 1'b0, "ID after a write");
+    u_apb.write(12'h044, 32'h1, 4'b1111, err);
+    env.check(!err, "SYND_CLR write raised PSLVERR");
+    u_apb.expect_read(12'h040, 32'h0, 1'b0, "SYND after clear");
+
+    // unmapped offsets
+    u_apb.expect_read(12'h008, 32'h0, 1'b1, "unmapped 0x008");
+    u_apb.expect_read(12'h030, 32'h0, 1'b1, "unmapped 0x030");
+    u_apb.expect_read(12'h064, 32'h0, 1'b1, "unmapped 0x064");
+    u_apb.expect_read(12'hffc, 32'h0, 1'b1, "unmapped 0xffc");
+    u_apb.write(12'h100, 32'hffff_ffff, 4'b1111, err);
+    env.check(err, "write to unmapped 0x100 without PSLVERR");
+    u_apb.expect_read(12'h100, 32'h0, 1'b1, "unmapped 0x100 after a write");
+    run(200);
+  endtask
+
+  task automatic measure_t1(int threads, real target);
+    wb_prog_gen gen;
+    longint start;
+    real ipc;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      gen = new(env.prog[t]);
+      gen.gen_independent(4096, $test$plusargs("t1_rotate") ? 1 : $test$plusargs("t1_nodst") ? 2 : 0);
+      env.fe_enable[t] = (t < threads);
+    end
+    reset_dut(8);
+    run(300);
+    start = total_retired();
+    run(20000);
+    ipc = real'(total_retired() - start) / 20000.0;
+    if (threads > 1)
+      $display("T1 two threads: %.3f micro-ops retired per cycle over 20000 cycles (target %.1f)",
+               ipc, target);
+    else
+      $display("T1 one thread: %.3f micro-ops retired per cycle over 20000 cycles (target %.1f)",
+               ipc, target);
+    env.check(ipc >= target, $sformatf("T1 %0d threads %.3f below %.1f", threads, ipc, target));
+  endtask
+
+  task automatic test_br_ckpt();
+    wb_prog_gen gen;
+    gen_weights_t w;
+    w = mix_weights(1'b0, 1'b0);
+    w.br = 30;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      gen = new(env.prog[t]);
+      gen.gen_random(600, w);
+      env.fe_bubble_pct[t] = 10;
+    end
+    env.fe_taken_pct = 50;
+    reset_dut(8);
+    run(15000);
+    env.check(env.mispredicts >= 200, $sformatf("only %0d mispredicts", env.mispredicts));
+    for (int t = 0; t < NUM_THREADS; t++) expect_retired(t, 3000);
+  endtask
+
+  // a long divide holds more branches than checkpoints, and the youngest ones mispredict
+  task automatic test_br_nockpt();
+    wb_prog_gen gen;
+    gen_weights_t w;
+    int start;
+    gen = new(env.prog[0]);
+    start = gen.here();
+    gen.li(10, 100000);
+    gen.li(11, 3);
+    gen.div(12, 10, 11);
+    for (int k = 0; k < NUM_CKPT + 4; k++) begin
+      gen.br(OP_BEQ, 12, 0, 2, HINT_NOT_TAKEN);
+      gen.alu(OP_ADDI, 13 + k % 8, 12, -1, k);
+    end
+    for (int k = 0; k < 4; k++) begin
+      gen.br(OP_BNE, 12, 0, 2, HINT_NOT_TAKEN);
+      gen.li(21 + k, k);
+      gen.alu(OP_ADD, 25, 12, 13);
+    end
+    gen.jump_to(start);
+    if (NUM_THREADS > 1) begin
+      w = mix_weights(1'b0, 1'b0);
+      w.br = 4;
+      gen = new(env.prog[1]);
+      gen.gen_random(300, w);
+      env.fe_bubble_pct[1] = 30;
+    end
+    env.div_min = 100;
+    env.div_max = 140;
+    reset_dut(8);
+    run(12000);
+    env.check(env.mispredicts >= 60, $sformatf("only %0d mispredicts", env.mispredicts));
+    expect_retired(0, 1000);
+  endtask
+
+  // older branch with a checkpoint waits on a divide, a younger one without resolves first
+  task automatic test_br_nested();
+    wb_prog_gen gen;
+    int start;
+    int older;
+    int younger;
+    gen_weights_t w;
+    gen = new(env.prog[0]);
+    start = gen.here();
+    gen.li(10, 100000);
+    gen.li(11, 7);
+    gen.div(12, 10, 11);
+    older = gen.here();
+    gen.br(OP_BNE, 12, 0, 1, HINT_NOT_TAKEN);
+    for (int k = 1; k < NUM_CKPT; k++) begin
+      gen.br(OP_BEQ, 12, 0, 2, HINT_NOT_TAKEN);
+      gen.alu(OP_ADDI, 13, 12, -1, k);
+    end
+    younger = gen.here();
+    gen.br(OP_BEQ, 1, 1, 3, HINT_NOT_TAKEN);
+    gen.li(14, 1);
+    gen.li(15, 2);
+    gen.alu(OP_ADD, 16, 1, 2);
+    for (int k = 0; k < 3; k++) begin
+      gen.br(OP_BEQ, 12, 0, 2, HINT_NOT_TAKEN);
+      gen.alu(OP_XOR, 17, 16, 12);
+    end
+    gen.jump_to(start);
+    gen.patch_branch(older, gen.here());
+    for (int k = 0; k < 12; k++) gen.rand_alu();
+    gen.mul(18, 12, 3);
+    gen.alu(OP_ADD, 19, 18, 12);
+    gen.jump_to(start);
+    if (NUM_THREADS > 1) begin
+      w = mix_weights(1'b0, 1'b0);
+      gen = new(env.prog[1]);
+      gen.gen_random(300, w);
+      env.fe_bubble_pct[1] = 30;
+      env.fe_taken_pct = 50;
+    end
+    env.div_min = 100;
+    env.div_max = 140;
+    reset_dut(8);
+    run(12000);
+    env.check(env.mispredicts >= 80, $sformatf("only %0d mispredicts", env.mispredicts));
+    env.check(env.refm[0].retired >= 400, $sformatf("thread 0 retired only %0d",
+                                                     env.refm[0].retired));
+    $display("younger branch at pc %h, older at pc %h", env.prog[0].base + 4 * younger,
+             env.prog[0].base + 4 * older);
+  endtask
+
+  // dependent chains of 1-cycle, multiply and divide producers
+  task automatic test_b2b_dep();
+    wb_prog_gen gen;
+    int alu_first[NUM_THREADS];
+    int alu_last[NUM_THREADS];
+    int mul_first[NUM_THREADS];
+    int mul_last[NUM_THREADS];
+    longint span;
+    localparam int CHAIN = 48;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      gen = new(env.prog[t]);
+      for (int i = 0; i < 8; i++) gen.rand_alu();
+      alu_first[t] = gen.here();
+      for (int i = 0; i < CHAIN; i++) gen.alu(OP_ADDI, 5, 5, -1, i + 1);
+      alu_last[t] = gen.here() - 1;
+      mul_first[t] = gen.here();
+      for (int i = 0; i < CHAIN / 2; i++) gen.mul(6, 6, 7);
+      mul_last[t] = gen.here() - 1;
+      // the divides wait for the multiply chain, so they cannot hold ALU/MUL/DIV during it
+      gen.alu(OP_ADD, 8, 8, 6);
+      for (int i = 0; i < 12; i++) begin
+        gen.div(8, 9, 8);
+        gen.alu(OP_ADDI, 8, 8, -1, 3);
+      end
+      // mixed producers inside one rename group
+      gen.alu(OP_ADD, 10, 10, 8);
+      for (int i = 0; i < 40; i++) begin
+        gen.alu(OP_ADD, 10, 10, 11);
+        gen.mul(11, 10, 12);
+        gen.alu(OP_XOR, 12, 11, 10);
+        if (i % 4 == 0) gen.div(13, 12, 10);
+        else gen.alu(OP_SUB, 13, 12, 13);
+      end
+      gen.halt();
+      env.fe_bubble_pct[t] = 0;
+    end
+
+    // the other thread runs only 1-cycle chains, so ALU/MUL/DIV timing is thread 0's own
+    if (NUM_THREADS > 1) begin
+      env.prog[1].insts.delete();
+      gen = new(env.prog[1]);
+      alu_first[1] = gen.here();
+      for (int i = 0; i < CHAIN; i++) gen.alu(OP_ADDI, 5, 5, -1, i + 1);
+      alu_last[1] = gen.here() - 1;
+      for (int i = 0; i < 200; i++) gen.alu(OP_XOR, 6 + i % 3, 6 + (i + 1) % 3, 9);
+      gen.halt();
+    end
+    reset_dut(8);
+    run(4000);
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      env.check(env.refm[t].halted(), $sformatf("thread %0d did not reach the end of its program (pc %h)",
+                                                t, env.refm[t].pc));
+      span = env.issued(t, env.prog[t].base + 4 * alu_last[t]) -
+          env.issued(t, env.prog[t].base + 4 * alu_first[t]);
+      $display("thread %0d: %0d dependent ALU micro-ops issued over %0d cycles", t, CHAIN, span);
+      env.check(span <= CHAIN - 1 + 4, $sformatf("thread %0d ALU chain of %0d took %0d cycles", t,
+                                                 CHAIN, span));
+      if (t > 0) continue;
+      span = env.issued(t, env.prog[t].base + 4 * mul_last[t]) -
+          env.issued(t, env.prog[t].base + 4 * mul_first[t]);
+      $display("thread %0d: %0d dependent multiplies issued over %0d cycles", t, CHAIN / 2, span);
+      env.check(span <= (CHAIN / 2 - 1) * LAT_MUL + 4,
+                $sformatf("thread %0d multiply chain of %0d took %0d cycles", t, CHAIN / 2, span));
+    end
+  endtask
+
+  task automatic test_md_collision();
+    wb_prog_gen gen;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      gen = new(env.prog[t]);
+      // enough independent ALU work to need all four ALU ports around the multiplies
+      for (int i = 0; i < 400; i++) begin
+        case ($urandom_range(0, 15))
+          0, 1: gen.mul(gen.rand_reg(), gen.rand_reg(), gen.rand_reg());
+          2: gen.alu(OP_ADD, gen.rand_reg(), gen.rand_reg(), gen.rand_reg());
+          default: gen.li(gen.rand_reg(), $urandom());
+        endcase
+      end
+      gen.jump_to(0);
+      env.fe_bubble_pct[t] = 0;
+    end
+    reset_dut(8);
+    run(8000);
+    $display("ALU micro-ops on ALU/MUL/DIV %0d, of them one or three cycles after a multiply %0d",
+             env.alu_on_md, env.alu_near_mul);
+    env.check(env.alu_on_md > 100, $sformatf("only %0d ALU micro-ops on ALU/MUL/DIV",
+                                             env.alu_on_md));
+    env.check(env.mul_count > 500, $sformatf("only %0d multiplies", env.mul_count));
+  endtask
+
+  task automatic test_irq_loop();
+    wb_prog_gen gen;
+    int top;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      gen = new(env.prog[t]);
+      gen.li(1, 1);
+      top = gen.here();
+      for (int i = 0; i < 31; i++) gen.alu(OP_ADD, 2 + i % 20, 1, 2 + (i + 7) % 20);
+      gen.jump_to(top);
+      env.irq_enable[t] = 1'b1;
+    end
+    env.irq_gap_min = 150;
+    env.irq_gap_max = 400;
+    reset_dut(8);
+    run(15000);
+    $display("worst interrupt latency %0d cycles (bound %0d)", env.irq_worst_latency,
+             env.irq_max_latency);
+    for (int t = 0; t < NUM_THREADS; t++)
+      env.check(env.irq_count[t] >= 20, $sformatf("thread %0d took only %0d interrupts", t,
+                                                  env.irq_count[t]));
+  endtask
+
+  task automatic test_exc_both();
+    wb_prog_gen gen;
+    gen_weights_t w;
+    w = mix_weights(1'b1, 1'b0);
+    w.exc = 4;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      gen = new(env.prog[t]);
+      gen.gen_random(500, w);
+      env.fe_bubble_pct[t] = 15;
+    end
+    env.fe_taken_pct = 30;
+    reset_dut(8);
+    run(15000);
+    for (int t = 0; t < NUM_THREADS; t++)
+      env.check(env.refm[t].traps >= 20, $sformatf("thread %0d took only %0d exceptions", t,
+                                                   env.refm[t].traps));
+  endtask
+
+  task automatic test_csr_nonretry();
+    wb_prog_gen gen;
+    gen_weights_t w;
+    w = mix_weights(1'b0, 1'b1);
+    w.csr = 3;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      gen = new(env.prog[t]);
+      gen.gen_random(400, w);
+      env.fe_bubble_pct[t] = 10;
+    end
+    env.fe_taken_pct = 40;
+    reset_dut(8);
+    run(15000);
+    env.check(env.csr_retired >= 20, $sformatf("only %0d nonretry micro-ops retired",
+                                               env.csr_retired));
+  endtask
+
+  task automatic setup_rand_mix();
+    wb_prog_gen gen;
+    gen_weights_t w;
+    w = mix_weights(!$test$plusargs("no_exc"), 1'b1);
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      gen = new(env.prog[t]);
+      gen.gen_random(1500, w);
+      env.fe_bubble_pct[t] = 25;
+      env.irq_enable[t] = 1'b1;
+    end
+    env.irq_gap_min = 300;
+    env.irq_gap_max = 1500;
+    env.irq_max_latency = 200;
+    env.fe_taken_pct = 40;
+    env.cmpl_jitter_pct = 20;
+    env.div_min = 4;
+    env.div_max = 30;
+  endtask
+
+  task automatic test_rand_mix();
+    setup_rand_mix();
+    reset_dut(8);
+    run(30000);
+    for (int t = 0; t < NUM_THREADS; t++) expect_retired(t, 5000);
+  endtask
+
+  task automatic test_reset_mid();
+    logic [31:0] data;
+    logic err;
+    longint retired_before;
+    setup_rand_mix();
+    reset_dut(8);
+    run(5000 + $urandom_range(0, 100));
+    for (int r = 0; r < 2; r++) begin
+      retired_before = total_retired();
+      reset_dut((r == 0) ? 5 : 2);
+      u_apb.expect_read(12'h000, 32'h5742_0100, 1'b0, "ID in the first cycle after reset");
+      run(4000 + $urandom_range(0, 100));
+      env.check(total_retired() > retired_before + 1000, "little progress after a reset in mid-traffic");
+    end
+  endtask
+
+  // caps rewritten over APB under random traffic
+  task automatic test_cap_stress();
+    logic err;
+    logic [7:0] rob_cap;
+    logic [7:0] iq_cap;
+    setup_rand_mix();
+    reset_dut(8);
+    for (int i = 0; i < 12; i++) begin
+      run(1500);
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        rob_cap = 8'(4 * $urandom_range(2, ROB_ENTRIES / 4));
+        iq_cap = 8'($urandom_range(4, 96));
+        u_apb.write(12'h010 + 12'(4 * t), {16'd0, iq_cap, rob_cap}, 4'b0011, err);
+        env.check(!err, "CAP write raised PSLVERR");
+        u_apb.expect_read(12'h010 + 12'(4 * t), {16'd0, iq_cap, rob_cap}, 1'b0, "CAP");
+        if ($test$plusargs("cap_diag")) begin
+          logic [31:0] data;
+          u_apb.read(12'h010 + 12'(4 * t), data, err);
+          env.note($sformatf("diag CAP_T%0d reads %h after writing %h", t, data, {iq_cap, rob_cap}));
+          u_apb.write(12'h010 + 12'(4 * t), {16'd0, iq_cap, rob_cap}, 4'b1111, err);
+          u_apb.read(12'h010 + 12'(4 * t), data, err);
+          env.note($sformatf("diag CAP_T%0d reads %h after a full-word write", t, data));
+        end
+      end
+      u_apb.write(12'h020, 32'($urandom_range(1, 64)), 4'b0001, err);
+    end
+    for (int t = 0; t < NUM_THREADS; t++) expect_retired(t, 4000);
+  endtask
+
+  // mispredicting branch behind a long divide, wrong path fills the thread's share
+  task automatic t2_program();
+    wb_prog_gen gen;
+    int start;
+    int branch;
+    clear_programs();
+    gen = new(env.prog[0]);
+    start = gen.here();
+    gen.li(10, 5000);
+    gen.li(11, 3);
+    gen.div(12, 10, 11);
+    branch = gen.here();
+    gen.br(OP_BNE, 12, 0, 1, HINT_NOT_TAKEN);
+    for (int i = 0; i < 220; i++) gen.li(1 + i % 29, i);
+    gen.patch_branch(branch, gen.here());
+    for (int i = 0; i < 8; i++) gen.alu(OP_ADDI, 1 + i, 12, -1, i);
+    gen.jump_to(start);
+    for (int t = 1; t < NUM_THREADS; t++) env.fe_enable[t] = 1'b0;
+    env.fe_bubble_pct[0] = 0;
+  endtask
+
+  task automatic test_t2_latency();
+    logic err;
+    int count_a;
+    env.div_min = 90;
+    env.div_max = 110;
+    env.t2_enforce = 1'b1;
+    t2_program();
+    reset_dut(8);
+    run(4000);
+    count_a = env.t2_count;
+    $display("T2 phase 1 (wrong path reaches the ROB cap): %0d mispredicts, min %0d max %0d cycles",
+             count_a, env.t2_min, env.t2_max);
+
+    // raise the cap to the whole ROB so that free registers run out first
+    u_apb.write(12'h010, {16'h0060, 8'(ROB_ENTRIES)}, 4'b0011, err);
+    run(4000);
+    $display("T2 phase 2 (wrong path exhausts free registers): %0d mispredicts",
+             env.t2_count - count_a);
+    $display("T2: mispredict report in t to first correct-path lane: min %0d, max %0d, mean %.2f cycles over %0d (target 2)",
+             env.t2_min, env.t2_max, real'(env.t2_sum) / real'((env.t2_count > 0) ? env.t2_count : 1),
+             env.t2_count);
+    env.check(env.t2_count >= 40, $sformatf("only %0d mispredicts measured", env.t2_count));
+    $display("%0d of %0d mispredicts came within 4 cycles of a rename stall of at least 5 cycles",
+             env.t2_after_stall, env.mispredicts);
+    env.check(env.t2_after_stall * 10 >= env.mispredicts * 9,
+              $sformatf("only %0d of %0d mispredicts came after a full wrong path", env.t2_after_stall,
+                        env.mispredicts));
+  endtask
+
+  task automatic test_fp_illegal();
+    wb_prog_gen gen;
+    if (FP_EN) begin
+      env.fail("fp_illegal needs the build without FP");
+      return;
+    end
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      gen = new(env.prog[t]);
+      for (int i = 0; i < 6; i++) gen.rand_alu();
+      gen.fp_op(1'b1);
+      for (int i = 0; i < 6; i++) gen.rand_alu();
+      gen.fp_op(1'b0);
+      gen.jump_to(0);
+    end
+    reset_dut(8);
+    run(4000);
+    for (int t = 0; t < NUM_THREADS; t++)
+      env.check(env.refm[t].traps >= 20, $sformatf("thread %0d took only %0d illegal-instruction traps",
+                                                   t, env.refm[t].traps));
+  endtask
+
+  initial begin
+    string name;
+    i_rst_n = 1'b0;
+    rst_prev = 1'b1;
+    cyc = 0;
+    hang_reported = 1'b0;
+    tb_error_limit(1000000);
+    if (!$value$plusargs("TEST=%s", name)) name = "smoke";
+    env.test_name = name;
+    env.verbose = $test$plusargs("verbose");
+    $display("test %s, %0d thread%s, FP %0d, ROB rows %0d, checkpoints %0d", name, NUM_THREADS,
+             (NUM_THREADS > 1) ? "s" : "", FP_EN, ROB_ROWS, NUM_CKPT);
+    case (name)
+      "smoke": test_smoke();
+      "apb_regs": test_apb_regs();
+      "t1_two": measure_t1(2, 3.6);
+      "t1_one": measure_t1(1, 3.4);
+      "br_ckpt": test_br_ckpt();
+      "br_nockpt": test_br_nockpt();
+      "br_nested": test_br_nested();
+      "b2b_dep": test_b2b_dep();
+      "md_collision": test_md_collision();
+      "irq_loop": test_irq_loop();
+      "exc_both": test_exc_both();
+      "csr_nonretry": test_csr_nonretry();
+      "rand_mix": test_rand_mix();
+      "reset_mid": test_reset_mid();
+      "t2_latency": test_t2_latency();
+      "cap_stress": test_cap_stress();
+      "fp_illegal": test_fp_illegal();
+      default: env.fail($sformatf("unknown test %s", name));
+    endcase
+    end_test();
+  end
+
+  // handshake rules
+  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_sva
+    a_ready_prefix :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     ((o_dec_ready[t] + 1'b1) & o_dec_ready[t]) == '0)
+    else env.fail($sformatf("thread %0d ready lanes not a prefix", t));
+
+    a_trap_with_kill :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_trap_valid[t] |-> o_kill[t].valid)
+    else env.fail($sformatf("thread %0d trap without a kill", t));
+
+    a_irq_low_after_trap :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     o_trap_valid[t] && o_trap[t].kind == TK_INTERRUPT |=> !i_irq[t])
+    else env.fail($sformatf("thread %0d interrupt request still high after its trap", t));
+  end
+
+  a_br_on_alubr :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_br_valid |-> i_cmpl_valid[P_ALUBR])
+  else env.fail("branch resolution without a completion on ALU/BR");
+
+endmodule
