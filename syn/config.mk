@@ -1,0 +1,46 @@
+# one config for both builds; WB_BUILD picks the file list (full or reduced)
+WB_BUILD ?= reduced
+WB_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
+
+export DESIGN_NAME = wb_top
+export DESIGN_NICKNAME = wb_top_$(WB_BUILD)
+export PLATFORM = asap7
+
+# sources from rtl/wb_common.f, with the clock gate and the regfile model
+# replaced by their mapped bodies in syn/
+WB_LIST := $(shell cat $(WB_ROOT)/rtl/wb_$(WB_BUILD).f $(WB_ROOT)/rtl/wb_common.f)
+WB_MAPPED := rtl/wb_clk_gate.sv rtl/wb_regfile_macro.sv
+export VERILOG_FILES = $(addprefix $(WB_ROOT)/,$(filter-out $(WB_MAPPED),$(filter %.sv,$(WB_LIST)))) \
+                       $(WB_ROOT)/syn/wb_clk_gate.sv \
+                       $(WB_ROOT)/syn/wb_regfile_macro.sv
+export VERILOG_DEFINES = $(patsubst +define+%,-D%,$(filter +define+%,$(WB_LIST)))
+export SDC_FILE = $(WB_ROOT)/syn/constraints.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+
+# map with the area script, because the speed script did not finish the
+# reduced build's ready table in 13 minutes
+export ABC_AREA = 1
+export ADDER_MAP_FILE :=
+
+# regfile macros for arrays over the memory limit; only the full build has any
+WB_MACROS = fakeregfile_32x46 fakeregfile_64x64
+export ADDITIONAL_LEFS = $(foreach m,$(WB_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(WB_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# floorplan and placement
+export CORE_UTILIZATION = 45
+export PLACE_DENSITY = 0.60
+export TNS_END_PERCENT = 100
+
+# keep large units as modules, so reports name the unit a path crosses
+export SYNTH_HIERARCHICAL = 1
