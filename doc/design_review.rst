@@ -43,8 +43,8 @@ Findings against the plan
      - high
      - Rows killed ahead of a reorder-buffer walk stay with their thread
        until the walk has read them.
-     - ``br_nockpt`` with both threads renaming; ownership assertion
-       in ``wb_freelist``
+     - ``br_nockpt``, which walks while the other thread renames;
+       ownership assertion in ``wb_freelist``
    * - 4
      - A register freed by a walk stays in an older checkpoint's mask, is
        reallocated, and is freed again when the older branch mispredicts. A

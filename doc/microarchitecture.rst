@@ -206,6 +206,79 @@ that the unwalked rows hold. An older walk continues from where the running
 walk is. A younger event is dropped, because its micro-op is already
 killed.
 
+Unit details
+------------
+
+These choices are visible in timing or in error reports, though not at the
+ports' function.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Unit
+     - Detail
+   * - ``wb_dispatch``
+     - ALU lanes of a group alternate between the integer queues, starting
+       on the emptier one, and go all to one queue when the other has fewer
+       than two free entries. The D1 and D2 lane counts used by D0 read high
+       in a kill cycle, when the killed thread cannot be picked anyway. The
+       D2 row write goes ahead in the kill cycle (see Recovery).
+   * - ``wb_rat``
+     - Within a cycle the map writes apply in the order rename, walk,
+       checkpoint landing, committed-map copy, so the later one wins. A
+       copy requested in the same cycle as a restore request cancels the
+       restore. An allocation wins over a wakeup of the same register.
+   * - ``wb_freelist``
+     - The four refill banks are interleaved by index (bank *b* holds index
+       4\ *j* + *b*). Released masks reach the refill in their own cycle.
+       A shadow pop or walk free is allocatable two cycles later.
+   * - ``wb_rob``
+     - Each thread keeps its oldest reported exception (sequence number,
+       cause, trap value) in one register rather than in the entries. Rows
+       are written through a per-row clock gate. A row emptied by retire
+       returns to the pool one cycle later.
+   * - ``wb_iq_int``
+     - In each queue the ALU-only port selects first and the shared port
+       takes the oldest of the rest, so the oldest ready micro-op always
+       issues. A payload parity error is reported in the cycle the packet
+       would have issued, even when a kill covers the entry.
+   * - ``wb_commit``
+     - A trap is requested one cycle after its thread is ready, because the
+       request first takes the PC read port. Kill and trap leave two cycles
+       after the thread became ready. An exception is taken from any micro-op
+       of the head instruction once the micro-ops before it are clean. An
+       interrupt waits while a non-retryable micro-op is at the head.
+
+.. list-table:: Error report index
+   :header-rows: 1
+   :widths: 22 20 58
+
+   * - Source
+     - ``err_src_e``
+     - ``index``
+   * - Speculative map
+     - ``ES_SPEC_MAP``
+     - ``{2'b00, fp, arch}``, thread known
+   * - Checkpoint
+     - ``ES_CKPT``
+     - checkpoint id, thread known
+   * - Free vector or refill queue
+     - ``ES_FREE_LIST``
+     - ``{fp, queue, bank or queue entry}``
+   * - Committed map
+     - ``ES_COMMIT_MAP``
+     - ``{fp, 2'b00, arch}``, thread known
+   * - Shadow queue
+     - ``ES_SHADOW``
+     - ``{fp, 0, entry}``
+   * - Reorder-buffer entry
+     - ``ES_ROB``
+     - ``{row, lane}``, thread known
+   * - Scheduler payload
+     - ``ES_IQ_PAYLOAD``
+     - ``{queue, port, entry}``, thread unknown
+
 Rules for post-retire rollback
 ------------------------------
 

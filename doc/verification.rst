@@ -12,7 +12,12 @@ values come from the models, never from the design.
 Top-level testbench
 -------------------
 
-The testbench in ``dv/tb`` is module-based SystemVerilog. Each neighbor of
+The testbench in ``dv/tb`` is module-based SystemVerilog. Its micro-op set
+(integer ALU operations, multiply, divide, direct branches and jumps with
+the prediction in ``ctrl``, a read-modify-write counter as the
+non-retryable CSR access, an excepting CSR access, NOPs and multi-micro-op
+instructions) is defined in ``wb_tb_pkg``, together with the result
+function that the cluster model and the reference model share. Each neighbor of
 the engine has a bus-functional model.
 
 .. list-table::
@@ -121,6 +126,10 @@ Tests
      - full, one-thread, reduced
      - Reset in mid-traffic and a decode lane taken in the first cycle after
        reset.
+   * - ``cap_stress``
+     - full, one-thread, reduced
+     - Caps and the starvation limit rewritten over APB under random
+       traffic, each write read back.
    * - ``fp_illegal``
      - no-FP
      - An FP micro-op traps as an illegal instruction.

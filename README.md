@@ -75,11 +75,31 @@ Verilator 5.052, slang, Yosys with `read_slang` and rumur are needed.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| T1, two threads | 3.6 retired per cycle | | `make test` (`t1_two`) |
-| T1, one thread | 3.4 retired per cycle | | `make test` (`t1_one`) |
-| T2 | 2 cycles | | `make test` (`t2_ckpt`) |
+| T1, two threads, full build | 3.6 retired per cycle | 4.000 | `make test` (`t1_two`) |
+| T1, one thread, full build | 3.4 retired per cycle | 4.000 | `make test` (`t1_one`) |
+| T1, one-thread build | 3.4 retired per cycle | 4.000 | `make test` (`t1_one`, one-thread build) |
+| T2, mispredict with a checkpoint | 2 cycles | 2 cycles for all 70 mispredicts, including after a wrong path at the cap and one that used up the free registers | `make test` (`t2_latency`) |
+| Interrupt latency in a dense ALU loop | bounded | at most 14 cycles | `make test` (`irq_loop`) |
+| T3, T4 | see the requirements | not measured, rollback and the bit-flip campaign are not built | none |
+
+Synthesis figures are in `doc/physical.rst`.
 
 ## Known issues
 
 | Item | Reason |
 | --- | --- |
+| Memory scheduler, FP scheduler and replay (`wb_iq_mem`, `wb_iq_fp`, `wb_replay`) | Not built. Issue ports 4 to 7 drive idle values, `o_iss_cancel` is 0, the LSU reports and the ordering-violation report are not used, and a micro-op bound for these schedulers is never taken. |
+| Load-hit speculation | Not built. The poison vectors exist in the ready table and the integer queues but are never set. |
+| Post-retire rollback, result-error retry, map rebuild, check-stop and machine check | Not built. `o_rt_rollback` and `o_rt_ckstop` are 0. A parity error is logged in `SYND` and counted, and freezes hardening, but nothing else reacts. A head micro-op with a result or entry parity error blocks its thread. |
+| T3 and T4 | Not measured, because rollback and the bit-flip campaign are not built. |
+| Design-review rows 2, 5 (poison part), 8 to 11, 13 (error part) and 14 to 23 | Their rules are in the specification, but the units or tests that cover them are not built yet. |
+| Reduced build over 40,000 cells | The ready table's poison vectors, the 4-lane write and payload muxes of the integer queues and the reorder buffer's flop PC array are too large. See `doc/physical.rst` for the figures. |
+| Timing closure and `make pnr` | Not reached. See `doc/physical.rst`. |
+| Coverage, formal proofs, gate-level check | Not yet part of the flow. |
+| RV64IM programs against an instruction-set simulator | Not done. Spike is not served by any package registry here, so QEMU user mode (`qemu-riscv64`, Debian package `qemu-user`) is the planned substitute. |
+| Free-register refill | Each of the four banks refills one register a cycle. If the free registers gather in fewer than four banks, fewer than four can be allocated in a cycle. |
+| Unprotected control state | Free-list masks and pointers, scheduler ready, valid and age bits, and reorder-buffer status bits carry no parity. |
+| Walk lane with a parity error | The lane is dropped and reported, so its register leaks until error recovery is built. |
+| Starvation guard | It counts only cycles in which the thread could go, so a thread held back by full shared queues can wait longer than the limit. |
+| Interrupt behind a non-retryable micro-op | The interrupt waits for that micro-op to issue and retire, about two window drains. |
+| A group of no-issue lanes only | It still takes a reorder-buffer row, and a no-issue branch still takes a checkpoint. |
