@@ -20,7 +20,7 @@ test:
 
 elab: $(addprefix elab-,$(BUILDS))
 
-elab-%:
+$(addprefix elab-,$(BUILDS)): elab-%:
 	@scripts/elab.sh $* $(OUT)/elab
 
 model:
