@@ -105,7 +105,8 @@ Findings against the plan
      - high
      - The reduced build also shrinks scheduler depths and checkpoints and
        must count under 40,000 cells.
-     - not yet covered: the first top-level synthesis has not been run
+     - ``make synth`` counts the reduced build at 223,696 cells, so the
+       limit is missed and listed in the README's known issues
    * - 12
      - After a long wrong path the free-register queue and the thread's
        occupancy count lag the checkpoint copy, so T2 takes 3 cycles.

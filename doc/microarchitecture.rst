@@ -425,3 +425,25 @@ of the cycle in which they are seen.
    * - ``err[n]`` (``err_rpt_t``)
      - units, ras and recover
      - Parity error found in an array this cycle.
+
+Relation to the reference documents
+-----------------------------------
+
+The rollback model follows *Compiler-Assisted Multiple Instruction Rollback
+Recovery Using a Read Buffer* (section 3.2, Error Model and Hazard
+Classification): errors are detected within a bounded latency, here twelve
+cycles, register state, PC and status are restored, and memory writes are
+held until the window closes. Register state is restored by a history
+buffer of mappings, the shadow queue, walked in reverse (section 2.3.8,
+History buffer), and memory by a delayed write buffer, the store buffer
+holding stores until the hardening point and dropping them in one cycle on
+a kill (section 2.3.7, Delayed write buffer). The split into on-path and
+branch hazards (section 3.3) is reused for repair: branch hazards are
+covered by map checkpoints and on-path repair by the same reverse walk over
+the reorder buffer.
+
+The rule that an operation with effects outside the core ends retry comes
+from *TERPS: The Embedded Reliable Processing System* (sections 3.1,
+Checkpointing, and 4.2, Re-execution of instructions). It is enforced by
+execute-at-head and by the machine check on a rollback that reaches such an
+operation.

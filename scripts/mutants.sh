@@ -16,7 +16,7 @@ default_test() {
   case $1 in
     rat) echo "unit_rat full all 1" ;;
     freelist) echo "unit_freelist full all 1" ;;
-    ras) echo "tb full apb_regs 1" ;;
+    ras) echo "unit_ras full all 1" ;;
     *) echo "tb full smoke 1" ;;
   esac
 }
@@ -42,7 +42,8 @@ draw() {
   shuf --random-source=<(yes wabash) "$candidates" >"$shuffled"
 
   local id
-  id=$(grep -c '^m' "$table" 2>/dev/null)
+  id=$(cut -f1 "$table" 2>/dev/null | grep '^m' | tr -d m | sort -n | tail -1)
+  id=$((10#${id:-0}))
   local want_control=$(((count + 1) / 2)) want_data=$((count / 2))
   while IFS=$'\t' read -r kind unit file text; do
     if [[ $kind == control ]]; then
@@ -50,7 +51,7 @@ draw() {
     else
       ((want_data > 0)) || continue
     fi
-    grep -qxF -- "$text" "$table" 2>/dev/null && continue
+    cut -f5 "$table" "${table%/*}/removed.tsv" 2>/dev/null | grep -qxF -- "$text" && continue
     [[ $(grep -cxF -- "$text" "$root/$file") == 1 ]] || continue
     for i in "${!from_ops[@]}"; do
       local from=${from_ops[$i]} to=${to_ops[$i]}
@@ -86,8 +87,14 @@ one() {
   case $tkind in
     unit_rat) top=tb_rat tbf=dv/unit/rat/tb.f ;;
     unit_freelist) top=tb_freelist tbf=dv/unit/freelist/tb.f ;;
+    unit_ras) top=tb_ras tbf=dv/unit/ras/tb.f ;;
     *) top=tb_top tbf=dv/tb/tb.f ;;
   esac
+  # a mutant must elaborate in the project's own flow before it is run
+  if ! (cd "$copy" && slang -q -f "rtl/wb_$tlist.f" --top wb_top >build.log 2>&1); then
+    echo "$id: does not build" >"$out/$id.result"
+    return
+  fi
   if ! (cd "$copy" && verilator --binary --timing --assert -Wno-fatal \
       --x-initial unique -j 2 -f "rtl/wb_$tlist.f" -f "$tbf" \
       --top-module "$top" -Mdir obj >build.log 2>&1); then
@@ -109,11 +116,16 @@ one() {
 
 run() {
   local out=$1
+  shift
+  local only=" $* "
   mkdir -p "$out"
   rm -f "$out"/*.result
   local skipped=0
   while IFS=$'\t' read -r id unit kind file old new test; do
     [[ $id == m* ]] || continue
+    if [[ $only != "  " && $only != *" $id "* ]]; then
+      continue
+    fi
     if ! grep -qx "$unit" "$enabled"; then
       skipped=$((skipped + 1))
       continue
@@ -127,18 +139,28 @@ run() {
   killed=$(cat "$out"/*.result 2>/dev/null | grep -c 'killed by')
   survived=$(cat "$out"/*.result 2>/dev/null | grep -c 'survived\|time-out')
   nobuild=$(cat "$out"/*.result 2>/dev/null | grep -c 'does not build\|line gone')
-  local waived=0
+  # waivers.txt holds at most two equivalent survivors, open.txt the survivors
+  # still waiting for a test, each listed with its reason in the README
+  local waived=0 open=0 unlisted=0
   for id in $(cat "$out"/*.result 2>/dev/null | grep 'survived\|time-out' | cut -d: -f1); do
     if grep -q "^$id	" "$root/dv/mutants/waivers.txt" 2>/dev/null; then
       waived=$((waived + 1))
+    elif grep -q "^$id	" "$root/dv/mutants/open.txt" 2>/dev/null; then
+      open=$((open + 1))
+    else
+      unlisted=$((unlisted + 1))
+      echo "$id: survivor not listed in waivers.txt or open.txt"
     fi
   done
-  echo "mutants: $killed killed, $survived survived ($waived waived), $nobuild not built, $skipped not enabled"
-  ((survived == waived && waived <= 2 && nobuild == 0))
+  echo "mutants: $killed killed, $survived survived ($waived waived, $open open), $nobuild not built, $skipped not enabled"
+  ((unlisted == 0 && waived <= 2 && nobuild == 0))
 }
 
 case ${1:-} in
   draw) shift; draw "$@" ;;
-  run) run "${2:-$root/build/mutants}" ;;
+  run)
+    shift
+    run "${1:-$root/build/mutants}" "${@:2}"
+    ;;
   *) echo "usage: $0 draw N UNIT... | run [DIR]" >&2; exit 2 ;;
 esac

@@ -23,7 +23,7 @@ build() {
 # unit and top-level runs: "<kind> <filelist> <test> <seed>"
 runs=()
 for list in full one_thread no_fp reduced; do
-  runs+=("unit_rat $list all 1" "unit_freelist $list all 1")
+  runs+=("unit_rat $list all 1" "unit_freelist $list all 1" "unit_ras $list all 1")
 done
 if [[ -f dv/tb/tests.txt ]]; then
   while read -r list test seed; do
@@ -45,6 +45,7 @@ for image in "${!images[@]}"; do
   case $kind in
     unit_rat) build tb_rat "$list" dv/unit/rat/tb.f "$image" & ;;
     unit_freelist) build tb_freelist "$list" dv/unit/freelist/tb.f "$image" & ;;
+    unit_ras) build tb_ras "$list" dv/unit/ras/tb.f "$image" & ;;
     tb) build tb_top "$list" dv/tb/tb.f "$image" & ;;
   esac
   pids+=($!)
@@ -61,6 +62,7 @@ for r in "${runs[@]}"; do
   case $kind in
     unit_rat) bin=$out/$image/Vtb_rat ;;
     unit_freelist) bin=$out/$image/Vtb_freelist ;;
+    unit_ras) bin=$out/$image/Vtb_ras ;;
     tb) bin=$out/$image/Vtb_top ;;
   esac
   name="$kind/$list/$test/$seed"

@@ -1,0 +1,1 @@
+dv/unit/ras/tb_ras.sv

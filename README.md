@@ -65,9 +65,11 @@ The test command is `make lint elab test mutants`, which `.ci/run` calls.
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on every build |
 | `make elab` | Yosys reads every build and fails on a latch, a loop, an undriven or a multiply driven net |
-| `make test` | unit testbenches of `wb_rat` and `wb_freelist`, and the top-level tests of `dv/tb/tests.txt` |
+| `make test` | unit testbenches of `wb_rat`, `wb_freelist` and `wb_ras`, and the top-level tests of `dv/tb/tests.txt` |
 | `make mutants` | planted faults of the units whose tests pass, from `dv/mutants/table.tsv` |
 | `make model` | rumur models of the retire, hardening and rollback protocol (outside CI) |
+| `make synth` | Yosys synthesis of the full and reduced builds on ASAP7 and OpenSTA at the slow corner (outside CI) |
+| `make pnr` | the OpenROAD flow on the reduced build, which stops after synthesis while the build is over 40,000 cells (outside CI) |
 
 Verilator 5.052, slang, Yosys with `read_slang` and rumur are needed.
 
@@ -93,8 +95,10 @@ Synthesis figures are in `doc/physical.rst`.
 | Post-retire rollback, result-error retry, map rebuild, check-stop and machine check | Not built. `o_rt_rollback` and `o_rt_ckstop` are 0. A parity error is logged in `SYND` and counted, and freezes hardening, but nothing else reacts. A head micro-op with a result or entry parity error blocks its thread. |
 | T3 and T4 | Not measured, because rollback and the bit-flip campaign are not built. |
 | Design-review rows 2, 5 (poison part), 8 to 11, 13 (error part) and 14 to 23 | Their rules are in the specification, but the units or tests that cover them are not built yet. |
-| Reduced build over 40,000 cells | The ready table's poison vectors, the 4-lane write and payload muxes of the integer queues and the reorder buffer's flop PC array are too large. See `doc/physical.rst` for the figures. |
-| Timing closure and `make pnr` | Not reached. See `doc/physical.rst`. |
+| Reduced build over 40,000 cells | 223,696 cells against the limit of 40,000 (`make synth`). The ready table's poison vectors, the 4-lane write and payload muxes of the integer queues, the reorder buffer's flop PC array and the shadow queues are too large. Layout (`make pnr`) therefore stops after synthesis. |
+| Setup timing | Worst slack at the slow corner before placement is -556 ps in the reduced build and -1,057 ps in the full build (`make synth`). The failing chains are the retire room loop through the shadow-queue pop and the execute-at-head select, see `doc/physical.rst`. |
+| Planted faults that survive | `m15` and `m26` of `dv/mutants/table.tsv` survive, with the reasons in `dv/mutants/open.txt`. `m09` is waived in `dv/mutants/waivers.txt`. |
+| CI time | `.ci/run` takes about half an hour, over the ten minutes aimed at, because every top-level build and every planted fault is a separate Verilator build. |
 | Coverage, formal proofs, gate-level check | Not yet part of the flow. |
 | RV64IM programs against an instruction-set simulator | Not done. Spike is not served by any package registry here, so QEMU user mode (`qemu-riscv64`, Debian package `qemu-user`) is the planned substitute. |
 | Free-register refill | Each of the four banks refills one register a cycle. If the free registers gather in fewer than four banks, fewer than four can be allocated in a cycle. |
