@@ -130,6 +130,12 @@ Tests
      - full, one-thread, reduced
      - Caps and the starvation limit rewritten over APB under random
        traffic, each write read back.
+   * - ``starve_guard``
+     - full
+     - One thread holds more scheduler entries behind a long divide and
+       would lose thread select. With STARVE at 4 and 8 it must get a lane
+       within the limit plus two cycles, and with STARVE at 255 the same
+       traffic must show a longer wait.
    * - ``fp_illegal``
      - no-FP
      - An FP micro-op traps as an illegal instruction.
@@ -183,7 +189,7 @@ beside each.
    * - Shadow queue full at four retires a cycle with no stall
      - ``t1_two``
    * - Starvation guard forcing a thread
-     - not yet covered
+     - ``starve_guard``
    * - Divide port freed by a kill
      - ``br_nockpt``
 

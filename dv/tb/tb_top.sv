@@ -387,6 +387,103 @@ module tb_top;
     end
   end
 
+  // starvation guard monitor on the last thread
+  localparam int STARVED = NUM_THREADS - 1;
+  localparam int STARVE_SLACK = 3;
+  bit starve_watch;
+  bit starve_enforce;
+  int starve_limit;
+  int starve_iq_cap;
+  int starve_rob_cap;
+  int starve_gap;
+  int starve_gap_max;
+  longint starve_gap_cycle;
+  longint starve_checked;
+  longint starve_behind_takes;
+  longint iq_used[NUM_THREADS];
+  longint rows_used[NUM_THREADS];
+  longint lanes_used[NUM_THREADS];
+  logic [7:0] last_row[NUM_THREADS];
+  longint last_kill[NUM_THREADS];
+
+  task automatic starve_restart(int limit, bit enforce);
+    starve_limit = limit;
+    starve_enforce = enforce;
+    starve_gap = 0;
+    starve_gap_max = 0;
+    starve_gap_cycle = -1;
+    starve_checked = 0;
+    starve_behind_takes = 0;
+    starve_watch = 1'b1;
+  endtask
+
+  // the use counts are upper bounds of what D0 sees, because a packet
+  // leaves two cycles after its select and a trace lane one cycle after its retire
+  function automatic longint rows_bound(int t);
+    return (rows_used[t] + 1 < lanes_used[t]) ? rows_used[t] + 1 : lanes_used[t];
+  endfunction
+
+  always @(posedge i_clk) begin
+    logic room;
+    logic taken;
+    if (!i_rst_n) begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        iq_used[t] = 0;
+        rows_used[t] = 0;
+        lanes_used[t] = 0;
+        last_row[t] = 8'hff;
+        last_kill[t] = -1000;
+      end
+      starve_gap = 0;
+    end else begin
+      room = i_dec_valid[STARVED][0] && !o_kill[STARVED].valid && cyc - last_kill[STARVED] > 40 &&
+          iq_used[STARVED] + 8 <= starve_iq_cap &&
+          iq_used[0] + iq_used[STARVED] + 8 <= 2 * IQ_INT_DEPTH &&
+          (rows_bound(STARVED) + 1) * 4 <= starve_rob_cap &&
+          rows_bound(0) + rows_bound(STARVED) + 2 <= ROB_ROWS;
+      taken = (o_dec_ready[STARVED] & i_dec_valid[STARVED]) != '0;
+      if (starve_watch && NUM_THREADS > 1) begin
+        if (taken) begin
+          if (iq_used[STARVED] > iq_used[0]) starve_behind_takes++;
+          starve_gap = 0;
+        end else if (room) begin
+          starve_gap++;
+          starve_checked++;
+          if (starve_gap > starve_gap_max) begin
+            starve_gap_max = starve_gap;
+            starve_gap_cycle = cyc;
+          end
+          if (starve_enforce && starve_gap == starve_limit + STARVE_SLACK)
+            env.fail($sformatf("thread %0d not taken for %0d cycles with valid lanes and room, STARVE %0d allows %0d (scheduler use %0d against %0d)",
+                               STARVED, starve_gap, starve_limit,
+                               starve_limit + STARVE_SLACK - 1, iq_used[STARVED], iq_used[0]));
+        end else starve_gap = 0;
+      end
+
+      // use counts
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (o_kill[t].valid) last_kill[t] = cyc;
+        if ((o_dec_ready[t] & i_dec_valid[t]) != '0) rows_used[t]++;
+        lanes_used[t] += $countones(o_dec_ready[t] & i_dec_valid[t]);
+        for (int l = 0; l < RENAME_W; l++)
+          if (o_dec_ready[t][l] && i_dec_valid[t][l] && i_dec_uop[t][l].cls != CL_NOP &&
+              !i_dec_uop[t][l].exc)
+            iq_used[t]++;
+      end
+      for (int p = 0; p < NUM_PORTS; p++)
+        if (o_iss_valid[p] && int'(o_iss_pkt[p].tid) < NUM_THREADS) iq_used[o_iss_pkt[p].tid]--;
+      if (o_rt_valid != '0 && int'(o_rt_tid) < NUM_THREADS) begin
+        lanes_used[o_rt_tid] -= $countones(o_rt_valid);
+        for (int l = 0; l < RETIRE_W; l++) begin
+          if (o_rt_valid[l] && o_rt_lane[l].seq[9:2] != last_row[o_rt_tid]) begin
+            last_row[o_rt_tid] = o_rt_lane[l].seq[9:2];
+            rows_used[o_rt_tid]--;
+          end
+        end
+      end
+    end
+  end
+
   // test helpers
   task automatic reset_dut(int cycles);
     if ($test$plusargs("dump")) dump_programs();
@@ -954,6 +1051,74 @@ module tb_top;
                                                    t, env.refm[t].traps));
   endtask
 
+  // thread 1 holds a dozen divide dependents while thread 0 streams 1-cycle
+  // work at two lanes a group, so select alone keeps picking thread 0
+  task automatic test_starve_guard();
+    wb_prog_gen gen;
+    logic err;
+    int top;
+    int limits[3] = '{4, 8, 255};
+    int gaps[3];
+    if (NUM_THREADS < 2) begin
+      env.note("starve_guard needs two threads, nothing to check in this build");
+      env.pass();
+      return;
+    end
+    clear_programs();
+    gen = new(env.prog[0]);
+    top = gen.here();
+    for (int i = 0; i < 64; i++) begin
+      gen.li(gen.rand_reg(), $urandom());
+      gen.li(gen.rand_reg(), $urandom());
+      gen.nop();
+      gen.nop();
+    end
+    gen.jump_to(top);
+    gen = new(env.prog[STARVED]);
+    gen.li(10, 100000);
+    gen.li(11, 7);
+    top = gen.here();
+    gen.div(12, 10, 11);
+    for (int i = 0; i < 12; i++) gen.alu(OP_ADD, 13 + i % 8, 12, 12);
+    for (int i = 0; i < 120; i++) gen.li(21 + i % 8, i);
+    gen.jump_to(top);
+    for (int t = 0; t < NUM_THREADS; t++) env.fe_bubble_pct[t] = 0;
+    env.div_min = 36;
+    env.div_max = 44;
+    starve_iq_cap = 40;
+    starve_rob_cap = 160;
+
+    // the reorder buffer fills within about a thousand cycles because retire takes
+    // one row a cycle from one thread, so every limit starts from a fresh reset
+    for (int i = 0; i < 3; i++) begin
+      starve_watch = 1'b0;
+      reset_dut(8);
+      u_apb.write(12'h010, {16'd0, 8'd96, 8'd96}, 4'b0011, err);
+      env.check(!err, "CAP_T0 write raised PSLVERR");
+      u_apb.write(12'h014, {16'd0, 8'(starve_iq_cap), 8'(starve_rob_cap)}, 4'b0011, err);
+      u_apb.expect_read(12'h014, {16'd0, 8'(starve_iq_cap), 8'(starve_rob_cap)}, 1'b0, "CAP_T1");
+      u_apb.write(12'h020, 32'(limits[i]), 4'b0001, err);
+      env.check(!err, "STARVE write raised PSLVERR");
+      starve_restart(limits[i], i < 2);
+      run(1200);
+      gaps[i] = starve_gap_max;
+      $display("STARVE %0d: longest wait of thread %0d %0d cycles (ending in cycle %0d), %0d cycles checked, %0d takes while holding more scheduler entries",
+               limits[i], STARVED, starve_gap_max, starve_gap_cycle, starve_checked,
+               starve_behind_takes);
+      env.check(starve_checked >= 300, $sformatf("STARVE %0d: only %0d cycles with valid lanes and room",
+                                                 limits[i], starve_checked));
+      if (i < 2)
+        env.check(starve_behind_takes >= 20,
+                  $sformatf("STARVE %0d: thread %0d taken only %0d times while holding more scheduler entries",
+                            limits[i], STARVED, starve_behind_takes));
+    end
+    starve_watch = 1'b0;
+    env.check(gaps[2] >= limits[1] + STARVE_SLACK,
+              $sformatf("select alone left thread %0d waiting at most %0d cycles, so a dead guard would pass",
+                        STARVED, gaps[2]));
+    for (int t = 0; t < NUM_THREADS; t++) expect_retired(t, 300);
+  endtask
+
   initial begin
     string name;
     i_rst_n = 1'b0;
@@ -984,6 +1149,7 @@ module tb_top;
       "t2_latency": test_t2_latency();
       "cap_stress": test_cap_stress();
       "fp_illegal": test_fp_illegal();
+      "starve_guard": test_starve_guard();
       default: env.fail($sformatf("unknown test %s", name));
     endcase
     end_test();
