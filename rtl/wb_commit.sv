@@ -50,16 +50,11 @@ module wb_commit
     output rt_lane_t [RETIRE_W-1:0] o_rt_lane
 );
 
-  localparam int LAST_T = NUM_THREADS - 1;
   localparam int FP_DOM = NUM_DOMAINS - 1;
   localparam int CNT_W = $clog2(RETIRE_W + 1);
   localparam int ROOM_W = SHADOW_W + 1;
   localparam seq_t SEQ_RESET = '1;
 
-  // alternate between two requesting threads, thread 0 only in a one-thread build
-  function automatic tid_t rr_pick(logic [NUM_THREADS-1:0] req, tid_t last);
-    return tid_t'((LAST_T != 0) && req[LAST_T] && (!req[0] || (last == '0)));
-  endfunction
 
   // retire point, delay line, hardening point
   seq_t       [NUM_THREADS-1:0]                   retire_seq_r;

@@ -58,14 +58,6 @@ module wb_iq_int
   localparam logic [NUM_CLS-1:0] CLS_PORT_ALUBR = CLS_ALU | CLS_BR | CLS_CSR;
   localparam logic [NUM_CLS-1:0] CLS_PORT_ALUMD = CLS_ALU | CLS_MUL | CLS_DIV;
 
-  function automatic logic kill_hit(ikill_t [NUM_THREADS-1:0] kill, tid_t tid, seq_t seq);
-    logic hit;
-    hit = 1'b0;
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      hit |= (tid == tid_t'(t)) && kill[t].valid && seq_killed(seq, kill[t].seq);
-    end
-    return hit;
-  endfunction
 
   logic       [NUM_IQ-1:0][    NUM_SEL-1:0][NUM_CLS-1:0] cls_en;
   logic       [NUM_IQ-1:0][    NUM_SEL-1:0]              port_en;

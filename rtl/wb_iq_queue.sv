@@ -87,14 +87,6 @@ module wb_iq_queue
 
   localparam int PAR_W = $bits(iss_pkt_t) + 2;
 
-  function automatic logic kill_hit(ikill_t [NUM_THREADS-1:0] kill, tid_t tid, seq_t seq);
-    logic hit;
-    hit = 1'b0;
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      hit |= (tid == tid_t'(t)) && kill[t].valid && seq_killed(seq, kill[t].seq);
-    end
-    return hit;
-  endfunction
 
   function automatic iss_pkt_t pkt_of(body_t en);
     iss_pkt_t pkt;

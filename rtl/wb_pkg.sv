@@ -438,6 +438,21 @@ package wb_pkg;
     return !seq_older(a, k);
   endfunction
 
+  // a kill of this cycle covers the micro-op
+  function automatic logic kill_hit(ikill_t [NUM_THREADS-1:0] kill, tid_t tid, seq_t seq);
+    logic hit;
+    hit = 1'b0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      hit |= (tid == tid_t'(t)) && kill[t].valid && seq_killed(seq, kill[t].seq);
+    end
+    return hit;
+  endfunction
+
+  // alternate between two requesting threads, thread 0 only in a one-thread build
+  function automatic tid_t rr_pick(logic [NUM_THREADS-1:0] req, tid_t last);
+    return tid_t'((NUM_THREADS > 1) && req[NUM_THREADS-1] && (!req[0] || (last == '0)));
+  endfunction
+
   function automatic logic class_is_fp(uop_class_e c);
     return (c == CL_FMA) || (c == CL_FDIV) || (c == CL_FMISC);
   endfunction

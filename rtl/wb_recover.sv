@@ -35,7 +35,6 @@ module wb_recover
     output logic   [NUM_THREADS-1:0] o_retire_block
 );
 
-  localparam int LAST_T = NUM_THREADS - 1;
 
   // how the maps of a thread are repaired
   typedef enum logic [1:0] {
@@ -54,10 +53,6 @@ module wb_recover
     ckpt_mask_t free;
   } rec_event_t;
 
-  // alternate between two requesting threads, thread 0 only in a one-thread build
-  function automatic tid_t rr_pick(logic [NUM_THREADS-1:0] req, tid_t last);
-    return tid_t'((LAST_T != 0) && req[LAST_T] && (!req[0] || (last == '0)));
-  endfunction
 
   // the older of two events, the first on a tie
   function automatic rec_event_t pick_older(rec_event_t a, rec_event_t b);

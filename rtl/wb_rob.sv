@@ -285,20 +285,14 @@ module wb_rob
     rpt_valid[RPT_FILL] = i_fill_valid;
 
     for (int p = 0; p < NUM_RPT; p++) begin
-      logic covered;
       logic in_range;
       rpt_row[p] = rpt[p].rob[ROB_IDX_W-1:LANE_W];
       in_range = 32'(rpt_row[p]) < ROB_ROWS;
-      covered = 1'b0;
-      for (int t = 0; t < NUM_THREADS; t++) begin
-        if ((rpt[p].tid == tid_t'(t)) && i_kill[t].valid) begin
-          covered = seq_killed(rpt[p].seq, i_kill[t].seq);
-        end
-      end
       rpt_acc[p] = rpt_valid[p] && in_range && live_r[rpt_row[p]][rpt[p].rob[LANE_W-1:0]]
           && (row_tid_r[rpt_row[p]] == rpt[p].tid)
           && (row_cnt_r[rpt_row[p]] == rpt[p].seq[SEQ_W-1:LANE_W])
-          && (rpt[p].rob[LANE_W-1:0] == rpt[p].seq[LANE_W-1:0]) && !covered;
+          && (rpt[p].rob[LANE_W-1:0] == rpt[p].seq[LANE_W-1:0])
+          && !kill_hit(i_kill, rpt[p].tid, rpt[p].seq);
 
       rpt_hit[p] = '0;
       rpt_hit[p][rpt[p].rob] = rpt_acc[p];

@@ -97,7 +97,7 @@ Synthesis figures are in `doc/physical.rst`.
 | Design-review rows 2, 5 (poison part), 8 to 11, 13 (error part) and 14 to 23 | Their rules are in the specification, but the units or tests that cover them are not built yet. |
 | Reduced build over 40,000 cells | 223,696 cells against the limit of 40,000 (`make synth`). The ready table's poison vectors, the 4-lane write and payload muxes of the integer queues, the reorder buffer's flop PC array and the shadow queues are too large. Layout (`make pnr`) therefore stops after synthesis. |
 | Setup timing | Worst slack at the slow corner before placement is -556 ps in the reduced build and -1,057 ps in the full build (`make synth`). The failing chains are the retire room loop through the shadow-queue pop and the execute-at-head select, see `doc/physical.rst`. |
-| Planted faults that survive | `m05`, `m15` and `m26` of `dv/mutants/table.tsv` survive, with the reasons in `dv/mutants/open.txt`. `m09` is waived in `dv/mutants/waivers.txt`. |
+| Planted faults that survive | `m05`, `m15`, `m26` and `m34` of `dv/mutants/table.tsv` survive, with the reasons in `dv/mutants/open.txt`. `m09` is waived in `dv/mutants/waivers.txt`. |
 | CI time | `.ci/run` takes about half an hour, over the ten minutes aimed at, because every top-level build and every planted fault is a separate Verilator build. |
 | Coverage, formal proofs, gate-level check | Not yet part of the flow. |
 | RV64IM programs against an instruction-set simulator | Not done. Spike is not served by any package registry here, so QEMU user mode (`qemu-riscv64`, Debian package `qemu-user`) is the planned substitute. |
