@@ -426,6 +426,27 @@ package wb_pkg;
     logic [7:0] iq_cap;
   } thread_caps_t;
 
+  // memory scheduler and load-hit speculation
+  localparam int POISON_SLOT_W = $clog2(LSU_RPT_LAT);
+  localparam int SRC_STORE_DATA = 1;
+  localparam int REPLAY_INTERVAL = 256;
+  localparam int REPLAY_BACKOFF_UNIT = 16;
+  localparam int CANCEL_CNT_W = 2;
+  localparam int CANCEL_BACKOFF = 2;
+
+  typedef logic [POISON_SLOT_W-1:0] poison_slot_t;
+
+  // sources that a memory micro-op part reads
+  function automatic logic [NUM_SRC-1:0] mem_part_srcs(uop_part_e part);
+    logic [NUM_SRC-1:0] data;
+    data = NUM_SRC'(1) << SRC_STORE_DATA;
+    case (part)
+      PART_STA: return ~data;
+      PART_STD: return data;
+      default:  return '1;
+    endcase
+  endfunction
+
   // wrapped sequence compare, a is older than b
   function automatic logic seq_older(seq_t a, seq_t b);
     seq_t diff;

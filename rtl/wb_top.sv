@@ -325,25 +325,68 @@ module wb_top
       .o_err         (err[3])
   );
 
-  // memory and floating-point schedulers are not built yet
-  assign iq_free[Q_MEM] = '0;
-  assign iq_free[Q_FP] = '0;
-  assign iq_thread_cnt[Q_MEM] = '0;
-  assign iq_thread_cnt[Q_FP] = '0;
-  assign o_iss_valid[P_FP1:P_MEM0] = '0;
-  assign o_iss_pkt[P_FP1:P_MEM0] = '0;
-  assign o_iss_cancel[P_FP1:P_MEM0] = '0;
-  assign err[4] = '0;
-  assign err[5] = '0;
+  // memory scheduler
+  poison_slot_t                     poison_slot;
+  poison_t      [NUM_MEM_PORTS-1:0] mem_iss_poison;
+  wake_t        [NUM_MEM_PORTS-1:0] mem_wake;
+  logic                             load_spec_on;
+  logic                             evt_replay;
 
-  // load-hit speculation is not built yet
-  assign poison_kill = '0;
-  assign poison_clear = '0;
+  wb_iq_mem u_iq_mem (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_kill         (kill),
+      .i_wr_valid     (iq_wr_valid[Q_MEM]),
+      .i_wr_uop       (iq_wr_uop),
+      .o_free_cnt     (iq_free[Q_MEM]),
+      .o_thread_cnt   (iq_thread_cnt[Q_MEM]),
+      .i_wake         (wake),
+      .i_poison_kill  (poison_kill),
+      .i_poison_clear (poison_clear),
+      .i_head_seq     (head_seq),
+      .i_window_empty (window_empty),
+      .i_poison_slot  (poison_slot),
+      .i_lsu_rpt_valid(i_lsu_rpt_valid),
+      .i_lsu_rpt      (i_lsu_rpt),
+      .o_iss_valid    (o_iss_valid[P_MEM1:P_MEM0]),
+      .o_iss_pkt      (o_iss_pkt[P_MEM1:P_MEM0]),
+      .o_iss_poison   (mem_iss_poison),
+      .o_iss_cancel   (o_iss_cancel[P_MEM1:P_MEM0]),
+      .o_err          (err[4])
+  );
+
+  // load shadows, poison broadcast and replay backoff
+  wb_replay u_replay (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_kill          (kill),
+      .i_iss_valid     (o_iss_valid[P_MEM1:P_MEM0]),
+      .i_iss_pkt       (o_iss_pkt[P_MEM1:P_MEM0]),
+      .i_iss_poison    (mem_iss_poison),
+      .i_iss_cancel    (o_iss_cancel[P_MEM1:P_MEM0]),
+      .i_lsu_rpt_valid (i_lsu_rpt_valid),
+      .i_lsu_rpt       (i_lsu_rpt),
+      .i_replay_limit  (replay_limit),
+      .i_replay_backoff(replay_backoff),
+      .o_poison_slot   (poison_slot),
+      .o_wake          (mem_wake),
+      .o_poison_kill   (poison_kill),
+      .o_poison_clear  (poison_clear),
+      .o_spec_en       (load_spec_on),
+      .o_evt_replay    (evt_replay)
+  );
+
+  // floating-point scheduler is not built yet
+  assign iq_free[Q_FP] = '0;
+  assign iq_thread_cnt[Q_FP] = '0;
+  assign o_iss_valid[P_FP1:P_FP0] = '0;
+  assign o_iss_pkt[P_FP1:P_FP0] = '0;
+  assign o_iss_cancel[P_FP1:P_FP0] = '0;
+  assign err[5] = '0;
 
   // inputs of the units that are not built yet
   logic unbuilt_unused;
-  assign unbuilt_unused = ^{i_lsu_rpt_valid, i_lsu_rpt, replay_limit, replay_backoff,
-                            iq_wr_valid[Q_FP:Q_MEM]};
+  assign unbuilt_unused = ^{iq_wr_valid[Q_FP], load_spec_on};
 
   // wakeup bus
   always_comb begin
@@ -352,6 +395,8 @@ module wb_top
     wake[W_ALUBR] = int_wake[1];
     wake[W_ALU1] = int_wake[2];
     wake[W_ALUMD] = int_wake[3];
+    wake[W_MEM0] = mem_wake[0];
+    wake[W_MEM1] = mem_wake[1];
     wake[W_DIV].valid = i_vwake_valid[0];
     wake[W_DIV].tag = i_vwake_tag[0];
     wake[W_FILL].valid = i_lsu_fill_valid && i_lsu_fill.dst_valid;
@@ -466,7 +511,7 @@ module wb_top
       .i_evt_rollback  ('0),
       .i_evt_retry     ('0),
       .i_evt_mcheck    ('0),
-      .i_evt_replay    (1'b0)
+      .i_evt_replay    (evt_replay)
   );
 
 endmodule

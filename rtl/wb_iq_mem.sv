@@ -1,0 +1,823 @@
+module wb_iq_mem
+  import wb_pkg::*;
+#(
+    parameter  int DEPTH = IQ_MEM_DEPTH,
+    localparam int IDX_W = $clog2(DEPTH),
+    localparam int CNT_W = $clog2(DEPTH + 1)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input ikill_t [NUM_THREADS-1:0] i_kill,
+
+    // writes from D2
+    input  logic    [   RENAME_W-1:0]               i_wr_valid,
+    input  iq_uop_t [   RENAME_W-1:0]               i_wr_uop,
+    output logic    [   IQ_CNT_W-1:0]               o_free_cnt,
+    output logic    [NUM_THREADS-1:0][IQ_CNT_W-1:0] o_thread_cnt,
+
+    // wakeup and poison
+    input wake_t   [NUM_WAKE-1:0] i_wake,
+    input poison_t                i_poison_kill,
+    input poison_t                i_poison_clear,
+
+    // execute-at-head gating
+    input seq_t [NUM_THREADS-1:0] i_head_seq,
+    input logic [NUM_THREADS-1:0] i_window_empty,
+
+    // load reports, the slot of this cycle names the load issued LSU_RPT_LAT cycles ago
+    input poison_slot_t                     i_poison_slot,
+    input logic         [NUM_MEM_PORTS-1:0] i_lsu_rpt_valid,
+    input lsu_rpt_t     [NUM_MEM_PORTS-1:0] i_lsu_rpt,
+
+    // issue ports MEM0 and MEM1
+    output logic     [NUM_MEM_PORTS-1:0] o_iss_valid,
+    output iss_pkt_t [NUM_MEM_PORTS-1:0] o_iss_pkt,
+    output poison_t  [NUM_MEM_PORTS-1:0] o_iss_poison,
+    output logic     [NUM_MEM_PORTS-1:0] o_iss_cancel,
+
+    output err_rpt_t o_err
+);
+
+  localparam int NUM_SEL = NUM_MEM_PORTS;
+  localparam int NUM_BANKS = RENAME_W;
+  localparam int BANK_W = $clog2(NUM_BANKS);
+  localparam int BANK_DEPTH = DEPTH / NUM_BANKS;
+  localparam int BANK_CNT_W = $clog2(BANK_DEPTH + 1);
+  localparam int RANK_W = $clog2(RENAME_W + 1);
+  localparam int CAP_W = BANK_CNT_W + BANK_W + 1;
+
+  // part index of the per-entry issue state
+  localparam int PART_A = 0;
+  localparam int PART_D = 1;
+  localparam int NUM_PART = 2;
+
+  typedef struct packed {
+    tid_t                tid;
+    rob_idx_t            rob;
+    seq_t                seq;
+    uop_class_e          cls;
+    logic [CTRL_W-1:0]   ctrl;
+    logic [IMM_W-1:0]    imm;
+    logic [NUM_SRC-1:0]  src_valid;
+    ptag_t [NUM_SRC-1:0] src;
+    logic                dst_valid;
+    ptag_t               dst;
+    logic                at_head;
+  } body_t;
+
+  typedef struct packed {
+    body_t body;
+    logic  parity;
+  } entry_t;
+
+  typedef struct packed {
+    logic             valid;
+    logic [IDX_W-1:0] index;
+  } ring_t;
+
+  function automatic uop_part_e part_of(uop_class_e cls, logic data_part);
+    if (cls != CL_STORE) begin
+      return PART_WHOLE;
+    end
+    return data_part ? PART_STD : PART_STA;
+  endfunction
+
+  // at_head only gates select
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic iss_pkt_t pkt_of(body_t en, logic data_part);
+    // verilator lint_on UNUSEDSIGNAL
+    iss_pkt_t pkt;
+    pkt.tid = en.tid;
+    pkt.rob = en.rob;
+    pkt.seq = en.seq;
+    pkt.cls = en.cls;
+    pkt.part = part_of(en.cls, data_part);
+    pkt.ctrl = en.ctrl;
+    pkt.imm = en.imm;
+    pkt.pc = '0;
+    pkt.src_valid = en.src_valid & mem_part_srcs(pkt.part);
+    pkt.src = en.src;
+    pkt.dst_valid = en.dst_valid && (en.cls == CL_LOAD);
+    pkt.dst = en.dst;
+    return pkt;
+  endfunction
+
+  function automatic logic [IDX_W-1:0] index_of(logic [DEPTH-1:0] onehot);
+    logic [IDX_W-1:0] idx;
+    idx = '0;
+    for (int e = 0; e < DEPTH; e++) begin
+      idx |= onehot[e] ? IDX_W'(e) : '0;
+    end
+    return idx;
+  endfunction
+
+  // a wakeup whose poison is killed in its own cycle wakes nothing
+  function automatic logic wake_hit(wake_t [NUM_WAKE-1:0] wake, poison_t kill, ptag_t tag);
+    logic hit;
+    hit = 1'b0;
+    for (int k = 0; k < NUM_WAKE; k++) begin
+      hit |= wake[k].valid && (wake[k].tag == tag) && !(|(wake[k].poison & kill));
+    end
+    return hit;
+  endfunction
+
+  function automatic poison_t wake_poison(wake_t [NUM_WAKE-1:0] wake, ptag_t tag);
+    poison_t poison;
+    poison = '0;
+    for (int k = 0; k < NUM_WAKE; k++) begin
+      if (wake[k].valid && (wake[k].tag == tag)) begin
+        poison |= wake[k].poison;
+      end
+    end
+    return poison;
+  endfunction
+
+  // entry state
+  logic     [        DEPTH-1:0]                               valid_r;
+  logic     [        DEPTH-1:0]                               valid_nxt;
+  entry_t   [        DEPTH-1:0]                               entry_r;
+  logic     [        DEPTH-1:0][    NUM_SRC-1:0]              ready_r;
+  logic     [        DEPTH-1:0][    NUM_SRC-1:0]              ready_nxt;
+  poison_t  [        DEPTH-1:0][    NUM_SRC-1:0]              poison_r;
+  poison_t  [        DEPTH-1:0][    NUM_SRC-1:0]              poison_nxt;
+  logic     [     NUM_PART-1:0][      DEPTH-1:0]              done_r;
+  logic     [     NUM_PART-1:0][      DEPTH-1:0]              done_nxt;
+  logic     [        DEPTH-1:0]                               mmio_r;
+  logic     [        DEPTH-1:0]                               mmio_nxt;
+  logic     [        DEPTH-1:0]                               killed;
+  logic     [        DEPTH-1:0]                               head_ok;
+  logic     [     NUM_PART-1:0][      DEPTH-1:0]              busy;
+  logic     [        DEPTH-1:0]                               busy_nxt;
+  logic     [     NUM_PART-1:0][      DEPTH-1:0]              part_req;
+  logic     [     NUM_PART-1:0][      DEPTH-1:0]              part_back_ok;
+  poison_t  [     NUM_PART-1:0][      DEPTH-1:0]              part_poison;
+  logic     [     NUM_PART-1:0][      DEPTH-1:0][NUM_SRC-1:0] part_srcs;
+  poison_t  [        DEPTH-1:0]                               req_poison;
+  logic     [        DEPTH-1:0]                               cancelled;
+
+  // write state
+  logic     [     RENAME_W-1:0]                               wr_en;
+  logic     [     RENAME_W-1:0][     BANK_W-1:0]              lane_bank;
+  logic     [       BANK_W-1:0]                               wr_ptr_r;
+  logic     [       BANK_W-1:0]                               wr_ptr_nxt;
+  logic     [    NUM_BANKS-1:0]                               bank_wr;
+  logic     [    NUM_BANKS-1:0][     LANE_W-1:0]              bank_lane;
+  logic     [    NUM_BANKS-1:0][      DEPTH-1:0]              bank_pick;
+  iq_uop_t  [    NUM_BANKS-1:0]                               bank_uop;
+  entry_t   [    NUM_BANKS-1:0]                               bank_entry;
+  logic     [    NUM_BANKS-1:0][    NUM_SRC-1:0]              bank_ready;
+  poison_t  [    NUM_BANKS-1:0][    NUM_SRC-1:0]              bank_poison;
+  logic     [        DEPTH-1:0]                               alloc_ok;
+  logic     [        DEPTH-1:0]                               wr_any;
+  logic     [     RENAME_W-1:0][      DEPTH-1:0]              lane_wr;
+
+  // select stage
+  logic     [      NUM_SEL-1:0][      DEPTH-1:0]              request;
+  logic     [      NUM_SEL-1:0][      DEPTH-1:0]              grant;
+  logic     [      NUM_SEL-1:0]                               sel_any;
+  logic     [      NUM_SEL-1:0]                               sel_std;
+  logic     [      NUM_SEL-1:0]                               sel_killed;
+  poison_t  [      NUM_SEL-1:0]                               sel_poison;
+  logic     [      NUM_SEL-1:0]                               sel_pkill;
+  logic     [      NUM_SEL-1:0]                               sel_live;
+
+  // payload read stage
+  logic     [      NUM_SEL-1:0]                               rd_valid_r;
+  logic     [      NUM_SEL-1:0][      DEPTH-1:0]              rd_grant_r;
+  logic     [      NUM_SEL-1:0]                               rd_std_r;
+  poison_t  [      NUM_SEL-1:0]                               rd_poison_r;
+  entry_t   [      NUM_SEL-1:0]                               rd_entry;
+  logic     [      NUM_SEL-1:0]                               rd_par_err;
+  logic     [      NUM_SEL-1:0]                               rd_killed;
+  logic     [      NUM_SEL-1:0]                               rd_pkill;
+  logic     [      NUM_SEL-1:0]                               rd_live;
+
+  // packet stage
+  logic     [      NUM_SEL-1:0]                               pkt_valid_r;
+  iss_pkt_t [      NUM_SEL-1:0]                               pkt_r;
+  logic     [      NUM_SEL-1:0][      DEPTH-1:0]              pkt_grant_r;
+  logic     [      NUM_SEL-1:0]                               pkt_std_r;
+  poison_t  [      NUM_SEL-1:0]                               pkt_poison_r;
+  logic     [      NUM_SEL-1:0]                               iss_pkill;
+  logic     [      NUM_SEL-1:0]                               confirm;
+  logic     [      NUM_SEL-1:0]                               cancel_r;
+  logic                                                       err_r;
+  logic     [          IDX_W:0]                               err_index_r;
+
+  // load reports
+  ring_t    [NUM_MEM_PORTS-1:0][LSU_RPT_LAT-1:0]              ring_r;
+  logic     [NUM_MEM_PORTS-1:0][      DEPTH-1:0]              rpt_sel;
+  logic     [        DEPTH-1:0]                               rpt_free;
+  logic     [        DEPTH-1:0]                               rpt_retry;
+  logic     [        DEPTH-1:0]                               rpt_mmio;
+
+  // counts
+  logic     [     IQ_CNT_W-1:0]                               free_cnt_r;
+  logic     [  NUM_THREADS-1:0][      CNT_W-1:0]              thread_cnt_r;
+  logic     [  NUM_THREADS-1:0][      DEPTH-1:0]              thread_nxt;
+
+  // sources and poison of each part
+  always_comb begin
+    for (int e = 0; e < DEPTH; e++) begin
+      part_srcs[PART_A][e] = mem_part_srcs(part_of(entry_r[e].body.cls, 1'b0));
+      part_srcs[PART_D][e] = mem_part_srcs(PART_STD);
+      for (int j = 0; j < NUM_PART; j++) begin
+        part_poison[j][e] = '0;
+        for (int s = 0; s < NUM_SRC; s++) begin
+          part_poison[j][e] |= part_srcs[j][e][s] ? poison_r[e][s] : '0;
+        end
+      end
+    end
+  end
+
+  // kill, execute-at-head and part requests per entry
+  always_comb begin
+    for (int e = 0; e < DEPTH; e++) begin
+      logic [NUM_PART-1:0] src_ok;
+
+      killed[e]  = valid_r[e] && kill_hit(i_kill, entry_r[e].body.tid, entry_r[e].body.seq);
+      head_ok[e] = !(entry_r[e].body.at_head || mmio_r[e]);
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        head_ok[e] |= (entry_r[e].body.tid == tid_t'(t)) && i_window_empty[t]
+                      && (entry_r[e].body.seq == i_head_seq[t]);
+      end
+
+      for (int j = 0; j < NUM_PART; j++) begin
+        src_ok[j] = &(ready_r[e] | ~part_srcs[j][e]);
+        part_req[j][e] = valid_r[e] && !busy[j][e] && !done_r[j][e] && src_ok[j] && head_ok[e]
+                         && part_back_ok[j][e];
+      end
+      req_poison[e] = part_req[PART_A][e] ? part_poison[PART_A][e] : part_poison[PART_D][e];
+    end
+  end
+
+  // an entry in the payload or packet stage is busy in that part
+  always_comb begin
+    busy = '0;
+    for (int p = 0; p < NUM_SEL; p++) begin
+      busy[rd_std_r[p]] |= rd_valid_r[p] ? rd_grant_r[p] : '0;
+      busy[pkt_std_r[p]] |= pkt_valid_r[p] ? pkt_grant_r[p] : '0;
+    end
+  end
+
+  // write steering, the n-th writing lane goes to bank (pointer + n)
+  always_comb begin
+    logic [RANK_W-1:0] rank;
+    rank = '0;
+    for (int l = 0; l < RENAME_W; l++) begin
+      wr_en[l] = i_wr_valid[l] && !kill_hit(i_kill, i_wr_uop[l].tid, i_wr_uop[l].seq);
+      lane_bank[l] = BANK_W'(wr_ptr_r + BANK_W'(rank));
+      rank += RANK_W'(wr_en[l]);
+    end
+    wr_ptr_nxt = BANK_W'(wr_ptr_r + BANK_W'(rank));
+
+    bank_wr = '0;
+    bank_lane = '0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      for (int l = 0; l < RENAME_W; l++) begin
+        if (wr_en[l] && (lane_bank[l] == BANK_W'(b))) begin
+          bank_wr[b]   = 1'b1;
+          bank_lane[b] = LANE_W'(l);
+        end
+      end
+    end
+  end
+
+  // lowest free entry of each bank
+  assign alloc_ok = ~valid_r & ~busy[PART_A] & ~busy[PART_D];
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      logic found;
+      found = 1'b0;
+      bank_pick[b] = '0;
+      for (int j = 0; j < BANK_DEPTH; j++) begin
+        if (alloc_ok[j*NUM_BANKS+b] && !found) begin
+          bank_pick[b][j*NUM_BANKS+b] = 1'b1;
+          found = 1'b1;
+        end
+      end
+    end
+
+    wr_any = '0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      wr_any |= bank_wr[b] ? bank_pick[b] : '0;
+    end
+    for (int l = 0; l < RENAME_W; l++) begin
+      lane_wr[l] = wr_en[l] ? bank_pick[lane_bank[l]] : '0;
+    end
+  end
+
+  // bank images, with the D2 cycle's wakeups and poison applied
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
+    logic parity;
+
+    assign bank_uop[b] = i_wr_uop[bank_lane[b]];
+
+    always_comb begin
+      bank_entry[b].body.tid = bank_uop[b].tid;
+      bank_entry[b].body.rob = bank_uop[b].rob;
+      bank_entry[b].body.seq = bank_uop[b].seq;
+      bank_entry[b].body.cls = bank_uop[b].cls;
+      bank_entry[b].body.ctrl = bank_uop[b].ctrl;
+      bank_entry[b].body.imm = bank_uop[b].imm;
+      bank_entry[b].body.src_valid = bank_uop[b].src_valid;
+      bank_entry[b].body.src = bank_uop[b].src;
+      bank_entry[b].body.dst_valid = bank_uop[b].dst_valid;
+      bank_entry[b].body.dst = bank_uop[b].dst;
+      bank_entry[b].body.at_head = bank_uop[b].at_head || (bank_uop[b].cls == CL_FENCE);
+      bank_entry[b].parity = parity;
+
+      for (int s = 0; s < NUM_SRC; s++) begin
+        if (!bank_uop[b].src_valid[s]) begin
+          bank_ready[b][s]  = 1'b1;
+          bank_poison[b][s] = '0;
+        end else if (wake_hit(i_wake, i_poison_kill, bank_uop[b].src[s])) begin
+          bank_ready[b][s]  = 1'b1;
+          bank_poison[b][s] = wake_poison(i_wake, bank_uop[b].src[s]) & ~i_poison_clear;
+        end else begin
+          bank_ready[b][s] = bank_uop[b].src_ready[s]
+                             && !(|(bank_uop[b].src_poison[s] & i_poison_kill));
+          bank_poison[b][s] = bank_ready[b][s] ? bank_uop[b].src_poison[s] & ~i_poison_clear : '0;
+        end
+      end
+    end
+
+    wb_parity #(
+        .WIDTH($bits(body_t))
+    ) u_parity (
+        .i_data  (bank_entry[b].body),
+        .o_parity(parity)
+    );
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_ptr_r <= '0;
+    end else begin
+      wr_ptr_r <= wr_ptr_nxt;
+    end
+  end
+
+  // entry rows, clock gated and fed by their own bank only
+  for (genvar e = 0; e < DEPTH; e++) begin : g_entry
+    logic   entry_clk;
+    entry_t entry_q;
+
+    wb_clk_gate u_gate (
+        .i_clk    (i_clk),
+        .i_en     (wr_any[e]),
+        .i_test_en(1'b0),
+        .o_gclk   (entry_clk)
+    );
+
+    always_ff @(posedge entry_clk) begin
+      entry_q <= bank_entry[e%NUM_BANKS];
+    end
+
+    assign entry_r[e] = entry_q;
+  end
+
+  // ready bits, every source every cycle
+  always_comb begin
+    for (int e = 0; e < DEPTH; e++) begin
+      for (int s = 0; s < NUM_SRC; s++) begin
+        if (wr_any[e]) begin
+          ready_nxt[e][s]  = bank_ready[e%NUM_BANKS][s];
+          poison_nxt[e][s] = bank_poison[e%NUM_BANKS][s];
+        end else if (entry_r[e].body.src_valid[s] && wake_hit(
+                i_wake, i_poison_kill, entry_r[e].body.src[s]
+            )) begin
+          ready_nxt[e][s]  = 1'b1;
+          poison_nxt[e][s] = wake_poison(i_wake, entry_r[e].body.src[s]) & ~i_poison_clear;
+        end else if (|(poison_r[e][s] & i_poison_kill)) begin
+          ready_nxt[e][s]  = 1'b0;
+          poison_nxt[e][s] = '0;
+        end else begin
+          ready_nxt[e][s]  = ready_r[e][s];
+          poison_nxt[e][s] = poison_r[e][s] & ~i_poison_clear;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    ready_r <= ready_nxt;
+  end
+
+  // poison, cancel counts and cancels exist only with load-hit speculation
+  if (LOAD_SPEC_EN) begin : g_spec
+    logic [DEPTH-1:0][CANCEL_CNT_W-1:0] cancel_cnt_r;
+
+    always_ff @(posedge i_clk) begin
+      poison_r <= poison_nxt;
+    end
+
+    always_ff @(posedge i_clk) begin
+      for (int e = 0; e < DEPTH; e++) begin
+        if (wr_any[e]) begin
+          cancel_cnt_r[e] <= '0;
+        end else if (cancelled[e] && (cancel_cnt_r[e] != '1)) begin
+          cancel_cnt_r[e] <= cancel_cnt_r[e] + CANCEL_CNT_W'(1);
+        end
+      end
+    end
+
+    // after two cancels an entry waits until its sources carry no poison
+    always_comb begin
+      for (int j = 0; j < NUM_PART; j++) begin
+        for (int e = 0; e < DEPTH; e++) begin
+          part_back_ok[j][e] = (cancel_cnt_r[e] < CANCEL_CNT_W'(CANCEL_BACKOFF))
+                               || (part_poison[j][e] == '0);
+        end
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      for (int p = 0; p < NUM_SEL; p++) begin
+        rd_poison_r[p]  <= sel_poison[p] & ~i_poison_clear;
+        pkt_poison_r[p] <= rd_poison_r[p] & ~i_poison_clear;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        cancel_r <= '0;
+      end else begin
+        cancel_r <= iss_pkill;
+      end
+    end
+  end else begin : g_no_spec
+    assign poison_r = '0;
+    assign part_back_ok = '1;
+    assign rd_poison_r = '0;
+    assign pkt_poison_r = '0;
+    assign cancel_r = '0;
+
+    // verilator lint_off UNUSEDSIGNAL
+    logic unused_poison;
+    // verilator lint_on UNUSEDSIGNAL
+    assign unused_poison = ^{poison_nxt, cancelled, sel_poison, i_poison_clear};
+  end
+
+  // select, every port takes every class
+  always_comb begin
+    for (int p = 0; p < NUM_SEL; p++) begin
+      request[p] = part_req[PART_A] | part_req[PART_D];
+    end
+  end
+
+  wb_iq_age #(
+      .DEPTH  (DEPTH),
+      .NUM_WR (RENAME_W),
+      .NUM_SEL(NUM_SEL)
+  ) u_age (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_wr     (lane_wr),
+      .i_req    (request),
+      .i_port_en('1),
+      .o_grant  (grant)
+  );
+
+  // a store entry offers its address part first
+  for (genvar p = 0; p < NUM_SEL; p++) begin : g_sel
+    wb_iq_mux #(
+        .DEPTH(DEPTH),
+        .WIDTH($bits(poison_t))
+    ) u_poison_mux (
+        .i_sel (grant[p]),
+        .i_data(req_poison),
+        .o_data(sel_poison[p])
+    );
+
+    assign sel_any[p] = |grant[p];
+    assign sel_std[p] = |(grant[p] & ~part_req[PART_A]);
+    assign sel_killed[p] = |(grant[p] & killed);
+    assign sel_pkill[p] = |(sel_poison[p] & i_poison_kill);
+    assign sel_live[p] = sel_any[p] && !sel_killed[p] && !sel_pkill[p];
+  end
+
+  // payload read, the cycle after select
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_valid_r <= '0;
+    end else begin
+      rd_valid_r <= sel_live;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    rd_grant_r <= grant;
+    rd_std_r   <= sel_std;
+  end
+
+  for (genvar p = 0; p < NUM_SEL; p++) begin : g_rd
+    logic par_bad;
+
+    wb_iq_mux #(
+        .DEPTH(DEPTH),
+        .WIDTH($bits(entry_t))
+    ) u_payload_mux (
+        .i_sel (rd_grant_r[p]),
+        .i_data(entry_r),
+        .o_data(rd_entry[p])
+    );
+
+    wb_parity_chk #(
+        .WIDTH($bits(body_t))
+    ) u_parity_chk (
+        .i_data  (rd_entry[p].body),
+        .i_parity(rd_entry[p].parity),
+        .o_err   (par_bad)
+    );
+
+    // a bad word is reported even when a kill covers it, since its tid and seq are suspect
+    assign rd_par_err[p] = rd_valid_r[p] && par_bad;
+    assign rd_killed[p] = kill_hit(i_kill, rd_entry[p].body.tid, rd_entry[p].body.seq);
+    assign rd_pkill[p] = |(rd_poison_r[p] & i_poison_kill);
+    assign rd_live[p] = rd_valid_r[p] && !rd_par_err[p] && !rd_killed[p] && !rd_pkill[p];
+  end
+
+  // issue packet register
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pkt_valid_r <= '0;
+      err_r <= 1'b0;
+      err_index_r <= '0;
+    end else begin
+      pkt_valid_r <= rd_live;
+      err_r <= |rd_par_err;
+      err_index_r <= rd_par_err[0] ? {1'b0, index_of(
+          rd_grant_r[0]
+      )} : {1'b1, index_of(
+          rd_grant_r[1]
+      )};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int p = 0; p < NUM_SEL; p++) begin
+      pkt_r[p] <= pkt_of(rd_entry[p].body, rd_std_r[p]);
+    end
+    pkt_grant_r <= rd_grant_r;
+    pkt_std_r   <= rd_std_r;
+  end
+
+  // a packet whose poison is killed in its issue cycle is cancelled in the next
+  always_comb begin
+    for (int p = 0; p < NUM_SEL; p++) begin
+      o_iss_valid[p] = i_rst_n && pkt_valid_r[p] && !kill_hit(i_kill, pkt_r[p].tid, pkt_r[p].seq);
+      iss_pkill[p] = o_iss_valid[p] && |(pkt_poison_r[p] & i_poison_kill);
+      confirm[p] = o_iss_valid[p] && !iss_pkill[p];
+    end
+  end
+
+  assign o_iss_pkt = pkt_r;
+  assign o_iss_poison = pkt_poison_r;
+  assign o_iss_cancel = i_rst_n ? cancel_r : '0;
+
+  // load report slots, written at issue and read LSU_RPT_LAT cycles later
+  for (genvar m = 0; m < NUM_MEM_PORTS; m++) begin : g_ring
+    ring_t now;
+
+    assign now = ring_r[m][i_poison_slot];
+
+    always_comb begin
+      rpt_sel[m] = '0;
+      rpt_sel[m][now.index] = now.valid && i_lsu_rpt_valid[m];
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        ring_r[m] <= '0;
+      end else begin
+        for (int k = 0; k < LSU_RPT_LAT; k++) begin
+          ring_r[m][k].valid <= ring_r[m][k].valid && !killed[ring_r[m][k].index];
+        end
+        ring_r[m][i_poison_slot].valid <= confirm[m] && (pkt_r[m].cls == CL_LOAD);
+        ring_r[m][i_poison_slot].index <= index_of(pkt_grant_r[m]);
+      end
+    end
+  end
+
+  // report outcome per entry
+  always_comb begin
+    rpt_free  = '0;
+    rpt_retry = '0;
+    rpt_mmio  = '0;
+    for (int m = 0; m < NUM_MEM_PORTS; m++) begin
+      for (int e = 0; e < DEPTH; e++) begin
+        if (rpt_sel[m][e]) begin
+          case (i_lsu_rpt[m].kind)
+            LSU_BANK: rpt_retry[e] = 1'b1;
+            LSU_MISS: begin
+              rpt_mmio[e]  = i_lsu_rpt[m].mmio && !mmio_r[e];
+              rpt_retry[e] = rpt_mmio[e];
+              rpt_free[e]  = !rpt_mmio[e];
+            end
+            default:  rpt_free[e] = 1'b1;
+          endcase
+        end
+      end
+    end
+  end
+
+  // issue state and entry valid
+  always_comb begin
+    logic [NUM_PART-1:0][DEPTH-1:0] issued;
+    logic [DEPTH-1:0] issue_free;
+    logic [DEPTH-1:0] par_free;
+
+    issued = '0;
+    par_free = '0;
+    cancelled = '0;
+    for (int p = 0; p < NUM_SEL; p++) begin
+      issued[pkt_std_r[p]] |= confirm[p] ? pkt_grant_r[p] : '0;
+      par_free |= rd_par_err[p] ? rd_grant_r[p] : '0;
+      cancelled |= (sel_any[p] && !sel_killed[p] && sel_pkill[p]) ? grant[p] : '0;
+      cancelled |= (rd_valid_r[p] && !rd_par_err[p] && !rd_killed[p] && rd_pkill[p]) ?
+          rd_grant_r[p] : '0;
+      cancelled |= iss_pkill[p] ? pkt_grant_r[p] : '0;
+    end
+
+    for (int e = 0; e < DEPTH; e++) begin
+      if (wr_any[e]) begin
+        done_nxt[PART_A][e] = 1'b0;
+        done_nxt[PART_D][e] = bank_entry[e%NUM_BANKS].body.cls != CL_STORE;
+        mmio_nxt[e] = 1'b0;
+      end else begin
+        done_nxt[PART_A][e] = (done_r[PART_A][e] || issued[PART_A][e]) && !rpt_retry[e];
+        done_nxt[PART_D][e] = done_r[PART_D][e] || issued[PART_D][e];
+        mmio_nxt[e] = mmio_r[e] || rpt_mmio[e];
+      end
+      issue_free[e] = done_nxt[PART_A][e] && done_nxt[PART_D][e]
+                      && (entry_r[e].body.cls != CL_LOAD);
+    end
+
+    valid_nxt = (valid_r & ~killed & ~issue_free & ~rpt_free & ~par_free) | wr_any;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= '0;
+    end else begin
+      valid_r <= valid_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    done_r <= done_nxt;
+    mmio_r <= mmio_nxt;
+  end
+
+  // entries still in the pipeline next cycle cannot be written
+  always_comb begin
+    busy_nxt = '0;
+    for (int p = 0; p < NUM_SEL; p++) begin
+      busy_nxt |= sel_live[p] ? grant[p] : '0;
+      busy_nxt |= rd_live[p] ? rd_grant_r[p] : '0;
+    end
+  end
+
+  logic [IQ_CNT_W-1:0] free_room;
+
+  // room and occupancy of the next cycle
+  // writes fill the banks in turn, so room is what that order can place before a bank is full
+  always_comb begin
+    logic [CAP_W-1:0] room;
+    logic [CAP_W-1:0] bank_room;
+    logic [DEPTH-1:0] open;
+    logic [BANK_CNT_W-1:0] bank_free;
+
+    open = ~valid_nxt & ~busy_nxt;
+    room = CAP_W'(DEPTH);
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      bank_free = '0;
+      for (int j = 0; j < BANK_DEPTH; j++) begin
+        bank_free += BANK_CNT_W'(open[j*NUM_BANKS+b]);
+      end
+      bank_room = (CAP_W'(bank_free) << BANK_W) + CAP_W'(BANK_W'(BANK_W'(b) - wr_ptr_nxt));
+      room = (bank_room < room) ? bank_room : room;
+    end
+
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int e = 0; e < DEPTH; e++) begin
+        thread_nxt[t][e] = valid_nxt[e]
+            && ((wr_any[e] ? bank_entry[e%NUM_BANKS].body.tid : entry_r[e].body.tid) == tid_t'(t));
+      end
+    end
+
+    free_room = IQ_CNT_W'(room);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      free_cnt_r   <= IQ_CNT_W'(DEPTH);
+      thread_cnt_r <= '0;
+    end else begin
+      free_cnt_r <= free_room;
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        thread_cnt_r[t] <= CNT_W'($countones(thread_nxt[t]));
+      end
+    end
+  end
+
+  always_comb begin
+    o_free_cnt = free_cnt_r;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      o_thread_cnt[t] = IQ_CNT_W'(thread_cnt_r[t]);
+    end
+  end
+
+  // payload parity report, index is {queue, port, entry}
+  always_comb begin
+    o_err = '0;
+    o_err.src = ES_IQ_PAYLOAD;
+    o_err.valid = err_r;
+    o_err.index = {2'(Q_MEM), err_index_r[IDX_W], 5'(err_index_r[IDX_W-1:0])};
+  end
+
+  // the pc and the ready table's view are not needed past D2
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused_wr;
+  // verilator lint_on UNUSEDSIGNAL
+  assign unused_wr = ^i_wr_uop;
+
+`ifndef SYNTHESIS
+  logic [NUM_THREADS-1:0][CNT_W-1:0] thread_cnt_chk;
+  logic [  NUM_BANKS-1:0]            bank_room_ok;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      logic [DEPTH-1:0] mine;
+      for (int e = 0; e < DEPTH; e++) begin
+        mine[e] = valid_r[e] && (entry_r[e].body.tid == tid_t'(t));
+      end
+      thread_cnt_chk[t] = CNT_W'($countones(mine));
+    end
+  end
+
+  a_ports_distinct :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (grant[0] & grant[1]) == '0)
+  else $error("both memory ports selected one entry");
+
+  for (genvar p = 0; p < NUM_SEL; p++) begin : g_sel_chk
+    a_sel_at_head :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) (grant[p] & ~head_ok) == '0)
+    else $error("port %0d selected an execute-at-head entry away from the head", p);
+
+    // nothing issues on a cancelled source
+    a_cancel_follows :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_iss_valid[p] && |(o_iss_poison[p] & i_poison_kill)) |=> o_iss_cancel[p])
+    else $error("port %0d issued on a killed poison bit without a cancel", p);
+
+    // every poison bit of a packet is resolved in its issue cycle
+    a_poison_resolved :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_iss_valid[p] |-> ((o_iss_poison[p] & ~i_poison_kill & ~i_poison_clear) == '0))
+    else $error("port %0d issued with a poison bit that outlives its issue cycle", p);
+  end
+
+  for (genvar m = 0; m < NUM_MEM_PORTS; m++) begin : g_rpt_chk
+    a_report_expected :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (ring_r[m][i_poison_slot].valid && !killed[ring_r[m][i_poison_slot].index])
+      |-> i_lsu_rpt_valid[m])
+    else $error("load on port %0d got no report", m);
+
+    a_report_seq :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (ring_r[m][i_poison_slot].valid && i_lsu_rpt_valid[m])
+      |-> (i_lsu_rpt[m].seq == entry_r[ring_r[m][i_poison_slot].index].body.seq))
+    else $error("report on port %0d names another load", m);
+  end
+
+  a_free_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) free_cnt_r <= IQ_CNT_W'($countones(
+      ~valid_r
+  )))
+  else $error("free count above the free entries");
+
+  a_thread_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) thread_cnt_r == thread_cnt_chk)
+  else $error("thread count does not match the valid bits");
+
+  a_write_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (bank_wr & ~bank_room_ok) == '0)
+  else $error("write into a full bank");
+
+  a_write_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (wr_any & (valid_r | busy[0] | busy[1])) == '0)
+  else $error("write into a live entry");
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      bank_room_ok[b] = |bank_pick[b];
+    end
+  end
+`endif
+
+endmodule

@@ -1,0 +1,275 @@
+module wb_replay
+  import wb_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input ikill_t [NUM_THREADS-1:0] i_kill,
+
+    // memory issue ports, cancel one cycle after the packet
+    input logic     [NUM_MEM_PORTS-1:0] i_iss_valid,
+    input iss_pkt_t [NUM_MEM_PORTS-1:0] i_iss_pkt,
+    input poison_t  [NUM_MEM_PORTS-1:0] i_iss_poison,
+    input logic     [NUM_MEM_PORTS-1:0] i_iss_cancel,
+
+    // load reports
+    input logic     [NUM_MEM_PORTS-1:0] i_lsu_rpt_valid,
+    input lsu_rpt_t [NUM_MEM_PORTS-1:0] i_lsu_rpt,
+
+    // backoff controls from the REPLAY register
+    input logic [7:0] i_replay_limit,
+    input logic [7:0] i_replay_backoff,
+
+    output poison_slot_t                     o_poison_slot,
+    output wake_t        [NUM_MEM_PORTS-1:0] o_wake,
+    output poison_t                          o_poison_kill,
+    output poison_t                          o_poison_clear,
+    output logic                             o_spec_en,
+    output logic                             o_evt_replay
+);
+
+  localparam int INTERVAL_W = $clog2(REPLAY_INTERVAL);
+  localparam int UNIT_W = $clog2(REPLAY_BACKOFF_UNIT);
+  localparam int OFF_W = 8 + UNIT_W;
+
+  typedef struct packed {
+    logic  valid;
+    logic  spec;
+    tid_t  tid;
+    seq_t  seq;
+    logic  dst_valid;
+    ptag_t dst;
+  } load_rec_t;
+
+  function automatic poison_t own_bit(int port, poison_slot_t slot);
+    return POISON_W'(1) << (port * LSU_RPT_LAT + int'(slot));
+  endfunction
+
+  poison_slot_t                                      slot_r;
+  poison_slot_t                                      slot_prev;
+  poison_slot_t                                      slot_next;
+  load_rec_t    [NUM_MEM_PORTS-1:0][LSU_RPT_LAT-1:0] rec_r;
+  logic         [NUM_MEM_PORTS-1:0]                  load_iss;
+  logic         [NUM_MEM_PORTS-1:0]                  spec_now;
+  logic                                              spec_en_r;
+  wake_t        [NUM_MEM_PORTS-1:0]                  spec_wake;
+  wake_t        [NUM_MEM_PORTS-1:0]                  hit_wake;
+  poison_t                                           poison_kill;
+  poison_t                                           poison_clear;
+
+  // report slot counter
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_r <= '0;
+    end else begin
+      slot_r <= slot_r + POISON_SLOT_W'(1);
+    end
+  end
+
+  assign slot_prev = slot_r - POISON_SLOT_W'(1);
+  assign slot_next = slot_r + POISON_SLOT_W'(1);
+  assign o_poison_slot = slot_r;
+
+  // a load goes speculative unless a non-speculative hit wakeup of this port would meet its
+  // wakeup, which is the load issued LSU_RPT_LAT - 1 cycles earlier
+  always_comb begin
+    for (int m = 0; m < NUM_MEM_PORTS; m++) begin
+      load_iss[m] = i_iss_valid[m] && (i_iss_pkt[m].cls == CL_LOAD);
+      spec_now[m] = spec_en_r && !(rec_r[m][slot_next].valid && !rec_r[m][slot_next].spec);
+    end
+  end
+
+  // loads in flight, one record per port and report slot
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rec_r <= '0;
+    end else begin
+      for (int m = 0; m < NUM_MEM_PORTS; m++) begin
+        for (int k = 0; k < LSU_RPT_LAT; k++) begin
+          if (kill_hit(
+                  i_kill, rec_r[m][k].tid, rec_r[m][k].seq
+              ) || ((poison_slot_t'(k) == slot_prev) && i_iss_cancel[m])) begin
+            rec_r[m][k].valid <= 1'b0;
+          end
+        end
+        rec_r[m][slot_r].valid <= load_iss[m];
+        rec_r[m][slot_r].spec <= spec_now[m];
+        rec_r[m][slot_r].tid <= i_iss_pkt[m].tid;
+        rec_r[m][slot_r].seq <= i_iss_pkt[m].seq;
+        rec_r[m][slot_r].dst_valid <= i_iss_pkt[m].dst_valid;
+        rec_r[m][slot_r].dst <= i_iss_pkt[m].dst;
+      end
+    end
+  end
+
+  // poison broadcast and hit wakeups from the records
+  always_comb begin
+    poison_kill  = '0;
+    poison_clear = '0;
+    hit_wake     = '0;
+    for (int m = 0; m < NUM_MEM_PORTS; m++) begin
+      for (int k = 0; k < LSU_RPT_LAT; k++) begin
+        load_rec_t rec;
+        poison_t   bit_k;
+        rec   = rec_r[m][k];
+        bit_k = own_bit(m, poison_slot_t'(k));
+        if (!rec.valid) begin
+          // nothing in flight
+        end else if (kill_hit(i_kill, rec.tid, rec.seq)) begin
+          // every holder of the bit is younger and killed too
+          poison_clear |= rec.spec ? bit_k : '0;
+        end else if ((poison_slot_t'(k) == slot_prev) && i_iss_cancel[m]) begin
+          poison_kill |= rec.spec ? bit_k : '0;
+        end else if ((poison_slot_t'(k) == slot_r) && i_lsu_rpt_valid[m]) begin
+          if (rec.spec) begin
+            if (i_lsu_rpt[m].kind == LSU_HIT) begin
+              poison_clear |= bit_k;
+            end else begin
+              poison_kill |= bit_k;
+            end
+          end else if ((i_lsu_rpt[m].kind == LSU_HIT) && rec.dst_valid) begin
+            hit_wake[m].valid = 1'b1;
+            hit_wake[m].tag   = rec.dst;
+          end
+        end
+      end
+    end
+  end
+
+  if (LOAD_SPEC_EN) begin : g_spec
+    logic    [NUM_MEM_PORTS-1:0] wake_valid_r;
+    ptag_t   [NUM_MEM_PORTS-1:0] wake_tag_r;
+    poison_t [NUM_MEM_PORTS-1:0] wake_poison_r;
+    tid_t    [NUM_MEM_PORTS-1:0] wake_tid_r;
+    seq_t    [NUM_MEM_PORTS-1:0] wake_seq_r;
+    logic    [   INTERVAL_W-1:0] interval_r;
+    logic    [              7:0] replay_cnt_r;
+    logic    [              7:0] replay_cnt_nxt;
+    logic    [        OFF_W-1:0] off_cnt_r;
+    logic                        trip;
+
+    // speculative wakeup one cycle after the packet, dropped with a cancel or a kill
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        wake_valid_r <= '0;
+      end else begin
+        for (int m = 0; m < NUM_MEM_PORTS; m++) begin
+          wake_valid_r[m] <= load_iss[m] && spec_now[m] && i_iss_pkt[m].dst_valid;
+        end
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      for (int m = 0; m < NUM_MEM_PORTS; m++) begin
+        wake_tag_r[m] <= i_iss_pkt[m].dst;
+        wake_poison_r[m] <= own_bit(m, slot_r) | (i_iss_poison[m] & ~poison_clear);
+        wake_tid_r[m] <= i_iss_pkt[m].tid;
+        wake_seq_r[m] <= i_iss_pkt[m].seq;
+      end
+    end
+
+    always_comb begin
+      for (int m = 0; m < NUM_MEM_PORTS; m++) begin
+        spec_wake[m].valid = wake_valid_r[m] && !i_iss_cancel[m] &&
+            !kill_hit(i_kill, wake_tid_r[m], wake_seq_r[m]);
+        spec_wake[m].tag = wake_tag_r[m];
+        spec_wake[m].poison = wake_poison_r[m];
+      end
+    end
+
+    // replay rate, counted in cycles with a poison kill per fixed interval
+    always_comb begin
+      replay_cnt_nxt = replay_cnt_r;
+      if (o_evt_replay && (replay_cnt_r != '1)) begin
+        replay_cnt_nxt = replay_cnt_r + 8'd1;
+      end
+      trip = spec_en_r && (i_replay_limit != '0) && (replay_cnt_nxt >= i_replay_limit)
+             && (i_replay_backoff != '0);
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        interval_r <= '0;
+        replay_cnt_r <= '0;
+        off_cnt_r <= '0;
+        spec_en_r <= 1'b1;
+      end else begin
+        interval_r <= interval_r + INTERVAL_W'(1);
+        if (trip || (interval_r == '1)) begin
+          replay_cnt_r <= '0;
+        end else begin
+          replay_cnt_r <= replay_cnt_nxt;
+        end
+        if (trip) begin
+          off_cnt_r <= {i_replay_backoff, UNIT_W'(0)};
+          spec_en_r <= 1'b0;
+        end else if (!spec_en_r) begin
+          off_cnt_r <= off_cnt_r - OFF_W'(1);
+          spec_en_r <= off_cnt_r == OFF_W'(1);
+        end
+      end
+    end
+
+    assign o_poison_kill  = poison_kill;
+    assign o_poison_clear = poison_clear;
+    assign o_evt_replay   = |poison_kill;
+
+`ifndef SYNTHESIS
+    for (genvar m = 0; m < NUM_MEM_PORTS; m++) begin : g_wake_chk
+      a_one_wake :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !(spec_wake[m].valid && hit_wake[m].valid))
+      else $error("speculative and hit wakeups meet on memory port %0d", m);
+    end
+
+    a_kill_clear_apart :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) (poison_kill & poison_clear) == '0)
+    else $error("one poison bit killed and cleared together");
+`endif
+  end else begin : g_no_spec
+    assign spec_en_r = 1'b0;
+    assign spec_wake = '0;
+    assign o_poison_kill = '0;
+    assign o_poison_clear = '0;
+    assign o_evt_replay = 1'b0;
+
+    // verilator lint_off UNUSEDSIGNAL
+    logic unused_spec;
+    // verilator lint_on UNUSEDSIGNAL
+    assign unused_spec = ^{i_iss_poison, i_replay_limit, i_replay_backoff, poison_kill,
+                           poison_clear};
+  end
+
+  assign o_spec_en = spec_en_r;
+
+  always_comb begin
+    for (int m = 0; m < NUM_MEM_PORTS; m++) begin
+      o_wake[m] = spec_wake[m].valid ? spec_wake[m] : hit_wake[m];
+    end
+  end
+
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused_pkt;
+  // verilator lint_on UNUSEDSIGNAL
+  assign unused_pkt = ^{i_iss_pkt, i_lsu_rpt};
+
+`ifndef SYNTHESIS
+  for (genvar m = 0; m < NUM_MEM_PORTS; m++) begin : g_rpt_chk
+    a_report_has_load :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_lsu_rpt_valid[m] |-> (rec_r[m][slot_r].valid
+                              || kill_hit(
+        i_kill, i_lsu_rpt[m].tid, i_lsu_rpt[m].seq
+    )))
+    else $error("report on memory port %0d with no load in flight", m);
+
+    a_report_names_load :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_lsu_rpt_valid[m] && rec_r[m][slot_r].valid)
+      |-> ((i_lsu_rpt[m].tid == rec_r[m][slot_r].tid)
+           && (i_lsu_rpt[m].seq == rec_r[m][slot_r].seq)))
+    else $error("report on memory port %0d names another load", m);
+  end
+`endif
+
+endmodule
