@@ -1,0 +1,1 @@
+dv/unit/iq_mem/tb_iq_mem.sv
