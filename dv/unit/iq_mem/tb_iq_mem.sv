@@ -20,6 +20,7 @@ module tb_iq_mem;
 
   typedef struct {
     bit live;
+    bit killed;
     tid_t tid;
     seq_t seq;
     rob_idx_t rob;
@@ -147,10 +148,16 @@ module tb_iq_mem;
   int  flip_entry;
   bit  flip_req;
 
+  // the row holds the forced word after the release, as a flop with a flipped bit would
   for (genvar e = 0; e < IQ_MEM_DEPTH; e++) begin : g_flip
+    logic [IMM_W-1:0] flipped;
+
     always @(negedge clk) begin
       if (flip_req && (flip_entry == e)) begin
-        dut.g_entry[e].entry_q.body.imm[3] = ~dut.g_entry[e].entry_q.body.imm[3];
+        flipped = dut.g_entry[e].entry_q.body.imm ^ IMM_W'(8);
+        force dut.g_entry[e].entry_q.body.imm = flipped;
+        @(posedge clk);
+        release dut.g_entry[e].entry_q.body.imm;
       end
     end
   end
@@ -239,8 +246,34 @@ module tb_iq_mem;
     return n;
   endfunction
 
+  function automatic bit tag_in_use(ptag_t tag);
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      foreach (order[t][i]) begin
+        if ((uops[order[t][i]].dst == tag) || (uops[order[t][i]].src[0] == tag)
+            || (uops[order[t][i]].src[1] == tag) || (uops[order[t][i]].src[2] == tag)) begin
+          return 1'b1;
+        end
+      end
+      foreach (recent_load[t][i]) begin
+        if (uops[recent_load[t][i]].dst == tag) begin
+          return 1'b1;
+        end
+      end
+    end
+    foreach (ext_q[i]) begin
+      if (ext_q[i].tag == tag) return 1'b1;
+    end
+    foreach (fill_q[i]) begin
+      if (fill_q[i].tag == tag) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   function automatic ptag_t new_tag();
     ptag_t tag;
+    while (tag_in_use(int_tag(next_tag))) begin
+      next_tag = (next_tag + 1 >= NUM_TAGS) ? FIRST_TAG : next_tag + 1;
+    end
     tag = int_tag(next_tag);
     next_tag = (next_tag + 1 >= NUM_TAGS) ? FIRST_TAG : next_tag + 1;
     avail_at[int'(tag)] = NEVER;
@@ -255,8 +288,13 @@ module tb_iq_mem;
     ptag_t tag;
     kind = rand_range(0, 9);
     if ((kind < 4) && (recent_load[thread].size() != 0)) begin
-      return uops[recent_load[thread][rand_range(0, recent_load[thread].size() - 1)]].dst;
-    end else if (kind < 6) begin
+      int uid;
+      uid = recent_load[thread][rand_range(0, recent_load[thread].size() - 1)];
+      if (!uops[uid].killed) begin
+        return uops[uid].dst;
+      end
+    end
+    if (kind < 6) begin
       return int_tag(rand_range(1, FIRST_TAG - 1));
     end
     tag = new_tag();
@@ -316,7 +354,8 @@ module tb_iq_mem;
     wr_uop[lane].at_head = at_head;
 
     if (kill_hit(kill, uops[uid].tid, uops[uid].seq)) begin
-      uops[uid].live = 1'b0;
+      uops[uid].live   = 1'b0;
+      uops[uid].killed = 1'b1;
     end else begin
       order[thread].push_back(uid);
       if ((cls == CL_LOAD) && dst_valid) begin
@@ -360,7 +399,8 @@ module tb_iq_mem;
       int uid;
       uid = order[thread][i];
       if (seq_killed(uops[uid].seq, seq)) begin
-        uops[uid].live = 1'b0;
+        uops[uid].live   = 1'b0;
+        uops[uid].killed = 1'b1;
         order[thread].delete(i);
       end
     end
@@ -551,6 +591,11 @@ module tb_iq_mem;
         for (int s = 0; s < NUM_SRC; s++) begin
           if (iss_pkt[p].src_valid[s] && (avail_at[int'(iss_pkt[p].src[s])] > cycle)) begin
             pend[p].expect_cancel = 1'b1;
+            if ($test$plusargs("trace")) begin
+              $display("cycle %0d: seq %0d part %0d source %0d tag %0d not available (%0d) poison %b",
+                       cycle, uops[uid].seq, part, s, iss_pkt[p].src[s],
+                       avail_at[int'(iss_pkt[p].src[s])], iss_poison[p]);
+            end
           end
         end
         uops[uid].pending[part] = 1'b1;
@@ -812,10 +857,10 @@ module tb_iq_mem;
     load[0] = add_load(0, 0, ready_tag());
     load[1] = add_load(1, 0, ready_tag());
     forced[load[0]] = '{OUT_MISS};
-    forced[load[1]] = '{OUT_BANK, OUT_HIT};
+    forced[load[1]] = '{OUT_BANK, OUT_BANK, OUT_HIT};
     step();
     off_cycle = -1;
-    for (int c = 0; c < 12; c++) begin
+    for (int c = 0; c < 20; c++) begin
       step();
       if (!spec_en && (off_cycle < 0)) begin
         off_cycle = cycle;
@@ -901,7 +946,14 @@ module tb_iq_mem;
     end
     flip_entry = entry;
     flip_req = 1'b1;
-    repeat (20) step();
+    if ($test$plusargs("verbose")) begin
+      $display("flip entry %0d imm %h", entry, dut.entry_r[entry].body.imm);
+    end
+    step();
+    if ($test$plusargs("verbose")) begin
+      $display("after flip imm %h", dut.entry_r[entry].body.imm);
+    end
+    repeat (19) step();
     if (uops[load].issues != 0) begin
       fail("a load with a flipped payload issued");
     end
