@@ -222,7 +222,26 @@ Ports are numbered ALU0 (0), ALU/BR (1), ALU1 (2), ALU/MUL/DIV (3), MEM0
 Latencies are counted from the packet of the producer to the packet of its
 first dependent. A 1-cycle producer issued in cycle *c* can feed a
 dependent issued in *c* + 1, a multiply one in *c* + 3, a load hit and an
-FMA one in *c* + 4. The cluster must bypass accordingly.
+FMA one in *c* + 4. The cluster must bypass accordingly. While load-hit
+speculation is off, and in the build without it, the first dependent of a
+load hit issues in *c* + 7.
+
+Memory ports MEM0 and MEM1 carry loads, fences and the two parts of each
+store. A store issues once as ``PART_STA`` (address, every valid source
+except ``src[1]``) and once as ``PART_STD`` (data, ``src[1]``), in either
+order and on either port, and ``src_valid`` of each packet names only that
+part's sources. Loads and fences are ``PART_WHOLE``. ``dst_valid`` is set
+only for a load, and ``pc`` is 0. A load can issue again after a bank
+conflict or a first MMIO report (see Load-store unit). A fence, a
+``nonretry`` micro-op and an MMIO load issue only while they are the oldest
+unretired micro-op of their thread and its window is empty.
+
+A packet on any port is cancelled in the cycle after its issue when, in its
+issue cycle, a load that it depends on, directly or through speculatively
+woken micro-ops, reports a miss or a bank conflict or has its own packet
+cancelled. Only packets issued in the report cycle can be cancelled, so a
+cancel never comes more than one cycle after its packet. A cancelled load
+gets no LSU report.
 
 Port ALU/MUL/DIV never issues an ALU micro-op into the cycle in which a
 multiply issued two cycles earlier writes back. After a divide it issues
@@ -325,8 +344,35 @@ report cycle is cancelled with ``o_iss_cancel`` in the next cycle.
 Because the cluster drops a cancelled packet's completion and branch
 resolution, no branch resolves on a cancelled source.
 
+Every load packet that is neither cancelled nor killed gets exactly one
+report, in the fourth cycle after the packet, on the port it was issued
+on. Stores and fences get no report. The engine reacts as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Report
+     - Outcome
+   * - ``LSU_HIT``
+     - The load is done at the scheduler. Its completion comes on its port.
+   * - ``LSU_MISS``
+     - The load completes through ``i_lsu_fill``, whose destination wakes
+       its dependents.
+   * - ``LSU_BANK``
+     - The load issues again later. Its speculative dependents are
+       cancelled.
+   * - ``LSU_MISS`` with ``mmio``, first issue
+     - The LSU must not perform this issue. The load issues again when it
+       is the oldest unretired micro-op of its thread and the window is
+       empty.
+   * - ``LSU_MISS`` with ``mmio``, issue at the head
+     - The LSU performs the access, and the load completes through
+       ``i_lsu_fill``.
+
 An MMIO report marks the load non-retryable. A load that misses must not be
-reported complete on its port.
+reported complete on its port. A report in the cycle of a kill that covers
+its load is dropped.
 
 Store release
 -------------
@@ -485,8 +531,9 @@ cap from the following cycle.
      - ``REPLAY``
      - RW
      - 0x4008
-     - [7:0] replays per 256 cycles that turn load-hit speculation off,
-       [15:8] cycles it stays off.
+     - [7:0] replays within one 256-cycle interval that turn load-hit
+       speculation off, [15:8] how long it stays off, in units of 16
+       cycles. Either field at 0 keeps speculation on.
    * - 0x040
      - ``SYND``
      - RO
@@ -512,7 +559,7 @@ cap from the following cycle.
      - ``CNT_REPLAY``
      - RO
      - 0
-     - Scheduler replays.
+     - Replays, see below.
    * - 0x05C
      - ``CNT_MCHECK``
      - RO
@@ -530,6 +577,14 @@ entries in a two-thread build, and the whole structure in a one-thread
 build. A cap is compared in rows of four, so a thread may hold a new row
 only while its rows times four plus four stay within its cap. Counters
 saturate.
+
+A replay is a cycle in which a speculative load reports a miss or a bank
+conflict or has its own packet cancelled, however many micro-ops it
+cancels. Replays are counted in fixed intervals of 256 cycles from reset.
+When the count of an interval reaches ``REPLAY[7:0]``, load-hit
+speculation is turned off from the next cycle for ``REPLAY[15:8]`` x 16
+cycles, and the count restarts. Loads issued while it is off wake their
+dependents on the hit report.
 
 Requests that meet
 ------------------
@@ -565,3 +620,12 @@ Requests that meet
        micro-op back.
    * - An APB write to a cap and a rename decision in one cycle
      - The rename decision uses the old value.
+   * - An LSU report and a kill that covers its load, same cycle
+     - The report is dropped.
+   * - A miss report of a load and the issue of its dependent, same cycle
+     - The dependent's packet is cancelled in the next cycle.
+   * - The two parts of one store
+     - They issue in either order, each on either port, never both in one
+       cycle.
+   * - Two memory micro-ops ready in one cycle
+     - The older one goes on MEM0, the younger on MEM1.

@@ -42,11 +42,13 @@ Units
      - Two age-ordered integer queues and their four issue ports.
    * - ``wb_iq_mem``
      - Memory scheduler, two ports, split store-address and store-data
-       issue.
+       issue, load report tracking, execute-at-head gating of fences and
+       MMIO loads.
    * - ``wb_iq_fp``
      - FP scheduler, two pipes.
    * - ``wb_replay``
-     - Load shadows, poison broadcast, replay backoff, single-micro-op retry.
+     - Load shadows, speculative and hit wakeups of loads, poison broadcast,
+       replay rate backoff. Single-micro-op retry is a separate instance.
    * - ``wb_recover``
      - Sequencing of branch repair, flushes, exceptions, interrupts and
        rollback, the kill bundles and the walk arbitration.
@@ -134,6 +136,131 @@ because the cluster never reports killed work.
 
 A micro-op flagged execute-at-head is ready only while its sequence number
 is its thread's head sequence number and the thread's window is empty.
+
+Memory scheduler
+----------------
+
+``wb_iq_mem`` holds ``IQ_MEM_DEPTH`` entries (32, or 16 in the reduced
+build) and feeds ports MEM0 and MEM1. Both ports take every memory class.
+MEM0 selects the oldest ready entry and MEM1 the oldest of the rest, so an
+entry issues at most one packet per cycle. The issue pipeline is the same as
+in the integer queues: select in *s*, payload read and parity check in
+*s* + 1, packet register in *s* + 2.
+
+A store is written once and issues as two parts. The address part reads
+every valid source except ``src[1]``, and the data part reads ``src[1]``
+only. Each part becomes ready on its own sources, and when both are ready
+the address part goes first. The packet carries the part in ``part`` and
+only that part's sources in ``src_valid``. The entry is freed in the cycle
+its second part issues without a cancel.
+
+A load stays in its entry after issue until its LSU report, four cycles
+later. A per-port ring of four slots, indexed by the poison slot counter of
+``wb_replay``, records which entry issued a load in each cycle, so the
+report finds its entry without a search. The report acts on the entry as
+follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Report
+     - Entry
+   * - ``LSU_HIT``
+     - Freed.
+   * - ``LSU_MISS``, ``mmio`` clear
+     - Freed. The load completes through ``i_lsu_fill``.
+   * - ``LSU_BANK``
+     - Ready again with its sources still ready, so the load replays itself.
+   * - ``LSU_MISS``, ``mmio`` set, first time
+     - Kept and marked MMIO, which makes it execute-at-head.
+   * - ``LSU_MISS``, ``mmio`` set, entry already marked MMIO
+     - Freed. The load completes through ``i_lsu_fill``.
+
+A fence is execute-at-head from dispatch, as is any micro-op with
+``nonretry`` set, and its entry is freed when it issues without a cancel.
+
+Writes do not pass through a four-way lane multiplexer per entry. The
+entries are interleaved over four banks (entry *e* is in bank *e* mod 4),
+and the *n*-th micro-op written in a cycle goes to bank (*w* + *n*) mod 4,
+where the pointer *w* advances by the number of writes. Each bank picks its
+lowest free entry, so every entry has exactly one write source. Because
+the writes fill the banks in turn, the free count given to D0 is the
+number of writes that this order can place before it meets a full bank,
+the minimum over banks *b* of 4 x free(*b*) + ((*b* - *w*) mod 4). It equals
+the number of free entries when the banks are balanced and is lower when
+one bank is full.
+
+The D2 write applies the cycle's wakeups, poison kills and clears to the
+sources it writes, as the entry update does for entries already held, so
+no wakeup or kill is lost between the ready table read and the write.
+Every stage applies the kills of its cycle: a killed entry is freed, a
+killed select or payload stage is dropped, and a killed packet is not
+issued. An entry that is selected, in its payload stage or in its packet
+stage is not written by a new micro-op, even if a parity drop freed it.
+
+Load-hit speculation
+--------------------
+
+``wb_replay`` runs a free-running 2-bit slot counter. A load issued on
+memory port *m* in cycle *c* owns poison bit ``4*m + (c mod 4)`` until its
+report in *c* + 4, which concerns the same bit. While speculation is on, the
+load's destination is broadcast on ``wake[W_MEM0+m]`` in *c* + 1, with its
+own bit ORed with the poison its sources still had at issue. A dependent
+selected in *c* + 2 issues in *c* + 4, the load-to-use latency, which is the
+report cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Event in cycle *t*
+     - Broadcast in *t*
+   * - Report ``LSU_HIT`` of a speculative load
+     - ``poison_clear`` of its bit. Holders keep their ready bits.
+   * - Report ``LSU_MISS`` or ``LSU_BANK`` of a speculative load
+     - ``poison_kill`` of its bit.
+   * - Cancel of a speculative load's own packet
+     - ``poison_kill`` of its bit. Its wakeup, due in the same cycle, is
+       not sent.
+   * - Kill of a speculative load before its report
+     - ``poison_clear`` of its bit, since every holder is younger and
+       killed too.
+   * - Report ``LSU_HIT`` of a non-speculative load
+     - ``wake[W_MEM0+m]`` with poison 0.
+
+Every holder of a bit reacts to ``poison_kill`` in the same cycle. A
+scheduler entry clears the source's ready bit and poison and waits for a
+new wakeup. A micro-op in its select or payload stage is dropped and stays
+in its entry. A packet issued in the kill cycle is cancelled with
+``o_iss_cancel`` in the next cycle and its entry stays. A wakeup whose
+poison meets the same cycle's ``poison_kill`` wakes nothing. A store part
+or fence entry is freed at issue, because every poison bit a packet can
+carry is resolved in its issue cycle (assertion ``a_poison_resolved``).
+
+Each entry counts its cancels, that is drops in select or payload and
+cancelled packets, in two bits. After two cancels the entry is not selected
+while the sources of the part carry any poison, so it waits for the hit
+report's clear or for the fill.
+
+A cycle with a non-zero ``poison_kill`` is a replay. ``wb_replay`` counts
+replays in fixed 256-cycle intervals, and when the count of an interval
+reaches ``REPLAY.limit`` it turns speculation off for ``REPLAY.backoff``
+x 16 cycles and restarts the count. A limit or backoff of 0 leaves
+speculation on. Each replay is also reported to ``wb_ras`` for
+``CNT_REPLAY``.
+
+Speculation is decided per load at issue. A load issued while speculation
+is off, or three cycles after a non-speculative load of the same port,
+is non-speculative. It owns no poison bit and wakes its dependents on its
+hit report, so a dependent issues in *c* + 7. The second rule keeps a
+non-speculative hit wakeup and a speculative wakeup from meeting on one
+slot when speculation comes back on.
+
+In the build without load-hit speculation (``LOAD_SPEC_EN`` = 0) every load
+is non-speculative, and the poison registers, cancel counts, cancels and
+rate counter of both units are not generated. The poison signals stay at
+their full width and are 0.
 
 Retire and hardening
 --------------------
@@ -238,6 +365,10 @@ ports' function.
        cause, trap value) in one register rather than in the entries. Rows
        are written through a per-row clock gate. A row emptied by retire
        returns to the pool one cycle later.
+   * - ``wb_iq_mem``
+     - A parity error in the payload read drops the micro-op and frees its
+       entry, and the report is sent in the cycle the packet would have
+       issued. A store entry offers its address part before its data part.
    * - ``wb_iq_int``
      - In each queue the ALU-only port selects first and the shared port
        takes the oldest of the rest, so the oldest ready micro-op always
@@ -282,8 +413,8 @@ ports' function.
 Rules for post-retire rollback
 ------------------------------
 
-Post-retire rollback, result-error retry, check-stop and load-hit
-speculation are specified here and are not built yet.
+Post-retire rollback, result-error retry and check-stop are specified here
+and are not built yet.
 
 A rollback to micro-op X stops the thread's rename and retire, kills its
 in-flight micro-ops, holds its hardening point below X, copies its shadow
@@ -425,6 +556,19 @@ of the cycle in which they are seen.
    * - ``err[n]`` (``err_rpt_t``)
      - units, ras and recover
      - Parity error found in an array this cycle.
+   * - ``poison_kill``, ``poison_clear`` (``poison_t``)
+     - replay, schedulers and rat
+     - Poison bits cancelled or resolved as hits in this cycle (see
+       Load-hit speculation).
+   * - ``poison_slot`` (``poison_slot_t``)
+     - replay, iq_mem
+     - The report slot of this cycle, *c* mod 4.
+   * - ``mem_iss_poison[m]``
+     - iq_mem, replay
+     - Poison of the sources of the packet on memory port *m*.
+   * - ``evt_replay``
+     - replay, ras
+     - A replay in this cycle, counted in ``CNT_REPLAY``.
 
 Relation to the reference documents
 -----------------------------------
