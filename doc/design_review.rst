@@ -34,8 +34,13 @@ Findings against the plan
      - Nothing kills a non-retryable micro-op between issue and retire.
        Interrupts, rebuilds and retries wait for its retire. An error on it
        or a both-thread rollback covering it is a machine check. The MMIO
-       report sets the entry's non-retryable bit.
-     - not yet covered: the memory scheduler and rollback are not built
+       report sets the entry's non-retryable bit. The memory scheduler
+       issues an MMIO load a second time only at its thread's head with
+       the window empty, and the LSU performs only that issue.
+     - scheduler part: ``tb_iq_mem`` ``mmio`` (no second issue while the
+       window is not empty) and the execute-at-head check on every packet
+       of its random runs; the events against an issued MMIO load are not
+       yet covered, rollback is not built
    * - 3
      - A row killed ahead of a walk is reused by the other thread before the
        walk reads it, so the walk writes the other thread's tags into this
@@ -63,7 +68,11 @@ Findings against the plan
        broadcasts of the D1 and D2 cycles reach the micro-ops in those
        stages.
      - wakeup part: ``b2b_dep`` and ``tb_rat`` D1 bypass case; poison
-       part not yet covered, load-hit speculation is not built
+       part of the memory scheduler's D2 write: ``tb_iq_mem`` random runs,
+       whose writes take their ready bits and poison from a model ready
+       table, with the check that every packet on a source that is not
+       available is cancelled; the ready table's own poison is not yet
+       covered
    * - 6
      - A wakeup broadcast while its consumer is written into the scheduler
        in D2 is lost, and the consumer never issues.
@@ -98,7 +107,9 @@ Findings against the plan
      - The LSU report arrives no later than the first dependent executes,
        and the cluster drops a cancelled slot's resolution. Stated in the
        interface specification as a port rule.
-     - not yet covered: load-hit speculation is not built
+     - cancel timing on the memory ports: ``tb_iq_mem`` random runs and
+       ``poison_stages``, and assertion ``a_cancel_follows``; a branch on
+       a cancelled load at the top level is not yet covered
    * - 11
      - The reduced layout build kept full scheduler depths and twelve
        checkpoints and came to about 55,000 cells.
@@ -279,3 +290,64 @@ Findings during integration
      - The row write carries the trap value of the oldest decode exception
        in the row into the reorder buffer's exception register.
      - ``rand_mix`` (reduced build, seed 6)
+
+Findings of the memory scheduler design
+---------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 27
+     - A 1-cycle micro-op that inherited a load's poison bit is selected in
+       the cycle of that load's miss report. It is dropped, but its
+       wakeup goes out in the same cycle with the killed bit. A holder
+       that lets the wakeup win over the kill keeps a ready source with a
+       bit that no later broadcast names, and its consumer issues on the
+       cancelled result.
+     - high
+     - A wakeup whose poison meets the same cycle's ``poison_kill`` wakes
+       nothing. ``wb_iq_mem`` applies this in its entries and its D2 write.
+       The integer and FP queues and the ready table must apply the same
+       rule.
+     - memory scheduler: code only, its testbench has no poisoned
+       wakeup from a non-load producer; not yet covered in the other
+       holders
+   * - 28
+     - A load whose own packet is cancelled would send its speculative
+       wakeup in the cancel cycle, the same cycle as the kill of its bit,
+       so the wakeup and the kill meet as in row 27.
+     - medium
+     - ``wb_replay`` does not send the wakeup of a cancelled load and kills
+       its bit in the cancel cycle.
+     - ``tb_iq_mem`` random runs (load-to-load chains with misses)
+   * - 29
+     - When speculation comes back on, the hit wakeup of a load issued
+       while it was off and the speculative wakeup of a load issued three
+       cycles later on the same port fall in one cycle on one wakeup slot.
+     - medium
+     - A load issued three cycles after a non-speculative load of its port
+       is non-speculative too.
+     - ``tb_iq_mem`` ``rate_backoff`` and random runs; assertion
+       ``a_one_wake``
+   * - 30
+     - An entry is freed by a payload parity error while the other part
+       of its store is in the packet stage. A new micro-op written into
+       the entry would be marked issued by the old packet.
+     - medium
+     - An entry that is selected, in payload or in the packet stage is
+       not written.
+     - assertion ``a_write_free``; ``tb_iq_mem`` ``parity``
+   * - 31
+     - With four single-port write banks, a full bank stops writes that
+       the raw free count allows, and the group overfills the bank.
+     - high
+     - The free count given to D0 is the room of the bank fill order,
+       not the number of free entries.
+     - assertion ``a_write_room``; ``tb_iq_mem`` random runs, which
+       write up to the free count every cycle

@@ -2,8 +2,9 @@ Verification plan
 =================
 
 The engine is verified at its ports against a transaction-level reference
-model, with unit testbenches for the two units whose state is hardest to
-reach from the ports (``wb_rat`` and ``wb_freelist``), rumur models of the
+model, with unit testbenches for the units whose state is hardest to
+reach from the ports (``wb_rat``, ``wb_freelist`` and the memory scheduler
+with ``wb_replay``), rumur models of the
 retire, hardening and rollback protocol, and planted faults that measure
 whether the tests notice a broken line. The reference model, the neighbor
 models and the tests are written from ``doc/interface.rst`` alone. Expected
@@ -159,6 +160,24 @@ Unit testbenches
        releases after walk frees, a mask release reaching the refill, the
        shadow queue at four pushes and pops a cycle, in-flight release,
        random traffic with the ownership check.
+   * - ``tb_iq_mem``
+     - ``wb_iq_mem`` and ``wb_replay`` together, with an LSU model that
+       reports every load four cycles after its packet, a fill model, a
+       model ready table for the D2 writes and external producers on the
+       integer wakeup slots. The model knows from which cycle each tag can
+       be read and checks every packet's fields, part and order of parts,
+       the execute-at-head rule in its select cycle, and that a packet on
+       a source that cannot yet be read is cancelled in the next cycle.
+       Directed cases: store split (``store_split``), age order
+       (``age_order``), poison kill at issue, in payload, in select and in
+       the queue (``poison_stages``), backoff after two cancels
+       (``backoff``), the replay rate switching speculation off and on
+       (``rate_backoff``), the MMIO at-head rule (``mmio``), bank-conflict
+       self-replay (``bank``), a payload bit flip (``parity``), a kill in
+       D2, select, payload, issue and while a report is awaited
+       (``kill_stages``). Random traffic on two seeds with kills, misses,
+       bank conflicts, MMIO loads, fences and stores, drained to an empty
+       queue. Built for the full, one-thread and reduced builds.
 
 Cover points
 ------------
@@ -196,9 +215,10 @@ beside each.
 Not yet verified
 ----------------
 
-The memory and FP schedulers, load-hit speculation and replay, post-retire
-rollback, result-error retry, machine checks and the bit-flip campaign
-(T3, T4) are not built, so their tests are not written. Their rules are in
+The FP scheduler, single-micro-op retry, post-retire rollback, result-error
+retry, machine checks and the bit-flip campaign (T3, T4) are not built, so
+their tests are not written. Memory micro-ops are not yet run at the top
+level, because the LSU and store-buffer models are not written. Their rules are in
 ``doc/microarchitecture.rst`` and their cases in ``doc/design_review.rst``.
 The RV64IM programs checked against an instruction-set simulator's commit
 log, coverage collection, formal proofs and the gate-level check are also
