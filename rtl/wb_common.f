@@ -21,6 +21,7 @@ rtl/wb_iq_mux.sv
 rtl/wb_iq_age.sv
 rtl/wb_iq_queue.sv
 rtl/wb_iq_int.sv
+rtl/wb_iq_mem_write.sv
 rtl/wb_iq_mem.sv
 rtl/wb_replay.sv
 rtl/wb_commit.sv

@@ -44,7 +44,6 @@ module wb_iq_mem
   localparam int BANK_W = $clog2(NUM_BANKS);
   localparam int BANK_DEPTH = DEPTH / NUM_BANKS;
   localparam int BANK_CNT_W = $clog2(BANK_DEPTH + 1);
-  localparam int RANK_W = $clog2(RENAME_W + 1);
   localparam int CAP_W = BANK_CNT_W + BANK_W + 1;
 
   // part index of the per-entry issue state
@@ -53,22 +52,8 @@ module wb_iq_mem
   localparam int NUM_PART = 2;
 
   typedef struct packed {
-    tid_t                tid;
-    rob_idx_t            rob;
-    seq_t                seq;
-    uop_class_e          cls;
-    logic [CTRL_W-1:0]   ctrl;
-    logic [IMM_W-1:0]    imm;
-    logic [NUM_SRC-1:0]  src_valid;
-    ptag_t [NUM_SRC-1:0] src;
-    logic                dst_valid;
-    ptag_t               dst;
-    logic                at_head;
-  } body_t;
-
-  typedef struct packed {
-    body_t body;
-    logic  parity;
+    iq_mem_body_t body;
+    logic parity;
   } entry_t;
 
   typedef struct packed {
@@ -85,7 +70,7 @@ module wb_iq_mem
 
   // at_head only gates select
   // verilator lint_off UNUSEDSIGNAL
-  function automatic iss_pkt_t pkt_of(body_t en, logic data_part);
+  function automatic iss_pkt_t pkt_of(iq_mem_body_t en, logic data_part);
     // verilator lint_on UNUSEDSIGNAL
     iss_pkt_t pkt;
     pkt.tid = en.tid;
@@ -112,110 +97,83 @@ module wb_iq_mem
     return idx;
   endfunction
 
-  // a wakeup whose poison is killed in its own cycle wakes nothing
-  function automatic logic wake_hit(wake_t [NUM_WAKE-1:0] wake, poison_t kill, ptag_t tag);
-    logic hit;
-    hit = 1'b0;
-    for (int k = 0; k < NUM_WAKE; k++) begin
-      hit |= wake[k].valid && (wake[k].tag == tag) && !(|(wake[k].poison & kill));
-    end
-    return hit;
-  endfunction
-
-  function automatic poison_t wake_poison(wake_t [NUM_WAKE-1:0] wake, ptag_t tag);
-    poison_t poison;
-    poison = '0;
-    for (int k = 0; k < NUM_WAKE; k++) begin
-      if (wake[k].valid && (wake[k].tag == tag)) begin
-        poison |= wake[k].poison;
-      end
-    end
-    return poison;
-  endfunction
-
   // entry state
-  logic     [        DEPTH-1:0]                               valid_r;
-  logic     [        DEPTH-1:0]                               valid_nxt;
-  entry_t   [        DEPTH-1:0]                               entry_r;
-  logic     [        DEPTH-1:0][    NUM_SRC-1:0]              ready_r;
-  logic     [        DEPTH-1:0][    NUM_SRC-1:0]              ready_nxt;
-  poison_t  [        DEPTH-1:0][    NUM_SRC-1:0]              poison_r;
-  poison_t  [        DEPTH-1:0][    NUM_SRC-1:0]              poison_nxt;
-  logic     [     NUM_PART-1:0][      DEPTH-1:0]              done_r;
-  logic     [     NUM_PART-1:0][      DEPTH-1:0]              done_nxt;
-  logic     [        DEPTH-1:0]                               mmio_r;
-  logic     [        DEPTH-1:0]                               mmio_nxt;
-  logic     [        DEPTH-1:0]                               killed;
-  logic     [        DEPTH-1:0]                               head_ok;
-  logic     [     NUM_PART-1:0][      DEPTH-1:0]              busy;
-  logic     [        DEPTH-1:0]                               busy_nxt;
-  logic     [     NUM_PART-1:0][      DEPTH-1:0]              part_req;
-  logic     [     NUM_PART-1:0][      DEPTH-1:0]              part_back_ok;
-  poison_t  [     NUM_PART-1:0][      DEPTH-1:0]              part_poison;
-  logic     [     NUM_PART-1:0][      DEPTH-1:0][NUM_SRC-1:0] part_srcs;
-  poison_t  [        DEPTH-1:0]                               req_poison;
-  logic     [        DEPTH-1:0]                               cancelled;
+  logic         [        DEPTH-1:0]                               valid_r;
+  logic         [        DEPTH-1:0]                               valid_nxt;
+  entry_t       [        DEPTH-1:0]                               entry_r;
+  logic         [        DEPTH-1:0][    NUM_SRC-1:0]              ready_r;
+  logic         [        DEPTH-1:0][    NUM_SRC-1:0]              ready_nxt;
+  poison_t      [        DEPTH-1:0][    NUM_SRC-1:0]              poison_r;
+  poison_t      [        DEPTH-1:0][    NUM_SRC-1:0]              poison_nxt;
+  logic         [     NUM_PART-1:0][      DEPTH-1:0]              done_r;
+  logic         [     NUM_PART-1:0][      DEPTH-1:0]              done_nxt;
+  logic         [        DEPTH-1:0]                               mmio_r;
+  logic         [        DEPTH-1:0]                               mmio_nxt;
+  logic         [        DEPTH-1:0]                               killed;
+  logic         [        DEPTH-1:0]                               head_ok;
+  logic         [     NUM_PART-1:0][      DEPTH-1:0]              busy;
+  logic         [        DEPTH-1:0]                               busy_nxt;
+  logic         [     NUM_PART-1:0][      DEPTH-1:0]              part_req;
+  logic         [     NUM_PART-1:0][      DEPTH-1:0]              part_back_ok;
+  poison_t      [     NUM_PART-1:0][      DEPTH-1:0]              part_poison;
+  logic         [     NUM_PART-1:0][      DEPTH-1:0][NUM_SRC-1:0] part_srcs;
+  poison_t      [        DEPTH-1:0]                               req_poison;
+  logic         [        DEPTH-1:0]                               cancelled;
 
   // write state
-  logic     [     RENAME_W-1:0]                               wr_en;
-  logic     [     RENAME_W-1:0][     BANK_W-1:0]              lane_bank;
-  logic     [       BANK_W-1:0]                               wr_ptr_r;
-  logic     [       BANK_W-1:0]                               wr_ptr_nxt;
-  logic     [    NUM_BANKS-1:0]                               bank_wr;
-  logic     [    NUM_BANKS-1:0][     LANE_W-1:0]              bank_lane;
-  logic     [    NUM_BANKS-1:0][      DEPTH-1:0]              bank_pick;
-  iq_uop_t  [    NUM_BANKS-1:0]                               bank_uop;
-  entry_t   [    NUM_BANKS-1:0]                               bank_entry;
-  logic     [    NUM_BANKS-1:0][    NUM_SRC-1:0]              bank_ready;
-  poison_t  [    NUM_BANKS-1:0][    NUM_SRC-1:0]              bank_poison;
-  logic     [        DEPTH-1:0]                               alloc_ok;
-  logic     [        DEPTH-1:0]                               wr_any;
-  logic     [     RENAME_W-1:0][      DEPTH-1:0]              lane_wr;
+  logic         [       BANK_W-1:0]                               wr_ptr_nxt;
+  iq_mem_body_t [    NUM_BANKS-1:0]                               bank_body;
+  logic         [    NUM_BANKS-1:0]                               bank_parity;
+  logic         [    NUM_BANKS-1:0][    NUM_SRC-1:0]              bank_ready;
+  poison_t      [    NUM_BANKS-1:0][    NUM_SRC-1:0]              bank_poison;
+  logic         [        DEPTH-1:0]                               alloc_ok;
+  logic         [        DEPTH-1:0]                               wr_any;
+  logic         [     RENAME_W-1:0][      DEPTH-1:0]              lane_wr;
 
   // select stage
-  logic     [      NUM_SEL-1:0][      DEPTH-1:0]              request;
-  logic     [      NUM_SEL-1:0][      DEPTH-1:0]              grant;
-  logic     [      NUM_SEL-1:0]                               sel_any;
-  logic     [      NUM_SEL-1:0]                               sel_std;
-  logic     [      NUM_SEL-1:0]                               sel_killed;
-  poison_t  [      NUM_SEL-1:0]                               sel_poison;
-  logic     [      NUM_SEL-1:0]                               sel_pkill;
-  logic     [      NUM_SEL-1:0]                               sel_live;
+  logic         [      NUM_SEL-1:0][      DEPTH-1:0]              request;
+  logic         [      NUM_SEL-1:0][      DEPTH-1:0]              grant;
+  logic         [      NUM_SEL-1:0]                               sel_any;
+  logic         [      NUM_SEL-1:0]                               sel_std;
+  logic         [      NUM_SEL-1:0]                               sel_killed;
+  poison_t      [      NUM_SEL-1:0]                               sel_poison;
+  logic         [      NUM_SEL-1:0]                               sel_pkill;
+  logic         [      NUM_SEL-1:0]                               sel_live;
 
   // payload read stage
-  logic     [      NUM_SEL-1:0]                               rd_valid_r;
-  logic     [      NUM_SEL-1:0][      DEPTH-1:0]              rd_grant_r;
-  logic     [      NUM_SEL-1:0]                               rd_std_r;
-  poison_t  [      NUM_SEL-1:0]                               rd_poison_r;
-  entry_t   [      NUM_SEL-1:0]                               rd_entry;
-  logic     [      NUM_SEL-1:0]                               rd_par_err;
-  logic     [      NUM_SEL-1:0]                               rd_killed;
-  logic     [      NUM_SEL-1:0]                               rd_pkill;
-  logic     [      NUM_SEL-1:0]                               rd_live;
+  logic         [      NUM_SEL-1:0]                               rd_valid_r;
+  logic         [      NUM_SEL-1:0][      DEPTH-1:0]              rd_grant_r;
+  logic         [      NUM_SEL-1:0]                               rd_std_r;
+  poison_t      [      NUM_SEL-1:0]                               rd_poison_r;
+  entry_t       [      NUM_SEL-1:0]                               rd_entry;
+  logic         [      NUM_SEL-1:0]                               rd_par_err;
+  logic         [      NUM_SEL-1:0]                               rd_killed;
+  logic         [      NUM_SEL-1:0]                               rd_pkill;
+  logic         [      NUM_SEL-1:0]                               rd_live;
 
   // packet stage
-  logic     [      NUM_SEL-1:0]                               pkt_valid_r;
-  iss_pkt_t [      NUM_SEL-1:0]                               pkt_r;
-  logic     [      NUM_SEL-1:0][      DEPTH-1:0]              pkt_grant_r;
-  logic     [      NUM_SEL-1:0]                               pkt_std_r;
-  poison_t  [      NUM_SEL-1:0]                               pkt_poison_r;
-  logic     [      NUM_SEL-1:0]                               iss_pkill;
-  logic     [      NUM_SEL-1:0]                               confirm;
-  logic     [      NUM_SEL-1:0]                               cancel_r;
-  logic                                                       err_r;
-  logic     [          IDX_W:0]                               err_index_r;
+  logic         [      NUM_SEL-1:0]                               pkt_valid_r;
+  iss_pkt_t     [      NUM_SEL-1:0]                               pkt_r;
+  logic         [      NUM_SEL-1:0][      DEPTH-1:0]              pkt_grant_r;
+  logic         [      NUM_SEL-1:0]                               pkt_std_r;
+  poison_t      [      NUM_SEL-1:0]                               pkt_poison_r;
+  logic         [      NUM_SEL-1:0]                               iss_pkill;
+  logic         [      NUM_SEL-1:0]                               confirm;
+  logic         [      NUM_SEL-1:0]                               cancel_r;
+  logic                                                           err_r;
+  logic         [          IDX_W:0]                               err_index_r;
 
   // load reports
-  ring_t    [NUM_MEM_PORTS-1:0][LSU_RPT_LAT-1:0]              ring_r;
-  logic     [NUM_MEM_PORTS-1:0][      DEPTH-1:0]              rpt_sel;
-  logic     [        DEPTH-1:0]                               rpt_free;
-  logic     [        DEPTH-1:0]                               rpt_retry;
-  logic     [        DEPTH-1:0]                               rpt_mmio;
+  ring_t        [NUM_MEM_PORTS-1:0][LSU_RPT_LAT-1:0]              ring_r;
+  logic         [NUM_MEM_PORTS-1:0][      DEPTH-1:0]              rpt_sel;
+  logic         [        DEPTH-1:0]                               rpt_free;
+  logic         [        DEPTH-1:0]                               rpt_retry;
+  logic         [        DEPTH-1:0]                               rpt_mmio;
 
   // counts
-  logic     [     IQ_CNT_W-1:0]                               free_cnt_r;
-  logic     [  NUM_THREADS-1:0][      CNT_W-1:0]              thread_cnt_r;
-  logic     [  NUM_THREADS-1:0][      DEPTH-1:0]              thread_nxt;
+  logic         [     IQ_CNT_W-1:0]                               free_cnt_r;
+  logic         [  NUM_THREADS-1:0][      CNT_W-1:0]              thread_cnt_r;
+  logic         [  NUM_THREADS-1:0][      DEPTH-1:0]              thread_nxt;
 
   // sources and poison of each part
   always_comb begin
@@ -261,104 +219,29 @@ module wb_iq_mem
     end
   end
 
-  // write steering, the n-th writing lane goes to bank (pointer + n)
-  always_comb begin
-    logic [RANK_W-1:0] rank;
-    rank = '0;
-    for (int l = 0; l < RENAME_W; l++) begin
-      wr_en[l] = i_wr_valid[l] && !kill_hit(i_kill, i_wr_uop[l].tid, i_wr_uop[l].seq);
-      lane_bank[l] = BANK_W'(wr_ptr_r + BANK_W'(rank));
-      rank += RANK_W'(wr_en[l]);
-    end
-    wr_ptr_nxt = BANK_W'(wr_ptr_r + BANK_W'(rank));
-
-    bank_wr = '0;
-    bank_lane = '0;
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      for (int l = 0; l < RENAME_W; l++) begin
-        if (wr_en[l] && (lane_bank[l] == BANK_W'(b))) begin
-          bank_wr[b]   = 1'b1;
-          bank_lane[b] = LANE_W'(l);
-        end
-      end
-    end
-  end
-
-  // lowest free entry of each bank
+  // write steering into the banks
   assign alloc_ok = ~valid_r & ~busy[PART_A] & ~busy[PART_D];
 
-  always_comb begin
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      logic found;
-      found = 1'b0;
-      bank_pick[b] = '0;
-      for (int j = 0; j < BANK_DEPTH; j++) begin
-        if (alloc_ok[j*NUM_BANKS+b] && !found) begin
-          bank_pick[b][j*NUM_BANKS+b] = 1'b1;
-          found = 1'b1;
-        end
-      end
-    end
-
-    wr_any = '0;
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      wr_any |= bank_wr[b] ? bank_pick[b] : '0;
-    end
-    for (int l = 0; l < RENAME_W; l++) begin
-      lane_wr[l] = wr_en[l] ? bank_pick[lane_bank[l]] : '0;
-    end
-  end
-
-  // bank images, with the D2 cycle's wakeups and poison applied
-  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
-    logic parity;
-
-    assign bank_uop[b] = i_wr_uop[bank_lane[b]];
-
-    always_comb begin
-      bank_entry[b].body.tid = bank_uop[b].tid;
-      bank_entry[b].body.rob = bank_uop[b].rob;
-      bank_entry[b].body.seq = bank_uop[b].seq;
-      bank_entry[b].body.cls = bank_uop[b].cls;
-      bank_entry[b].body.ctrl = bank_uop[b].ctrl;
-      bank_entry[b].body.imm = bank_uop[b].imm;
-      bank_entry[b].body.src_valid = bank_uop[b].src_valid;
-      bank_entry[b].body.src = bank_uop[b].src;
-      bank_entry[b].body.dst_valid = bank_uop[b].dst_valid;
-      bank_entry[b].body.dst = bank_uop[b].dst;
-      bank_entry[b].body.at_head = bank_uop[b].at_head || (bank_uop[b].cls == CL_FENCE);
-      bank_entry[b].parity = parity;
-
-      for (int s = 0; s < NUM_SRC; s++) begin
-        if (!bank_uop[b].src_valid[s]) begin
-          bank_ready[b][s]  = 1'b1;
-          bank_poison[b][s] = '0;
-        end else if (wake_hit(i_wake, i_poison_kill, bank_uop[b].src[s])) begin
-          bank_ready[b][s]  = 1'b1;
-          bank_poison[b][s] = wake_poison(i_wake, bank_uop[b].src[s]) & ~i_poison_clear;
-        end else begin
-          bank_ready[b][s] = bank_uop[b].src_ready[s]
-                             && !(|(bank_uop[b].src_poison[s] & i_poison_kill));
-          bank_poison[b][s] = bank_ready[b][s] ? bank_uop[b].src_poison[s] & ~i_poison_clear : '0;
-        end
-      end
-    end
-
-    wb_parity #(
-        .WIDTH($bits(body_t))
-    ) u_parity (
-        .i_data  (bank_entry[b].body),
-        .o_parity(parity)
-    );
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      wr_ptr_r <= '0;
-    end else begin
-      wr_ptr_r <= wr_ptr_nxt;
-    end
-  end
+  wb_iq_mem_write #(
+      .DEPTH(DEPTH)
+  ) u_write (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_kill        (i_kill),
+      .i_wr_valid    (i_wr_valid),
+      .i_wr_uop      (i_wr_uop),
+      .i_wake        (i_wake),
+      .i_poison_kill (i_poison_kill),
+      .i_poison_clear(i_poison_clear),
+      .i_alloc_ok    (alloc_ok),
+      .o_wr_ptr_nxt  (wr_ptr_nxt),
+      .o_wr_any      (wr_any),
+      .o_lane_wr     (lane_wr),
+      .o_bank_body   (bank_body),
+      .o_bank_parity (bank_parity),
+      .o_bank_ready  (bank_ready),
+      .o_bank_poison (bank_poison)
+  );
 
   // entry rows, clock gated and fed by their own bank only
   for (genvar e = 0; e < DEPTH; e++) begin : g_entry
@@ -373,7 +256,7 @@ module wb_iq_mem
     );
 
     always_ff @(posedge entry_clk) begin
-      entry_q <= bank_entry[e%NUM_BANKS];
+      entry_q <= '{body: bank_body[e%NUM_BANKS], parity: bank_parity[e%NUM_BANKS]};
     end
 
     assign entry_r[e] = entry_q;
@@ -386,11 +269,11 @@ module wb_iq_mem
         if (wr_any[e]) begin
           ready_nxt[e][s]  = bank_ready[e%NUM_BANKS][s];
           poison_nxt[e][s] = bank_poison[e%NUM_BANKS][s];
-        end else if (entry_r[e].body.src_valid[s] && wake_hit(
+        end else if (entry_r[e].body.src_valid[s] && wake_live(
                 i_wake, i_poison_kill, entry_r[e].body.src[s]
             )) begin
           ready_nxt[e][s]  = 1'b1;
-          poison_nxt[e][s] = wake_poison(i_wake, entry_r[e].body.src[s]) & ~i_poison_clear;
+          poison_nxt[e][s] = wake_poison_of(i_wake, entry_r[e].body.src[s]) & ~i_poison_clear;
         end else if (|(poison_r[e][s] & i_poison_kill)) begin
           ready_nxt[e][s]  = 1'b0;
           poison_nxt[e][s] = '0;
@@ -526,7 +409,7 @@ module wb_iq_mem
     );
 
     wb_parity_chk #(
-        .WIDTH($bits(body_t))
+        .WIDTH($bits(iq_mem_body_t))
     ) u_parity_chk (
         .i_data  (rd_entry[p].body),
         .i_parity(rd_entry[p].parity),
@@ -645,7 +528,7 @@ module wb_iq_mem
     for (int e = 0; e < DEPTH; e++) begin
       if (wr_any[e]) begin
         done_nxt[PART_A][e] = 1'b0;
-        done_nxt[PART_D][e] = bank_entry[e%NUM_BANKS].body.cls != CL_STORE;
+        done_nxt[PART_D][e] = bank_body[e%NUM_BANKS].cls != CL_STORE;
         mmio_nxt[e] = 1'b0;
       end else begin
         done_nxt[PART_A][e] = (done_r[PART_A][e] || issued[PART_A][e]) && !rpt_retry[e];
@@ -705,7 +588,7 @@ module wb_iq_mem
     for (int t = 0; t < NUM_THREADS; t++) begin
       for (int e = 0; e < DEPTH; e++) begin
         thread_nxt[t][e] = valid_nxt[e]
-            && ((wr_any[e] ? bank_entry[e%NUM_BANKS].body.tid : entry_r[e].body.tid) == tid_t'(t));
+            && ((wr_any[e] ? bank_body[e%NUM_BANKS].tid : entry_r[e].body.tid) == tid_t'(t));
       end
     end
 
@@ -739,15 +622,9 @@ module wb_iq_mem
     o_err.index = {2'(Q_MEM), err_index_r[IDX_W], 5'(err_index_r[IDX_W-1:0])};
   end
 
-  // the pc and the ready table's view are not needed past D2
-  // verilator lint_off UNUSEDSIGNAL
-  logic unused_wr;
-  // verilator lint_on UNUSEDSIGNAL
-  assign unused_wr = ^i_wr_uop;
 
 `ifndef SYNTHESIS
   logic [NUM_THREADS-1:0][CNT_W-1:0] thread_cnt_chk;
-  logic [  NUM_BANKS-1:0]            bank_room_ok;
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
@@ -805,19 +682,9 @@ module wb_iq_mem
   assert property (@(posedge i_clk) disable iff (!i_rst_n) thread_cnt_r == thread_cnt_chk)
   else $error("thread count does not match the valid bits");
 
-  a_write_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (bank_wr & ~bank_room_ok) == '0)
-  else $error("write into a full bank");
-
   a_write_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (wr_any & (valid_r | busy[0] | busy[1])) == '0)
   else $error("write into a live entry");
-
-  always_comb begin
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      bank_room_ok[b] = |bank_pick[b];
-    end
-  end
 `endif
 
 endmodule

@@ -436,6 +436,42 @@ package wb_pkg;
 
   typedef logic [POISON_SLOT_W-1:0] poison_slot_t;
 
+  // memory scheduler entry as written in D2
+  typedef struct packed {
+    tid_t                tid;
+    rob_idx_t            rob;
+    seq_t                seq;
+    uop_class_e          cls;
+    logic [CTRL_W-1:0]   ctrl;
+    logic [IMM_W-1:0]    imm;
+    logic [NUM_SRC-1:0]  src_valid;
+    ptag_t [NUM_SRC-1:0] src;
+    logic                dst_valid;
+    ptag_t               dst;
+    logic                at_head;
+  } iq_mem_body_t;
+
+  // a wakeup whose poison is killed in its own cycle wakes nothing
+  function automatic logic wake_live(wake_t [NUM_WAKE-1:0] wake, poison_t kill, ptag_t tag);
+    logic hit;
+    hit = 1'b0;
+    for (int k = 0; k < NUM_WAKE; k++) begin
+      hit |= wake[k].valid && (wake[k].tag == tag) && !(|(wake[k].poison & kill));
+    end
+    return hit;
+  endfunction
+
+  function automatic poison_t wake_poison_of(wake_t [NUM_WAKE-1:0] wake, ptag_t tag);
+    poison_t poison;
+    poison = '0;
+    for (int k = 0; k < NUM_WAKE; k++) begin
+      if (wake[k].valid && (wake[k].tag == tag)) begin
+        poison |= wake[k].poison;
+      end
+    end
+    return poison;
+  endfunction
+
   // sources that a memory micro-op part reads
   function automatic logic [NUM_SRC-1:0] mem_part_srcs(uop_part_e part);
     logic [NUM_SRC-1:0] data;
