@@ -426,6 +426,18 @@ package wb_pkg;
     logic [7:0] iq_cap;
   } thread_caps_t;
 
+  // ready table and integer scheduler
+  localparam int INT_SRC_MAX = 2;
+  localparam int IQ_INT_BANKS = 4;
+  localparam logic [NUM_WAKE-1:0] WAKE_POISON_EN = (NUM_WAKE'(1) << W_ALU0)
+                                                   | (NUM_WAKE'(1) << W_ALUBR)
+                                                   | (NUM_WAKE'(1) << W_ALU1)
+                                                   | (NUM_WAKE'(1) << W_ALUMD)
+                                                   | (NUM_WAKE'(1) << W_MEM0)
+                                                   | (NUM_WAKE'(1) << W_MEM1)
+                                                   | (NUM_WAKE'(1) << W_FP0)
+                                                   | (NUM_WAKE'(1) << W_FP1);
+
   // wrapped sequence compare, a is older than b
   function automatic logic seq_older(seq_t a, seq_t b);
     seq_t diff;
