@@ -19,6 +19,7 @@ rtl/wb_rob_exc.sv
 rtl/wb_rob.sv
 rtl/wb_iq_mux.sv
 rtl/wb_iq_age.sv
+rtl/wb_iq_queue_steer.sv
 rtl/wb_iq_queue.sv
 rtl/wb_iq_int.sv
 rtl/wb_commit.sv

@@ -64,11 +64,13 @@ module wb_iq_int
   logic       [NUM_IQ-1:0][      CNT_W-1:0]              free_cnt;
   logic       [NUM_IQ-1:0][NUM_THREADS-1:0][  CNT_W-1:0] thread_cnt;
   logic       [NUM_IQ-1:0][    NUM_SEL-1:0]              sel_valid;
+  logic       [NUM_IQ-1:0][    NUM_SEL-1:0]              sel_cancel;
+  logic       [NUM_IQ-1:0][    NUM_SEL-1:0]              rd_drop;
+  logic       [NUM_IQ-1:0][    NUM_SEL-1:0]              iss_cancel;
   uop_class_e [NUM_IQ-1:0][    NUM_SEL-1:0]              sel_cls;
   tid_t       [NUM_IQ-1:0][    NUM_SEL-1:0]              sel_tid;
   seq_t       [NUM_IQ-1:0][    NUM_SEL-1:0]              sel_seq;
   wake_t      [NUM_IQ-1:0][    NUM_SEL-1:0]              sel_wake;
-  logic       [NUM_IQ-1:0][    NUM_SEL-1:0]              rd_err;
   logic       [NUM_IQ-1:0][    NUM_SEL-1:0]              iss_valid;
   iss_pkt_t   [NUM_IQ-1:0][    NUM_SEL-1:0]              iss_pkt;
   poison_t    [NUM_IQ-1:0][    NUM_SEL-1:0]              iss_poison;
@@ -82,6 +84,8 @@ module wb_iq_int
   logic       [       1:0]                               mul_hist_r;
   logic                                                  div_busy_r;
   logic                                                  div_read_r;
+  logic                                                  div_pkt_r;
+  logic                                                  div_iss_r;
   tid_t                                                  div_tid_r;
   seq_t                                                  div_seq_r;
   logic                                                  div_done;
@@ -126,14 +130,16 @@ module wb_iq_int
         .i_cls_en      (cls_en[q]),
         .i_port_en     (port_en[q]),
         .o_sel_valid   (sel_valid[q]),
+        .o_sel_cancel  (sel_cancel[q]),
         .o_sel_cls     (sel_cls[q]),
         .o_sel_tid     (sel_tid[q]),
         .o_sel_seq     (sel_seq[q]),
         .o_sel_wake    (sel_wake[q]),
-        .o_rd_err      (rd_err[q]),
+        .o_rd_drop     (rd_drop[q]),
         .o_iss_valid   (iss_valid[q]),
         .o_iss_pkt     (iss_pkt[q]),
         .o_iss_poison  (iss_poison[q]),
+        .o_iss_cancel  (iss_cancel[q]),
         .o_err         (err[q]),
         .o_err_index   (err_index[q])
     );
@@ -159,19 +165,23 @@ module wb_iq_int
     end
   end
 
-  // the cluster never reports a killed divide, and a divide dropped for payload parity never
-  // reaches it, so either one frees the port
+  // the cluster never reports a killed or cancelled divide, and a divide dropped for payload
+  // parity or a poisoned source never reaches it, so each of these frees the port
   assign div_done = i_wake[W_DIV].valid || kill_hit(
       i_kill, div_tid_r, div_seq_r
-  ) || (div_read_r && rd_err[Q_INT1][1]);
+  ) || (div_read_r && rd_drop[Q_INT1][1]) || (div_iss_r && iss_cancel[Q_INT1][1]);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       div_busy_r <= 1'b0;
       div_read_r <= 1'b0;
+      div_pkt_r  <= 1'b0;
+      div_iss_r  <= 1'b0;
     end else begin
-      div_busy_r <= md_sel_div || (div_busy_r && !div_done);
-      div_read_r <= md_sel_div;
+      div_busy_r <= (md_sel_div && !sel_cancel[Q_INT1][1]) || (div_busy_r && !div_done);
+      div_read_r <= md_sel_div && !sel_cancel[Q_INT1][1];
+      div_pkt_r  <= div_read_r && !rd_drop[Q_INT1][1];
+      div_iss_r  <= div_pkt_r && o_iss_valid[P_ALUMD];
     end
   end
 
@@ -210,8 +220,12 @@ module wb_iq_int
     o_iss_pkt[P_ALUMD] = iss_pkt[Q_INT1][1];
   end
 
-  // no load-hit speculation yet, so nothing is cancelled after issue
-  assign o_iss_cancel = '0;
+  always_comb begin
+    o_iss_cancel[P_ALU0]  = iss_cancel[Q_INT0][0];
+    o_iss_cancel[P_ALUBR] = iss_cancel[Q_INT0][1];
+    o_iss_cancel[P_ALU1]  = iss_cancel[Q_INT1][0];
+    o_iss_cancel[P_ALUMD] = iss_cancel[Q_INT1][1];
+  end
 
   // payload parity report, index is {queue, port, entry}
   always_comb begin

@@ -37,42 +37,55 @@ module wb_iq_queue
 
     // select cycle
     output logic       [NUM_SEL-1:0] o_sel_valid,
+    output logic       [NUM_SEL-1:0] o_sel_cancel,
     output uop_class_e [NUM_SEL-1:0] o_sel_cls,
     output tid_t       [NUM_SEL-1:0] o_sel_tid,
     output seq_t       [NUM_SEL-1:0] o_sel_seq,
     output wake_t      [NUM_SEL-1:0] o_sel_wake,
 
     // payload read cycle
-    output logic [NUM_SEL-1:0] o_rd_err,
+    output logic [NUM_SEL-1:0] o_rd_drop,
 
     // issue packet cycle
     output logic     [NUM_SEL-1:0] o_iss_valid,
     output iss_pkt_t [NUM_SEL-1:0] o_iss_pkt,
     output poison_t  [NUM_SEL-1:0] o_iss_poison,
+    output logic     [NUM_SEL-1:0] o_iss_cancel,
     output logic                   o_err,
     output logic     [    IDX_W:0] o_err_index
 );
 
+  localparam int NUM_BANKS = IQ_INT_BANKS;
+  localparam int SRCS = INT_SRC_MAX;
+
+  // fields the select cycle needs, kept with the entry
   typedef struct packed {
-    tid_t                tid;
-    rob_idx_t            rob;
-    seq_t                seq;
-    uop_class_e          cls;
-    logic [CTRL_W-1:0]   ctrl;
-    logic [IMM_W-1:0]    imm;
-    vaddr_t              pc;
-    logic [NUM_SRC-1:0]  src_valid;
-    ptag_t [NUM_SRC-1:0] src;
-    logic                dst_valid;
-    ptag_t               dst;
-  } body_t;
+    tid_t             tid;
+    seq_t             seq;
+    uop_class_e       cls;
+    ptag_t [SRCS-1:0] src;
+    ptag_t            dst;
+    logic             fast;
+    logic             at_head;
+  } sched_t;
+
+  // fields read the cycle after select
+  typedef struct packed {
+    rob_idx_t          rob;
+    logic [CTRL_W-1:0] ctrl;
+    logic [IMM_W-1:0]  imm;
+    vaddr_t            pc;
+    logic [SRCS-1:0]   src_valid;
+    logic              dst_valid;
+    logic              parity;
+  } payload_t;
 
   typedef struct packed {
-    body_t body;
-    logic  at_head;
-    logic  fast;
-    logic  parity;
-  } entry_t;
+    sched_t sched;
+    payload_t payload;
+    logic [SRCS-1:0] ready;
+    poison_t [SRCS-1:0] poison;
+  } lane_t;
 
   typedef struct packed {
     tid_t       tid;
@@ -88,22 +101,28 @@ module wb_iq_queue
   localparam int PAR_W = $bits(iss_pkt_t) + 2;
 
 
-  function automatic iss_pkt_t pkt_of(body_t en);
+  // at_head, fast and parity are not packet fields
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic iss_pkt_t pkt_of(sched_t sched, payload_t payload);
     iss_pkt_t pkt;
-    pkt.tid = en.tid;
-    pkt.rob = en.rob;
-    pkt.seq = en.seq;
-    pkt.cls = en.cls;
-    pkt.part = PART_WHOLE;
-    pkt.ctrl = en.ctrl;
-    pkt.imm = en.imm;
-    pkt.pc = en.pc;
-    pkt.src_valid = en.src_valid;
-    pkt.src = en.src;
-    pkt.dst_valid = en.dst_valid;
-    pkt.dst = en.dst;
+    pkt           = '0;
+    pkt.tid       = sched.tid;
+    pkt.rob       = payload.rob;
+    pkt.seq       = sched.seq;
+    pkt.cls       = sched.cls;
+    pkt.part      = PART_WHOLE;
+    pkt.ctrl      = payload.ctrl;
+    pkt.imm       = payload.imm;
+    pkt.pc        = payload.pc;
+    pkt.dst_valid = payload.dst_valid;
+    pkt.dst       = sched.dst;
+    for (int s = 0; s < SRCS; s++) begin
+      pkt.src_valid[s] = payload.src_valid[s];
+      pkt.src[s]       = sched.src[s];
+    end
     return pkt;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic logic [IDX_W-1:0] index_of(logic [DEPTH-1:0] onehot);
     logic [IDX_W-1:0] idx;
@@ -113,53 +132,6 @@ module wb_iq_queue
     end
     return idx;
   endfunction
-
-  // entry state
-  logic     [      DEPTH-1:0]              valid_r;
-  entry_t   [      DEPTH-1:0]              entry_r;
-  logic     [      DEPTH-1:0][NUM_SRC-1:0] ready_r;
-  poison_t  [      DEPTH-1:0][NUM_SRC-1:0] poison_r;
-  logic     [      DEPTH-1:0][NUM_SRC-1:0] ready_nxt;
-  poison_t  [      DEPTH-1:0][NUM_SRC-1:0] poison_nxt;
-
-  logic     [      DEPTH-1:0]              valid_nxt;
-  logic     [      DEPTH-1:0]              killed;
-  logic     [      DEPTH-1:0]              selected;
-
-  // select state
-  logic     [    NUM_SEL-1:0][  DEPTH-1:0] request;
-  logic     [    NUM_SEL-1:0][  DEPTH-1:0] grant;
-  logic     [      DEPTH-1:0]              src_ok;
-  logic     [      DEPTH-1:0]              head_ok;
-  logic     [      DEPTH-1:0]              can_issue;
-
-  // write state
-  logic     [     NUM_WR-1:0][  DEPTH-1:0] pick;
-  logic     [     NUM_WR-1:0][  DEPTH-1:0] wr_sel;
-  logic     [     NUM_WR-1:0]              wr_en;
-  logic     [      DEPTH-1:0]              wr_any;
-  entry_t   [     NUM_WR-1:0]              lane_entry;
-  logic     [     NUM_WR-1:0][NUM_SRC-1:0] lane_ready;
-  poison_t  [     NUM_WR-1:0][NUM_SRC-1:0] lane_poison;
-  entry_t   [      DEPTH-1:0]              wr_entry;
-
-  // payload read and packet stages
-  logic     [    NUM_SEL-1:0]              rd_valid_r;
-  logic     [    NUM_SEL-1:0][  DEPTH-1:0] rd_grant_r;
-  poison_t  [    NUM_SEL-1:0]              rd_poison_r;
-  entry_t   [    NUM_SEL-1:0]              rd_entry;
-  logic     [    NUM_SEL-1:0]              rd_par_err;
-  logic     [    NUM_SEL-1:0]              rd_killed;
-  logic     [    NUM_SEL-1:0]              pkt_valid_r;
-  iss_pkt_t [    NUM_SEL-1:0]              pkt_r;
-  poison_t  [    NUM_SEL-1:0]              pkt_poison_r;
-  logic                                    err_r;
-  logic     [        IDX_W:0]              err_index_r;
-
-  // counts
-  logic     [      CNT_W-1:0]              free_cnt_r;
-  logic     [NUM_THREADS-1:0][  CNT_W-1:0] thread_cnt_r;
-  logic     [NUM_THREADS-1:0][  DEPTH-1:0] thread_nxt;
 
   // wakeup match of one source tag against the bus
   function automatic logic wake_hit(wake_t [NUM_WAKE-1:0] wake, ptag_t tag);
@@ -175,24 +147,104 @@ module wb_iq_queue
     poison_t poison;
     poison = '0;
     for (int k = 0; k < NUM_WAKE; k++) begin
-      if (WAKE_EN[k] && wake[k].valid && (wake[k].tag == tag)) begin
+      if (WAKE_EN[k] && WAKE_POISON_EN[k] && wake[k].valid && (wake[k].tag == tag)) begin
         poison |= wake[k].poison;
       end
     end
-    return poison;
+    return LOAD_SPEC_EN ? poison : '0;
   endfunction
 
-  // kill and execute-at-head per entry
+  // entry state
+  logic     [      DEPTH-1:0]            valid_r;
+  logic     [      DEPTH-1:0]            valid_nxt;
+  sched_t   [      DEPTH-1:0]            sched_r;
+  payload_t [      DEPTH-1:0]            payload_r;
+  logic     [      DEPTH-1:0][ SRCS-1:0] ready_r;
+  logic     [      DEPTH-1:0][ SRCS-1:0] ready_nxt;
+  poison_t  [      DEPTH-1:0][ SRCS-1:0] poison_r;
+  poison_t  [      DEPTH-1:0]            entry_poison;
+  logic     [      DEPTH-1:0]            head_hit_r;
+  logic     [      DEPTH-1:0]            head_hit_nxt;
+  logic     [      DEPTH-1:0]            killed;
+  logic     [      DEPTH-1:0]            at_head;
+  logic     [      DEPTH-1:0]            leave;
+  logic     [      DEPTH-1:0]            held_r;
+  logic     [      DEPTH-1:0]            backoff;
+
+  // select state
+  logic     [    NUM_SEL-1:0][DEPTH-1:0] request;
+  logic     [    NUM_SEL-1:0][DEPTH-1:0] grant;
+  logic     [      DEPTH-1:0]            src_ok;
+  logic     [      DEPTH-1:0]            can_issue;
+  poison_t  [    NUM_SEL-1:0]            sel_poison;
+  logic     [    NUM_SEL-1:0]            sel_live;
+  logic     [    NUM_SEL-1:0]            sel_hit;
+  logic     [    NUM_SEL-1:0]            sel_dirty;
+
+  // write state
+  logic     [     NUM_WR-1:0][DEPTH-1:0] wr_sel;
+  logic     [     NUM_WR-1:0]            wr_en;
+  logic     [      DEPTH-1:0]            wr_any;
+  lane_t    [     NUM_WR-1:0]            lane;
+  lane_t    [  NUM_BANKS-1:0]            bank_data;
+
+  // payload read and packet stages
+  logic     [    NUM_SEL-1:0]            rd_valid_r;
+  logic     [    NUM_SEL-1:0]            rd_held_r;
+  logic     [    NUM_SEL-1:0][DEPTH-1:0] rd_grant_r;
+  poison_t  [    NUM_SEL-1:0]            rd_poison_r;
+  sched_t   [    NUM_SEL-1:0]            rd_sched;
+  payload_t [    NUM_SEL-1:0]            rd_payload;
+  logic     [    NUM_SEL-1:0]            rd_par_err;
+  logic     [    NUM_SEL-1:0]            rd_killed;
+  logic     [    NUM_SEL-1:0]            rd_hit;
+  logic     [    NUM_SEL-1:0]            rd_dirty;
+  logic     [    NUM_SEL-1:0]            pkt_valid_r;
+  logic     [    NUM_SEL-1:0]            pkt_held_r;
+  logic     [    NUM_SEL-1:0][DEPTH-1:0] pkt_grant_r;
+  iss_pkt_t [    NUM_SEL-1:0]            pkt_r;
+  poison_t  [    NUM_SEL-1:0]            pkt_poison_r;
+  logic     [    NUM_SEL-1:0]            pkt_hit;
+  logic     [    NUM_SEL-1:0]            cancel_r;
+  logic                                  err_r;
+  logic     [        IDX_W:0]            err_index_r;
+
+  // counts
+  logic     [NUM_THREADS-1:0][CNT_W-1:0] thread_cnt_r;
+  logic     [NUM_THREADS-1:0][DEPTH-1:0] thread_nxt;
+
+  // kill, sources and execute-at-head per entry
   always_comb begin
     for (int e = 0; e < DEPTH; e++) begin
-      killed[e]  = valid_r[e] && kill_hit(i_kill, entry_r[e].body.tid, entry_r[e].body.seq);
-      head_ok[e] = !entry_r[e].at_head;
-      for (int t = 0; t < NUM_THREADS; t++) begin
-        head_ok[e] |= (entry_r[e].body.tid == tid_t'(t)) && i_window_empty[t]
-                      && (entry_r[e].body.seq == i_head_seq[t]);
-      end
+      killed[e] = valid_r[e] && kill_hit(i_kill, sched_r[e].tid, sched_r[e].seq);
       src_ok[e] = &ready_r[e];
-      can_issue[e] = valid_r[e] && src_ok[e] && head_ok[e];
+      at_head[e] = sched_r[e].at_head;
+      entry_poison[e] = '0;
+      for (int s = 0; s < SRCS; s++) begin
+        entry_poison[e] |= poison_r[e][s];
+      end
+      can_issue[e] = valid_r[e] && !held_r[e] && src_ok[e]
+                     && (!sched_r[e].at_head || head_hit_r[e])
+                     && !(backoff[e] && (entry_poison[e] != '0));
+    end
+  end
+
+  // at-head match a cycle ahead, so the head sequence number stays out of the select
+  always_comb begin
+    for (int e = 0; e < DEPTH; e++) begin
+      head_hit_nxt[e] = 1'b0;
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        head_hit_nxt[e] |= !wr_any[e] && (sched_r[e].tid == tid_t'(t)) && i_window_empty[t]
+                           && (sched_r[e].seq == i_head_seq[t]);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_hit_r <= '0;
+    end else begin
+      head_hit_r <= head_hit_nxt;
     end
   end
 
@@ -200,55 +252,8 @@ module wb_iq_queue
   always_comb begin
     for (int p = 0; p < NUM_SEL; p++) begin
       for (int e = 0; e < DEPTH; e++) begin
-        request[p][e] = can_issue[e] && i_cls_en[p][entry_r[e].body.cls];
+        request[p][e] = can_issue[e] && i_cls_en[p][sched_r[e].cls];
       end
-    end
-  end
-
-  // free entry picks and lane write enables
-  always_comb begin
-    logic [DEPTH-1:0] free_low;
-    logic [DEPTH-1:0] free_high;
-    logic [DEPTH-1:0] lower;
-    logic [DEPTH-1:0] higher;
-    int rank;
-
-    // pick alternately from the bottom and the top to halve the chain
-    free_low  = ~valid_r;
-    free_high = ~valid_r;
-    for (int k = 0; k < NUM_WR; k++) begin
-      for (int e = 0; e < DEPTH; e++) begin
-        lower  = (DEPTH'(1) << e) - DEPTH'(1);
-        higher = ~lower & ~(DEPTH'(1) << e);
-        if ((k & 1) == 0) begin
-          pick[k][e] = free_low[e] && !(|(free_low & lower));
-        end else begin
-          pick[k][e] = free_high[e] && !(|(free_high & higher));
-        end
-      end
-      if ((k & 1) == 0) begin
-        free_low &= ~pick[k];
-      end else begin
-        free_high &= ~pick[k];
-      end
-    end
-
-    // the n-th writing lane takes the n-th pick
-    rank = 0;
-    for (int l = 0; l < NUM_WR; l++) begin
-      wr_en[l]  = i_wr_valid[l] && !kill_hit(i_kill, i_wr_uop[l].tid, i_wr_uop[l].seq);
-      wr_sel[l] = '0;
-      for (int k = 0; k < NUM_WR; k++) begin
-        if (rank == k) begin
-          wr_sel[l] = wr_en[l] ? pick[k] : '0;
-        end
-      end
-      rank += int'(i_wr_valid[l]);
-    end
-
-    wr_any = '0;
-    for (int l = 0; l < NUM_WR; l++) begin
-      wr_any |= wr_sel[l];
     end
   end
 
@@ -257,32 +262,35 @@ module wb_iq_queue
     logic parity;
 
     always_comb begin
-      lane_entry[l].body.tid = i_wr_uop[l].tid;
-      lane_entry[l].body.rob = i_wr_uop[l].rob;
-      lane_entry[l].body.seq = i_wr_uop[l].seq;
-      lane_entry[l].body.cls = i_wr_uop[l].cls;
-      lane_entry[l].body.ctrl = i_wr_uop[l].ctrl;
-      lane_entry[l].body.imm = i_wr_uop[l].imm;
-      lane_entry[l].body.pc = PC_EN ? i_wr_uop[l].pc : '0;
-      lane_entry[l].body.src_valid = i_wr_uop[l].src_valid;
-      lane_entry[l].body.src = i_wr_uop[l].src;
-      lane_entry[l].body.dst_valid = i_wr_uop[l].dst_valid;
-      lane_entry[l].body.dst = i_wr_uop[l].dst;
-      lane_entry[l].at_head = i_wr_uop[l].at_head;
-      lane_entry[l].fast = i_wr_uop[l].dst_valid && FAST_CLS[i_wr_uop[l].cls];
-      lane_entry[l].parity = parity;
+      lane[l].sched.tid = i_wr_uop[l].tid;
+      lane[l].sched.seq = i_wr_uop[l].seq;
+      lane[l].sched.cls = i_wr_uop[l].cls;
+      lane[l].sched.dst = i_wr_uop[l].dst;
+      lane[l].sched.fast = i_wr_uop[l].dst_valid && FAST_CLS[i_wr_uop[l].cls];
+      lane[l].sched.at_head = i_wr_uop[l].at_head;
+      lane[l].payload.rob = i_wr_uop[l].rob;
+      lane[l].payload.ctrl = i_wr_uop[l].ctrl;
+      lane[l].payload.imm = i_wr_uop[l].imm;
+      lane[l].payload.pc = PC_EN ? i_wr_uop[l].pc : '0;
+      lane[l].payload.dst_valid = i_wr_uop[l].dst_valid;
+      lane[l].payload.parity = parity;
 
-      for (int s = 0; s < NUM_SRC; s++) begin
+      for (int s = 0; s < SRCS; s++) begin
+        poison_t woken;
+        lane[l].sched.src[s] = i_wr_uop[l].src[s];
+        lane[l].payload.src_valid[s] = i_wr_uop[l].src_valid[s];
+        woken = wake_poison(i_wake, i_wr_uop[l].src[s]);
         if (!i_wr_uop[l].src_valid[s]) begin
-          lane_ready[l][s]  = 1'b1;
-          lane_poison[l][s] = '0;
+          lane[l].ready[s]  = 1'b1;
+          lane[l].poison[s] = '0;
         end else if (wake_hit(i_wake, i_wr_uop[l].src[s])) begin
-          lane_ready[l][s]  = 1'b1;
-          lane_poison[l][s] = wake_poison(i_wake, i_wr_uop[l].src[s]) & ~i_poison_clear;
+          lane[l].ready[s]  = !(|(woken & i_poison_kill));
+          lane[l].poison[s] = lane[l].ready[s] ? woken & ~i_poison_clear : '0;
         end else begin
-          lane_ready[l][s] = i_wr_uop[l].src_ready[s]
-                             && !(|(i_wr_uop[l].src_poison[s] & i_poison_kill));
-          lane_poison[l][s] = lane_ready[l][s] ? i_wr_uop[l].src_poison[s] & ~i_poison_clear : '0;
+          lane[l].ready[s]  = i_wr_uop[l].src_ready[s]
+                              && !(LOAD_SPEC_EN && |(i_wr_uop[l].src_poison[s] & i_poison_kill));
+          lane[l].poison[s] = (LOAD_SPEC_EN && lane[l].ready[s])
+                              ? i_wr_uop[l].src_poison[s] & ~i_poison_clear : '0;
         end
       end
     end
@@ -290,25 +298,41 @@ module wb_iq_queue
     wb_parity #(
         .WIDTH(PAR_W)
     ) u_parity (
-        .i_data  ({pkt_of(lane_entry[l].body), lane_entry[l].at_head, lane_entry[l].fast}),
+        .i_data({
+          pkt_of(lane[l].sched, lane[l].payload), lane[l].sched.at_head, lane[l].sched.fast
+        }),
         .o_parity(parity)
     );
+
+    assign wr_en[l] = i_wr_valid[l] && !kill_hit(i_kill, i_wr_uop[l].tid, i_wr_uop[l].seq);
   end
 
-  // write data per entry
-  always_comb begin
-    for (int e = 0; e < DEPTH; e++) begin
-      wr_entry[e] = '0;
-      for (int l = 0; l < NUM_WR; l++) begin
-        wr_entry[e] |= wr_sel[l][e] ? lane_entry[l] : '0;
-      end
-    end
-  end
+  // lane to bank steering and free entry picks
+  wb_iq_queue_steer #(
+      .DEPTH (DEPTH),
+      .NUM_WR(NUM_WR),
+      .WIDTH ($bits(lane_t))
+  ) u_steer (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_wr_valid (i_wr_valid),
+      .i_wr_en    (wr_en),
+      .i_wr_data  (lane),
+      .i_valid    (valid_r),
+      .i_valid_nxt(valid_nxt),
+      .o_wr_sel   (wr_sel),
+      .o_wr_any   (wr_any),
+      .o_bank_data(bank_data),
+      .o_free_cnt (o_free_cnt)
+  );
 
-  // entry rows, clock gated because a hold mux would double the array
+  // entry rows, clock gated and written from their bank only
   for (genvar e = 0; e < DEPTH; e++) begin : g_entry
-    logic   entry_clk;
-    entry_t entry_q;
+    localparam int BANK = e / (DEPTH / NUM_BANKS);
+
+    logic     entry_clk;
+    sched_t   sched_q;
+    payload_t payload_q;
 
     wb_clk_gate u_gate (
         .i_clk    (i_clk),
@@ -318,40 +342,95 @@ module wb_iq_queue
     );
 
     always_ff @(posedge entry_clk) begin
-      entry_q <= wr_entry[e];
+      sched_q   <= bank_data[BANK].sched;
+      payload_q <= bank_data[BANK].payload;
     end
 
-    assign entry_r[e] = entry_q;
-  end
+    assign sched_r[e]   = sched_q;
+    assign payload_r[e] = payload_q;
 
-  // ready and poison, every source every cycle
-  always_comb begin
-    for (int e = 0; e < DEPTH; e++) begin
-      for (int s = 0; s < NUM_SRC; s++) begin
+    // ready bits, every source every cycle
+    always_comb begin
+      for (int s = 0; s < SRCS; s++) begin
+        poison_t woken;
+        woken = wake_poison(i_wake, sched_r[e].src[s]);
         if (wr_any[e]) begin
-          ready_nxt[e][s]  = 1'b0;
-          poison_nxt[e][s] = '0;
-          for (int l = 0; l < NUM_WR; l++) begin
-            ready_nxt[e][s] |= wr_sel[l][e] && lane_ready[l][s];
-            poison_nxt[e][s] |= wr_sel[l][e] ? lane_poison[l][s] : '0;
-          end
-        end else if (wake_hit(i_wake, entry_r[e].body.src[s])) begin
-          ready_nxt[e][s]  = 1'b1;
-          poison_nxt[e][s] = wake_poison(i_wake, entry_r[e].body.src[s]) & ~i_poison_clear;
-        end else if (|(poison_r[e][s] & i_poison_kill)) begin
-          ready_nxt[e][s]  = 1'b0;
-          poison_nxt[e][s] = '0;
+          ready_nxt[e][s] = bank_data[BANK].ready[s];
+        end else if (wake_hit(i_wake, sched_r[e].src[s])) begin
+          ready_nxt[e][s] = !(|(woken & i_poison_kill));
         end else begin
-          ready_nxt[e][s]  = ready_r[e][s];
-          poison_nxt[e][s] = poison_r[e][s] & ~i_poison_clear;
+          ready_nxt[e][s] = ready_r[e][s] && !(|(poison_r[e][s] & i_poison_kill));
         end
       end
+    end
+
+    if (LOAD_SPEC_EN) begin : g_poison
+      poison_t [SRCS-1:0] poison_q;
+      logic    [     1:0] cancel_cnt_r;
+      logic               cancel;
+      logic               held_set;
+      logic               held_end;
+
+      always_ff @(posedge i_clk) begin
+        for (int s = 0; s < SRCS; s++) begin
+          if (wr_any[e]) begin
+            poison_q[s] <= bank_data[BANK].poison[s];
+          end else if (!ready_nxt[e][s]) begin
+            poison_q[s] <= '0;
+          end else if (wake_hit(i_wake, sched_r[e].src[s])) begin
+            poison_q[s] <= wake_poison(i_wake, sched_r[e].src[s]) & ~i_poison_clear;
+          end else begin
+            poison_q[s] <= poison_q[s] & ~i_poison_clear;
+          end
+        end
+      end
+
+      assign poison_r[e] = poison_q;
+
+      // a selected micro-op with poison stays held until it issues clean or is cancelled
+      always_comb begin
+        held_set = 1'b0;
+        held_end = 1'b0;
+        cancel   = 1'b0;
+        for (int p = 0; p < NUM_SEL; p++) begin
+          held_set |= grant[p][e] && sel_live[p] && !sel_hit[p] && sel_dirty[p];
+          cancel |= grant[p][e] && sel_live[p] && sel_hit[p];
+          held_end |= rd_grant_r[p][e] && rd_valid_r[p] && rd_held_r[p]
+                      && (rd_hit[p] || !rd_dirty[p] || rd_par_err[p] || rd_killed[p]);
+          held_end |= pkt_grant_r[p][e] && pkt_valid_r[p] && pkt_held_r[p];
+          cancel |= rd_grant_r[p][e] && rd_valid_r[p] && rd_held_r[p] && rd_hit[p];
+          cancel |= pkt_grant_r[p][e] && pkt_valid_r[p] && pkt_held_r[p] && pkt_hit[p];
+        end
+      end
+
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) begin
+          held_r[e] <= 1'b0;
+          cancel_cnt_r <= '0;
+        end else begin
+          if (wr_any[e]) begin
+            held_r[e] <= 1'b0;
+            cancel_cnt_r <= '0;
+          end else begin
+            held_r[e] <= held_set || (held_r[e] && !held_end);
+            if (cancel && (cancel_cnt_r != 2'd2)) begin
+              cancel_cnt_r <= cancel_cnt_r + 2'd1;
+            end
+          end
+        end
+      end
+
+      // twice cancelled, the entry waits for its sources to be clean
+      assign backoff[e] = cancel_cnt_r[1];
+    end else begin : g_no_poison
+      assign poison_r[e] = '0;
+      assign held_r[e]   = 1'b0;
+      assign backoff[e]  = 1'b0;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    ready_r  <= ready_nxt;
-    poison_r <= poison_nxt;
+    ready_r <= ready_nxt;
   end
 
   // select
@@ -368,16 +447,8 @@ module wb_iq_queue
       .o_grant  (grant)
   );
 
-  always_comb begin
-    selected = '0;
-    for (int p = 0; p < NUM_SEL; p++) begin
-      selected |= grant[p];
-    end
-  end
-
   // select-cycle outputs
   for (genvar p = 0; p < NUM_SEL; p++) begin : g_sel
-    logic      [DEPTH-1:0] live;
     sel_info_t [DEPTH-1:0] info;
     sel_wake_t [DEPTH-1:0] tags;
     sel_info_t             info_out;
@@ -385,18 +456,13 @@ module wb_iq_queue
 
     always_comb begin
       for (int e = 0; e < DEPTH; e++) begin
-        info[e].tid = entry_r[e].body.tid;
-        info[e].seq = entry_r[e].body.seq;
-        info[e].cls = entry_r[e].body.cls;
-        tags[e].dst = entry_r[e].body.dst;
-        tags[e].poison = '0;
-        for (int s = 0; s < NUM_SRC; s++) begin
-          tags[e].poison |= poison_r[e][s];
-        end
+        info[e].tid = sched_r[e].tid;
+        info[e].seq = sched_r[e].seq;
+        info[e].cls = sched_r[e].cls;
+        tags[e].dst = sched_r[e].dst;
+        tags[e].poison = entry_poison[e];
       end
     end
-
-    assign live = grant[p] & ~killed;
 
     wb_iq_mux #(
         .DEPTH(DEPTH),
@@ -420,9 +486,14 @@ module wb_iq_queue
       logic fast_hit;
       fast_hit = 1'b0;
       for (int e = 0; e < DEPTH; e++) begin
-        fast_hit |= live[e] && entry_r[e].fast;
+        fast_hit |= grant[p][e] && !killed[e] && sched_r[e].fast;
       end
-      o_sel_valid[p] = |live;
+      sel_live[p] = |(grant[p] & ~killed);
+      sel_poison[p] = tag_out.poison;
+      sel_hit[p] = |(tag_out.poison & i_poison_kill);
+      sel_dirty[p] = |(tag_out.poison & ~i_poison_clear);
+      o_sel_valid[p] = sel_live[p];
+      o_sel_cancel[p] = sel_live[p] && sel_hit[p];
       o_sel_cls[p] = info_out.cls;
       o_sel_tid[p] = info_out.tid;
       o_sel_seq[p] = info_out.seq;
@@ -432,9 +503,18 @@ module wb_iq_queue
     end
   end
 
-  // entry valid
+  // entries leave at select when clean, else when their held micro-op issues clean
   always_comb begin
-    valid_nxt = (valid_r & ~selected & ~killed) | wr_any;
+    for (int e = 0; e < DEPTH; e++) begin
+      leave[e] = 1'b0;
+      for (int p = 0; p < NUM_SEL; p++) begin
+        leave[e] |= grant[p][e] && !sel_hit[p] && !sel_dirty[p];
+        leave[e] |= rd_grant_r[p][e] && rd_valid_r[p] && rd_held_r[p] && !rd_hit[p]
+                    && (!rd_dirty[p] || rd_par_err[p]);
+        leave[e] |= pkt_grant_r[p][e] && pkt_valid_r[p] && pkt_held_r[p] && !pkt_hit[p];
+      end
+    end
+    valid_nxt = (valid_r & ~leave & ~killed) | wr_any;
   end
 
   always_ff @(posedge i_clk) begin
@@ -449,40 +529,39 @@ module wb_iq_queue
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       for (int e = 0; e < DEPTH; e++) begin
-        thread_nxt[t][e] = valid_nxt[e]
-                           && ((wr_any[e] ? wr_entry[e].body.tid : entry_r[e].body.tid) == tid_t'(t));
+        thread_nxt[t][e] = valid_nxt[e] && ((wr_any[e] ? bank_data[e/(DEPTH/NUM_BANKS)].sched.tid
+                                                      : sched_r[e].tid) == tid_t'(t));
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      free_cnt_r   <= CNT_W'(DEPTH);
       thread_cnt_r <= '0;
     end else begin
-      free_cnt_r <= CNT_W'($countones(~valid_nxt));
       for (int t = 0; t < NUM_THREADS; t++) begin
         thread_cnt_r[t] <= CNT_W'($countones(thread_nxt[t]));
       end
     end
   end
 
-  assign o_free_cnt   = free_cnt_r;
   assign o_thread_cnt = thread_cnt_r;
 
   // payload read, the cycle after select
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rd_valid_r <= '0;
+      rd_held_r  <= '0;
     end else begin
-      rd_valid_r <= o_sel_valid;
+      rd_valid_r <= sel_live & ~sel_hit;
+      rd_held_r  <= sel_live & ~sel_hit & sel_dirty;
     end
   end
 
   always_ff @(posedge i_clk) begin
     for (int p = 0; p < NUM_SEL; p++) begin
       rd_grant_r[p]  <= grant[p];
-      rd_poison_r[p] <= o_sel_wake[p].poison;
+      rd_poison_r[p] <= sel_poison[p] & ~i_poison_clear;
     end
   end
 
@@ -491,37 +570,52 @@ module wb_iq_queue
 
     wb_iq_mux #(
         .DEPTH(DEPTH),
-        .WIDTH($bits(entry_t))
+        .WIDTH($bits(sched_t))
+    ) u_sched_mux (
+        .i_sel (rd_grant_r[p]),
+        .i_data(sched_r),
+        .o_data(rd_sched[p])
+    );
+
+    wb_iq_mux #(
+        .DEPTH(DEPTH),
+        .WIDTH($bits(payload_t))
     ) u_payload_mux (
         .i_sel (rd_grant_r[p]),
-        .i_data(entry_r),
-        .o_data(rd_entry[p])
+        .i_data(payload_r),
+        .o_data(rd_payload[p])
     );
 
     // at_head and fast are covered too, since a flip of either changes when the entry issues or wakes
     wb_parity_chk #(
         .WIDTH(PAR_W)
     ) u_parity_chk (
-        .i_data  ({pkt_of(rd_entry[p].body), rd_entry[p].at_head, rd_entry[p].fast}),
-        .i_parity(rd_entry[p].parity),
-        .o_err   (par_bad)
+        .i_data({pkt_of(rd_sched[p], rd_payload[p]), rd_sched[p].at_head, rd_sched[p].fast}),
+        .i_parity(rd_payload[p].parity),
+        .o_err(par_bad)
     );
 
     // a bad word is reported even when a kill covers it, since its tid and seq are suspect
     assign rd_par_err[p] = rd_valid_r[p] && par_bad;
-    assign rd_killed[p]  = kill_hit(i_kill, rd_entry[p].body.tid, rd_entry[p].body.seq);
+    assign rd_killed[p]  = kill_hit(i_kill, rd_sched[p].tid, rd_sched[p].seq);
+    assign rd_hit[p]     = |(rd_poison_r[p] & i_poison_kill);
+    assign rd_dirty[p]   = |(rd_poison_r[p] & ~i_poison_clear);
   end
 
-  assign o_rd_err = rd_par_err;
+  assign o_rd_drop = rd_valid_r & (rd_par_err | rd_hit);
 
   // issue packet register
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pkt_valid_r <= '0;
+      pkt_held_r <= '0;
+      cancel_r <= '0;
       err_r <= 1'b0;
       err_index_r <= '0;
     end else begin
-      pkt_valid_r <= rd_valid_r & ~rd_par_err & ~rd_killed;
+      pkt_valid_r <= rd_valid_r & ~rd_par_err & ~rd_killed & ~rd_hit;
+      pkt_held_r <= rd_valid_r & ~rd_par_err & ~rd_killed & ~rd_hit & rd_held_r & rd_dirty;
+      cancel_r <= o_iss_valid & pkt_hit;
       err_r <= |rd_par_err;
       err_index_r <= rd_par_err[0] ? {1'b0, index_of(
           rd_grant_r[0]
@@ -533,30 +627,40 @@ module wb_iq_queue
 
   always_ff @(posedge i_clk) begin
     for (int p = 0; p < NUM_SEL; p++) begin
-      pkt_r[p] <= pkt_of(rd_entry[p].body);
-      pkt_poison_r[p] <= rd_poison_r[p];
+      pkt_r[p] <= pkt_of(rd_sched[p], rd_payload[p]);
+      pkt_grant_r[p] <= rd_grant_r[p];
+      pkt_poison_r[p] <= rd_poison_r[p] & ~i_poison_clear;
     end
   end
 
   always_comb begin
     for (int p = 0; p < NUM_SEL; p++) begin
       o_iss_valid[p] = i_rst_n && pkt_valid_r[p] && !kill_hit(i_kill, pkt_r[p].tid, pkt_r[p].seq);
+      pkt_hit[p] = |(pkt_poison_r[p] & i_poison_kill);
     end
   end
 
   assign o_iss_pkt = pkt_r;
   assign o_iss_poison = pkt_poison_r;
+  assign o_iss_cancel = cancel_r;
   assign o_err = err_r;
   assign o_err_index = err_index_r;
 
 `ifndef SYNTHESIS
   logic [NUM_THREADS-1:0][CNT_W-1:0] thread_cnt_chk;
+  logic [     NUM_WR-1:0]            src_extra;
+
+  always_comb begin
+    for (int l = 0; l < NUM_WR; l++) begin
+      src_extra[l] = |(i_wr_uop[l].src_valid >> SRCS);
+    end
+  end
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       logic [DEPTH-1:0] mine;
       for (int e = 0; e < DEPTH; e++) begin
-        mine[e] = valid_r[e] && (entry_r[e].body.tid == tid_t'(t));
+        mine[e] = valid_r[e] && (sched_r[e].tid == tid_t'(t));
       end
       thread_cnt_chk[t] = CNT_W'($countones(mine));
     end
@@ -572,31 +676,40 @@ module wb_iq_queue
     else $error("port %0d selected an entry with a source not ready", p);
 
     a_sel_at_head :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) (grant[p] & ~head_ok) == '0)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (grant[p] & at_head & ~head_hit_r) == '0)
     else $error("port %0d selected an execute-at-head entry away from the head", p);
-  end
 
-  a_free_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) free_cnt_r == CNT_W'($countones(
-      ~valid_r
-  )))
-  else $error("free count does not match the valid bits");
+    a_no_issue_on_cancelled :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (o_iss_valid[p] && |(o_iss_poison[p] & i_poison_kill)) |=> o_iss_cancel[p])
+    else $error("port %0d issued on a cancelled source without a cancel", p);
+
+    a_issue_clean :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (o_iss_valid[p] && !pkt_hit[p]) |-> ((pkt_poison_r[p] & ~i_poison_clear) == '0))
+    else $error("port %0d issued with poison that no report resolves", p);
+  end
 
   a_thread_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) thread_cnt_r == thread_cnt_chk)
   else $error("thread count does not match the valid bits");
 
-  a_write_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
-      i_wr_valid
-  ) <= $countones(
-      ~valid_r
-  ))
-  else $error("write into a full queue");
+  a_free_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(o_free_cnt) <= $countones(~valid_r))
+  else $error("free count above the free entries");
 
   a_write_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (wr_any & valid_r) == '0)
   else $error("write into a valid entry");
+
+  a_write_lost :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(wr_any) == $countones(wr_en))
+  else $error("a lane found no free entry");
+
+  a_no_src2 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_wr_valid & src_extra) == '0)
+  else $error("integer micro-op with a third source");
 `endif
 
 endmodule
