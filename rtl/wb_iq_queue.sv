@@ -98,6 +98,12 @@ module wb_iq_queue
     poison_t poison;
   } sel_wake_t;
 
+  typedef struct packed {
+    ptag_t [SRCS-1:0] src;
+    logic             fast;
+    logic             at_head;
+  } sched_rest_t;
+
   localparam int PAR_W = $bits(iss_pkt_t) + 2;
 
 
@@ -155,63 +161,67 @@ module wb_iq_queue
   endfunction
 
   // entry state
-  logic     [      DEPTH-1:0]            valid_r;
-  logic     [      DEPTH-1:0]            valid_nxt;
-  sched_t   [      DEPTH-1:0]            sched_r;
-  payload_t [      DEPTH-1:0]            payload_r;
-  logic     [      DEPTH-1:0][ SRCS-1:0] ready_r;
-  logic     [      DEPTH-1:0][ SRCS-1:0] ready_nxt;
-  poison_t  [      DEPTH-1:0][ SRCS-1:0] poison_r;
-  poison_t  [      DEPTH-1:0]            entry_poison;
-  logic     [      DEPTH-1:0]            head_hit_r;
-  logic     [      DEPTH-1:0]            head_hit_nxt;
-  logic     [      DEPTH-1:0]            killed;
-  logic     [      DEPTH-1:0]            at_head;
-  logic     [      DEPTH-1:0]            leave;
-  logic     [      DEPTH-1:0]            held_r;
-  logic     [      DEPTH-1:0]            backoff;
+  logic      [      DEPTH-1:0]            valid_r;
+  logic      [      DEPTH-1:0]            valid_nxt;
+  sched_t    [      DEPTH-1:0]            sched_r;
+  payload_t  [      DEPTH-1:0]            payload_r;
+  logic      [      DEPTH-1:0][ SRCS-1:0] ready_r;
+  logic      [      DEPTH-1:0][ SRCS-1:0] ready_nxt;
+  poison_t   [      DEPTH-1:0][ SRCS-1:0] poison_r;
+  poison_t   [      DEPTH-1:0]            entry_poison;
+  logic      [      DEPTH-1:0]            head_hit_r;
+  logic      [      DEPTH-1:0]            head_hit_nxt;
+  logic      [      DEPTH-1:0]            killed;
+  logic      [      DEPTH-1:0]            at_head;
+  logic      [      DEPTH-1:0]            leave;
+  logic      [      DEPTH-1:0]            held_r;
+  logic      [      DEPTH-1:0]            backoff;
 
   // select state
-  logic     [    NUM_SEL-1:0][DEPTH-1:0] request;
-  logic     [    NUM_SEL-1:0][DEPTH-1:0] grant;
-  logic     [      DEPTH-1:0]            src_ok;
-  logic     [      DEPTH-1:0]            can_issue;
-  poison_t  [    NUM_SEL-1:0]            sel_poison;
-  logic     [    NUM_SEL-1:0]            sel_live;
-  logic     [    NUM_SEL-1:0]            sel_hit;
-  logic     [    NUM_SEL-1:0]            sel_dirty;
+  logic      [    NUM_SEL-1:0][DEPTH-1:0] request;
+  logic      [    NUM_SEL-1:0][DEPTH-1:0] grant;
+  logic      [      DEPTH-1:0]            src_ok;
+  logic      [      DEPTH-1:0]            can_issue;
+  poison_t   [    NUM_SEL-1:0]            sel_poison;
+  logic      [    NUM_SEL-1:0]            sel_live;
+  logic      [    NUM_SEL-1:0]            sel_hit;
+  logic      [    NUM_SEL-1:0]            sel_dirty;
 
   // write state
-  logic     [     NUM_WR-1:0][DEPTH-1:0] wr_sel;
-  logic     [     NUM_WR-1:0]            wr_en;
-  logic     [      DEPTH-1:0]            wr_any;
-  lane_t    [     NUM_WR-1:0]            lane;
-  lane_t    [  NUM_BANKS-1:0]            bank_data;
+  logic      [     NUM_WR-1:0][DEPTH-1:0] wr_sel;
+  logic      [     NUM_WR-1:0]            wr_en;
+  logic      [      DEPTH-1:0]            wr_any;
+  lane_t     [     NUM_WR-1:0]            lane;
+  lane_t     [  NUM_BANKS-1:0]            bank_data;
 
   // payload read and packet stages
-  logic     [    NUM_SEL-1:0]            rd_valid_r;
-  logic     [    NUM_SEL-1:0]            rd_held_r;
-  logic     [    NUM_SEL-1:0][DEPTH-1:0] rd_grant_r;
-  poison_t  [    NUM_SEL-1:0]            rd_poison_r;
-  sched_t   [    NUM_SEL-1:0]            rd_sched;
-  payload_t [    NUM_SEL-1:0]            rd_payload;
-  logic     [    NUM_SEL-1:0]            rd_par_err;
-  logic     [    NUM_SEL-1:0]            rd_killed;
-  logic     [    NUM_SEL-1:0]            rd_hit;
-  logic     [    NUM_SEL-1:0]            rd_dirty;
-  logic     [    NUM_SEL-1:0]            pkt_valid_r;
-  logic     [    NUM_SEL-1:0]            pkt_held_r;
-  logic     [    NUM_SEL-1:0][DEPTH-1:0] pkt_grant_r;
-  iss_pkt_t [    NUM_SEL-1:0]            pkt_r;
-  poison_t  [    NUM_SEL-1:0]            pkt_poison_r;
-  logic     [    NUM_SEL-1:0]            pkt_hit;
-  logic     [    NUM_SEL-1:0]            cancel_r;
-  logic                                  err_r;
-  logic     [        IDX_W:0]            err_index_r;
+  logic      [    NUM_SEL-1:0]            rd_valid_r;
+  logic      [    NUM_SEL-1:0]            rd_held_r;
+  logic      [    NUM_SEL-1:0][DEPTH-1:0] rd_grant_r;
+  logic      [    NUM_SEL-1:0][IDX_W-1:0] rd_index_r;
+  poison_t   [    NUM_SEL-1:0]            rd_poison_r;
+  sched_t    [    NUM_SEL-1:0]            rd_sched;
+  sel_info_t [    NUM_SEL-1:0]            sel_info;
+  sel_info_t [    NUM_SEL-1:0]            rd_info_r;
+  ptag_t     [    NUM_SEL-1:0]            rd_dst_r;
+  payload_t  [    NUM_SEL-1:0]            rd_payload;
+  logic      [    NUM_SEL-1:0]            rd_par_err;
+  logic      [    NUM_SEL-1:0]            rd_killed;
+  logic      [    NUM_SEL-1:0]            rd_hit;
+  logic      [    NUM_SEL-1:0]            rd_dirty;
+  logic      [    NUM_SEL-1:0]            pkt_valid_r;
+  logic      [    NUM_SEL-1:0]            pkt_held_r;
+  logic      [    NUM_SEL-1:0][DEPTH-1:0] pkt_grant_r;
+  iss_pkt_t  [    NUM_SEL-1:0]            pkt_r;
+  poison_t   [    NUM_SEL-1:0]            pkt_poison_r;
+  logic      [    NUM_SEL-1:0]            pkt_hit;
+  logic      [    NUM_SEL-1:0]            cancel_r;
+  logic                                   err_r;
+  logic      [        IDX_W:0]            err_index_r;
 
   // counts
-  logic     [NUM_THREADS-1:0][CNT_W-1:0] thread_cnt_r;
-  logic     [NUM_THREADS-1:0][DEPTH-1:0] thread_nxt;
+  logic      [NUM_THREADS-1:0][CNT_W-1:0] thread_cnt_r;
+  logic      [NUM_THREADS-1:0][DEPTH-1:0] thread_nxt;
 
   // kill, sources and execute-at-head per entry
   always_comb begin
@@ -494,6 +504,7 @@ module wb_iq_queue
       sel_dirty[p] = |(tag_out.poison & ~i_poison_clear);
       o_sel_valid[p] = sel_live[p];
       o_sel_cancel[p] = sel_live[p] && sel_hit[p];
+      sel_info[p] = info_out;
       o_sel_cls[p] = info_out.cls;
       o_sel_tid[p] = info_out.tid;
       o_sel_seq[p] = info_out.seq;
@@ -561,30 +572,35 @@ module wb_iq_queue
   always_ff @(posedge i_clk) begin
     for (int p = 0; p < NUM_SEL; p++) begin
       rd_grant_r[p]  <= grant[p];
+      rd_index_r[p]  <= index_of(grant[p]);
       rd_poison_r[p] <= sel_poison[p] & ~i_poison_clear;
+      rd_info_r[p]   <= sel_info[p];
+      rd_dst_r[p]    <= o_sel_wake[p].tag;
     end
   end
 
   for (genvar p = 0; p < NUM_SEL; p++) begin : g_rd
-    logic par_bad;
+    logic        par_bad;
 
-    wb_iq_mux #(
-        .DEPTH(DEPTH),
-        .WIDTH($bits(sched_t))
-    ) u_sched_mux (
-        .i_sel (rd_grant_r[p]),
-        .i_data(sched_r),
-        .o_data(rd_sched[p])
-    );
+    sched_rest_t rest_out;
 
-    wb_iq_mux #(
-        .DEPTH(DEPTH),
-        .WIDTH($bits(payload_t))
-    ) u_payload_mux (
-        .i_sel (rd_grant_r[p]),
-        .i_data(payload_r),
-        .o_data(rd_payload[p])
-    );
+    // thread, number, class and destination were read in the select cycle
+    always_comb begin
+      rest_out.src = sched_r[rd_index_r[p]].src;
+      rest_out.fast = sched_r[rd_index_r[p]].fast;
+      rest_out.at_head = sched_r[rd_index_r[p]].at_head;
+      rd_payload[p] = payload_r[rd_index_r[p]];
+    end
+
+    always_comb begin
+      rd_sched[p].tid = rd_info_r[p].tid;
+      rd_sched[p].seq = rd_info_r[p].seq;
+      rd_sched[p].cls = rd_info_r[p].cls;
+      rd_sched[p].dst = rd_dst_r[p];
+      rd_sched[p].src = rest_out.src;
+      rd_sched[p].fast = rest_out.fast;
+      rd_sched[p].at_head = rest_out.at_head;
+    end
 
     // at_head and fast are covered too, since a flip of either changes when the entry issues or wakes
     wb_parity_chk #(
@@ -617,11 +633,7 @@ module wb_iq_queue
       pkt_held_r <= rd_valid_r & ~rd_par_err & ~rd_killed & ~rd_hit & rd_held_r & rd_dirty;
       cancel_r <= o_iss_valid & pkt_hit;
       err_r <= |rd_par_err;
-      err_index_r <= rd_par_err[0] ? {1'b0, index_of(
-          rd_grant_r[0]
-      )} : {1'b1, index_of(
-          rd_grant_r[1]
-      )};
+      err_index_r <= rd_par_err[0] ? {1'b0, rd_index_r[0]} : {1'b1, rd_index_r[1]};
     end
   end
 

@@ -63,11 +63,16 @@ module wb_iq_queue_steer
     for (int b = 0; b < NUM_BANKS; b++) begin
       logic [BANK_DEPTH-1:0] free;
 
-      o_bank_data[b] = '0;
+      logic [LANE_W-1:0] lane_index;
+
+      lane_index = '0;
       for (int l = 0; l < NUM_WR; l++) begin
         bank_lane[b][l] = i_wr_en[l] && (lane_bank[l] == BANK_W'(b));
-        o_bank_data[b] |= bank_lane[b][l] ? i_wr_data[l] : '0;
+        if (i_wr_valid[l] && (lane_bank[l] == BANK_W'(b))) begin
+          lane_index = LANE_W'(l);
+        end
       end
+      o_bank_data[b] = i_wr_data[lane_index];
       bank_we[b] = |bank_lane[b];
 
       free = ~i_valid[b*BANK_DEPTH+:BANK_DEPTH];

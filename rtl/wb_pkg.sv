@@ -435,8 +435,8 @@ package wb_pkg;
                                                    | (NUM_WAKE'(1) << W_ALUMD)
                                                    | (NUM_WAKE'(1) << W_MEM0)
                                                    | (NUM_WAKE'(1) << W_MEM1)
-                                                   | (NUM_WAKE'(1) << W_FP0)
-                                                   | (NUM_WAKE'(1) << W_FP1);
+                                                   | (NUM_WAKE'(FP_EN) << W_FP0)
+                                                   | (NUM_WAKE'(FP_EN) << W_FP1);
 
   // wrapped sequence compare, a is older than b
   function automatic logic seq_older(seq_t a, seq_t b);
