@@ -21,6 +21,8 @@ rtl/wb_iq_mux.sv
 rtl/wb_iq_age.sv
 rtl/wb_iq_queue.sv
 rtl/wb_iq_int.sv
+rtl/wb_iq_fp_write.sv
+rtl/wb_iq_fp.sv
 rtl/wb_commit.sv
 rtl/wb_recover.sv
 rtl/wb_ras.sv

@@ -426,6 +426,31 @@ package wb_pkg;
     logic [7:0] iq_cap;
   } thread_caps_t;
 
+  // floating-point scheduler
+  localparam int IQ_FP_BANKS = RENAME_W;
+  localparam int IQ_FP_BANK_DEPTH = IQ_FP_DEPTH / IQ_FP_BANKS;
+  localparam int IQ_FP_IDX_W = $clog2(IQ_FP_DEPTH);
+  localparam int P_FDIV = P_FP1;
+
+  typedef struct packed {
+    tid_t                tid;
+    rob_idx_t            rob;
+    seq_t                seq;
+    uop_class_e          cls;
+    logic [CTRL_W-1:0]   ctrl;
+    logic [IMM_W-1:0]    imm;
+    logic [NUM_SRC-1:0]  src_valid;
+    ptag_t [NUM_SRC-1:0] src;
+    logic                dst_valid;
+    ptag_t               dst;
+  } iq_fp_body_t;
+
+  typedef struct packed {
+    iq_fp_body_t body;
+    logic        at_head;
+    logic        parity;
+  } iq_fp_entry_t;
+
   // wrapped sequence compare, a is older than b
   function automatic logic seq_older(seq_t a, seq_t b);
     seq_t diff;

@@ -134,6 +134,7 @@ module wb_top
   iq_uop_t      [   RENAME_W-1:0]                                 iq_wr_uop;
   wake_t        [   NUM_WAKE-1:0]                                 wake;
   wake_t        [            3:0]                                 int_wake;
+  wake_t        [            1:0]                                 fp_wake;
   poison_t                                                        poison_kill;
   poison_t                                                        poison_clear;
 
@@ -325,16 +326,47 @@ module wb_top
       .o_err         (err[3])
   );
 
-  // memory and floating-point schedulers are not built yet
+  // floating-point scheduler
+  if (FP_EN) begin : g_fp
+    wb_iq_fp u_iq_fp (
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_kill        (kill),
+        .i_wr_valid    (iq_wr_valid[Q_FP]),
+        .i_wr_uop      (iq_wr_uop),
+        .o_free_cnt    (iq_free[Q_FP]),
+        .o_thread_cnt  (iq_thread_cnt[Q_FP]),
+        .i_wake        (wake),
+        .o_wake        (fp_wake),
+        .i_poison_kill (poison_kill),
+        .i_poison_clear(poison_clear),
+        .i_head_seq    (head_seq),
+        .i_window_empty(window_empty),
+        .o_iss_valid   (o_iss_valid[P_FP1:P_FP0]),
+        .o_iss_pkt     (o_iss_pkt[P_FP1:P_FP0]),
+        .o_iss_cancel  (o_iss_cancel[P_FP1:P_FP0]),
+        .o_err         (err[5])
+    );
+  end else begin : g_no_fp
+    assign iq_free[Q_FP] = '0;
+    assign iq_thread_cnt[Q_FP] = '0;
+    assign fp_wake = '0;
+    assign o_iss_valid[P_FP1:P_FP0] = '0;
+    assign o_iss_pkt[P_FP1:P_FP0] = '0;
+    assign o_iss_cancel[P_FP1:P_FP0] = '0;
+    assign err[5] = '0;
+
+    logic fp_unused;
+    assign fp_unused = ^iq_wr_valid[Q_FP];
+  end
+
+  // memory scheduler is not built yet
   assign iq_free[Q_MEM] = '0;
-  assign iq_free[Q_FP] = '0;
   assign iq_thread_cnt[Q_MEM] = '0;
-  assign iq_thread_cnt[Q_FP] = '0;
-  assign o_iss_valid[P_FP1:P_MEM0] = '0;
-  assign o_iss_pkt[P_FP1:P_MEM0] = '0;
-  assign o_iss_cancel[P_FP1:P_MEM0] = '0;
+  assign o_iss_valid[P_MEM1:P_MEM0] = '0;
+  assign o_iss_pkt[P_MEM1:P_MEM0] = '0;
+  assign o_iss_cancel[P_MEM1:P_MEM0] = '0;
   assign err[4] = '0;
-  assign err[5] = '0;
 
   // load-hit speculation is not built yet
   assign poison_kill = '0;
@@ -343,7 +375,7 @@ module wb_top
   // inputs of the units that are not built yet
   logic unbuilt_unused;
   assign unbuilt_unused = ^{i_lsu_rpt_valid, i_lsu_rpt, replay_limit, replay_backoff,
-                            iq_wr_valid[Q_FP:Q_MEM]};
+                            iq_wr_valid[Q_MEM]};
 
   // wakeup bus
   always_comb begin
@@ -356,6 +388,8 @@ module wb_top
     wake[W_DIV].tag = i_vwake_tag[0];
     wake[W_FILL].valid = i_lsu_fill_valid && i_lsu_fill.dst_valid;
     wake[W_FILL].tag = i_lsu_fill.dst;
+    wake[W_FP0] = fp_wake[0];
+    wake[W_FP1] = fp_wake[1];
     wake[W_FDIV].valid = FP_EN && i_vwake_valid[1];
     wake[W_FDIV].tag = i_vwake_tag[1];
   end
