@@ -279,3 +279,15 @@ Findings during integration
      - The row write carries the trap value of the oldest decode exception
        in the row into the reorder buffer's exception register.
      - ``rand_mix`` (reduced build, seed 6)
+   * - 27
+     - An FP compare or a move from an FP register writes an integer
+       register from the FP scheduler, and its wakeup goes out on
+       ``W_FP0`` or ``W_FP1``. The integer queues compare only the integer
+       slots, so an integer micro-op that reads that register is never
+       woken unless the ready table already shows it ready at rename.
+     - high
+     - Open. The integer queues must also compare ``W_FP0`` and ``W_FP1``.
+       The FP scheduler compares all eleven slots for the same reason in
+       the other direction (a conversion from an integer register).
+     - Not yet. A top-level test with an integer consumer of an FP compare
+       two cycles behind it is needed.

@@ -183,6 +183,11 @@ cycle, because the engine decides on what is presented in each cycle.
      - variable
      - Wakes its dependents with ``i_vwake_valid[1]``.
 
+A micro-op of an integer class with an FP operand (an FP compare, a move
+or conversion between the register files) is issued on FP0 or FP1 and has
+the FMA latency of 4 cycles there. Each source names its own domain by the
+domain bit of its tag.
+
 In a build without FP, an FP micro-op is not issued and traps at the head
 with cause 2 (illegal instruction) and a trap value of 0.
 
@@ -228,6 +233,28 @@ Port ALU/MUL/DIV never issues an ALU micro-op into the cycle in which a
 multiply issued two cycles earlier writes back. After a divide it issues
 nothing until two cycles after the divide's wakeup report.
 
+Ports FP0 and FP1 are two FP pipes. Both take every class steered to the FP
+scheduler, except that divides and square roots (``CL_FDIV``) issue on FP1
+only. Every class other than ``CL_FDIV`` is fixed at 4 cycles on these
+ports, and a dependent of such a micro-op issued in cycle *c* may issue in
+*c* + 4 on any port. The FDIV rule on FP1 is as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Event for an FDIV issued on FP1 in cycle *c*
+     - First cycle in which FP1 issues again
+   * - ``i_vwake_valid[1]`` report in cycle *r*
+     - *r* + 2
+   * - Kill covering the divide in cycle *k* (``o_kill``, *k* > *c*)
+     - *k* + 3
+   * - Poison broadcast that cancels it (``o_iss_cancel[7]`` in *c* + 1)
+     - *c* + 3
+
+FP0 keeps issuing while FP1 is held. The cluster therefore never has two FP
+divides in flight and never has an FP1 packet in flight beside a divide.
+
 The cluster drops a cancelled packet completely: it reports no completion,
 branch resolution, LSU report or wakeup for it. Its register write does no
 harm, because the micro-op is issued again and writes the same register.
@@ -256,7 +283,9 @@ Completion and wakeup reports
        it frees the ALU/MUL/DIV port.
    * - ``i_vwake_valid[1]``, ``i_vwake_tag[1]``
      - in
-     - The same for an FP divide or square root.
+     - The same for an FP divide or square root. The report is sent for
+       every FDIV that is neither killed nor cancelled, because it frees
+       FP1.
    * - ``i_cluster_err``
      - in
      - The cluster found an error whose micro-op it cannot name.

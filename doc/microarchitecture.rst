@@ -44,7 +44,8 @@ Units
      - Memory scheduler, two ports, split store-address and store-data
        issue.
    * - ``wb_iq_fp``
-     - FP scheduler, two pipes.
+     - FP scheduler of 32 entries in four write banks, pipes FP0 and FP1,
+       divide tracking on FP1.
    * - ``wb_replay``
      - Load shadows, poison broadcast, replay backoff, single-micro-op retry.
    * - ``wb_recover``
@@ -134,6 +135,56 @@ because the cluster never reports killed work.
 
 A micro-op flagged execute-at-head is ready only while its sequence number
 is its thread's head sequence number and the thread's window is empty.
+
+FP scheduler
+~~~~~~~~~~~~
+
+``wb_iq_fp`` holds 32 entries in four banks of eight. Each bank has one
+write bus, so an entry is written from one source and no entry carries a
+multiplexer over the four rename lanes. In D2 the *n*-th valid lane goes to
+the bank of rank *n*, and each bank writes its lowest free entry. Banks are
+ranked by free entries, most first and the lower index on a tie. The ranks,
+the entry picks and the free count are flops computed in the previous cycle
+from the entries held after that cycle's writes. That cycle's frees are
+left out to keep the select path away from them, so the count can read low
+for one cycle.
+
+With *m* the free entries of the fullest bank, the free count given to
+dispatch is the sum over the banks of min(free, *m* + 1). Because lanes
+always go to the banks with the most room, any sequence of groups whose
+lanes add up to no more than this count can be written, so dispatch uses
+it as it uses the integer queues' counts. It is below the number of free
+entries only while the banks are uneven, and it reaches every entry.
+
+FP0 selects the oldest ready micro-op of any class but ``CL_FDIV``, then
+FP1 the oldest of the rest, so the oldest ready micro-op always issues. The
+payload is read and checked one cycle after select, and the packet leaves
+from a register in the next. A micro-op of fixed latency broadcasts its
+destination on ``W_FP0`` or ``W_FP1`` one cycle after its packet, three
+after its select, so a dependent issues four cycles after it. The broadcast
+carries the OR of the entry's source poison, and it is dropped when the
+packet is cancelled or a kill covers the micro-op. Sources are compared
+against all eleven wakeup slots, because an FP micro-op can read either
+register file. Unused source fields take no wakeup and no poison, since
+they may hold any tag.
+
+A divide holds FP1 from its select. The hold ends in the cycle of its
+``W_FDIV`` report, so FP1 can select in that cycle, and it ends early when
+the divide is dropped at payload read, when its packet is cancelled, or
+when a kill covers it.
+
+A selected entry stays in the queue until the poison of all its sources is
+clear. A poison broadcast that meets it at select or payload read drops it
+there, and one that meets its packet cancels the packet in the next cycle.
+Each such drop or cancel re-arms the entry and counts in its 2-bit cancel
+count. From a count of two, a source counts as ready only once its poison
+is clear, so the micro-op waits for the load's hit report or its refill.
+With ``LOAD_SPEC_EN`` = 0 the poison flops, cancel counts and issued bits
+are generated out and an entry is freed at select.
+
+A payload word that fails its parity check is not issued and its entry is
+freed. ``ES_IQ_PAYLOAD`` is reported in the cycle the packet would have
+left, with index ``{2'd3, port, entry}``.
 
 Retire and hardening
 --------------------
@@ -243,6 +294,10 @@ ports' function.
        takes the oldest of the rest, so the oldest ready micro-op always
        issues. A payload parity error is reported in the cycle the packet
        would have issued, even when a kill covers the entry.
+   * - ``wb_iq_fp``
+     - A kill is applied in every stage: entry, select, payload read,
+       packet and the wakeup one cycle after it. The cancel count
+       saturates at two and is cleared when the entry is written.
    * - ``wb_commit``
      - A trap is requested one cycle after its thread is ready, because the
        request first takes the PC read port. Kill and trap leave two cycles

@@ -159,6 +159,19 @@ Unit testbenches
        releases after walk frees, a mask release reaching the refill, the
        shadow queue at four pushes and pops a cycle, in-flight release,
        random traffic with the ownership check.
+   * - ``tb_iq_fp``
+     - Compares every issue, cancel, FP wakeup, error report and thread
+       count with its own model of the FP scheduler, cycle by cycle. Age
+       order two a cycle, a chain of dependents four cycles apart, the
+       FDIV hold on FP1 up to two cycles after the report, a kill in each
+       stage, a load miss cancelling a dependent in each stage, backoff
+       after two cancels, a payload bit flip, execute-at-head gating, a
+       full queue, and random traffic of mixed classes with random tags in
+       unused source fields. Its environment models the ready table, the
+       load reports (hit, miss with refill or replay), the divide reports
+       and external producers on every slot. ``+FAULT=<name>`` breaks the
+       scheduler on purpose (``fdiv_busy``, ``no_cancel``, ``no_wake``,
+       ``no_kill_read``, ``no_parity``) to show that the checks catch it.
 
 Cover points
 ------------
@@ -196,7 +209,8 @@ beside each.
 Not yet verified
 ----------------
 
-The memory and FP schedulers, load-hit speculation and replay, post-retire
+The FP scheduler has its unit testbench, but no top-level test issues an
+FP micro-op yet. The memory scheduler, load-hit speculation and replay, post-retire
 rollback, result-error retry, machine checks and the bit-flip campaign
 (T3, T4) are not built, so their tests are not written. Their rules are in
 ``doc/microarchitecture.rst`` and their cases in ``doc/design_review.rst``.

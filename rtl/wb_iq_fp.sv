@@ -446,6 +446,10 @@ module wb_iq_fp
           if (wr_any[e]) begin
             ready_nxt[e][s]  = bank_ready[e/BANK_DEPTH][s];
             poison_nxt[e][s] = bank_poison[e/BANK_DEPTH][s];
+          end else if (!entry_r[e].body.src_valid[s]) begin
+            // an unused source field may hold any tag, so it must not pick up poison
+            ready_nxt[e][s]  = 1'b1;
+            poison_nxt[e][s] = '0;
           end else if (wake_hit(i_wake, entry_r[e].body.src[s])) begin
             ready_nxt[e][s] = !(|(wake_poison(i_wake, entry_r[e].body.src[s]) & i_poison_kill));
             poison_nxt[e][s] = ready_nxt[e][s] ?
@@ -510,7 +514,8 @@ module wb_iq_fp
           if (wr_any[e]) begin
             ready_nxt[e][s] = bank_ready[e/BANK_DEPTH][s];
           end else begin
-            ready_nxt[e][s] = ready_r[e][s] || wake_hit(i_wake, entry_r[e].body.src[s]);
+            ready_nxt[e][s] = ready_r[e][s] || !entry_r[e].body.src_valid[s]
+                              || wake_hit(i_wake, entry_r[e].body.src[s]);
           end
         end
       end

@@ -1,0 +1,1 @@
+dv/unit/iq_fp/tb_iq_fp.sv
