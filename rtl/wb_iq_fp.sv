@@ -89,83 +89,83 @@ module wb_iq_fp
   endfunction
 
   // entry state
-  logic         [  DEPTH-1:0]              valid_r;
-  logic         [  DEPTH-1:0]              valid_nxt;
-  iq_fp_entry_t [  DEPTH-1:0]              entry_r;
-  logic         [  DEPTH-1:0][NUM_SRC-1:0] ready_r;
-  logic         [  DEPTH-1:0][NUM_SRC-1:0] ready_nxt;
-  poison_t      [  DEPTH-1:0][NUM_SRC-1:0] poison_r;
-  poison_t      [  DEPTH-1:0]              entry_poison;
-  logic         [  DEPTH-1:0]              issued_r;
-  logic         [  DEPTH-1:0]              killed;
-  logic         [  DEPTH-1:0]              poisoned;
-  logic         [  DEPTH-1:0]              done;
-  logic         [  DEPTH-1:0]              bad_free;
+  logic         [      DEPTH-1:0]              valid_r;
+  logic         [      DEPTH-1:0]              valid_nxt;
+  iq_fp_entry_t [      DEPTH-1:0]              entry_r;
+  logic         [      DEPTH-1:0][NUM_SRC-1:0] ready_r;
+  logic         [      DEPTH-1:0][NUM_SRC-1:0] ready_nxt;
+  poison_t      [      DEPTH-1:0][NUM_SRC-1:0] poison_r;
+  poison_t      [      DEPTH-1:0]              entry_poison;
+  logic         [      DEPTH-1:0]              issued_r;
+  logic         [      DEPTH-1:0]              killed;
+  logic         [      DEPTH-1:0]              poisoned;
+  logic         [      DEPTH-1:0]              done;
+  logic         [      DEPTH-1:0]              bad_free;
 
   // write
-  logic         [RENAME_W-1:0][  DEPTH-1:0] wr_lane;
-  logic         [  DEPTH-1:0]              wr_any;
-  iq_fp_entry_t [  BANKS-1:0]              bank_entry;
-  logic         [  BANKS-1:0][NUM_SRC-1:0] bank_ready;
-  poison_t      [  BANKS-1:0][NUM_SRC-1:0] bank_poison;
+  logic         [   RENAME_W-1:0][  DEPTH-1:0] wr_lane;
+  logic         [      DEPTH-1:0]              wr_any;
+  iq_fp_entry_t [      BANKS-1:0]              bank_entry;
+  logic         [      BANKS-1:0][NUM_SRC-1:0] bank_ready;
+  poison_t      [      BANKS-1:0][NUM_SRC-1:0] bank_poison;
 
   // select
-  logic         [  DEPTH-1:0]              src_ok;
-  logic         [  DEPTH-1:0]              head_ok;
-  logic         [  DEPTH-1:0]              can_issue;
-  logic         [  DEPTH-1:0]              is_fdiv;
-  logic         [NUM_SEL-1:0][  DEPTH-1:0] request;
-  logic         [NUM_SEL-1:0]              port_en;
-  logic         [NUM_SEL-1:0][  DEPTH-1:0] grant;
-  logic         [NUM_SEL-1:0][  DEPTH-1:0] sel_live;
-  logic         [NUM_SEL-1:0]              sel_valid;
-  poison_t      [NUM_SEL-1:0]              sel_poison;
-  logic         [  DEPTH-1:0]              sel_any;
-  logic         [  DEPTH-1:0]              sel_drop;
+  logic         [      DEPTH-1:0]              src_ok;
+  logic         [      DEPTH-1:0]              head_ok;
+  logic         [      DEPTH-1:0]              can_issue;
+  logic         [      DEPTH-1:0]              is_fdiv;
+  logic         [    NUM_SEL-1:0][  DEPTH-1:0] request;
+  logic         [    NUM_SEL-1:0]              port_en;
+  logic         [    NUM_SEL-1:0][  DEPTH-1:0] grant;
+  logic         [    NUM_SEL-1:0][  DEPTH-1:0] sel_live;
+  logic         [    NUM_SEL-1:0]              sel_valid;
+  poison_t      [    NUM_SEL-1:0]              sel_poison;
+  logic         [      DEPTH-1:0]              sel_any;
+  logic         [      DEPTH-1:0]              sel_drop;
 
   // payload read
-  logic         [NUM_SEL-1:0]              rd_valid_r;
-  logic         [NUM_SEL-1:0][  DEPTH-1:0] rd_grant_r;
-  poison_t      [NUM_SEL-1:0]              rd_poison_r;
-  iq_fp_entry_t [NUM_SEL-1:0]              rd_entry;
-  logic         [NUM_SEL-1:0]              rd_par_err;
-  logic         [NUM_SEL-1:0]              rd_killed;
-  logic         [NUM_SEL-1:0]              rd_poisoned;
-  logic         [NUM_SEL-1:0]              rd_pass;
+  logic         [    NUM_SEL-1:0]              rd_valid_r;
+  logic         [    NUM_SEL-1:0][  DEPTH-1:0] rd_grant_r;
+  poison_t      [    NUM_SEL-1:0]              rd_poison_r;
+  iq_fp_entry_t [    NUM_SEL-1:0]              rd_entry;
+  logic         [    NUM_SEL-1:0]              rd_par_err;
+  logic         [    NUM_SEL-1:0]              rd_killed;
+  logic         [    NUM_SEL-1:0]              rd_poisoned;
+  logic         [    NUM_SEL-1:0]              rd_pass;
 
   // issue packet
-  logic         [NUM_SEL-1:0]              pkt_valid_r;
-  iss_pkt_t     [NUM_SEL-1:0]              pkt_r;
-  logic         [NUM_SEL-1:0][  DEPTH-1:0] pkt_grant_r;
-  poison_t      [NUM_SEL-1:0]              pkt_poison_r;
-  logic         [NUM_SEL-1:0]              pkt_poisoned;
-  logic         [NUM_SEL-1:0]              cancel_r;
+  logic         [    NUM_SEL-1:0]              pkt_valid_r;
+  iss_pkt_t     [    NUM_SEL-1:0]              pkt_r;
+  logic         [    NUM_SEL-1:0][  DEPTH-1:0] pkt_grant_r;
+  poison_t      [    NUM_SEL-1:0]              pkt_poison_r;
+  logic         [    NUM_SEL-1:0]              pkt_poisoned;
+  logic         [    NUM_SEL-1:0]              cancel_r;
 
   // wakeup at issue plus one
-  logic         [NUM_SEL-1:0]              wake_valid_r;
-  ptag_t        [NUM_SEL-1:0]              wake_tag_r;
-  poison_t      [NUM_SEL-1:0]              wake_poison_r;
-  tid_t         [NUM_SEL-1:0]              wake_tid_r;
-  seq_t         [NUM_SEL-1:0]              wake_seq_r;
+  logic         [    NUM_SEL-1:0]              wake_valid_r;
+  ptag_t        [    NUM_SEL-1:0]              wake_tag_r;
+  poison_t      [    NUM_SEL-1:0]              wake_poison_r;
+  tid_t         [    NUM_SEL-1:0]              wake_tid_r;
+  seq_t         [    NUM_SEL-1:0]              wake_seq_r;
 
   // divide pipe
-  logic                                    div_busy_r;
-  logic                                    div_read_r;
-  logic                                    div_pkt_r;
-  logic                                    div_named_r;
-  tid_t                                    div_tid_r;
-  seq_t                                    div_seq_r;
-  logic                                    div_start;
-  logic                                    div_done;
+  logic                                        div_busy_r;
+  logic                                        div_read_r;
+  logic                                        div_pkt_r;
+  logic                                        div_named_r;
+  tid_t                                        div_tid_r;
+  seq_t                                        div_seq_r;
+  logic                                        div_start;
+  logic                                        div_done;
 
   // error report
-  logic                                    err_r;
-  logic         [    IDX_W:0]              err_index_r;
+  logic                                        err_r;
+  logic         [        IDX_W:0]              err_index_r;
 
   // counts
-  logic         [NUM_THREADS-1:0][CNT_W-1:0] thread_cnt_r;
-  logic         [NUM_THREADS-1:0][DEPTH-1:0] thread_nxt;
-  logic         [      CNT_W-1:0]            free_cnt;
+  logic         [NUM_THREADS-1:0][  CNT_W-1:0] thread_cnt_r;
+  logic         [NUM_THREADS-1:0][  DEPTH-1:0] thread_nxt;
+  logic         [      CNT_W-1:0]              free_cnt;
 
   // lane steering and write images
   wb_iq_fp_write u_write (
@@ -208,7 +208,7 @@ module wb_iq_fp
   // kill, execute-at-head and readiness per entry
   always_comb begin
     for (int e = 0; e < DEPTH; e++) begin
-      killed[e] = valid_r[e] && kill_hit(i_kill, entry_r[e].body.tid, entry_r[e].body.seq);
+      killed[e]  = valid_r[e] && kill_hit(i_kill, entry_r[e].body.tid, entry_r[e].body.seq);
       head_ok[e] = !entry_r[e].at_head;
       for (int t = 0; t < NUM_THREADS; t++) begin
         head_ok[e] |= (entry_r[e].body.tid == tid_t'(t)) && i_window_empty[t]
@@ -229,7 +229,7 @@ module wb_iq_fp
 
   always_comb begin
     for (int e = 0; e < DEPTH; e++) begin
-      can_issue[e] = valid_r[e] && !issued_r[e] && src_ok[e] && head_ok[e];
+      can_issue[e]  = valid_r[e] && !issued_r[e] && src_ok[e] && head_ok[e];
       request[0][e] = can_issue[e] && !is_fdiv[e];
       request[1][e] = can_issue[e];
     end
@@ -254,7 +254,7 @@ module wb_iq_fp
     sel_any  = '0;
     sel_drop = '0;
     for (int p = 0; p < NUM_SEL; p++) begin
-      sel_live[p] = grant[p] & ~killed & ~poisoned;
+      sel_live[p]  = grant[p] & ~killed & ~poisoned;
       sel_valid[p] = |sel_live[p];
       sel_any |= sel_live[p];
       sel_drop |= grant[p] & ~killed & poisoned;
@@ -326,8 +326,11 @@ module wb_iq_fp
     end else begin
       pkt_valid_r <= rd_pass;
       err_r <= |rd_par_err;
-      err_index_r <= rd_par_err[0] ? {1'b0, index_of(rd_grant_r[0])}
-                                   : {1'b1, index_of(rd_grant_r[1])};
+      err_index_r <= rd_par_err[0] ? {1'b0, index_of(
+          rd_grant_r[0]
+      )} : {1'b1, index_of(
+          rd_grant_r[1]
+      )};
     end
   end
 
@@ -341,7 +344,7 @@ module wb_iq_fp
 
   always_comb begin
     for (int p = 0; p < NUM_SEL; p++) begin
-      o_iss_valid[p] = i_rst_n && pkt_valid_r[p] && !kill_hit(i_kill, pkt_r[p].tid, pkt_r[p].seq);
+      o_iss_valid[p]  = i_rst_n && pkt_valid_r[p] && !kill_hit(i_kill, pkt_r[p].tid, pkt_r[p].seq);
       pkt_poisoned[p] = LOAD_SPEC_EN && o_iss_valid[p] && |(pkt_poison_r[p] & i_poison_kill);
     end
   end
@@ -514,8 +517,8 @@ module wb_iq_fp
           if (wr_any[e]) begin
             ready_nxt[e][s] = bank_ready[e/BANK_DEPTH][s];
           end else begin
-            ready_nxt[e][s] = ready_r[e][s] || !entry_r[e].body.src_valid[s]
-                              || wake_hit(i_wake, entry_r[e].body.src[s]);
+            ready_nxt[e][s] = ready_r[e][s] || !entry_r[e].body.src_valid[s] ||
+                wake_hit(i_wake, entry_r[e].body.src[s]);
           end
         end
       end

@@ -28,7 +28,7 @@ module wb_iq_fp_write
     output logic [   DEPTH-1:0]            o_wr_any,
 
     // one write bus per bank
-    output iq_fp_entry_t [BANKS-1:0]               o_bank_entry,
+    output iq_fp_entry_t [BANKS-1:0]              o_bank_entry,
     output logic         [BANKS-1:0][NUM_SRC-1:0] o_bank_ready,
     output poison_t      [BANKS-1:0][NUM_SRC-1:0] o_bank_poison,
 
@@ -60,16 +60,16 @@ module wb_iq_fp_write
   endfunction
 
   // bank state for this cycle's writes, taken from flops
-  logic    [BANKS-1:0][BANK_DEPTH-1:0] pick_r;
-  logic    [BANKS-1:0][    BANK_W-1:0] pos_r;
-  logic    [CNT_W-1:0]                 free_cnt_r;
+  logic    [   BANKS-1:0][BANK_DEPTH-1:0] pick_r;
+  logic    [   BANKS-1:0][    BANK_W-1:0] pos_r;
+  logic    [   CNT_W-1:0]                 free_cnt_r;
 
   // lane steering
-  logic    [RENAME_W-1:0][BANK_W-1:0] rank;
-  logic    [RENAME_W-1:0]             lane_go;
-  logic    [BANKS-1:0][RENAME_W-1:0]  bank_lane;
-  logic    [BANKS-1:0]                bank_we;
-  iq_uop_t [BANKS-1:0]                bank_uop;
+  logic    [RENAME_W-1:0][    BANK_W-1:0] rank;
+  logic    [RENAME_W-1:0]                 lane_go;
+  logic    [   BANKS-1:0][  RENAME_W-1:0] bank_lane;
+  logic    [   BANKS-1:0]                 bank_we;
+  iq_uop_t [   BANKS-1:0]                 bank_uop;
 
   // the n-th valid lane goes to the bank of rank n, a killed lane keeps its place
   always_comb begin
@@ -145,8 +145,8 @@ module wb_iq_fp_write
     end else begin : g_no_spec
       always_comb begin
         for (int s = 0; s < NUM_SRC; s++) begin
-          o_bank_ready[b][s] = !bank_uop[b].src_valid[s] || bank_uop[b].src_ready[s]
-                               || wake_hit(i_wake, bank_uop[b].src[s]);
+          o_bank_ready[b][s] = !bank_uop[b].src_valid[s] || bank_uop[b].src_ready[s] ||
+              wake_hit(i_wake, bank_uop[b].src[s]);
           o_bank_poison[b][s] = '0;
         end
       end
@@ -167,12 +167,12 @@ module wb_iq_fp_write
 
   // bank state for the next cycle. frees of this cycle are left out to keep the select path
   // out of these flops, which only makes the count low for one cycle.
-  logic [DEPTH-1:0]                     view;
-  logic [BANKS-1:0][BANK_CNT_W-1:0]     bank_free;
-  logic [BANKS-1:0][BANK_DEPTH-1:0]     pick_nxt;
-  logic [BANKS-1:0][    BANK_W-1:0]     pos_nxt;
-  logic [BANK_CNT_W-1:0]                min_free;
-  logic [CNT_W-1:0]                     free_cnt_nxt;
+  logic [     DEPTH-1:0]                 view;
+  logic [     BANKS-1:0][BANK_CNT_W-1:0] bank_free;
+  logic [     BANKS-1:0][BANK_DEPTH-1:0] pick_nxt;
+  logic [     BANKS-1:0][    BANK_W-1:0] pos_nxt;
+  logic [BANK_CNT_W-1:0]                 min_free;
+  logic [     CNT_W-1:0]                 free_cnt_nxt;
 
   always_comb begin
     view = i_valid | o_wr_any;
@@ -250,8 +250,9 @@ module wb_iq_fp_write
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank_chk
     a_pick_free :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      bank_we[b] |-> $onehot(pick_r[b]) && ((pick_r[b] & i_valid[b*BANK_DEPTH+:BANK_DEPTH]) == '0))
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) bank_we[b] |-> $onehot(
+        pick_r[b]
+    ) && ((pick_r[b] & i_valid[b*BANK_DEPTH+:BANK_DEPTH]) == '0))
     else $error("bank %0d writes without a free entry", b);
 
     a_one_lane :

@@ -72,12 +72,12 @@ module tb_iq_fp;
     logic [CTRL_W-1:0]  ctrl;
     logic [IMM_W-1:0]   imm;
     logic [NUM_SRC-1:0] src_valid;
-    ptag_t              src       [NUM_SRC];
+    ptag_t              src[NUM_SRC];
     logic               dst_valid;
     ptag_t              dst;
     bit                 at_head;
-    bit                 rdy       [NUM_SRC];
-    poison_t            poi       [NUM_SRC];
+    bit                 rdy[NUM_SRC];
+    poison_t            poi[NUM_SRC];
     bit                 live;
     bit                 issued;
     int                 cnt;
@@ -86,17 +86,17 @@ module tb_iq_fp;
   } muop_t;
 
   typedef struct {
-    int      id;
-    tid_t    tid;
-    seq_t    seq;
-    ptag_t   tag;
+    int    id;
+    tid_t  tid;
+    seq_t  seq;
+    ptag_t tag;
   } wake_exp_t;
 
   typedef struct {
-    int     cycle;
-    int     slot;
-    ptag_t  tag;
-    bit     load;
+    int    cycle;
+    int    slot;
+    ptag_t tag;
+    bit    load;
   } ext_ev_t;
 
   typedef struct {
@@ -114,53 +114,53 @@ module tb_iq_fp;
     seq_t  seq;
   } div_rpt_t;
 
-  muop_t     uops                   [int];
-  int        order                  [$];
-  int        next_id;
-  int        rd_id                  [2];
-  int        pkt_id                 [2];
-  bit        wake_due               [2];
-  wake_exp_t wake_exp               [2];
-  bit        cancel_due             [2];
-  bit        err_due;
+  muop_t           uops         [int];
+  int              order        [          $];
+  int              next_id;
+  int              rd_id        [          2];
+  int              pkt_id       [          2];
+  bit              wake_due     [          2];
+  wake_exp_t       wake_exp     [          2];
+  bit              cancel_due   [          2];
+  bit              err_due;
   logic      [7:0] err_index;
-  bit        div_busy;
-  int        div_id;
+  bit              div_busy;
+  int              div_id;
 
   // issue log for directed checks
-  int        issue_cycle            [int];
-  int        issue_port             [int];
-  int        issue_count            [int];
-  int        cancel_count;
-  int        issue_total;
-  int        wake_total;
-  int        err_total;
-  int        kill_total;
-  int        id_of_seq              [NUM_THREADS][int];
+  int              issue_cycle  [int];
+  int              issue_port   [int];
+  int              issue_count  [int];
+  int              cancel_count;
+  int              issue_total;
+  int              wake_total;
+  int              err_total;
+  int              kill_total;
+  int              id_of_seq    [NUM_THREADS] [int];
 
   // environment: tags, ready table, external producers, load reports, divide reports
-  int        tag_state              [NUM_TAGS];
-  int        tag_refs               [NUM_TAGS];
-  int        tag_events             [NUM_TAGS];
-  bit        tb_ready               [NUM_TAGS];
-  poison_t   tb_poison              [NUM_TAGS];
-  ext_ev_t   ext_q                  [$];
-  report_t   rpt_q                  [$];
-  div_rpt_t  div_q                  [$];
-  int        div_min;
-  int        div_max;
-  int        load_pct;
-  int        miss_pct;
-  bit        auto_refill;
-  int        tag_owner              [NUM_TAGS];
-  seq_t      next_seq               [NUM_THREADS];
+  int              tag_state    [   NUM_TAGS];
+  int              tag_refs     [   NUM_TAGS];
+  int              tag_events   [   NUM_TAGS];
+  bit              tb_ready     [   NUM_TAGS];
+  poison_t         tb_poison    [   NUM_TAGS];
+  ext_ev_t         ext_q        [          $];
+  report_t         rpt_q        [          $];
+  div_rpt_t        div_q        [          $];
+  int              div_min;
+  int              div_max;
+  int              load_pct;
+  int              miss_pct;
+  bit              auto_refill;
+  int              tag_owner    [   NUM_TAGS];
+  seq_t            next_seq     [NUM_THREADS];
 
-  int        cycle;
-  bit        checking;
-  int        errors;
-  int        test_errors;
-  int        passed;
-  int        failed;
+  int              cycle;
+  bit              checking;
+  int              errors;
+  int              test_errors;
+  int              passed;
+  int              failed;
 
   task automatic fail(string what);
     errors++;
@@ -304,10 +304,18 @@ module tb_iq_fp;
     for (int p = 0; p < 2; p++) begin
       exp_valid[p] = (pkt_id[p] >= 0) && !killed_now(uops[pkt_id[p]].tid, uops[pkt_id[p]].seq);
       if (iss_valid[p] != exp_valid[p]) begin
-        fail($sformatf("port FP%0d issue valid %0d, expected %0d%s", p, iss_valid[p], exp_valid[p],
-                       (pkt_id[p] >= 0) ? $sformatf(" (seq %0d)", uops[pkt_id[p]].seq) : ""));
+        fail($sformatf(
+             "port FP%0d issue valid %0d, expected %0d%s",
+             p,
+             iss_valid[p],
+             exp_valid[p],
+             (pkt_id[p] >= 0) ? $sformatf(
+                 " (seq %0d)", uops[pkt_id[p]].seq
+             ) : ""
+             ));
       end else if (exp_valid[p] && iss_pkt[p] != expected_pkt(pkt_id[p])) begin
-        fail($sformatf("port FP%0d packet %p, expected %p", p, iss_pkt[p], expected_pkt(pkt_id[p])));
+        fail($sformatf("port FP%0d packet %p, expected %p", p, iss_pkt[p], expected_pkt(pkt_id[p])
+             ));
       end
       if (iss_cancel[p] != cancel_due[p]) begin
         fail($sformatf("port FP%0d cancel %0d, expected %0d", p, iss_cancel[p], cancel_due[p]));
@@ -317,8 +325,13 @@ module tb_iq_fp;
         exp_poison = uops[wake_exp[p].id].live ? uop_poison(wake_exp[p].id) : '0;
         if (!fp_wake[p].valid || fp_wake[p].tag != wake_exp[p].tag
             || fp_wake[p].poison != exp_poison) begin
-          fail($sformatf("port FP%0d wakeup %p, expected tag %h poison %h", p, fp_wake[p],
-                         wake_exp[p].tag, exp_poison));
+          fail($sformatf(
+               "port FP%0d wakeup %p, expected tag %h poison %h",
+               p,
+               fp_wake[p],
+               wake_exp[p].tag,
+               exp_poison
+               ));
         end
       end else if (fp_wake[p].valid) begin
         fail($sformatf("port FP%0d unexpected wakeup of tag %h", p, fp_wake[p].tag));
@@ -327,7 +340,7 @@ module tb_iq_fp;
       if (exp_valid[p]) begin
         issue_total++;
         issue_cycle[pkt_id[p]] = cycle;
-        issue_port[pkt_id[p]] = p;
+        issue_port[pkt_id[p]]  = p;
         if (!issue_count.exists(pkt_id[p])) issue_count[pkt_id[p]] = 0;
         issue_count[pkt_id[p]]++;
       end
@@ -343,8 +356,8 @@ module tb_iq_fp;
       end
     end
     if (int'(free_cnt) > IQ_FP_DEPTH - live_count(-1)) begin
-      fail($sformatf("free count %0d above the %0d free entries", free_cnt,
-                     IQ_FP_DEPTH - live_count(-1)));
+      fail($sformatf(
+           "free count %0d above the %0d free entries", free_cnt, IQ_FP_DEPTH - live_count(-1)));
     end
 
     // select, oldest eligible first, FP0 never takes a divide
@@ -399,9 +412,9 @@ module tb_iq_fp;
       end else if (uops[id].cls == CL_FDIV) begin
         div_rpt_t r;
         r.cycle = cycle + rand_range(div_min, div_max);
-        r.tag = uops[id].dst;
-        r.tid = uops[id].tid;
-        r.seq = uops[id].seq;
+        r.tag   = uops[id].dst;
+        r.tid   = uops[id].tid;
+        r.seq   = uops[id].seq;
         div_q.push_back(r);
         tag_events[r.tag]++;
       end else if (uops[id].dst_valid) begin
@@ -425,7 +438,7 @@ module tb_iq_fp;
         rd_next[p] = id;
         if (uops[id].cls == CL_FDIV) begin
           div_busy = 1'b1;
-          div_id = id;
+          div_id   = id;
         end
       end
     end
@@ -514,7 +527,7 @@ module tb_iq_fp;
       r = tb_ready[t];
       p = tb_poison[t];
       update_source(r, p, ptag_t'(t));
-      tb_ready[t] = r;
+      tb_ready[t]  = r;
       tb_poison[t] = p;
       if (wake_hit(ptag_t'(t), p) && tag_state[t] == TAG_PENDING) tag_state[t] = TAG_READY;
     end
@@ -536,7 +549,7 @@ module tb_iq_fp;
       if (tag_state[t] == TAG_FREE) begin
         tag_state[t] = TAG_PENDING;
         tag_owner[t] = -1;
-        tb_ready[t] = 1'b0;
+        tb_ready[t]  = 1'b0;
         tb_poison[t] = '0;
         return ptag_t'(t);
       end
@@ -548,7 +561,9 @@ module tb_iq_fp;
     for (int t = 1; t < NUM_TAGS; t++) begin
       if (tag_refs[t] != 0 || tag_events[t] != 0) continue;
       if (tag_state[t] == TAG_DEAD || (tag_state[t] == TAG_READY && tb_ready[t]
-                                       && tb_poison[t] == '0 && $urandom_range(7) == 0)) begin
+                                       && tb_poison[t] == '0 && $urandom_range(
+              7
+          ) == 0)) begin
         tag_state[t] = TAG_FREE;
       end
     end
@@ -560,8 +575,8 @@ module tb_iq_fp;
     ev.cycle = cycle + delay;
     ev.tag = tag;
     ev.load = load;
-    ev.slot = load ? W_MEM0 + rand_range(0, NUM_MEM_PORTS - 1)
-                   : (tag[PREG_W] ? W_FILL : rand_range(W_ALU0, W_DIV));
+    ev.slot = load ? W_MEM0 +
+        rand_range(0, NUM_MEM_PORTS - 1) : (tag[PREG_W] ? W_FILL : rand_range(W_ALU0, W_DIV));
     ext_q.push_back(ev);
     tag_events[tag]++;
   endtask
@@ -676,11 +691,11 @@ module tb_iq_fp;
     div_id = -1;
     cancel_count = 0;
     for (int t = 0; t < NUM_TAGS; t++) begin
-      tag_state[t] = TAG_FREE;
-      tag_refs[t] = 0;
+      tag_state[t]  = TAG_FREE;
+      tag_refs[t]   = 0;
       tag_events[t] = 0;
-      tb_ready[t] = 1'b1;
-      tb_poison[t] = '0;
+      tb_ready[t]   = 1'b1;
+      tb_poison[t]  = '0;
     end
     tag_state[0] = TAG_READY;
     div_min = 4;
@@ -742,7 +757,7 @@ module tb_iq_fp;
       tag_owner[u.dst] = thread;
     end
     wr_valid[lane] = 1'b1;
-    wr_uop[lane] = u;
+    wr_uop[lane]   = u;
     return u.dst;
   endfunction
 
@@ -778,8 +793,8 @@ module tb_iq_fp;
       n++;
     end
     repeat (4) step();
-    if (order.size() != 0) fail($sformatf("%0d micro-ops still queued after %0d cycles",
-                                          order.size(), limit));
+    if (order.size() != 0)
+      fail($sformatf("%0d micro-ops still queued after %0d cycles", order.size(), limit));
     if (dut.valid_r != '0) fail($sformatf("queue not empty after drain, valid %h", dut.valid_r));
   endtask
 
@@ -810,8 +825,12 @@ module tb_iq_fp;
       if (!issue_cycle.exists(ids[i])) begin
         fail($sformatf("micro-op %0d never issued", i));
       end else if (issue_cycle[ids[i]] != issue_cycle[ids[0]] + i / 2) begin
-        fail($sformatf("micro-op %0d issued in cycle %0d, expected %0d", i, issue_cycle[ids[i]],
-                       issue_cycle[ids[0]] + i / 2));
+        fail($sformatf(
+             "micro-op %0d issued in cycle %0d, expected %0d",
+             i,
+             issue_cycle[ids[i]],
+             issue_cycle[ids[0]] + i / 2
+             ));
       end
     end
     end_test("age_order");
@@ -819,9 +838,9 @@ module tb_iq_fp;
 
   task automatic test_back_to_back();
     ptag_t tag;
-    seq_t first;
+    seq_t  first;
     start_test();
-    tag = ready_tag();
+    tag   = ready_tag();
     first = next_seq[0];
     for (int i = 0; i < 6; i++) begin
       tag = add_lane(0, 0, mk_req((i % 2) ? CL_FMISC : CL_FMA, 2, tag, ready_tag()));
@@ -834,8 +853,12 @@ module tb_iq_fp;
       a = id_of(0, first + seq_t'(i - 1));
       b = id_of(0, first + seq_t'(i));
       if (issue_cycle[b] - issue_cycle[a] != LAT_FMA) begin
-        fail($sformatf("dependent %0d issued %0d cycles after its producer, expected %0d", i,
-                       issue_cycle[b] - issue_cycle[a], LAT_FMA));
+        fail($sformatf(
+             "dependent %0d issued %0d cycles after its producer, expected %0d",
+             i,
+             issue_cycle[b] - issue_cycle[a],
+             LAT_FMA
+             ));
       end
     end
     end_test("back_to_back");
@@ -863,16 +886,20 @@ module tb_iq_fp;
     drain(200);
     div0 = id_of(0, s);
     div1 = id_of(0, s + seq_t'(1));
-    dep = id_of(0, s + seq_t'(2));
+    dep  = id_of(0, s + seq_t'(2));
     if (issue_port[div0] != 1 || issue_port[div1] != 1) fail("a divide issued on FP0");
     // report in issue + 10, the next divide two cycles later
     if (issue_cycle[div1] != issue_cycle[div0] + 12) begin
-      fail($sformatf("second divide issued %0d cycles after the first, expected 12",
-                     issue_cycle[div1] - issue_cycle[div0]));
+      fail($sformatf(
+           "second divide issued %0d cycles after the first, expected 12",
+           issue_cycle[div1] - issue_cycle[div0]
+           ));
     end
     if (issue_cycle[dep] != issue_cycle[div0] + 13) begin
-      fail($sformatf("divide dependent issued %0d cycles after the divide, expected 13",
-                     issue_cycle[dep] - issue_cycle[div0]));
+      fail($sformatf(
+           "divide dependent issued %0d cycles after the divide, expected 13",
+           issue_cycle[dep] - issue_cycle[div0]
+           ));
     end
     div_min = 4;
     div_max = 12;
@@ -890,7 +917,7 @@ module tb_iq_fp;
       seq_t s;
       gate = new_tag(1'b1);
       ext_producer(gate, 2, 1'b0);
-      s = next_seq[NUM_THREADS-1];
+      s   = next_seq[NUM_THREADS-1];
       tag = add_lane(0, NUM_THREADS - 1, mk_req(CL_FMA, 1, gate));
       void'(add_lane(1, NUM_THREADS - 1, mk_req(CL_FMA, 1, tag)));
       // the other thread keeps going
@@ -902,7 +929,7 @@ module tb_iq_fp;
       // gate wakes in the cycle after the write, select one cycle later
       repeat (1 + stage) step();
       kill[NUM_THREADS-1].valid = 1'b1;
-      kill[NUM_THREADS-1].seq = s;
+      kill[NUM_THREADS-1].seq   = s;
       step();
       drain(50);
       if (stage < 4 && issue_count.exists(victim)) begin
@@ -962,8 +989,8 @@ module tb_iq_fp;
     end
     drain(50);
     if (!issue_count.exists(id) || issue_count[id] != 3) begin
-      fail($sformatf("micro-op issued %0d times, expected 3",
-                     issue_count.exists(id) ? issue_count[id] : 0));
+      fail($sformatf(
+           "micro-op issued %0d times, expected 3", issue_count.exists(id) ? issue_count[id] : 0));
     end
     miss_pct = 30;
     auto_refill = 1'b1;
@@ -1020,7 +1047,7 @@ module tb_iq_fp;
   task automatic test_at_head();
     req_t r;
     seq_t s;
-    int id;
+    int   id;
     start_test();
     s = next_seq[0];
     r = mk_req(CL_FMISC, 1, ready_tag());
@@ -1058,8 +1085,8 @@ module tb_iq_fp;
       end
       step();
     end
-    if (written != IQ_FP_DEPTH) fail($sformatf("%0d entries written, expected %0d", written,
-                                               IQ_FP_DEPTH));
+    if (written != IQ_FP_DEPTH)
+      fail($sformatf("%0d entries written, expected %0d", written, IQ_FP_DEPTH));
     if (free_cnt != '0) fail($sformatf("free count %0d in a full queue", free_cnt));
     ext_producer(gate, 1, 1'b0);
     drain(100);
@@ -1084,22 +1111,25 @@ module tb_iq_fp;
       int thread;
       int lanes;
       thread = rand_range(0, NUM_THREADS - 1);
-      lanes = rand_range(0, RENAME_W);
+      lanes  = rand_range(0, RENAME_W);
       if (lanes > int'(free_cnt)) lanes = int'(free_cnt);
       for (int l = 0; l < lanes; l++) begin
         req_t r;
         int pick;
         ptag_t dst;
         pick = rand_range(0, 99);
-        r = mk_req(pick < 50 ? CL_FMA : pick < 75 ? CL_FMISC : pick < 88 ? CL_FDIV : CL_ALU,
-                   rand_range(0, NUM_SRC));
+        r = mk_req(
+            pick < 50 ? CL_FMA : pick < 75 ? CL_FMISC : pick < 88 ? CL_FDIV : CL_ALU,
+            rand_range(
+                0, NUM_SRC)
+        );
         if (r.cls == CL_FDIV && r.nsrc == 0) r.nsrc = 1;
         r.has_dst = (r.cls == CL_FDIV) || (rand_range(0, 9) != 0);
         for (int s = 0; s < r.nsrc; s++) begin
           int kind;
           kind = rand_range(0, 99);
           if (kind < 45 && recent[thread].size() > 0) begin
-            r.src[s] = recent[thread][rand_range(0, recent[thread].size() - 1)];
+            r.src[s] = recent[thread][rand_range(0, recent[thread].size()-1)];
           end
           if (kind < 45 && recent[thread].size() > 0 && tag_state[r.src[s]] != TAG_FREE
               && tag_state[r.src[s]] != TAG_DEAD && tag_owner[r.src[s]] == thread) begin
@@ -1153,8 +1183,9 @@ module tb_iq_fp;
       step();
     end
     drain(400);
-    $display("random seed %0d: %0d issued, %0d cancelled, %0d wakeups, %0d kills, %0d parity reports",
-             seed, issue_total, cancel_count, wake_total, kill_total, err_total);
+    $display(
+        "random seed %0d: %0d issued, %0d cancelled, %0d wakeups, %0d kills, %0d parity reports",
+        seed, issue_total, cancel_count, wake_total, kill_total, err_total);
     if (issue_total < cycles / 2 || wake_total == 0 || kill_total == 0
         || (LOAD_SPEC_EN && cancel_count == 0)) begin
       fail("random traffic too thin to exercise the queue");
