@@ -252,8 +252,8 @@ ports, and a dependent of such a micro-op issued in cycle *c* may issue in
    * - Poison broadcast that cancels it (``o_iss_cancel[7]`` in *c* + 1)
      - *c* + 3
 
-FP0 keeps issuing while FP1 is held. The cluster therefore never has two FP
-divides in flight and never has an FP1 packet in flight beside a divide.
+FP0 keeps issuing while FP1 is held. The cluster therefore never receives
+an FP1 packet while an FP divide is in flight.
 
 The cluster drops a cancelled packet completely: it reports no completion,
 branch resolution, LSU report or wakeup for it. Its register write does no
