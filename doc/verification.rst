@@ -178,6 +178,20 @@ Unit testbenches
        (``kill_stages``). Random traffic on two seeds with kills, misses,
        bank conflicts, MMIO loads, fences and stores, drained to an empty
        queue. Built for the full, one-thread and reduced builds.
+   * - ``tb_iq_fp``
+     - Compares every issue, cancel, FP wakeup, error report and thread
+       count with its own model of the FP scheduler, cycle by cycle. Age
+       order two a cycle, a chain of dependents four cycles apart, the
+       FDIV hold on FP1 up to two cycles after the report, a kill in each
+       stage, a load miss cancelling a dependent in each stage, backoff
+       after two cancels, a payload bit flip, execute-at-head gating, a
+       full queue, and random traffic of mixed classes with random tags in
+       unused source fields. Its environment models the ready table, the
+       load reports (hit, miss with refill or replay), the divide reports
+       and external producers on every slot. ``+FAULT=<name>`` breaks the
+       scheduler on purpose (``fdiv_busy``, ``no_cancel``, ``no_wake``,
+       ``no_kill_read``, ``no_parity``) to show that the checks catch it.
+
 
 Cover points
 ------------
@@ -219,6 +233,11 @@ The FP scheduler, single-micro-op retry, post-retire rollback, result-error
 retry, machine checks and the bit-flip campaign (T3, T4) are not built, so
 their tests are not written. Memory micro-ops are not yet run at the top
 level, because the LSU and store-buffer models are not written. Their rules are in
+The FP scheduler has its unit testbench, but no top-level test issues an
+FP micro-op yet. The memory scheduler, load-hit speculation and replay, post-retire
+rollback, result-error retry, machine checks and the bit-flip campaign
+(T3, T4) are not built, so their tests are not written. Their rules are in
+
 ``doc/microarchitecture.rst`` and their cases in ``doc/design_review.rst``.
 The RV64IM programs checked against an instruction-set simulator's commit
 log, coverage collection, formal proofs and the gate-level check are also

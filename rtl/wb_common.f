@@ -25,6 +25,8 @@ rtl/wb_iq_int.sv
 rtl/wb_iq_mem_write.sv
 rtl/wb_iq_mem.sv
 rtl/wb_replay.sv
+rtl/wb_iq_fp_write.sv
+rtl/wb_iq_fp.sv
 rtl/wb_commit.sv
 rtl/wb_recover.sv
 rtl/wb_ras.sv

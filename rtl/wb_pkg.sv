@@ -437,6 +437,13 @@ package wb_pkg;
   typedef logic [POISON_SLOT_W-1:0] poison_slot_t;
 
   // memory scheduler entry as written in D2
+  // floating-point scheduler
+  localparam int IQ_FP_BANKS = RENAME_W;
+  localparam int IQ_FP_BANK_DEPTH = IQ_FP_DEPTH / IQ_FP_BANKS;
+  localparam int IQ_FP_IDX_W = $clog2(IQ_FP_DEPTH);
+  localparam int P_FDIV = P_FP1;
+
+
   typedef struct packed {
     tid_t                tid;
     rob_idx_t            rob;
@@ -493,6 +500,14 @@ package wb_pkg;
                                                    | (NUM_WAKE'(1) << W_MEM1)
                                                    | (NUM_WAKE'(FP_EN) << W_FP0)
                                                    | (NUM_WAKE'(FP_EN) << W_FP1);
+
+  } iq_fp_body_t;
+
+  typedef struct packed {
+    iq_fp_body_t body;
+    logic        at_head;
+    logic        parity;
+  } iq_fp_entry_t;
 
 
   // wrapped sequence compare, a is older than b

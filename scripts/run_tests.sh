@@ -28,6 +28,9 @@ done
 for list in full one_thread reduced; do
   runs+=("unit_iq_mem $list all 1")
 done
+for list in full one_thread; do
+  runs+=("unit_iq_fp $list all 1")
+done
 if [[ -f dv/tb/tests.txt ]]; then
   while read -r list test seed; do
     [[ -z "${list:-}" || "$list" == \#* ]] && continue
@@ -50,6 +53,8 @@ for image in "${!images[@]}"; do
     unit_freelist) build tb_freelist "$list" dv/unit/freelist/tb.f "$image" & ;;
     unit_ras) build tb_ras "$list" dv/unit/ras/tb.f "$image" & ;;
     unit_iq_mem) build tb_iq_mem "$list" dv/unit/iq_mem/tb.f "$image" & ;;
+    unit_iq_fp) build tb_iq_fp "$list" dv/unit/iq_fp/tb.f "$image" & ;;
+
     tb) build tb_top "$list" dv/tb/tb.f "$image" & ;;
   esac
   pids+=($!)
@@ -68,6 +73,8 @@ for r in "${runs[@]}"; do
     unit_freelist) bin=$out/$image/Vtb_freelist ;;
     unit_ras) bin=$out/$image/Vtb_ras ;;
     unit_iq_mem) bin=$out/$image/Vtb_iq_mem ;;
+    unit_iq_fp) bin=$out/$image/Vtb_iq_fp ;;
+
     tb) bin=$out/$image/Vtb_top ;;
   esac
   name="$kind/$list/$test/$seed"
