@@ -489,6 +489,7 @@ package wb_pkg;
       default:  return '1;
     endcase
   endfunction
+
   // ready table and integer scheduler
   localparam int INT_SRC_MAX = 2;
   localparam int IQ_INT_BANKS = 4;
@@ -501,6 +502,23 @@ package wb_pkg;
                                                    | (NUM_WAKE'(FP_EN) << W_FP0)
                                                    | (NUM_WAKE'(FP_EN) << W_FP1);
 
+  // floating-point scheduler
+  localparam int IQ_FP_BANKS = RENAME_W;
+  localparam int IQ_FP_BANK_DEPTH = IQ_FP_DEPTH / IQ_FP_BANKS;
+  localparam int IQ_FP_IDX_W = $clog2(IQ_FP_DEPTH);
+  localparam int P_FDIV = P_FP1;
+
+  typedef struct packed {
+    tid_t                tid;
+    rob_idx_t            rob;
+    seq_t                seq;
+    uop_class_e          cls;
+    logic [CTRL_W-1:0]   ctrl;
+    logic [IMM_W-1:0]    imm;
+    logic [NUM_SRC-1:0]  src_valid;
+    ptag_t [NUM_SRC-1:0] src;
+    logic                dst_valid;
+    ptag_t               dst;
   } iq_fp_body_t;
 
   typedef struct packed {
@@ -508,7 +526,6 @@ package wb_pkg;
     logic        at_head;
     logic        parity;
   } iq_fp_entry_t;
-
 
   // wrapped sequence compare, a is older than b
   function automatic logic seq_older(seq_t a, seq_t b);
