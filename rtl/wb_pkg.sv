@@ -437,13 +437,6 @@ package wb_pkg;
   typedef logic [POISON_SLOT_W-1:0] poison_slot_t;
 
   // memory scheduler entry as written in D2
-  // floating-point scheduler
-  localparam int IQ_FP_BANKS = RENAME_W;
-  localparam int IQ_FP_BANK_DEPTH = IQ_FP_DEPTH / IQ_FP_BANKS;
-  localparam int IQ_FP_IDX_W = $clog2(IQ_FP_DEPTH);
-  localparam int P_FDIV = P_FP1;
-
-
   typedef struct packed {
     tid_t                tid;
     rob_idx_t            rob;
