@@ -1,6 +1,8 @@
++incdir+dv/tb
 dv/tb/wb_tb_pkg.sv
 dv/tb/tb_frontend.sv
 dv/tb/tb_cluster.sv
+dv/tb/tb_lsu.sv
 dv/tb/tb_trap.sv
 dv/tb/tb_store_check.sv
 dv/tb/tb_apb.sv

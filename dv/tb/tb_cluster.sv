@@ -73,6 +73,17 @@ module tb_cluster
   seq_t mul_seq;
   longint mul_cycle;
 
+  // memory, FP and cancel state
+  string src_bad[NUM_PORTS];
+  wake_ev_t fwakes[$];
+  logic fdiv_live;
+  tid_t fdiv_tid;
+  seq_t fdiv_seq;
+  longint fdiv_busy_until;
+  ptag_t fcmap[NUM_THREADS][32];
+  harden_ev_t fharden_q[NUM_THREADS][$];
+  longint ld_hit_cyc[NUM_PTAGS];
+
   assign o_cluster_err = 1'b0;
 
   function automatic string pkt_str(int port, iss_pkt_t pkt);
@@ -118,6 +129,31 @@ module tb_cluster
       div_live = 1'b0;
     if (mul_live && mul_tid == tid && (all_younger ? seq_killed(mul_seq, seq) : mul_seq == seq))
       mul_live = 1'b0;
+
+    // FP divide
+    for (int i = fwakes.size() - 1; i >= 0; i--) begin
+      if (fwakes[i].tid == tid && (all_younger ? seq_killed(fwakes[i].seq, seq) : fwakes[i].seq == seq))
+        fwakes.delete(i);
+    end
+    if (fdiv_live && fdiv_tid == tid && (all_younger ? seq_killed(fdiv_seq, seq) : fdiv_seq == seq))
+      fdiv_live = 1'b0;
+  endfunction
+
+  function automatic logic src_used(iss_pkt_t pkt, int s);
+    if (pkt.cls == CL_STORE && pkt.part == PART_STA) return s == 0;
+    if (pkt.cls == CL_STORE && pkt.part == PART_STD) return s == 1;
+    return 1'b1;
+  endfunction
+
+  // at the head with the thread's window empty
+  function automatic void check_at_head(int port, iss_pkt_t pkt, string what);
+    if (env.lost_sync[pkt.tid]) return;
+    env.check(i_st_rel_seq[pkt.tid] == env.refm[pkt.tid].last_seq,
+              $sformatf("%s issued with window open (H %0d, R %0d), %s", what,
+                        i_st_rel_seq[pkt.tid], env.refm[pkt.tid].last_seq, pkt_str(port, pkt)));
+    env.check(env.refm[pkt.tid].cur.n > 0 && env.refm[pkt.tid].next_uop().cls == pkt.cls,
+              $sformatf("%s issued while the head is class %0d, %s", what,
+                        env.refm[pkt.tid].next_uop().cls, pkt_str(port, pkt)));
   endfunction
 
   task automatic reset_state();
@@ -137,6 +173,14 @@ module tb_cluster
     last_valid = '0;
     div_live = 1'b0;
     mul_live = 1'b0;
+    fwakes.delete();
+    fdiv_live = 1'b0;
+    for (int p = 0; p < NUM_PORTS; p++) src_bad[p] = "";
+    for (int i = 0; i < NUM_PTAGS; i++) ld_hit_cyc[i] = -1;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      fharden_q[t].delete();
+      for (int i = 0; i < 32; i++) fcmap[t][i] = ptag_t'((1 << PREG_W) + 32 * t + i);
+    end
     o_cmpl_valid <= '0;
     o_cmpl <= '0;
     o_vwake_valid <= '0;
@@ -144,6 +188,22 @@ module tb_cluster
     o_br_valid <= 1'b0;
     o_br <= '0;
   endtask
+
+  // first use of a load hit's value, and the wakeup rule without load-hit speculation
+  function automatic void load_use(int port, iss_pkt_t pkt, int s);
+    longint born;
+    born = ld_hit_cyc[pkt.src[s]];
+    if (born < 0) return;
+    if (!LOAD_SPEC_EN)
+      env.check(cyc >= born + LSU_RPT_LAT + 3,
+                $sformatf("load hit of cycle %0d woke a dependent issued %0d cycles later without load-hit speculation, %s",
+                          born, cyc - born, pkt_str(port, pkt)));
+    if (env.ld_use_record) begin
+      env.ld_use_cycle.push_back(cyc);
+      env.ld_use_delta.push_back(int'(cyc - born));
+    end
+    ld_hit_cyc[pkt.src[s]] = -1;
+  endfunction
 
   task automatic issue(int port, iss_pkt_t pkt);
     tb_result_t res;
@@ -153,27 +213,44 @@ module tb_cluster
     logic [XLEN-1:0] val[2];
     longint done;
     tid_t tid;
+    logic [XLEN-1:0] val3;
+    logic [XLEN-1:0] addr;
+    lsu_kind_e kind;
+    logic mmio;
+    logic fills;
+    longint fill_due;
+    logic port_cmpl;
+    fflags_t flags;
     tid = pkt.tid;
+    kind = LSU_HIT;
+    mmio = 1'b0;
+    fills = 1'b0;
+    fill_due = NEVER;
+    port_cmpl = 1'b1;
+    flags = '0;
 
     if (!FP_EN && port >= P_FP0) env.fail($sformatf("FP port issue in a build without FP, %s",
                                                    pkt_str(port, pkt)));
     if (!port_ok(port, pkt.cls)) env.fail($sformatf("class %0d issued on %s", pkt.cls,
                                                     pkt_str(port, pkt)));
 
-    // every source must be ready at this cycle
+    // every source must be ready at this cycle, judged in the next cycle because a cancel may follow
+    src_bad[port] = "";
     for (int s = 0; s < NUM_SRC; s++) begin
-      if (pkt.src_valid[s]) begin
+      if (pkt.src_valid[s] && src_used(pkt, s)) begin
         if (ready_at[pkt.src[s]] == NEVER)
-          env.fail($sformatf("source %0d tag %h has no live producer at issue, %s", s, pkt.src[s],
-                             pkt_str(port, pkt)));
+          src_bad[port] = $sformatf("source %0d tag %h has no live producer at issue, %s", s,
+                                    pkt.src[s], pkt_str(port, pkt));
         else if (ready_at[pkt.src[s]] > cyc)
-          env.fail($sformatf("source %0d tag %h ready in cycle %0d, issued %0d cycles early, %s",
-                             s, pkt.src[s], ready_at[pkt.src[s]], ready_at[pkt.src[s]] - cyc,
-                             pkt_str(port, pkt)));
+          src_bad[port] = $sformatf("source %0d tag %h ready in cycle %0d, issued %0d cycles early, %s",
+                                    s, pkt.src[s], ready_at[pkt.src[s]],
+                                    ready_at[pkt.src[s]] - cyc, pkt_str(port, pkt));
         else env.pass();
+        load_use(port, pkt, s);
       end
     end
     for (int s = 0; s < 2; s++) val[s] = pkt.src_valid[s] ? env.regfile[pkt.src[s]] : '0;
+    val3 = pkt.src_valid[2] ? env.regfile[pkt.src[2]] : '0;
 
     // port ALU/MUL/DIV rules
     if (port == P_ALUMD) begin
@@ -204,6 +281,45 @@ module tb_cluster
       env.fail($sformatf("testbench would report an exception off ALU/BR, %s", pkt_str(port, pkt)));
     if (pkt.cls == CL_CSR && !res.exc) csr[tid] = res.csr_new;
 
+    // memory micro-ops
+    if (class_is_mem(pkt.cls) && (port == P_MEM0 || port == P_MEM1)) begin
+      addr = mem_addr(val[0], pkt.imm);
+      case (pkt.cls)
+        CL_LOAD: begin
+          env.mem.issue_load(port, pkt, addr, cyc, kind, mmio, fills, res.value, fill_due);
+          port_cmpl = (kind == LSU_HIT) && !mmio;
+          if (mmio && fills) check_at_head(port, pkt, "MMIO load");
+        end
+        CL_STORE: begin
+          if (pkt.part == PART_WHOLE)
+            env.fail($sformatf("store issued whole, not as address and data, %s",
+                               pkt_str(port, pkt)));
+          env.mem.issue_store_half(port, pkt, (pkt.part == PART_STD) ? val[1] : addr, cyc);
+        end
+        default: begin
+          env.mem.fences++;
+          check_at_head(port, pkt, "fence");
+        end
+      endcase
+    end
+
+    // FP micro-ops
+    if (uop_on_fp_port(pkt.cls) && port >= P_FP0) begin
+      res.value = exec_fp(pkt.cls, pkt.ctrl, val[0], val[1], val3);
+      flags = fp_flags(pkt.cls, pkt.ctrl, pkt.imm, res.value);
+      env.fp_count++;
+      if (env.fp_record) begin
+        env.fp_iss_cycle.push_back(cyc);
+        env.fp_iss_class.push_back(pkt.cls);
+        env.fp_iss_tid.push_back(int'(tid));
+      end
+      if (pkt.cls == CL_FDIV && fdiv_live && cyc < fdiv_busy_until)
+        env.fail($sformatf("FP divide issued %0d cycles before the previous one frees FP1, %s",
+                           fdiv_busy_until - cyc, pkt_str(port, pkt)));
+    end
+    if (pkt.dst_valid) ld_hit_cyc[pkt.dst] = (pkt.cls == CL_LOAD && kind == LSU_HIT && !mmio) ?
+        cyc : -1;
+
     if (pkt.dst_valid) begin
       if (!pkt.dst[PTAG_W-1] && pkt.dst[PREG_W-1:0] < 32 * NUM_THREADS &&
           pkt.dst[4:0] == 5'd0)
@@ -221,6 +337,31 @@ module tb_cluster
         mul_seq = pkt.seq;
         mul_cycle = cyc;
         env.mul_count++;
+      end
+      CL_LOAD: begin
+        done = cyc + LAT_LOAD;
+        if (pkt.dst_valid)
+          ready_at[pkt.dst] = (kind == LSU_HIT && !mmio) ? cyc + LAT_LOAD : fills ? fill_due : NEVER;
+      end
+      CL_STORE: done = cyc + 3;
+      CL_FENCE: done = cyc + 1;
+      CL_FMA, CL_FMISC: begin
+        done = cyc + LAT_FMA;
+        if (pkt.dst_valid) ready_at[pkt.dst] = cyc + LAT_FMA;
+      end
+      CL_FDIV: begin
+        wk.due = cyc + $urandom_range(env.div_min, env.div_max);
+        wk.tid = tid;
+        wk.seq = pkt.seq;
+        wk.tag = pkt.dst;
+        fwakes.push_back(wk);
+        if (pkt.dst_valid) ready_at[pkt.dst] = wk.due + 3;
+        done = wk.due + 1;
+        fdiv_live = 1'b1;
+        fdiv_tid = tid;
+        fdiv_seq = pkt.seq;
+        fdiv_busy_until = wk.due + 2;
+        env.fdiv_count++;
       end
       CL_DIV: begin
         wk.due = cyc + $urandom_range(env.div_min, env.div_max);
@@ -254,6 +395,8 @@ module tb_cluster
     ev.cmpl.exc = res.exc;
     ev.cmpl.cause = res.cause;
     ev.cmpl.tval = res.exc ? res.tval : '0;
+    ev.cmpl.fflags = flags;
+    ev.cmpl.fflags_wr = uop_on_fp_port(pkt.cls) && fp_flags_replace(pkt.cls, pkt.ctrl);
     ev.is_br = (pkt.cls == CL_BR);
     ev.br = '0;
     ev.br.tid = tid;
@@ -261,7 +404,7 @@ module tb_cluster
     ev.br.seq = pkt.seq;
     ev.br.mispredict = (res.taken != pkt.ctrl[CTRL_PRED]);
     ev.br.target = res.next_pc;
-    pending[port].push_back(ev);
+    if (port_cmpl) pending[port].push_back(ev);
 
     fl.tid = tid;
     fl.seq = pkt.seq;
@@ -288,6 +431,10 @@ module tb_cluster
             harden_q[t].push_back('{seq: lane.seq, prev: cmap[t][lane.dst_arch]});
             cmap[t][lane.dst_arch] = lane.dst_tag;
           end
+          if (lane.dst_valid && lane.dst_fp) begin
+            fharden_q[t].push_back('{seq: lane.seq, prev: fcmap[t][lane.dst_arch]});
+            fcmap[t][lane.dst_arch] = lane.dst_tag;
+          end
         end
       end
 
@@ -296,6 +443,10 @@ module tb_cluster
         while (harden_q[t].size() > 0 && !seq_older(i_rt_harden[t], harden_q[t][0].seq)) begin
           ready_at[harden_q[t][0].prev] = NEVER;
           void'(harden_q[t].pop_front());
+        end
+        while (fharden_q[t].size() > 0 && !seq_older(i_rt_harden[t], fharden_q[t][0].seq)) begin
+          ready_at[fharden_q[t][0].prev] = NEVER;
+          void'(fharden_q[t].pop_front());
         end
       end
 
@@ -308,6 +459,26 @@ module tb_cluster
           else drop_uop(last_pkt[p].tid, last_pkt[p].seq, 1'b0);
         end
       end
+
+      // memory side of kills and cancels, then the verdict on last cycle's sources
+      for (int t = 0; t < NUM_THREADS; t++)
+        if (i_kill[t].valid) env.mem.kill(tid_t'(t), i_kill[t].seq);
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (!last_valid[p]) continue;
+        if (i_iss_cancel[p]) env.mem.cancel(p, last_pkt[p], cyc - 1);
+        if (covered(last_pkt[p].tid, last_pkt[p].seq)) continue;
+        if (i_iss_cancel[p]) begin
+          env.cancels++;
+          if (src_bad[p] != "") env.cancels_justified++;
+          else if (env.cancel_strict)
+            env.fail($sformatf("cancel of a packet whose sources were all available, %s",
+                               pkt_str(p, last_pkt[p])));
+          if (!LOAD_SPEC_EN)
+            env.fail($sformatf("cancel in a build without load-hit speculation, %s",
+                               pkt_str(p, last_pkt[p])));
+        end else if (src_bad[p] != "") env.fail({src_bad[p], ", and it was not cancelled"});
+      end
+      env.mem.confirm(cyc);
 
       // new issues, dropping those covered by this cycle's kill
       for (int p = 0; p < NUM_PORTS; p++) begin
@@ -353,9 +524,21 @@ module tb_cluster
           pick = i;
         end
       end
-      o_vwake_valid <= {1'b0, pick >= 0};
-      o_vwake_tag <= {ptag_t'(0), (pick >= 0) ? wakes[pick].tag : ptag_t'(0)};
+      o_vwake_valid[0] <= pick >= 0;
+      o_vwake_tag[0] <= (pick >= 0) ? wakes[pick].tag : ptag_t'(0);
       if (pick >= 0) wakes.delete(pick);
+
+      // FP divide wakeup
+      pick = -1;
+      for (int i = 0; i < fwakes.size(); i++) begin
+        if (fwakes[i].due == cyc + 1) begin
+          if (pick >= 0) env.fail("two FP divide wakeups in one cycle");
+          pick = i;
+        end
+      end
+      o_vwake_valid[1] <= pick >= 0;
+      o_vwake_tag[1] <= (pick >= 0) ? fwakes[pick].tag : ptag_t'(0);
+      if (pick >= 0) fwakes.delete(pick);
     end
     cyc++;
   end

@@ -12,7 +12,8 @@ module tb_store_check
   input  logic     [RETIRE_W-1:0]           i_rt_valid,
   input  tid_t                              i_rt_tid,
   input  rt_lane_t [RETIRE_W-1:0]           i_rt_lane,
-  input  logic     [NUM_THREADS-1:0]        i_rt_rollback
+  input  logic     [NUM_THREADS-1:0]        i_rt_rollback,
+  input  kill_t    [NUM_THREADS-1:0]        i_kill
 );
 
   typedef struct {
@@ -26,9 +27,77 @@ module tb_store_check
   logic first_cycle;
   longint cyc = 0;
   int errors;
+  int drain_gap;
 
   function automatic logic covers(seq_t h, seq_t s);
     return !seq_older(h, s);
+  endfunction
+
+  // a retired micro-op leaves the executed loads, and a store is marked for release
+  function automatic void store_retire(tid_t tid, seq_t seq);
+    logic [SEQ_W:0] k;
+    for (int i = env.mem.ldq.size() - 1; i >= 0; i--)
+      if (env.mem.ldq[i].tid == tid && env.mem.ldq[i].seq == seq) env.mem.ldq.delete(i);
+    foreach (env.mem.stq[i]) begin
+      if (env.mem.stq[i].tid == tid && env.mem.stq[i].seq == seq) begin
+        env.check(env.mem.stq[i].sta && env.mem.stq[i].std,
+                  $sformatf("thread %0d store seq %0d retired with address %0d and data %0d done",
+                            tid, seq, env.mem.stq[i].sta, env.mem.stq[i].std));
+        env.mem.stq[i].retired = 1'b1;
+        env.mem.stq[i].retire_cycle = cyc - 1;
+        env.mem.stq[i].order = env.mem.retire_order[tid]++;
+      end
+    end
+    k = {tid, seq};
+    if (env.mem.mmio_state.exists(k)) begin
+      env.check(env.mem.mmio_performs.exists(k) && env.mem.mmio_performs[k] == 1,
+                $sformatf("thread %0d MMIO load seq %0d retired after %0d performs", tid, seq,
+                          env.mem.mmio_performs.exists(k) ? env.mem.mmio_performs[k] : 0));
+      env.mem.mmio_state.delete(k);
+      if (env.mem.mmio_performs.exists(k)) env.mem.mmio_performs.delete(k);
+    end
+  endfunction
+
+  // latch the released bit in the first cycle that H covers the store, oldest first
+  function automatic void store_release(tid_t tid, seq_t h);
+    int pick;
+    forever begin
+      pick = -1;
+      foreach (env.mem.stq[i]) begin
+        if (env.mem.stq[i].tid == tid && covers(h, env.mem.stq[i].seq) &&
+            (pick < 0 || seq_older(env.mem.stq[i].seq, env.mem.stq[pick].seq)))
+          pick = i;
+      end
+      if (pick < 0) break;
+      if (!env.mem.stq[pick].retired)
+        env.fail($sformatf("thread %0d store seq %0d released by H %0d before it retired", tid,
+                           env.mem.stq[pick].seq, h));
+      else
+        env.check(cyc >= env.mem.stq[pick].retire_cycle + HARDEN_DELAY + 1,
+                  $sformatf("thread %0d store seq %0d retired in cycle %0d released in cycle %0d",
+                            tid, env.mem.stq[pick].seq, env.mem.stq[pick].retire_cycle, cyc));
+      env.mem.released++;
+      env.mem.drain_q.push_back(env.mem.stq[pick]);
+      env.mem.stq.delete(pick);
+    end
+  endfunction
+
+  // released stores reach memory in order, one every cycle or two
+  function automatic void store_drain();
+    st_entry_t e;
+    if (env.mem.drain_q.size() == 0) return;
+    if (drain_gap > 0) begin
+      drain_gap--;
+      return;
+    end
+    drain_gap = $urandom_range(0, 1);
+    e = env.mem.drain_q.pop_front();
+    env.check(e.order > env.mem.last_drained[e.tid],
+              $sformatf("thread %0d store seq %0d, retired as store %0d, reached memory after store %0d",
+                        e.tid, e.seq, e.order, env.mem.last_drained[e.tid]));
+    env.mem.last_drained[e.tid] = e.order;
+    env.mem.mem[{e.tid, e.addr}] = e.data;
+    env.mem.drained++;
   endfunction
 
   always @(posedge i_clk) begin
@@ -40,6 +109,7 @@ module tb_store_check
         last_retired[t] = '1;
       end
       first_cycle = 1'b1;
+      drain_gap = 0;
     end else begin
       // the trace reports what retired in the previous cycle
       for (int l = 0; l < RETIRE_W; l++) begin
@@ -79,6 +149,14 @@ module tb_store_check
         end
         hard_prev[t] = h;
       end
+
+      // store buffer
+      for (int l = 0; l < RETIRE_W; l++)
+        if (i_rt_valid[l] && int'(i_rt_tid) < NUM_THREADS) store_retire(i_rt_tid, i_rt_lane[l].seq);
+      for (int t = 0; t < NUM_THREADS; t++) store_release(tid_t'(t), i_st_rel_seq[t]);
+      for (int t = 0; t < NUM_THREADS; t++)
+        if (i_kill[t].valid) env.mem.kill_stores(tid_t'(t), i_kill[t].seq);
+      store_drain();
       first_cycle = 1'b0;
     end
     cyc++;

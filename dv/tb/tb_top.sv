@@ -66,14 +66,6 @@ module tb_top;
   initial i_clk = 1'b0;
   always #1.3 i_clk = ~i_clk;
 
-  // no loads or stores yet, so the lsu is quiet
-  assign i_lsu_rpt_valid = '0;
-  assign i_lsu_rpt = '0;
-  assign i_lsu_ordv_valid = 1'b0;
-  assign i_lsu_ordv = '0;
-  assign i_lsu_fill_valid = 1'b0;
-  assign i_lsu_fill = '0;
-
   wb_top u_dut (
     .i_clk             (i_clk),
     .i_rst_n           (i_rst_n),
@@ -160,6 +152,18 @@ module tb_top;
     .o_br          (i_br)
   );
 
+  tb_lsu u_lsu (
+    .i_clk            (i_clk),
+    .i_rst_n          (i_rst_n),
+    .i_kill           (o_kill),
+    .o_lsu_rpt_valid  (i_lsu_rpt_valid),
+    .o_lsu_rpt        (i_lsu_rpt),
+    .o_lsu_ordv_valid (i_lsu_ordv_valid),
+    .o_lsu_ordv       (i_lsu_ordv),
+    .o_lsu_fill_valid (i_lsu_fill_valid),
+    .o_lsu_fill       (i_lsu_fill)
+  );
+
   tb_trap u_trap (
     .i_clk            (i_clk),
     .i_rst_n          (i_rst_n),
@@ -181,7 +185,8 @@ module tb_top;
     .i_rt_valid     (o_rt_valid),
     .i_rt_tid       (o_rt_tid),
     .i_rt_lane      (o_rt_lane),
-    .i_rt_rollback  (o_rt_rollback)
+    .i_rt_rollback  (o_rt_rollback),
+    .i_kill         (o_kill)
   );
 
   tb_apb u_apb (
@@ -215,6 +220,7 @@ module tb_top;
   int design_errors = 0;
   int stall_run[NUM_THREADS] = '{default: 0};
   longint stall_end[NUM_THREADS] = '{default: -100};
+  fflags_t fflags_prev[NUM_THREADS];
 
 
   function automatic logic any_valid_out();
@@ -255,6 +261,7 @@ module tb_top;
       t2_pending = '0;
       last_retire_cycle = cyc;
       for (int i = 0; i < NUM_THREADS; i++) harden_prev[i] = '1;
+      for (int i = 0; i < NUM_THREADS; i++) fflags_prev[i] = '0;
     end else begin
       // decode handshake
       ready_threads = 0;
@@ -280,7 +287,8 @@ module tb_top;
           for (int l = 0; l < RETIRE_W; l++) begin
             if (o_rt_valid[l]) begin
               got = o_rt_lane[l].dst_valid ? env.regfile[o_rt_lane[l].dst_tag] : '0;
-              if (env.refm[t].cur.n > 0 && env.refm[t].next_uop().nonretry) begin
+              if (env.refm[t].cur.n > 0 &&
+                  (env.refm[t].next_uop().nonretry || env.refm[t].next_is_mmio())) begin
                 env.check(harden_prev[t] == env.refm[t].last_seq,
                           $sformatf("thread %0d nonretry seq %0d retired with its window open (H %0d R %0d)",
                                     t, o_rt_lane[l].seq, harden_prev[t], env.refm[t].last_seq));
@@ -294,9 +302,6 @@ module tb_top;
                 env.note($sformatf("thread %0d left program order, its later retires are not checked",
                                    t));
               end
-              env.check(o_rt_lane[l].fflags == '0,
-                        $sformatf("thread %0d seq %0d fflags %b", t, o_rt_lane[l].seq,
-                                  o_rt_lane[l].fflags));
               env.retired[t]++;
             end
           end
@@ -306,11 +311,23 @@ module tb_top;
         end
       end
 
+      // committed FP flags, from the trace cycle or the one after
+      for (int i = 0; i < NUM_THREADS; i++) begin
+        if (!env.lost_sync[i] && o_fflags[i] != env.refm[i].fflags) begin
+          if (o_fflags[i] == fflags_prev[i]) env.fflags_lag++;
+          else
+            env.fail($sformatf("thread %0d o_fflags %b, expected %b", i, o_fflags[i],
+                               env.refm[i].fflags));
+        end
+        fflags_prev[i] = env.refm[i].fflags;
+      end
+
       // kills, and the kill due for last cycle's mispredict
       for (int i = 0; i < NUM_THREADS; i++) begin
         if (o_kill[i].valid) begin
           env.kills++;
-          env.check(o_kill[i].reason inside {KR_MISPREDICT, KR_EXCEPTION, KR_INTERRUPT},
+          env.check(o_kill[i].reason inside {KR_MISPREDICT, KR_EXCEPTION, KR_INTERRUPT} ||
+                    (o_kill[i].reason == KR_ORDER && env.order_kills_ok),
                     $sformatf("thread %0d kill reason %0d with no error or load in flight", i,
                               o_kill[i].reason));
           if (env.verbose)
@@ -368,7 +385,7 @@ module tb_top;
         t2_start[i_br.tid] = cyc;
       end
 
-      env.check(o_rt_rollback == '0 && o_rt_ckstop == '0,
+      env.check((o_rt_rollback == '0 || env.rollback_ok) && o_rt_ckstop == '0,
                 $sformatf("rollback %b or check-stop %b with no error injected", o_rt_rollback,
                           o_rt_ckstop));
 
@@ -1119,6 +1136,73 @@ module tb_top;
     for (int t = 0; t < NUM_THREADS; t++) expect_retired(t, 300);
   endtask
 
+  // memory monitors: cancels met by kills, cancelled branches, ordering-violation flushes
+  typedef struct {
+    longint cyc;
+    tid_t tid;
+    seq_t seq;
+  } cancel_rec_t;
+  cancel_rec_t recent_cancels[$];
+  logic [NUM_PORTS-1:0] mon_iss_valid;
+  iss_pkt_t mon_iss_pkt[NUM_PORTS];
+  longint cancel_then_kill;
+  longint cancel_br;
+  longint cancel_load;
+  longint order_kills[NUM_THREADS];
+  longint order_windows;
+  longint order_windows_other_ran;
+  longint order_window_end;
+  logic order_window_ran;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      recent_cancels.delete();
+      mon_iss_valid = '0;
+      order_window_end = -1;
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (o_iss_cancel[p] && mon_iss_valid[p]) begin
+          recent_cancels.push_back('{cyc: cyc, tid: mon_iss_pkt[p].tid, seq: mon_iss_pkt[p].seq});
+          if (mon_iss_pkt[p].cls == CL_BR) cancel_br++;
+          if (mon_iss_pkt[p].cls == CL_LOAD) cancel_load++;
+        end
+      end
+      while (recent_cancels.size() > 0 && recent_cancels[0].cyc < cyc - 3)
+        void'(recent_cancels.pop_front());
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (!o_kill[t].valid) continue;
+        for (int i = recent_cancels.size() - 1; i >= 0; i--) begin
+          if (recent_cancels[i].tid == tid_t'(t) &&
+              seq_killed(recent_cancels[i].seq, o_kill[t].seq)) begin
+            cancel_then_kill++;
+            recent_cancels.delete(i);
+          end
+        end
+        if (o_kill[t].reason == KR_ORDER) begin
+          order_kills[t]++;
+          if (t == 0 && NUM_THREADS > 1) begin
+            if (order_window_end >= 0) begin
+              order_windows++;
+              order_windows_other_ran += order_window_ran;
+            end
+            order_window_end = cyc + 12;
+            order_window_ran = 1'b0;
+          end
+        end
+      end
+      if (NUM_THREADS > 1 && order_window_end >= cyc && (o_dec_ready[NUM_THREADS-1] &
+                                                         i_dec_valid[NUM_THREADS-1]) != '0)
+        order_window_ran = 1'b1;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        mon_iss_valid[p] = o_iss_valid[p];
+        mon_iss_pkt[p] = o_iss_pkt[p];
+      end
+    end
+  end
+
+  `include "tests_mem.svh"
+  `include "tests_fp.svh"
+
   initial begin
     string name;
     i_rst_n = 1'b0;
@@ -1150,6 +1234,23 @@ module tb_top;
       "cap_stress": test_cap_stress();
       "fp_illegal": test_fp_illegal();
       "starve_guard": test_starve_guard();
+      "mem_cancel": test_mem_cancel();
+      "mem_miss_squash": test_mem_miss_squash();
+      "mem_miss_branch": test_mem_miss_branch();
+      "mem_replay_storm": test_mem_replay_storm();
+      "mem_mmio_head": test_mem_mmio_head();
+      "mem_mmio_once": test_mem_mmio_once();
+      "mem_ordv": test_mem_ordv();
+      "mem_store_rollback": test_mem_store_rollback();
+      "mem_rand": test_mem_rand();
+      "mem_nospec_wake": test_mem_nospec_wake();
+      "fp_fma_chain": test_fp_fma_chain();
+      "fp_div_pipe": test_fp_div_pipe();
+      "fp_mixed_groups": test_fp_mixed_groups();
+      "fp_ldst": test_fp_ldst();
+      "fp_mispredict": test_fp_mispredict();
+      "fp_exhaust": test_fp_exhaust();
+      "fp_rand": test_fp_rand();
       default: env.fail($sformatf("unknown test %s", name));
     endcase
     end_test();

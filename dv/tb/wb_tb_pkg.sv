@@ -29,6 +29,34 @@ package wb_tb_pkg;
   localparam logic [3:0] OP_CSRRW = 4'd0;
   localparam logic [3:0] OP_EXC = 4'd1;
 
+  // memory and FP operations
+  localparam logic [3:0] OP_LD = 4'd0;
+  localparam logic [3:0] OP_SD = 4'd0;
+  localparam logic [3:0] OP_FENCE = 4'd0;
+
+  localparam logic [3:0] OP_FMADD = 4'd0;
+  localparam logic [3:0] OP_FADD = 4'd1;
+  localparam logic [3:0] OP_FMUL = 4'd2;
+  localparam logic [3:0] OP_FMSUB = 4'd3;
+
+  localparam logic [3:0] OP_FCVT_IF = 4'd0;
+  localparam logic [3:0] OP_FCVT_FI = 4'd1;
+  localparam logic [3:0] OP_FMV_FX = 4'd2;
+  localparam logic [3:0] OP_FMV_XF = 4'd3;
+  localparam logic [3:0] OP_FSFLAGS = 4'd4;
+
+  localparam logic [3:0] OP_FDIV = 4'd0;
+  localparam logic [3:0] OP_FSQRT = 4'd1;
+
+  // mixes with memory micro-ops keep x28 as the MMIO base, x29 as the address mask and x30 as the address
+  localparam int MMIO_REG = 28;
+  localparam int MASK_REG = 29;
+  localparam int ADDR_REG = 30;
+
+  // loads from this page are MMIO, reads of a per-thread device counter
+  localparam logic [63:0] MMIO_BASE = 64'h0000_0000_4000_0000;
+  localparam int MMIO_PAGE_W = 12;
+
   // ctrl[9:4] is the cause of OP_EXC, ctrl[11] the front end's taken prediction
   localparam int CTRL_CAUSE_LSB = 4;
   localparam int CTRL_PRED = 11;
@@ -143,6 +171,85 @@ package wb_tb_pkg;
       default: r.value = '0;
     endcase
     return r;
+  endfunction
+
+  // FP results are the testbench's own 64-bit arithmetic, not IEEE
+  function automatic logic [XLEN-1:0] exec_fp(uop_class_e cls, logic [CTRL_W-1:0] ctrl,
+                                              logic [XLEN-1:0] a, logic [XLEN-1:0] b,
+                                              logic [XLEN-1:0] c);
+    logic [3:0] op;
+    logic [XLEN-1:0] root;
+    op = ctrl[3:0];
+    case (cls)
+      CL_FMA: begin
+        case (op)
+          OP_FMADD: return a * b + c;
+          OP_FADD: return a + b;
+          OP_FMUL: return a * b;
+          default: return a * b - c;
+        endcase
+      end
+      CL_FMISC: begin
+        case (op)
+          OP_FCVT_IF: return {a[31:0], a[63:32]};
+          OP_FCVT_FI: return a ^ 64'h5555_0000_aaaa_0000;
+          OP_FMV_FX, OP_FMV_XF: return a;
+          default: return '0;
+        endcase
+      end
+      CL_FDIV: begin
+        if (op == OP_FSQRT) begin
+          root = '0;
+          for (int i = 31; i >= 0; i--)
+            if ((root | (64'd1 << i)) * (root | (64'd1 << i)) <= {32'd0, a[63:32]})
+              root |= 64'd1 << i;
+          return root ^ {32'd0, a[31:0]};
+        end
+        return (b == '0) ? '1 : a / b;
+      end
+      default: return '0;
+    endcase
+  endfunction
+
+  // each flag is set for about one result in eight
+  function automatic fflags_t fp_flags(uop_class_e cls, logic [CTRL_W-1:0] ctrl,
+                                       logic [IMM_W-1:0] imm, logic [XLEN-1:0] value);
+    fflags_t f;
+    if (cls == CL_FMISC && ctrl[3:0] == OP_FSFLAGS) return imm[FFLAGS_W-1:0];
+    if (cls == CL_FMISC && (ctrl[3:0] == OP_FMV_FX || ctrl[3:0] == OP_FMV_XF)) return '0;
+    for (int i = 0; i < FFLAGS_W; i++) f[i] = &value[7*i+:3];
+    return f;
+  endfunction
+
+  function automatic logic fp_flags_replace(uop_class_e cls, logic [CTRL_W-1:0] ctrl);
+    return cls == CL_FMISC && ctrl[3:0] == OP_FSFLAGS;
+  endfunction
+
+  function automatic logic uop_on_fp_port(uop_class_e cls);
+    return cls == CL_FMA || cls == CL_FMISC || cls == CL_FDIV;
+  endfunction
+
+  function automatic logic [XLEN-1:0] mem_addr(logic [XLEN-1:0] base, logic [IMM_W-1:0] imm);
+    return (base + sext_imm(imm)) & ~64'h7;
+  endfunction
+
+  function automatic logic is_mmio(logic [XLEN-1:0] addr);
+    return (addr >> MMIO_PAGE_W) == (MMIO_BASE >> MMIO_PAGE_W);
+  endfunction
+
+  // contents of a doubleword that no store has written
+  function automatic logic [XLEN-1:0] mem_init(int tid, logic [XLEN-1:0] addr);
+    logic [XLEN-1:0] v;
+    v = (addr + 64'h1234_5678_9abc_def1 * longint'(tid + 3)) * 64'h9e37_79b9_7f4a_7c15;
+    return v ^ (v >> 31);
+  endfunction
+
+  function automatic logic [XLEN-1:0] mmio_value(int tid, int count);
+    return 64'hd000_0000_0000_0000 | (longint'(tid) << 40) | longint'(count);
+  endfunction
+
+  function automatic logic [XLEN-1:0] fp_init_value(int tid, int idx);
+    return init_value(tid, idx + 64) ^ 64'h0f0f_0000_0000_0f0f;
   endfunction
 
   function automatic vaddr_t handler_pc(trap_t tr);
@@ -412,6 +519,170 @@ package wb_tb_pkg;
       end
       if (close_loop) jump_to(start);
     endfunction
+    // memory and FP micro-ops
+    function void ld(int rd, int base, int imm, bit fp = 1'b0);
+      dec_uop_t u;
+      u = mk(CL_LOAD, OP_LD, rd, base, -1, imm);
+      u.dst.fp = fp;
+      add1(u);
+    endfunction
+
+    function void st(int base, int data, int imm, bit fp = 1'b0);
+      dec_uop_t u;
+      u = mk(CL_STORE, OP_SD, -1, base, data, imm);
+      u.src[1].fp = fp;
+      add1(u);
+    endfunction
+
+    function void fence();
+      dec_uop_t u;
+      u = mk(CL_FENCE, OP_FENCE, -1, -1, -1, 0);
+      u.nonretry = 1'b1;
+      add1(u);
+    endfunction
+
+    // every operand in the FP file
+    function void fop(uop_class_e cls, logic [3:0] op, int fd, int fa, int fb, int fc = -1);
+      dec_uop_t u;
+      u = mk(cls, op, fd, fa, fb, 0);
+      u.dst.fp = 1'b1;
+      u.src[0].fp = 1'b1;
+      u.src[1].fp = 1'b1;
+      if (fc >= 0) begin
+        u.src[2].valid = 1'b1;
+        u.src[2].fp = 1'b1;
+        u.src[2].idx = areg_t'(fc);
+      end
+      add1(u);
+    endfunction
+
+    // conversions and moves between the files
+    function void fcvt(logic [3:0] op, int rd, int rs);
+      dec_uop_t u;
+      u = mk(CL_FMISC, op, rd, rs, -1, 0);
+      u.src[0].fp = (op == OP_FCVT_FI || op == OP_FMV_XF);
+      u.dst.fp = !u.src[0].fp;
+      add1(u);
+    endfunction
+
+    function void fsflags(int flags);
+      add1(mk(CL_FMISC, OP_FSFLAGS, -1, -1, -1, flags));
+    endfunction
+
+    // one instruction whose micro-ops cross between the files
+    function void fp_multi();
+      tb_inst_t inst;
+      int rd;
+      int fd;
+      inst.n = 3;
+      inst.hint = HINT_RANDOM;
+      inst.uop = '0;
+      rd = rand_reg();
+      fd = rand_freg();
+      inst.uop[0] = mk(CL_ALU, OP_ADDI, rd, rand_reg(), -1, $urandom());
+      inst.uop[1] = mk(CL_FMISC, OP_FCVT_IF, fd, rd, -1, 0);
+      inst.uop[1].dst.fp = 1'b1;
+      inst.uop[2] = mk(CL_FMA, OP_FMADD, rand_freg(), fd, rand_freg(), 0);
+      inst.uop[2].dst.fp = 1'b1;
+      inst.uop[2].src[0].fp = 1'b1;
+      inst.uop[2].src[1].fp = 1'b1;
+      inst.uop[2].src[2] = '{valid: 1'b1, fp: 1'b1, idx: areg_t'(fd)};
+      p.insts.push_back(inst);
+    endfunction
+
+    function void mem_setup();
+      num_dst_regs = 27;
+      li(MMIO_REG, int'(MMIO_BASE));
+      li(MASK_REG, 32'h1f8);
+    endfunction
+
+    function int rand_freg();
+      return $urandom_range(0, 31);
+    endfunction
+
+    // a doubleword in a 1 KiB region, so that loads meet older stores
+    function void hot_addr(output int base, output int imm);
+      imm = 8 * $urandom_range(0, 31);
+      if ($urandom_range(0, 2) == 0) begin
+        base = 0;
+        imm += 512;
+      end else begin
+        alu(OP_AND, ADDR_REG, rand_reg(), MASK_REG);
+        base = ADDR_REG;
+      end
+    endfunction
+
+    function void rand_load(bit fp_ok);
+      int base;
+      int imm;
+      hot_addr(base, imm);
+      if (fp_ok && $urandom_range(0, 3) == 0) ld(rand_freg(), base, imm, 1'b1);
+      else ld(rand_reg(), base, imm);
+    endfunction
+
+    function void rand_store(bit fp_ok);
+      int base;
+      int imm;
+      hot_addr(base, imm);
+      if (fp_ok && $urandom_range(0, 3) == 0) st(base, rand_freg(), imm, 1'b1);
+      else st(base, rand_reg(), imm);
+    endfunction
+
+    function void mmio_load();
+      ld(rand_reg(), MMIO_REG, 8 * $urandom_range(0, 3));
+    endfunction
+
+    function void rand_fp(int div_pct = 5);
+      int pick;
+      pick = $urandom_range(0, 99);
+      if (pick < div_pct)
+        fop(CL_FDIV, logic'($urandom_range(0, 1)) ? OP_FSQRT : OP_FDIV, rand_freg(), rand_freg(),
+            rand_freg());
+      else if (pick < 50) fop(CL_FMA, OP_FMADD, rand_freg(), rand_freg(), rand_freg(), rand_freg());
+      else if (pick < 60) fop(CL_FMA, OP_FMSUB, rand_freg(), rand_freg(), rand_freg(), rand_freg());
+      else if (pick < 70) fop(CL_FMA, OP_FADD, rand_freg(), rand_freg(), rand_freg());
+      else if (pick < 78) fop(CL_FMA, OP_FMUL, rand_freg(), rand_freg(), rand_freg());
+      else if (pick < 83) fcvt(OP_FCVT_IF, rand_freg(), rand_reg());
+      else if (pick < 88) fcvt(OP_FCVT_FI, rand_reg(), rand_freg());
+      else if (pick < 92) fcvt(OP_FMV_FX, rand_freg(), rand_reg());
+      else if (pick < 97) fcvt(OP_FMV_XF, rand_reg(), rand_freg());
+      else fsflags($urandom_range(0, 31));
+    endfunction
+
+    // integer mix of gen_random without loops, interleaved with memory and FP micro-ops
+    function void gen_mixed(int n, gen_weights_t w, int ld_w, int st_w, int fence_w, int mmio_w,
+                            int fp_w, bit close_loop = 1'b1);
+      int start;
+      int total;
+      int pick;
+      int end_idx;
+      start = here();
+      end_idx = start + n;
+      total = w.alu + w.mul + w.div + w.br + w.multi + w.nop + w.csr + w.exc + ld_w + st_w +
+          fence_w + mmio_w + fp_w;
+      while (here() < end_idx) begin
+        pick = $urandom_range(0, total - 1);
+        if ((pick -= ld_w) < 0) rand_load(FP_EN && fp_w > 0);
+        else if ((pick -= st_w) < 0) rand_store(FP_EN && fp_w > 0);
+        else if ((pick -= fence_w) < 0) fence();
+        else if ((pick -= mmio_w) < 0) mmio_load();
+        else if ((pick -= fp_w) < 0) rand_fp();
+        else if ((pick -= w.alu) < 0) rand_alu();
+        else if ((pick -= w.mul) < 0) mul(rand_reg(), rand_reg(), rand_reg());
+        else if ((pick -= w.div) < 0) div(rand_reg(), rand_reg(), rand_reg());
+        else if ((pick -= w.br) < 0) begin
+          int offset;
+          offset = $urandom_range(1, 8);
+          if (here() + offset > end_idx) offset = end_idx - here();
+          if (offset < 1) offset = 1;
+          br(4'($urandom_range(0, 3)), rand_reg(), rand_reg(), offset, HINT_RANDOM);
+        end else if ((pick -= w.multi) < 0) multi($urandom_range(2, 4));
+        else if ((pick -= w.nop) < 0) nop();
+        else if ((pick -= w.csr) < 0) csr(rand_reg(), rand_reg(), $urandom());
+        else exc_op($urandom_range(4, 7), rand_reg(), $urandom());
+      end
+      if (close_loop) jump_to(start);
+    endfunction
   endclass
 
   // per-thread architectural executor of the micro-op stream
@@ -423,6 +694,15 @@ package wb_tb_pkg;
       int areg;
       logic [XLEN-1:0] old_value;
       logic [XLEN-1:0] old_csr;
+      // FP register, memory, MMIO and flag state
+      int fareg;
+      logic [XLEN-1:0] old_fvalue;
+      bit store;
+      logic [XLEN-1:0] addr;
+      bit old_mem_valid;
+      logic [XLEN-1:0] old_mem;
+      int old_mmio;
+      fflags_t old_fflags;
     } undo_t;
 
     int tid;
@@ -440,6 +720,19 @@ package wb_tb_pkg;
     longint traps;
     undo_t undo[$];
 
+    // FP registers, memory and flags
+    logic [XLEN-1:0] fregs[32];
+    logic [XLEN-1:0] mem[logic [XLEN-1:0]];
+    int mmio_count;
+    fflags_t fflags;
+    fflags_t res_flags[4];
+    logic [XLEN-1:0] res_addr[4];
+    logic [XLEN-1:0] res_data[4];
+    longint loads;
+    longint stores;
+    longint mmio_loads;
+    longint fp_retired;
+
     function new(int tid, wb_program prog);
       this.tid = tid;
       this.prog = prog;
@@ -449,6 +742,14 @@ package wb_tb_pkg;
     function void reset();
       for (int i = 0; i < 32; i++) regs[i] = init_value(tid, i);
       csr = 64'h100 * longint'(tid + 1);
+      for (int i = 0; i < 32; i++) fregs[i] = fp_init_value(tid, i);
+      mem.delete();
+      mmio_count = 0;
+      fflags = '0;
+      loads = 0;
+      stores = 0;
+      mmio_loads = 0;
+      fp_retired = 0;
       pc = prog.base;
       uidx = 0;
       last_seq = '1;
@@ -463,18 +764,41 @@ package wb_tb_pkg;
       return scratch[s.idx];
     endfunction
 
+    function logic [XLEN-1:0] rd_op(logic [XLEN-1:0] scratch[32], logic [XLEN-1:0] fscratch[32],
+                                    aop_t s);
+      if (s.valid && s.fp) return fscratch[s.idx];
+      return rd_reg(scratch, s);
+    endfunction
+
+    function logic [XLEN-1:0] mem_read(logic [XLEN-1:0] addr);
+      return mem.exists(addr) ? mem[addr] : mem_init(tid, addr);
+    endfunction
+
     // run the whole instruction on a scratch copy to find its results and first exception
     function void load_inst();
       logic [XLEN-1:0] scratch[32];
+      logic [XLEN-1:0] fscratch[32];
       logic [XLEN-1:0] scsr;
+      logic [XLEN-1:0] a;
+      logic [XLEN-1:0] b;
+      logic [XLEN-1:0] c;
+      int mmio_next;
       dec_uop_t u;
       cur = prog.fetch(pc);
       exc_uop = -1;
       inst_next_pc = pc + 39'd4;
       scratch = regs;
+      fscratch = fregs;
       scsr = csr;
+      mmio_next = mmio_count;
       for (int k = 0; k < cur.n; k++) begin
         u = cur.uop[k];
+        res_flags[k] = '0;
+        res_addr[k] = '0;
+        res_data[k] = '0;
+        a = rd_op(scratch, fscratch, u.src[0]);
+        b = rd_op(scratch, fscratch, u.src[1]);
+        c = rd_op(scratch, fscratch, u.src[2]);
         if (u.exc) begin
           res[k] = '0;
           res[k].exc = 1'b1;
@@ -484,15 +808,29 @@ package wb_tb_pkg;
           res[k] = '0;
           res[k].exc = 1'b1;
           res[k].cause = CAUSE_ILLEGAL;
+        end else if (class_is_mem(u.cls)) begin
+          res[k] = '0;
+          res[k].next_pc = pc + 39'd4;
+          res_addr[k] = mem_addr(a, u.imm);
+          res_data[k] = b;
+          if (u.cls == CL_LOAD) begin
+            if (is_mmio(res_addr[k])) res[k].value = mmio_value(tid, mmio_next++);
+            else res[k].value = mem_read(res_addr[k]);
+          end
+        end else if (uop_on_fp_port(u.cls)) begin
+          res[k] = '0;
+          res[k].next_pc = pc + 39'd4;
+          res[k].value = exec_fp(u.cls, u.ctrl, a, b, c);
+          res_flags[k] = fp_flags(u.cls, u.ctrl, u.imm, res[k].value);
         end else begin
-          res[k] = exec_uop(u.cls, u.ctrl, u.imm, pc, rd_reg(scratch, u.src[0]),
-                            rd_reg(scratch, u.src[1]), scsr);
+          res[k] = exec_uop(u.cls, u.ctrl, u.imm, pc, a, b, scsr);
         end
         if (res[k].exc) begin
           exc_uop = k;
           break;
         end
         if (uop_has_dst(u) && !u.dst.fp) scratch[u.dst.idx] = res[k].value;
+        if (uop_has_dst(u) && u.dst.fp) fscratch[u.dst.idx] = res[k].value;
         if (u.cls == CL_CSR) scsr = res[k].csr_new;
         if (u.cls == CL_BR) inst_next_pc = res[k].next_pc;
       end
@@ -548,10 +886,17 @@ package wb_tb_pkg;
       entry.areg = (uop_has_dst(u) && !u.dst.fp) ? int'(u.dst.idx) : -1;
       entry.old_value = (entry.areg > 0) ? regs[entry.areg] : '0;
       entry.old_csr = csr;
+      entry = save_mem_fp(u, entry);
       undo.push_back(entry);
       if (undo.size() > 4 * SHADOW_DEPTH) void'(undo.pop_front());
       if (entry.areg > 0) regs[entry.areg] = res[uidx].value;
       if (u.cls == CL_CSR) csr = res[uidx].csr_new;
+
+      // FP registers, flags and memory
+      if (msg == "" && lane.fflags != expected_flags(u))
+        msg = $sformatf("seq %0d pc %h fflags %b, expected %b", lane.seq, lane.pc, lane.fflags,
+                        expected_flags(u));
+      commit_mem_fp(u);
       last_seq = lane.seq;
       retired++;
       uidx++;
@@ -561,6 +906,56 @@ package wb_tb_pkg;
         load_inst();
       end
       return msg;
+    endfunction
+
+    function bit next_is_mmio();
+      return cur.uop[uidx].cls == CL_LOAD && exc_uop < 0 && is_mmio(res_addr[uidx]);
+    endfunction
+
+    function fflags_t expected_flags(dec_uop_t u);
+      return (FP_EN && uop_on_fp_port(u.cls)) ? res_flags[uidx] : '0;
+    endfunction
+
+    function undo_t save_mem_fp(dec_uop_t u, undo_t entry);
+      entry.fareg = (uop_has_dst(u) && u.dst.fp) ? int'(u.dst.idx) : -1;
+      entry.old_fvalue = (entry.fareg >= 0) ? fregs[entry.fareg] : '0;
+      entry.store = (u.cls == CL_STORE);
+      entry.addr = res_addr[uidx];
+      entry.old_mem_valid = mem.exists(res_addr[uidx]);
+      entry.old_mem = entry.old_mem_valid ? mem[res_addr[uidx]] : '0;
+      entry.old_mmio = mmio_count;
+      entry.old_fflags = fflags;
+      return entry;
+    endfunction
+
+    function void commit_mem_fp(dec_uop_t u);
+      if (uop_has_dst(u) && u.dst.fp) fregs[u.dst.idx] = res[uidx].value;
+      if (u.cls == CL_STORE) begin
+        mem[res_addr[uidx]] = res_data[uidx];
+        stores++;
+      end
+      if (u.cls == CL_LOAD) begin
+        loads++;
+        if (is_mmio(res_addr[uidx])) begin
+          mmio_count++;
+          mmio_loads++;
+        end
+      end
+      if (FP_EN && uop_on_fp_port(u.cls)) begin
+        fp_retired++;
+        if (fp_flags_replace(u.cls, u.ctrl)) fflags = res_flags[uidx];
+        else fflags |= res_flags[uidx];
+      end
+    endfunction
+
+    function void undo_mem_fp(undo_t entry);
+      if (entry.fareg >= 0) fregs[entry.fareg] = entry.old_fvalue;
+      if (entry.store) begin
+        if (entry.old_mem_valid) mem[entry.addr] = entry.old_mem;
+        else mem.delete(entry.addr);
+      end
+      mmio_count = entry.old_mmio;
+      fflags = entry.old_fflags;
     endfunction
 
     function string check_trap(trap_t tr, logic irq_pending, cause_t irq_cause);
@@ -596,6 +991,7 @@ package wb_tb_pkg;
       while (undo.size() > 0 && !seq_older(undo[$].seq, seq)) begin
         entry = undo.pop_back();
         if (entry.areg > 0) regs[entry.areg] = entry.old_value;
+        undo_mem_fp(entry);
         csr = entry.old_csr;
         pc = entry.pc;
         uidx = entry.uidx;
@@ -613,6 +1009,323 @@ package wb_tb_pkg;
     endfunction
   endclass
 
+  // load-store unit and store buffer state, shared by tb_cluster, tb_lsu and tb_store_check
+  typedef struct {
+    tid_t tid;
+    seq_t seq;
+    logic [XLEN-1:0] addr;
+    logic [XLEN-1:0] data;
+    bit sta;
+    bit std;
+    bit retired;
+    longint retire_cycle;
+    longint order;
+  } st_entry_t;
+
+  typedef struct {
+    tid_t tid;
+    seq_t seq;
+    rob_idx_t rob;
+    logic [XLEN-1:0] addr;
+    longint cyc;
+    int port;
+  } ld_entry_t;
+
+  typedef struct {
+    longint due;
+    longint iss;
+    int port;
+    lsu_rpt_t rpt;
+  } rpt_ev_t;
+
+  typedef struct {
+    longint due;
+    longint iss;
+    int port;
+    lsu_fill_t fill;
+  } fill_ev_t;
+
+  typedef struct {
+    longint due;
+    uop_ref_t load;
+  } ordv_ev_t;
+
+  // a store half or an MMIO access, applied once its cancel cycle has passed
+  typedef struct {
+    longint iss;
+    int port;
+    iss_pkt_t pkt;
+    logic [XLEN-1:0] value;
+  } half_ev_t;
+
+  class wb_mem_model;
+    logic [XLEN-1:0] mem[logic [XLEN:0]];
+    st_entry_t stq[$];
+    st_entry_t drain_q[$];
+    ld_entry_t ldq[$];
+    rpt_ev_t rpt_q[$];
+    fill_ev_t fill_q[$];
+    ordv_ev_t ordv_q[$];
+    half_ev_t halves[$];
+    int mmio_ctr[NUM_THREADS];
+    int mmio_state[logic [SEQ_W:0]];
+    int mmio_performs[logic [SEQ_W:0]];
+    longint retire_order[NUM_THREADS];
+    longint last_drained[NUM_THREADS];
+
+    // knobs
+    int miss_pct;
+    int bank_pct;
+    int fill_min = 4;
+    int fill_max = 40;
+    bit ordv_en = 1'b1;
+
+    // statistics
+    longint loads;
+    longint hits;
+    longint misses;
+    longint banks;
+    longint mmio_first;
+    longint mmio_perform;
+    longint ordv_found;
+    longint ordv_sent;
+    longint store_halves;
+    longint forwards;
+    longint released;
+    longint drained;
+    longint store_kills;
+    longint fences;
+    longint fills_killed;
+
+    function void reset();
+      mem.delete();
+      stq.delete();
+      drain_q.delete();
+      ldq.delete();
+      rpt_q.delete();
+      fill_q.delete();
+      ordv_q.delete();
+      halves.delete();
+      mmio_state.delete();
+      mmio_performs.delete();
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        mmio_ctr[t] = 0;
+        retire_order[t] = 0;
+        last_drained[t] = -1;
+      end
+    endfunction
+
+    function logic [SEQ_W:0] key(tid_t tid, seq_t seq);
+      return {tid, seq};
+    endfunction
+
+    function logic [XLEN-1:0] mem_read(tid_t tid, logic [XLEN-1:0] addr);
+      return mem.exists({tid, addr}) ? mem[{tid, addr}] : mem_init(int'(tid), addr);
+    endfunction
+
+    // youngest older store with both halves done, then released stores, then memory
+    function logic [XLEN-1:0] load_value(tid_t tid, seq_t seq, logic [XLEN-1:0] addr);
+      int pick;
+      pick = -1;
+      for (int i = 0; i < stq.size(); i++) begin
+        if (stq[i].tid == tid && stq[i].sta && stq[i].std && stq[i].addr == addr &&
+            seq_older(stq[i].seq, seq) && (pick < 0 || seq_older(stq[pick].seq, stq[i].seq)))
+          pick = i;
+      end
+      if (pick >= 0) begin
+        forwards++;
+        return stq[pick].data;
+      end
+      for (int i = drain_q.size() - 1; i >= 0; i--) begin
+        if (drain_q[i].tid == tid && drain_q[i].addr == addr) begin
+          forwards++;
+          return drain_q[i].data;
+        end
+      end
+      return mem_read(tid, addr);
+    endfunction
+
+    // decide the outcome of a load at its issue
+    function void issue_load(int port, iss_pkt_t pkt, logic [XLEN-1:0] addr, longint cyc,
+                             output lsu_kind_e kind, output logic mmio, output logic fills,
+                             output logic [XLEN-1:0] value, output longint fill_due);
+      rpt_ev_t rpt;
+      fill_ev_t fill;
+      int roll;
+      loads++;
+      mmio = is_mmio(addr);
+      fills = 1'b0;
+      fill_due = NEVER;
+      value = '0;
+      if (mmio) begin
+        kind = LSU_MISS;
+        if (!mmio_state.exists(key(pkt.tid, pkt.seq))) begin
+          mmio_state[key(pkt.tid, pkt.seq)] = 1;
+          mmio_first++;
+        end else begin
+          // performed once the cancel cycle has passed
+          fills = 1'b1;
+          value = mmio_value(int'(pkt.tid), mmio_ctr[pkt.tid]);
+          halves.push_back('{iss: cyc, port: port, pkt: pkt, value: value});
+        end
+      end else begin
+        roll = $urandom_range(0, 99);
+        kind = (roll < bank_pct) ? LSU_BANK : (roll < bank_pct + miss_pct) ? LSU_MISS : LSU_HIT;
+        if (kind == LSU_BANK) banks++;
+        else begin
+          value = load_value(pkt.tid, pkt.seq, addr);
+          ldq.push_back('{tid: pkt.tid, seq: pkt.seq, rob: pkt.rob, addr: addr, cyc: cyc,
+                          port: port});
+          if (kind == LSU_HIT) hits++;
+          else begin
+            misses++;
+            fills = 1'b1;
+          end
+        end
+      end
+
+      rpt.due = cyc + LSU_RPT_LAT;
+      rpt.iss = cyc;
+      rpt.port = port;
+      rpt.rpt = '0;
+      rpt.rpt.tid = pkt.tid;
+      rpt.rpt.rob = pkt.rob;
+      rpt.rpt.seq = pkt.seq;
+      rpt.rpt.kind = kind;
+      rpt.rpt.mmio = mmio;
+      rpt_q.push_back(rpt);
+
+      if (fills) begin
+        fill_due = cyc + LSU_RPT_LAT + $urandom_range(fill_min, fill_max);
+        fill.due = fill_due;
+        fill.iss = cyc;
+        fill.port = port;
+        fill.fill = '0;
+        fill.fill.cmpl.tid = pkt.tid;
+        fill.fill.cmpl.rob = pkt.rob;
+        fill.fill.cmpl.seq = pkt.seq;
+        fill.fill.cmpl.part = PART_WHOLE;
+        fill.fill.dst_valid = pkt.dst_valid;
+        fill.fill.dst = pkt.dst;
+        fill_q.push_back(fill);
+      end
+    endfunction
+
+    function void issue_store_half(int port, iss_pkt_t pkt, logic [XLEN-1:0] value, longint cyc);
+      store_halves++;
+      halves.push_back('{iss: cyc, port: port, pkt: pkt, value: value});
+    endfunction
+
+    // a store that gets both halves is compared with the younger loads that already executed
+    function void confirm(longint cyc);
+      int idx;
+      int victim;
+      logic [SEQ_W:0] k;
+      foreach (halves[h]) begin
+        automatic half_ev_t ev = halves[h];
+        k = key(ev.pkt.tid, ev.pkt.seq);
+        if (ev.pkt.cls == CL_LOAD) begin
+          mmio_ctr[ev.pkt.tid]++;
+          mmio_perform++;
+          mmio_performs[k] = mmio_performs.exists(k) ? mmio_performs[k] + 1 : 1;
+          continue;
+        end
+        idx = -1;
+        foreach (stq[i]) if (stq[i].tid == ev.pkt.tid && stq[i].seq == ev.pkt.seq) idx = i;
+        if (idx < 0) begin
+          stq.push_back('{tid: ev.pkt.tid, seq: ev.pkt.seq, addr: '0, data: '0, sta: 1'b0,
+                          std: 1'b0, retired: 1'b0, retire_cycle: 0, order: -1});
+          idx = stq.size() - 1;
+        end
+        if (ev.pkt.part == PART_STD) begin
+          stq[idx].data = ev.value;
+          stq[idx].std = 1'b1;
+        end else begin
+          stq[idx].addr = ev.value;
+          stq[idx].sta = 1'b1;
+        end
+        if (!(stq[idx].sta && stq[idx].std)) continue;
+        victim = -1;
+        foreach (ldq[i]) begin
+          if (ldq[i].tid == stq[idx].tid && ldq[i].addr == stq[idx].addr &&
+              seq_older(stq[idx].seq, ldq[i].seq) &&
+              (victim < 0 || seq_older(ldq[i].seq, ldq[victim].seq)))
+            victim = i;
+        end
+        if (victim >= 0) begin
+          ordv_found++;
+          if (ordv_en)
+            ordv_q.push_back('{due: cyc + 2, load: '{tid: ldq[victim].tid, rob: ldq[victim].rob,
+                                                    seq: ldq[victim].seq}});
+        end
+      end
+      halves.delete();
+    endfunction
+
+    // the cancelled packet of a port, issued in cycle iss
+    function void cancel(int port, iss_pkt_t pkt, longint iss);
+      logic [SEQ_W:0] k;
+      k = key(pkt.tid, pkt.seq);
+      for (int i = rpt_q.size() - 1; i >= 0; i--) begin
+        if (rpt_q[i].iss == iss && rpt_q[i].port == port) begin
+          if (rpt_q[i].rpt.mmio && mmio_state.exists(k) && !mmio_performs.exists(k)) begin
+            // a cancelled first MMIO issue was never reported
+            if (!fill_pending(pkt.tid, pkt.seq)) mmio_state.delete(k);
+          end
+          rpt_q.delete(i);
+        end
+      end
+      for (int i = fill_q.size() - 1; i >= 0; i--)
+        if (fill_q[i].iss == iss && fill_q[i].port == port) fill_q.delete(i);
+      for (int i = ldq.size() - 1; i >= 0; i--)
+        if (ldq[i].cyc == iss && ldq[i].port == port) ldq.delete(i);
+      for (int i = halves.size() - 1; i >= 0; i--)
+        if (halves[i].iss == iss && halves[i].port == port) halves.delete(i);
+    endfunction
+
+    function logic fill_pending(tid_t tid, seq_t seq);
+      foreach (fill_q[i]) if (fill_q[i].fill.cmpl.tid == tid && fill_q[i].fill.cmpl.seq == seq)
+        return 1'b1;
+      return 1'b0;
+    endfunction
+
+    // loads, reports and pending halves covered by a kill; stores are the store buffer's
+    function void kill(tid_t tid, seq_t kseq);
+      for (int i = rpt_q.size() - 1; i >= 0; i--)
+        if (rpt_q[i].rpt.tid == tid && seq_killed(rpt_q[i].rpt.seq, kseq)) rpt_q.delete(i);
+      for (int i = fill_q.size() - 1; i >= 0; i--) begin
+        if (fill_q[i].fill.cmpl.tid == tid && seq_killed(fill_q[i].fill.cmpl.seq, kseq)) begin
+          fills_killed++;
+          fill_q.delete(i);
+        end
+      end
+      for (int i = ordv_q.size() - 1; i >= 0; i--)
+        if (ordv_q[i].load.tid == tid && seq_killed(ordv_q[i].load.seq, kseq)) ordv_q.delete(i);
+      for (int i = ldq.size() - 1; i >= 0; i--)
+        if (ldq[i].tid == tid && seq_killed(ldq[i].seq, kseq)) ldq.delete(i);
+      for (int i = halves.size() - 1; i >= 0; i--)
+        if (halves[i].pkt.tid == tid && seq_killed(halves[i].pkt.seq, kseq)) halves.delete(i);
+      begin
+        logic [SEQ_W:0] doomed[$];
+        foreach (mmio_state[k])
+          if (k[SEQ_W] == tid && seq_killed(k[SEQ_W-1:0], kseq)) doomed.push_back(k);
+        foreach (doomed[i]) begin
+          mmio_state.delete(doomed[i]);
+          if (mmio_performs.exists(doomed[i])) mmio_performs.delete(doomed[i]);
+        end
+      end
+    endfunction
+
+    function void kill_stores(tid_t tid, seq_t kseq);
+      for (int i = stq.size() - 1; i >= 0; i--) begin
+        if (stq[i].tid == tid && seq_killed(stq[i].seq, kseq)) begin
+          if (stq[i].retired) store_kills++;
+          stq.delete(i);
+        end
+      end
+    endfunction
+  endclass
+
   // shared testbench state and knobs
   class wb_tb_env;
     string test_name = "";
@@ -626,6 +1339,24 @@ package wb_tb_pkg;
     wb_program prog[NUM_THREADS];
     wb_ref_model refm[NUM_THREADS];
     logic [XLEN-1:0] regfile[NUM_PTAGS];
+
+    // load-store unit, FP and cancel checks
+    wb_mem_model mem = new();
+    bit cancel_strict = 1'b1;
+    longint cancels;
+    longint cancels_justified;
+    longint ld_use_cycle[$];
+    int ld_use_delta[$];
+    bit ld_use_record;
+    longint fdiv_count;
+    longint fp_count;
+    longint fflags_lag;
+    bit order_kills_ok;
+    bit rollback_ok;
+    bit fp_record;
+    longint fp_iss_cycle[$];
+    uop_class_e fp_iss_class[$];
+    int fp_iss_tid[$];
 
     // front end
     bit fe_enable[NUM_THREADS];
@@ -676,9 +1407,12 @@ package wb_tb_pkg;
     endfunction
 
     function void reset_models();
+      mem.reset();
       for (int i = 0; i < NUM_PTAGS; i++) regfile[i] = 64'hdead_0000_0000_0000 | longint'(i);
       for (int t = 0; t < NUM_THREADS; t++) begin
         for (int i = 0; i < 32; i++) regfile[32 * t + i] = init_value(t, i);
+        if (FP_EN)
+          for (int i = 0; i < 32; i++) regfile[(1 << PREG_W) + 32 * t + i] = fp_init_value(t, i);
         refm[t].reset();
       end
     endfunction
