@@ -35,7 +35,9 @@ Findings against the plan
        Interrupts, rebuilds and retries wait for its retire. An error on it
        or a both-thread rollback covering it is a machine check. The MMIO
        report sets the entry's non-retryable bit.
-     - not yet covered: the memory scheduler and rollback are not built
+     - ``mem_mmio_once`` (interrupts and mispredicts around MMIO loads,
+       performs counted per load), written and failing until the memory
+       scheduler is in the build; the rollback part is not yet covered
    * - 3
      - A row killed ahead of a walk is reused by the other thread before the
        walk reads it, so the walk writes the other thread's tags into this
@@ -63,7 +65,9 @@ Findings against the plan
        broadcasts of the D1 and D2 cycles reach the micro-ops in those
        stages.
      - wakeup part: ``b2b_dep`` and ``tb_rat`` D1 bypass case; poison
-       part not yet covered, load-hit speculation is not built
+       part: ``mem_cancel``, whose cluster model fails any packet issued on
+       an unavailable source without a cancel, written and failing until
+       load-hit speculation is in the build
    * - 6
      - A wakeup broadcast while its consumer is written into the scheduler
        in D2 is lost, and the consumer never issues.
@@ -98,7 +102,8 @@ Findings against the plan
      - The LSU report arrives no later than the first dependent executes,
        and the cluster drops a cancelled slot's resolution. Stated in the
        interface specification as a port rule.
-     - not yet covered: load-hit speculation is not built
+     - ``mem_miss_branch``, written and failing until load-hit speculation
+       is in the build
    * - 11
      - The reduced layout build kept full scheduler depths and twelve
        checkpoints and came to about 55,000 cells.

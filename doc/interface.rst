@@ -181,7 +181,8 @@ cycle, because the engine decides on what is presented in each cycle.
    * - ``CL_FDIV``
      - FP1
      - variable
-     - Wakes its dependents with ``i_vwake_valid[1]``.
+     - Wakes its dependents with ``i_vwake_valid[1]``. FP1 issues no other
+       FP divide or square root until two cycles after its wakeup report.
 
 In a build without FP, an FP micro-op is not issued and traps at the head
 with cause 2 (illegal instruction) and a trap value of 0.
@@ -327,6 +328,20 @@ resolution, no branch resolves on a cancelled source.
 
 An MMIO report marks the load non-retryable. A load that misses must not be
 reported complete on its port.
+
+The first issue of a load whose address is MMIO is not performed. The LSU
+reports it as a miss with ``mmio`` set, in the usual cycle. The engine
+issues the load again only at the head of its thread with the window empty.
+That issue is performed, is again reported as a miss with ``mmio`` set, and
+completes through ``i_lsu_fill``. A fence also issues at the head with the
+window empty and completes on its port.
+
+A store issues as two packets, the address half (part ``PART_STA``, base in
+source 0) and the data half (part ``PART_STD``, data in source 1), in either
+order. The LSU reports an ordering violation when the later half of a store
+executes and a younger load of the same thread and doubleword has already
+executed. The report names the oldest such load and comes no later than the
+completion of that store half, so the load has not retired.
 
 Store release
 -------------

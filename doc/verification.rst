@@ -15,10 +15,23 @@ Top-level testbench
 The testbench in ``dv/tb`` is module-based SystemVerilog. Its micro-op set
 (integer ALU operations, multiply, divide, direct branches and jumps with
 the prediction in ``ctrl``, a read-modify-write counter as the
-non-retryable CSR access, an excepting CSR access, NOPs and multi-micro-op
-instructions) is defined in ``wb_tb_pkg``, together with the result
-function that the cluster model and the reference model share. Each neighbor of
-the engine has a bus-functional model.
+non-retryable CSR access, an excepting CSR access, NOPs, multi-micro-op
+instructions, doubleword loads and stores with a base register and
+immediate, fences, FP multiply-add, add, multiply, conversions and moves
+between the files, a flag write, and FP divide and square root) is defined
+in ``wb_tb_pkg``, together with the result functions that the cluster model
+and the reference model share. FP results are the testbench's own 64-bit
+arithmetic rather than IEEE, and each FP result sets each flag with a
+probability of about one in eight, so that accrued flags keep changing.
+Each neighbor of the engine has a bus-functional model.
+
+Loads and stores of the random mixes use a 1 KiB region, so that loads meet
+older stores of their thread. Mixes with memory micro-ops keep ``x28`` as
+the MMIO base (the page at 0x4000_0000), ``x29`` as the address mask and
+``x30`` as the computed address, and draw the other destinations from
+``x1`` to ``x27``. An MMIO load reads a per-thread device counter that
+counts up on every perform, so a load performed twice returns a value that
+the reference model does not expect.
 
 .. list-table::
    :header-rows: 1
@@ -33,12 +46,45 @@ the engine has a bus-functional model.
        after a kill, and continues at a handler PC after a trap.
    * - Execution cluster
      - Holds the register data of both domains, executes the micro-op set at
-       the fixed latencies (ALU 1, multiply 3) and a random divide latency
-       with its wakeup report, reports one completion per surviving packet,
-       resolves branches on ALU/BR and drops everything a kill covers. At
-       every issue it checks that each source value is available in that
-       cycle, so a lost or early wakeup is caught at the packet, and that
-       ALU/MUL/DIV never writes back twice in one cycle.
+       the fixed latencies (ALU 1, multiply 3, FMA and other FP 4) and a
+       random divide latency with its wakeup report on ``i_vwake_valid[0]``
+       or ``[1]``, reports one completion per surviving packet, resolves
+       branches on ALU/BR, reports FP flags with ``fflags_wr`` set by the
+       flag write only, and drops everything a kill or cancel covers. At
+       every issue it records whether each source value is available in
+       that cycle (only the address source of a store-address packet and
+       the data source of a store-data packet). In the next cycle a packet
+       with a missing source must have been cancelled, and a cancelled
+       packet must have had one, so every cancel is compared with the true
+       dependence. It also checks that ALU/MUL/DIV never writes back twice
+       in one cycle, that FP1 holds one FP divide at a time, and that a
+       fence and the performed issue of an MMIO load come at the head with
+       the window empty.
+   * - Load-store unit
+     - Computes each load address from the cluster's register value and
+       decides hit, miss or bank conflict at random with settable rates.
+       The report goes out exactly four cycles after the issue, a hit
+       completes on its port from then on, a miss completes through
+       ``i_lsu_fill`` 4 to 40 cycles after its report, and a bank conflict
+       is not performed. A load reads the youngest older store of its
+       thread whose halves have both executed, then released stores, then
+       memory. When a store's second half executes, the oldest younger load
+       of the same address that already executed is named in
+       ``i_lsu_ordv`` two cycles later, one cycle before the store half
+       completes. The first issue of an MMIO load reports a miss with MMIO
+       set and is not performed; a later issue is performed once its cancel
+       cycle has passed and completes through ``i_lsu_fill``, and the
+       number of performs of every MMIO load is checked at its retire.
+       Reports, fills and violations of cancelled or killed micro-ops are
+       dropped.
+   * - Store buffer
+     - Holds every executed store, marks it at retire (checking both halves
+       done), latches its released bit in the first cycle that H covers it,
+       oldest first, and checks that it retired at least 13 cycles earlier.
+       Kills drop unreleased stores in their own cycle and never touch a
+       released one. Released stores reach memory in retire order, one every
+       cycle or two, and the memory is compared with the reference model's
+       at the end of the memory tests.
    * - Trap unit
      - Raises interrupts, lowers them after the hand-off, and checks every
        trap against the reference model.
@@ -50,10 +96,13 @@ the engine has a bus-functional model.
        PSLVERR on unmapped offsets.
 
 The reference model is a per-thread architectural executor of the micro-op
-stream. At each retire-trace lane it checks program order, the PC and the
-value read from the cluster's register file through the committed tag. At
-each trap it checks kind, cause, PC and trap value. It keeps its state so
-that a rollback can rewind it.
+stream with integer and FP registers, the CSR counter, a sparse memory, the
+MMIO counter and the FP flags. At each retire-trace lane it checks program
+order, the PC, the value read from the cluster's register file through the
+committed tag and the lane's FP flags. At each trap it checks kind, cause,
+PC and trap value. Stores write its memory at retire. ``o_fflags`` must
+equal its flags in the cycle of the retire trace or in the next one. It
+keeps its state, memory included, so that a rollback can rewind it.
 
 Every test runs with assertions on, random initial state (Verilator
 ``--x-initial unique`` and ``+verilator+rand+reset+2``), random decode
@@ -139,6 +188,79 @@ Tests
    * - ``fp_illegal``
      - no-FP
      - An FP micro-op traps as an illegal instruction.
+   * - ``mem_cancel``
+     - full, one-thread, reduced, no-load-spec
+     - Load-use chains, loads feeding addresses, store data and multiplies,
+       25% misses and 10% bank conflicts, every cancel compared with the
+       true dependence. Without load-hit speculation no cancel may occur.
+   * - ``mem_miss_squash``
+     - full
+     - Loads miss on the wrong path of a mispredicting older branch, so their
+       dependents are cancelled and killed within a few cycles and pending
+       fills are dropped.
+   * - ``mem_miss_branch``
+     - full
+     - Branches compare loaded values. A branch woken by a load that misses
+       must be cancelled, and its resolution is never sent.
+   * - ``mem_replay_storm``
+     - full
+     - 60% misses behind dense load-use pairs with ``REPLAY`` backoff 4 and
+       12. The first use of each load hit shows whether speculation was on
+       (four to six cycles after the load) or off. A stretch without
+       speculation must last between 16 times the backoff and 400 cycles
+       more, speculation must come back after it, and ``CNT_REPLAY`` must
+       count up.
+   * - ``mem_mmio_head``
+     - full, one-thread, reduced
+     - MMIO loads and fences on thread 0 execute and retire at the head with
+       the window empty while thread 1 runs loads, stores and integer work.
+   * - ``mem_mmio_once``
+     - full
+     - MMIO loads among mispredicts, divides and interrupts, each performed
+       exactly once.
+   * - ``mem_ordv``
+     - full, one-thread, reduced
+     - A store address waits on two multiplies while a younger load of the
+       same address executes, so ordering violations flush thread 0. Thread
+       1 must not be flushed and must rename within 12 cycles after most of
+       them.
+   * - ``mem_store_rollback``
+     - full
+     - Cluster errors roll both threads back while stores wait for release.
+       Retired, unreleased stores are dropped and released ones reach
+       memory.
+   * - ``mem_rand``
+     - all
+     - Random integer, load, store, fence, MMIO and (with FP) FP mix with
+       interrupts and exceptions, memory compared at the end.
+   * - ``mem_nospec_wake``
+     - no-load-spec
+     - The first use of every load hit issues no earlier than seven cycles
+       after the load, and nothing is cancelled.
+   * - ``fp_fma_chain``
+     - full
+     - 32 dependent FMAs per thread issue within 31 x 4 + 4 cycles.
+   * - ``fp_div_pipe``
+     - full
+     - FP divides and square roots on both threads with FMAs around them.
+   * - ``fp_mixed_groups``
+     - full
+     - Rename groups of integer, FP and cross-domain micro-ops, and
+       instructions whose micro-ops cross between the files.
+   * - ``fp_ldst``
+     - full
+     - FP and integer loads and stores to one region, memory compared at
+       the end.
+   * - ``fp_mispredict``
+     - full
+     - Mispredicts on paths of FP micro-ops and FP divides.
+   * - ``fp_exhaust``
+     - full
+     - A long FP divide holds more FP destinations behind it than there are
+       free FP registers, while thread 1 runs integer work.
+   * - ``fp_rand``
+     - full, one-thread
+     - Random FP, integer, load and store mix on both threads.
 
 Unit testbenches
 ----------------
@@ -192,13 +314,27 @@ beside each.
      - ``starve_guard``
    * - Divide port freed by a kill
      - ``br_nockpt``
+   * - Cancel of a packet covered by a kill within three cycles
+     - ``mem_miss_squash``
+   * - Cancelled branch
+     - ``mem_miss_branch``
+   * - Speculation turned off by the backoff and on again
+     - ``mem_replay_storm``
+   * - First and performed issue of an MMIO load
+     - ``mem_mmio_head``
+   * - Ordering-violation flush with the other thread renaming
+     - ``mem_ordv``
+   * - Retired, unreleased store dropped by a rollback
+     - ``mem_store_rollback``
 
 Not yet verified
 ----------------
 
-The memory and FP schedulers, load-hit speculation and replay, post-retire
-rollback, result-error retry, machine checks and the bit-flip campaign
-(T3, T4) are not built, so their tests are not written. Their rules are in
+The memory and FP schedulers and load-hit speculation are not in this
+build, so no memory or FP micro-op issues and the memory and FP tests fail.
+They are listed in ``dv/tests/known_failures.txt``. Post-retire rollback,
+result-error retry, machine checks and the bit-flip campaign (T3, T4) are
+not built, so their tests are not written, except ``mem_store_rollback``. Their rules are in
 ``doc/microarchitecture.rst`` and their cases in ``doc/design_review.rst``.
 The RV64IM programs checked against an instruction-set simulator's commit
 log, coverage collection, formal proofs and the gate-level check are also
