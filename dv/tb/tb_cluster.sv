@@ -413,6 +413,10 @@ module tb_cluster
     flight[tid].push_back(fl);
     env.iss_count++;
     env.note_issue(tid, pkt.pc, cyc);
+    if (env.verbose && port >= P_MEM0)
+      env.note($sformatf("issue %s part %0d dst %h src %h %h %h%s", pkt_str(port, pkt), pkt.part,
+                         pkt.dst, pkt.src[0], pkt.src[1], pkt.src[2],
+                         (pkt.cls == CL_LOAD) ? $sformatf(" load kind %0d mmio %0d", kind, mmio) : ""));
   endtask
 
   always @(posedge i_clk) begin

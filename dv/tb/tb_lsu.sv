@@ -53,6 +53,10 @@ module tb_lsu
         if (pick >= 0 && !covered(env.mem.rpt_q[pick].rpt.tid, env.mem.rpt_q[pick].rpt.seq)) begin
           o_lsu_rpt_valid[m] <= 1'b1;
           o_lsu_rpt[m] <= env.mem.rpt_q[pick].rpt;
+          if (env.verbose)
+            env.note($sformatf("lsu report port %0d t%0d seq %0d kind %0d mmio %0d", m,
+                               env.mem.rpt_q[pick].rpt.tid, env.mem.rpt_q[pick].rpt.seq,
+                               env.mem.rpt_q[pick].rpt.kind, env.mem.rpt_q[pick].rpt.mmio));
         end else begin
           o_lsu_rpt_valid[m] <= 1'b0;
           o_lsu_rpt[m] <= '0;
@@ -70,6 +74,9 @@ module tb_lsu
       end
       o_lsu_fill_valid <= pick >= 0;
       o_lsu_fill <= (pick >= 0) ? env.mem.fill_q[pick].fill : '0;
+      if (pick >= 0 && env.verbose)
+        env.note($sformatf("lsu fill t%0d seq %0d dst %h", env.mem.fill_q[pick].fill.cmpl.tid,
+                           env.mem.fill_q[pick].fill.cmpl.seq, env.mem.fill_q[pick].fill.dst));
       if (pick >= 0) env.mem.fill_q.delete(pick);
 
       // one ordering violation a cycle
@@ -84,6 +91,9 @@ module tb_lsu
       o_lsu_ordv <= (pick >= 0) ? env.mem.ordv_q[pick].load : '0;
       if (pick >= 0) begin
         env.mem.ordv_sent++;
+        if (env.verbose)
+          env.note($sformatf("lsu ordering violation t%0d seq %0d", env.mem.ordv_q[pick].load.tid,
+                             env.mem.ordv_q[pick].load.seq));
         env.order_kills_ok = 1'b1;
         env.mem.ordv_q.delete(pick);
       end

@@ -1251,6 +1251,7 @@ module tb_top;
       "fp_mispredict": test_fp_mispredict();
       "fp_exhaust": test_fp_exhaust();
       "fp_rand": test_fp_rand();
+      "fp_cross_wake": test_fp_cross_wake();
       default: env.fail($sformatf("unknown test %s", name));
     endcase
     end_test();

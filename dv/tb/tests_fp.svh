@@ -6,6 +6,7 @@
     for (int t = 0; t < NUM_THREADS; t++)
       $display("MEASURE fp: thread %0d retired %0d FP micro-ops, flags %b", t,
                env.refm[t].fp_retired, env.refm[t].fflags);
+    head_report();
   endtask
 
   function automatic bit fp_needed();
@@ -236,4 +237,31 @@
     fp_report();
     for (int t = 0; t < NUM_THREADS; t++) fp_expect_retired(t, 2000);
     mem_final_check();
+  endtask
+
+  // integer results of FP ports wake integer consumers, and the other way round
+  task automatic test_fp_cross_wake();
+    wb_prog_gen gen;
+    if (!fp_needed()) return;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      gen = new(env.prog[t]);
+      for (int i = 0; i < 40; i++) begin
+        gen.fcvt(OP_FCVT_FI, 5, 1 + i % 4);
+        gen.alu(OP_ADD, 6, 5, 6);
+        gen.fcvt(OP_FMV_XF, 7, 2 + i % 4);
+        gen.mul(8, 7, 6);
+        gen.fcvt(OP_FCVT_IF, 3, 8);
+        gen.fop(CL_FMA, OP_FMADD, 4, 3, 3, 4);
+        gen.fcvt(OP_FMV_FX, 9, 6);
+        gen.fop(CL_FMA, OP_FADD, 10, 9, 4);
+      end
+      gen.halt();
+      env.fe_bubble_pct[t] = 0;
+    end
+    reset_dut(8);
+    run(4000);
+    fp_report();
+    for (int t = 0; t < NUM_THREADS; t++)
+      env.check(env.refm[t].halted(), $sformatf("thread %0d did not reach the end of its program",
+                                                t));
   endtask

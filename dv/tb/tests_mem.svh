@@ -14,6 +14,15 @@
       $display("MEASURE mem: thread %0d retired %0d loads, %0d stores, %0d MMIO loads, %0d FP micro-ops",
                t, env.refm[t].loads, env.refm[t].stores, env.refm[t].mmio_loads,
                env.refm[t].fp_retired);
+    head_report();
+  endtask
+
+  // the micro-op each thread waits on, for a hang
+  task automatic head_report();
+    for (int t = 0; t < NUM_THREADS; t++)
+      if (env.refm[t].cur.n > 0)
+        $display("thread %0d head micro-op %0d of %s", t, env.refm[t].uidx,
+                 uop_str(env.refm[t].next_uop()));
   endtask
 
   // stop fetch, let the window drain, then compare memories

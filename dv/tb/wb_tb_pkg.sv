@@ -258,8 +258,10 @@ package wb_tb_pkg;
   endfunction
 
   function automatic string uop_str(dec_uop_t u);
-    return $sformatf("pc=%h cls=%0d ctrl=%h imm=%h src=%0d:%0d,%0d:%0d dst=%0d/%0d/%0d end=%0d nr=%0d exc=%0d", u.pc, u.cls, u.ctrl,
-                     u.imm, u.src[0].valid, u.src[0].idx, u.src[1].valid, u.src[1].idx, u.dst.valid, u.dst.fp, u.dst.idx, u.inst_end, u.nonretry, u.exc);
+    return $sformatf("pc=%h cls=%0d ctrl=%h imm=%h src=%0d:%s%0d,%0d:%s%0d,%0d:%s%0d dst=%0d/%0d/%0d end=%0d nr=%0d exc=%0d", u.pc, u.cls, u.ctrl,
+                     u.imm, u.src[0].valid, u.src[0].fp ? "f" : "x", u.src[0].idx, u.src[1].valid,
+                     u.src[1].fp ? "f" : "x", u.src[1].idx, u.src[2].valid, u.src[2].fp ? "f" : "x",
+                     u.src[2].idx, u.dst.valid, u.dst.fp, u.dst.idx, u.inst_end, u.nonretry, u.exc);
   endfunction
 
   // micro-op program indexed by pc
