@@ -37,6 +37,7 @@
       env.fe_bubble_pct[t] = 0;
     end
     env.fp_record = 1'b1;
+    mem_plusargs();
     reset_dut(8);
     run(2000);
     fp_report();
@@ -84,6 +85,7 @@
     end
     env.div_min = 6;
     env.div_max = 20;
+    mem_plusargs();
     reset_dut(8);
     run(10000);
     fp_report();
@@ -114,6 +116,7 @@
       gen.jump_to(top);
       env.fe_bubble_pct[t] = 10;
     end
+    mem_plusargs();
     reset_dut(8);
     run(15000);
     fp_report();
@@ -149,6 +152,7 @@
     end
     env.mem.miss_pct = 20;
     env.mem.bank_pct = 5;
+    mem_plusargs();
     reset_dut(8);
     run(20000);
     mem_report();
@@ -179,6 +183,7 @@
     env.fe_taken_pct = 50;
     env.div_min = 6;
     env.div_max = 30;
+    mem_plusargs();
     reset_dut(8);
     run(20000);
     fp_report();
@@ -207,6 +212,7 @@
     end
     env.div_min = 150;
     env.div_max = 200;
+    mem_plusargs();
     reset_dut(8);
     run(15000);
     fp_report();
@@ -231,6 +237,7 @@
     env.div_max = 30;
     env.mem.miss_pct = 15;
     env.mem.bank_pct = 5;
+    mem_plusargs();
     reset_dut(8);
     run(30000);
     mem_report();
@@ -258,6 +265,7 @@
       gen.halt();
       env.fe_bubble_pct[t] = 0;
     end
+    mem_plusargs();
     reset_dut(8);
     run(4000);
     fp_report();

@@ -1,5 +1,12 @@
   // memory tests, included in tb_top
 
+  // rate overrides for diagnosis, applied after the test's own settings
+  task automatic mem_plusargs();
+    int value;
+    if ($value$plusargs("miss_pct=%d", value)) env.mem.miss_pct = value;
+    if ($value$plusargs("bank_pct=%d", value)) env.mem.bank_pct = value;
+  endtask
+
   task automatic mem_report();
     $display("MEASURE mem: loads %0d (hit %0d, miss %0d, bank %0d), store halves %0d, forwards %0d, released %0d, drained %0d",
              env.mem.loads, env.mem.hits, env.mem.misses, env.mem.banks, env.mem.store_halves,
@@ -114,6 +121,7 @@
     env.mem.bank_pct = 10;
     env.mem.fill_min = 4;
     env.mem.fill_max = 30;
+    mem_plusargs();
     reset_dut(8);
     run(20000);
     mem_report();
@@ -166,6 +174,7 @@
     env.mem.bank_pct = 10;
     env.mem.fill_min = 4;
     env.mem.fill_max = 20;
+    mem_plusargs();
     reset_dut(8);
     run(20000);
     mem_report();
@@ -205,6 +214,7 @@
     env.fe_taken_pct = 50;
     env.mem.miss_pct = 50;
     env.mem.bank_pct = 10;
+    mem_plusargs();
     reset_dut(8);
     run(20000);
     mem_report();
@@ -269,6 +279,7 @@
     env.mem.bank_pct = 0;
     env.mem.fill_min = 4;
     env.mem.fill_max = 12;
+    mem_plusargs();
     reset_dut(8);
     u_apb.read(12'h058, count[0], err);
     for (int phase = 0; phase < 2; phase++) begin
@@ -325,6 +336,7 @@
     end
     env.mem.miss_pct = 10;
     env.mem.bank_pct = 5;
+    mem_plusargs();
     reset_dut(8);
     run(20000);
     mem_report();
@@ -363,6 +375,7 @@
     env.irq_max_latency = 400;
     env.fe_taken_pct = 50;
     env.mem.miss_pct = 20;
+    mem_plusargs();
     reset_dut(8);
     run(25000);
     mem_report();
@@ -411,6 +424,7 @@
       env.fe_bubble_pct[1] = 10;
     end
     env.mem.miss_pct = 5;
+    mem_plusargs();
     reset_dut(8);
     run(20000);
     mem_report();
@@ -445,6 +459,7 @@
     end
     env.mem.miss_pct = 10;
     env.rollback_ok = 1'b1;
+    mem_plusargs();
     reset_dut(8);
     rollbacks = 0;
     for (int i = 0; i < 20; i++) begin
@@ -474,7 +489,7 @@
     for (int t = 0; t < NUM_THREADS; t++) begin
       gen = new(env.prog[t]);
       gen.mem_setup();
-      gen.gen_mixed(1500, w, 12, 8, 1, 1, FP_EN ? 8 : 0);
+      gen.gen_mixed(1500, w, 12, 8, 1, 1, (FP_EN && !$test$plusargs("no_fp")) ? 8 : 0);
       env.fe_bubble_pct[t] = 20;
       env.irq_enable[t] = 1'b1;
     end
@@ -487,6 +502,7 @@
     env.div_max = 30;
     env.mem.miss_pct = 20;
     env.mem.bank_pct = 5;
+    mem_plusargs();
     reset_dut(8);
     run(30000);
     mem_report();
@@ -510,6 +526,7 @@
     end
     env.mem.miss_pct = 30;
     env.ld_use_record = 1'b1;
+    mem_plusargs();
     reset_dut(8);
     run(10000);
     mem_report();
