@@ -41,6 +41,11 @@ Findings against the plan
        window is not empty) and the execute-at-head check on every packet
        of its random runs; the events against an issued MMIO load are not
        yet covered, rollback is not built
+       report sets the entry's non-retryable bit.
+     - ``mem_mmio_once`` (interrupts and mispredicts around MMIO loads,
+       performs counted per load), written and failing until the memory
+       scheduler is in the build; the rollback part is not yet covered
+
    * - 3
      - A row killed ahead of a walk is reused by the other thread before the
        walk reads it, so the walk writes the other thread's tags into this
@@ -73,6 +78,10 @@ Findings against the plan
        table, with the check that every packet on a source that is not
        available is cancelled; the ready table's own poison is not yet
        covered
+       part: ``mem_cancel``, whose cluster model fails any packet issued on
+       an unavailable source without a cancel, written and failing until
+       load-hit speculation is in the build
+
    * - 6
      - A wakeup broadcast while its consumer is written into the scheduler
        in D2 is lost, and the consumer never issues.
@@ -110,6 +119,9 @@ Findings against the plan
      - cancel timing on the memory ports: ``tb_iq_mem`` random runs and
        ``poison_stages``, and assertion ``a_cancel_follows``; a branch on
        a cancelled load at the top level is not yet covered
+     - ``mem_miss_branch``, written and failing until load-hit speculation
+       is in the build
+
    * - 11
      - The reduced layout build kept full scheduler depths and twelve
        checkpoints and came to about 55,000 cells.
