@@ -83,14 +83,16 @@ Findings against the plan
      - high
      - The rollback copies the thread's entries at and after X into a walk
        buffer in its first cycle and marks them as holes.
-     - not yet covered: rollback is not built
+     - ``tb_freelist`` ``rollback_full`` (the other thread retires during
+       the walk); top level not yet covered, rollback control is not built
    * - 9
      - A machine check during a rollback walk leaves the thread's entries in
        the shared shadow queue, and the healthy thread stops retiring.
      - high
      - On check-stop the thread's unhardened stores are killed, the walk is
        abandoned and its shadow entries become holes.
-     - not yet covered: rollback and check-stop are not built
+     - ``tb_freelist`` ``ckstop_walk`` for the shadow queue; stores and
+       the top level not yet covered, check-stop control is not built
    * - 10
      - A branch that depends on a speculatively woken load resolves before
        the cancel reaches the cluster, and fetch stays on a wrong path.
@@ -147,8 +149,8 @@ Findings of the second review
      - An older rollback of the same thread extends the running walk. The
        unwalked walk-buffer entries are kept, the older shadow entries are
        placed behind them, and the walk finishes in reverse order.
-     - protocol model ``wb_commit_pipe``; simulation test not yet written,
-       rollback is not built
+     - protocol model ``wb_commit_pipe``; ``tb_freelist``
+       ``rollback_extend`` and the random rollback runs
    * - 15
      - A hardened store waits in the store buffer while the thread's
        sequence numbers wrap, and a later kill or release compare treats it
@@ -216,7 +218,8 @@ which they also reproduce.
      - A walk ends only with no walk-buffer entry left and no extension in
        that cycle, and the refetch waits for the walk end that names the
        current target.
-     - model case C4; simulation test not yet written
+     - model case C4; ``tb_freelist`` ``rollback_extend`` (extension in
+       the cycle of the last walk step)
    * - 21
      - A second report naming an already rolled-back micro-op started a new
        rollback to a micro-op that was no longer retired.
@@ -238,7 +241,8 @@ which they also reproduce.
      - The shadow queue and the walk buffer share one capacity. Holes leave
        through the pop lanes, at most four a cycle, and the walk reads at
        least as many.
-     - model case C7; simulation test not yet written
+     - model case C7; ``tb_freelist`` ``rollback_full`` and the ownership
+       assertion
 
 Findings during integration
 ---------------------------
@@ -279,3 +283,19 @@ Findings during integration
      - The row write carries the trap value of the oldest decode exception
        in the row into the reorder buffer's exception register.
      - ``rand_mix`` (reduced build, seed 6)
+   * - 27
+     - A walk buffer separate from the shadow queue must take up to 48
+       entries of one thread, scattered among the other thread's entries, in
+       one cycle, which is a 48-way compaction. Indexing it by shadow row
+       instead, with a youngest-first walk, leaves the oldest rows, which
+       the tail reaches first, held until the end of the walk, so the other
+       thread cannot retire into a full queue for up to 12 cycles.
+     - medium
+     - The walk buffer is the shadow rows themselves, marked by a held bit,
+       and the walk runs oldest first in row order. A walked entry restores
+       its previous mapping only if no older entry of the same register was
+       restored, which leaves the committed map of a reverse walk at the
+       walk end. This departs from the youngest-first order of the rollback
+       port description, and only the map during the walk differs.
+     - ``tb_freelist`` ``rollback_full``, ``rollback_extend``,
+       ``rollback_both_threads``, random rollback runs; ownership assertion

@@ -156,7 +156,10 @@ it is empty when H equals R.
 The shadow queue of each domain pops from its head while the head entry is
 a hole or has hardened, and each pop frees the entry's previous mapping.
 At four retires a cycle the queue holds exactly 48 entries, and the pop of
-a cycle makes room for the push of the same cycle.
+a cycle makes room for the push of the same cycle. Whether H holds in a
+cycle is known late, so the pop run and the room are formed from registers
+for every combination of held and advanced hardening points, and the hold
+only selects one of them.
 
 An exception or interrupt is taken at the head once the thread's window is
 empty. ``wb_commit`` requests the flush, and the trap goes out together with
@@ -232,7 +235,9 @@ ports' function.
    * - ``wb_freelist``
      - The four refill banks are interleaved by index (bank *b* holds index
        4\ *j* + *b*). Released masks reach the refill in their own cycle.
-       A shadow pop or walk free is allocatable two cycles later.
+       A shadow pop or walk free is allocatable two cycles later. The
+       post-retire walk runs oldest first (see Shadow queue and walk
+       buffer). A checkpoint mask that is not live keeps stale bits.
    * - ``wb_rob``
      - Each thread keeps its oldest reported exception (sequence number,
        cause, trap value) in one register rather than in the entries. Rows
@@ -269,9 +274,10 @@ ports' function.
    * - Committed map
      - ``ES_COMMIT_MAP``
      - ``{fp, 2'b00, arch}``, thread known
-   * - Shadow queue
+   * - Shadow queue or walk buffer
      - ``ES_SHADOW``
-     - ``{fp, 0, entry}``
+     - ``{fp, walk, entry}``, thread known (the thread named by the
+       entry). ``walk`` is set for an entry held by the walk buffer.
    * - Reorder-buffer entry
      - ``ES_ROB``
      - ``{row, lane}``, thread known
@@ -282,8 +288,10 @@ ports' function.
 Rules for post-retire rollback
 ------------------------------
 
-Post-retire rollback, result-error retry, check-stop and load-hit
-speculation are specified here and are not built yet.
+Result-error retry and load-hit speculation are specified here and are not
+built yet. Of post-retire rollback and check-stop, the shadow-queue side in
+``wb_freelist`` is built (see Shadow queue and walk buffer). The control in
+``wb_commit`` and ``wb_recover`` is not built yet.
 
 A rollback to micro-op X stops the thread's rename and retire, kills its
 in-flight micro-ops, holds its hardening point below X, copies its shadow
@@ -321,6 +329,99 @@ list, its unreleased stores are killed, an unfinished walk is abandoned and
 its shadow entries become holes. Only its committed and shadow registers
 stay allocated until reset, so the other thread never runs out of
 registers.
+
+Shadow queue and walk buffer
+----------------------------
+
+Each domain keeps one array of 48 rows in flops. The shadow queue is a
+circular buffer over it with a head, a tail and a count, and the walk
+buffer is a set of rows of the same array marked by a held bit per row. A
+row therefore moves into the walk buffer without being copied, and the
+shared capacity of the two is the number of rows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Register
+     - Meaning
+   * - row data, parity
+     - Thread, sequence number, architectural register, previous and new
+       mapping, and even parity over them. Written only by a push, through
+       a clock gate per row whose enable is decoded once from the tail
+       pointer. Not reset.
+   * - ``live_r``
+     - The row is in the shadow queue (between head and tail).
+   * - ``hole_r``
+     - The row pops without freeing its previous mapping.
+   * - ``held_r``
+     - The row is in the walk buffer and has not been walked.
+   * - ``head_r``, ``tail_r``, ``count_r``
+     - Shadow queue pointers and its number of rows, holes included.
+   * - ``walk_r``
+     - Scan pointer of the walk. No held row lies between it and the
+       oldest row of the queue in age order.
+
+A rollback start of thread *t* compares the sequence number of every live
+row of the thread that is not a hole with the target X, one comparator per
+row against the one broadcast value. Every matching row gets its hole and
+held bits set at the end of the cycle. The holes pop at the head like any
+other hole, so the other thread keeps popping and retiring, but a row that
+has popped keeps its contents until it is walked, because the tail never
+passes a held row. The room given to ``wb_commit`` is
+
+   48 − count − lag + popped rows ahead of the first held row,
+
+where lag is the number of rows from the scan pointer to the head when the
+pointer is behind the head. A held row is thus counted as used until it is
+walked, whether or not its hole has popped.
+
+The walk reads four rows a cycle from the scan pointer onward, in age
+order, and restores every held row among them. Rows that are not held are
+passed over, so a walk of up to 48 rows ends within 12 cycles of its last
+start. A row of either thread may be walked in the same cycle, so both
+threads walk at once. In a cycle with a start the scan stops at the head,
+so a row extracted in that cycle is never passed over, and it moves back
+to the head when a newly extracted row lies before it.
+
+The walk runs oldest first. Each thread keeps, per architectural register
+of each domain, the sequence number of the oldest entry restored so far. A
+walked entry writes its previous mapping into the committed map only if it
+is older than that entry, so the oldest entry's previous mapping is left,
+as after a reverse walk, and the extension of a walk by an older X needs no
+reordering. Every walked entry frees its new mapping, allocatable two
+cycles later. The per-register state is cleared in every cycle in which the
+thread has no held row.
+
+``o_rb_busy[t]`` is registered and set while thread *t* has a held row.
+``o_rb_done[t]`` is set for one cycle after the cycle in which the last
+held row of *t* was walked, or after a start that held nothing, provided
+that no start of *t* came in that cycle. A check-stop pulse clears the held
+bits of the thread, turns its live rows into holes and masks its walk
+lanes of that cycle, so the registers of the dropped rows stay allocated.
+The same pulse turns a retire push of the thread in that cycle into a hole.
+
+A start of thread *t* must not come in a cycle in which thread *t* retires,
+and thread *t* must not retire while ``o_rb_busy[t]`` is set. Assertions in
+``wb_freelist`` check both. The timing of a walk is given in the following
+table for a rollback that starts in cycle *s*.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Cycle
+     - Event
+   * - *s*
+     - ``i_rb_start[t]``, rows at and after X become holes and held at the
+       end of the cycle
+   * - *s* + 1 to *s* + 12
+     - walk, four rows a cycle per domain, ``o_rb_busy[t]`` set
+   * - at most *s* + 13
+     - ``o_rb_done[t]``, the committed map is final
+
+Every start of another thread during the walk can add one cycle, and a
+start with the scan pointer moved back to the head can add up to 12.
 
 A mapping held in the reorder buffer carries parity from rename. An entry
 whose parity fails at the head does not retire, and the thread is flushed at
@@ -405,12 +506,24 @@ of the cycle in which they are seen.
    * - ``shadow_room[d]``
      - freelist, commit
      - Free shadow entries in domain *d* after this cycle's pops.
-   * - ``harden_seq[t]``
+   * - ``harden_cur[t]``, ``harden_nxt[t]``, ``harden_hold[t]``
      - commit, freelist
-     - The hardening point as it will be at the end of this cycle. The
-       shadow queues pop the entries it covers in this cycle, so a
-       previous mapping is allocatable from the cycle after its
-       micro-op hardens.
+     - The hardening point as registered, the value it takes at the end
+       of this cycle if not held, and the hold of this cycle. The shadow
+       queues pop the entries that the point at the end of the cycle
+       covers, so a previous mapping is allocatable from the cycle after
+       its micro-op hardens.
+   * - ``rb_start[t]``, ``rb_seq[t]``
+     - recover, freelist
+     - Move thread *t*'s shadow entries at and after ``rb_seq`` into the
+       walk buffer, or extend the running walk with them.
+   * - ``ckstop[t]``
+     - recover, freelist
+     - Thread *t* enters check-stop in this cycle.
+   * - ``rb_busy[t]``, ``rb_done[t]``
+     - freelist, recover
+     - Thread *t* has walk-buffer entries left, and its walk ended (one
+       cycle, the committed map is final).
    * - ``head_seq[t]``, ``window_empty[t]``
      - commit, schedulers
      - Execute-at-head gating: the oldest unretired sequence number of the

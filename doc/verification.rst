@@ -158,7 +158,19 @@ Unit testbenches
      - Four allocations a cycle in both domains, checkpoint masks with nested
        releases after walk frees, a mask release reaching the refill, the
        shadow queue at four pushes and pops a cycle, in-flight release,
-       random traffic with the ownership check.
+       random traffic with the ownership check. Post-retire rollback: a full
+       48-entry window walked while the other thread retires, a rollback
+       into the middle of a window with both domains, extension by an older
+       target (also in the cycle of the last walk step), a start that finds
+       nothing, both threads walking at once, check-stop during a walk with
+       the other thread popping and allocating, held and advanced
+       hardening points, random rollbacks with extensions and held points.
+       Parity flips in the free vector, refill queue, committed map (also
+       during a walk), shadow queue and walk buffer. The model keeps one
+       owner per register and compares the free and in-flight registers with
+       the design every cycle. A register that a walk frees may be free in
+       the design before the walk ends, and the committed map of a walking
+       thread is compared at the walk end.
 
 Cover points
 ------------
@@ -196,9 +208,11 @@ beside each.
 Not yet verified
 ----------------
 
-The memory and FP schedulers, load-hit speculation and replay, post-retire
-rollback, result-error retry, machine checks and the bit-flip campaign
-(T3, T4) are not built, so their tests are not written. Their rules are in
+The memory and FP schedulers, load-hit speculation and replay, the control
+of post-retire rollback, result-error retry, machine checks and the bit-flip
+campaign (T3, T4) are not built, so their top-level tests are not written.
+The shadow-queue side of rollback and check-stop is tested in
+``tb_freelist`` only. Their rules are in
 ``doc/microarchitecture.rst`` and their cases in ``doc/design_review.rst``.
 The RV64IM programs checked against an instruction-set simulator's commit
 log, coverage collection, formal proofs and the gate-level check are also

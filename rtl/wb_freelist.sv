@@ -30,9 +30,18 @@ module wb_freelist
 
     // retire and hardening
     input  retire_map_t [   RETIRE_W-1:0]                                 i_retire,
-    input  seq_t        [NUM_THREADS-1:0]                                 i_harden_seq,
+    input  seq_t        [NUM_THREADS-1:0]                                 i_harden_cur,
+    input  seq_t        [NUM_THREADS-1:0]                                 i_harden_nxt,
+    input  logic        [NUM_THREADS-1:0]                                 i_harden_hold,
     output logic        [NUM_DOMAINS-1:0][     SHADOW_W:0]                o_shadow_room,
     output ptag_t       [NUM_THREADS-1:0][NUM_DOMAINS-1:0][ARCH_REGS-1:0] o_cmap,
+
+    // post-retire rollback
+    input  logic [NUM_THREADS-1:0] i_rb_start,
+    input  seq_t [NUM_THREADS-1:0] i_rb_seq,
+    input  logic [NUM_THREADS-1:0] i_ckstop,
+    output logic [NUM_THREADS-1:0] o_rb_busy,
+    output logic [NUM_THREADS-1:0] o_rb_done,
 
     output err_rpt_t o_err
 );
@@ -44,6 +53,11 @@ module wb_freelist
   logic       [NUM_DOMAINS-1:0][RETIRE_W-1:0] retire;
   preg_t      [NUM_DOMAINS-1:0][RENAME_W-1:0] tag;
   err_rpt_t   [NUM_DOMAINS-1:0]               err;
+  logic       [NUM_DOMAINS-1:0][NUM_THREADS-1:0] held_nxt;
+  logic       [NUM_THREADS-1:0]               busy_r;
+  logic       [NUM_THREADS-1:0]               busy_nxt;
+  logic       [NUM_THREADS-1:0]               done_r;
+  logic       [NUM_THREADS-1:0]               done_nxt;
 
   // live checkpoints, a new one wins over a free of the same id
   always_comb begin
@@ -105,9 +119,16 @@ module wb_freelist
         .i_walk_lane       (i_walk_lane),
         .i_retire_valid    (retire[d]),
         .i_retire          (i_retire),
-        .i_harden_seq      (i_harden_seq),
+        .i_harden_cur      (i_harden_cur),
+        .i_harden_nxt      (i_harden_nxt),
+        .i_harden_hold     (i_harden_hold),
         .o_shadow_room     (o_shadow_room[d]),
         .o_cmap            (cmap),
+        .i_rb_start        (i_rb_start),
+        .i_rb_seq          (i_rb_seq),
+        .i_ckstop          (i_ckstop),
+        .i_rb_busy         (busy_r),
+        .o_held_nxt        (held_nxt[d]),
         .o_err             (err[d])
     );
 
@@ -124,6 +145,30 @@ module wb_freelist
       assign o_new_tag[l] = {1'b0, tag[DOM_INT][l]};
     end
   end
+
+  // walk state per thread over both domains
+  always_comb begin
+    busy_nxt = '0;
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      busy_nxt |= held_nxt[d];
+    end
+  end
+
+  // a start that finds nothing still ends one cycle later
+  assign done_nxt = (busy_r | i_rb_start) & ~i_ckstop & ~busy_nxt;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_r <= '0;
+      done_r <= '0;
+    end else begin
+      busy_r <= busy_nxt;
+      done_r <= done_nxt;
+    end
+  end
+
+  assign o_rb_busy = busy_r;
+  assign o_rb_done = done_r;
 
   // integer domain reports first
   always_comb begin
@@ -169,6 +214,18 @@ module wb_freelist
   a_no_fp_without_domain :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     FP_EN || !(i_alloc_valid && |(i_alloc_lane & i_alloc_fp)));
+
+  logic retire_of_walking;
+
+  always_comb begin
+    retire_of_walking = 1'b0;
+    for (int l = 0; l < RETIRE_W; l++) begin
+      retire_of_walking |= i_retire[l].valid && (busy_r[i_retire[l].tid] || i_rb_start[i_retire[l].tid]);
+    end
+  end
+
+  a_no_retire_during_rollback :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !retire_of_walking);
 
   a_retire_push_within_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(

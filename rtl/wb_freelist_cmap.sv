@@ -5,9 +5,18 @@ module wb_freelist_cmap
     input logic i_rst_n,
 
     // retire lanes of this domain, later lanes win
-    input  logic        [   RETIRE_W-1:0]                i_write,
-    input  retire_map_t [   RETIRE_W-1:0]                i_retire,
-    output preg_t       [NUM_THREADS-1:0][ARCH_REGS-1:0] o_map,
+    input logic        [RETIRE_W-1:0] i_write,
+    input retire_map_t [RETIRE_W-1:0] i_retire,
+
+    // rollback walk lanes, oldest lane first
+    input logic  [     WALK_W-1:0] i_walk,
+    input tid_t  [     WALK_W-1:0] i_walk_tid,
+    input seq_t  [     WALK_W-1:0] i_walk_seq,
+    input areg_t [     WALK_W-1:0] i_walk_arch,
+    input preg_t [     WALK_W-1:0] i_walk_prev,
+    input logic  [NUM_THREADS-1:0] i_walk_idle,
+
+    output preg_t [NUM_THREADS-1:0][ARCH_REGS-1:0] o_map,
 
     output logic  o_perr,
     output tid_t  o_perr_tid,
@@ -18,8 +27,14 @@ module wb_freelist_cmap
   preg_t [NUM_THREADS-1:0][ARCH_REGS-1:0] map_nxt;
   logic  [NUM_THREADS-1:0][ARCH_REGS-1:0] par_r;
   logic  [NUM_THREADS-1:0][ARCH_REGS-1:0] par_nxt;
+  logic  [NUM_THREADS-1:0][ARCH_REGS-1:0] restored_r;
+  logic  [NUM_THREADS-1:0][ARCH_REGS-1:0] restored_nxt;
+  seq_t  [NUM_THREADS-1:0][ARCH_REGS-1:0] restored_seq_r;
+  seq_t  [NUM_THREADS-1:0][ARCH_REGS-1:0] restored_seq_nxt;
   logic  [NUM_THREADS-1:0][ARCH_REGS-1:0] entry_err;
   logic  [   RETIRE_W-1:0]                write_par;
+  logic  [     WALK_W-1:0]                walk_par;
+  logic  [     WALK_W-1:0]                walk_wins;
 
   for (genvar l = 0; l < RETIRE_W; l++) begin : g_lane
     wb_parity #(
@@ -30,14 +45,49 @@ module wb_freelist_cmap
     );
   end
 
+  // the walk runs oldest first, so a lane restores only if no older entry did
+  for (genvar j = 0; j < WALK_W; j++) begin : g_walk
+    tid_t tid;
+
+    assign tid = (NUM_THREADS > 1) ? i_walk_tid[j] : '0;
+    assign walk_wins[j] = i_walk[j] && (!restored_r[tid][i_walk_arch[j]] ||
+        seq_older(i_walk_seq[j], restored_seq_r[tid][i_walk_arch[j]]));
+
+    wb_parity #(
+        .WIDTH(PREG_W)
+    ) u_walk_par (
+        .i_data  (i_walk_prev[j]),
+        .o_parity(walk_par[j])
+    );
+  end
+
   always_comb begin
-    map_nxt = map_r;
-    par_nxt = par_r;
+    map_nxt          = map_r;
+    par_nxt          = par_r;
+    restored_nxt     = restored_r;
+    restored_seq_nxt = restored_seq_r;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (i_walk_idle[t]) begin
+        restored_nxt[t] = '0;
+      end
+    end
     for (int l = 0; l < RETIRE_W; l++) begin
       for (int t = 0; t < NUM_THREADS; t++) begin
         if (i_write[l] && (int'(i_retire[l].tid) == t)) begin
           map_nxt[t][i_retire[l].arch] = i_retire[l].new_tag[PREG_W-1:0];
           par_nxt[t][i_retire[l].arch] = write_par[l];
+        end
+      end
+    end
+
+    // younger lanes first, so the oldest winning lane is written last
+    for (int j = WALK_W - 1; j >= 0; j--) begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (walk_wins[j] && (int'(i_walk_tid[j]) == t || NUM_THREADS == 1)) begin
+          map_nxt[t][i_walk_arch[j]]          = i_walk_prev[j];
+          par_nxt[t][i_walk_arch[j]]          = walk_par[j];
+          restored_nxt[t][i_walk_arch[j]]     = 1'b1;
+          restored_seq_nxt[t][i_walk_arch[j]] = i_walk_seq[j];
         end
       end
     end
@@ -81,10 +131,33 @@ module wb_freelist_cmap
           par_r[t][a] <= ^(PREG_W'(ARCH_REGS * t + a));
         end
       end
+      restored_r <= '0;
     end else begin
-      map_r <= map_nxt;
-      par_r <= par_nxt;
+      map_r      <= map_nxt;
+      par_r      <= par_nxt;
+      restored_r <= restored_nxt;
     end
   end
+
+  // a restored sequence number is read only behind its valid bit
+  always_ff @(posedge i_clk) begin
+    restored_seq_r <= restored_seq_nxt;
+  end
+
+`ifndef SYNTHESIS
+  logic walk_retire_clash;
+
+  always_comb begin
+    walk_retire_clash = 1'b0;
+    for (int l = 0; l < RETIRE_W; l++) begin
+      for (int j = 0; j < WALK_W; j++) begin
+        walk_retire_clash |= i_write[l] && i_walk[j] && (i_retire[l].tid == i_walk_tid[j]);
+      end
+    end
+  end
+
+  a_no_retire_while_walking :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !walk_retire_clash);
+`endif
 
 endmodule

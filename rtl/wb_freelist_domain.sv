@@ -32,24 +32,46 @@ module wb_freelist_domain
     // retire lanes of this domain
     input  logic        [   RETIRE_W-1:0]                i_retire_valid,
     input  retire_map_t [   RETIRE_W-1:0]                i_retire,
-    input  seq_t        [NUM_THREADS-1:0]                i_harden_seq,
+    input  seq_t        [NUM_THREADS-1:0]                i_harden_cur,
+    input  seq_t        [NUM_THREADS-1:0]                i_harden_nxt,
+    input  logic        [NUM_THREADS-1:0]                i_harden_hold,
     output logic        [     SHADOW_W:0]                o_shadow_room,
     output ptag_t       [NUM_THREADS-1:0][ARCH_REGS-1:0] o_cmap,
+
+    // rollback
+    input  logic [NUM_THREADS-1:0] i_rb_start,
+    input  seq_t [NUM_THREADS-1:0] i_rb_seq,
+    input  logic [NUM_THREADS-1:0] i_ckstop,
+    input  logic [NUM_THREADS-1:0] i_rb_busy,
+    output logic [NUM_THREADS-1:0] o_held_nxt,
 
     output err_rpt_t o_err
 );
 
   typedef logic [PREGS-1:0] vec_t;
 
+  vec_t  [   RENAME_W-1:0]                alloc_hot;
+  vec_t  [     WALK_W-1:0]                walk_hot;
+  vec_t  [   RETIRE_W-1:0]                retire_hot;
+  vec_t  [   RETIRE_W-1:0]                pop_hot;
+  vec_t  [     WALK_W-1:0]                undo_hot;
   vec_t                                   alloc_vec;
   vec_t                                   ckpt_start_vec;
   vec_t                                   walk_vec;
   vec_t                                   pop_vec;
+  vec_t                                   undo_vec;
   vec_t  [NUM_THREADS-1:0]                leave_vec;
   vec_t                                   release_vec;
   logic  [   RETIRE_W-1:0]                pop_free;
   preg_t [   RETIRE_W-1:0]                pop_free_tag;
   preg_t [NUM_THREADS-1:0][ARCH_REGS-1:0] map;
+
+  logic  [     WALK_W-1:0]                undo;
+  tid_t  [     WALK_W-1:0]                undo_tid;
+  seq_t  [     WALK_W-1:0]                undo_seq;
+  areg_t [     WALK_W-1:0]                undo_arch;
+  preg_t [     WALK_W-1:0]                undo_prev;
+  preg_t [     WALK_W-1:0]                undo_new;
 
   logic                                   pool_perr;
   logic  [            5:0]                pool_perr_index;
@@ -58,32 +80,53 @@ module wb_freelist_domain
   tid_t                                   cmap_perr_tid;
   areg_t                                  cmap_perr_arch;
   logic                                   shadow_perr;
+  logic                                   shadow_perr_walk;
+  tid_t                                   shadow_perr_tid;
   logic  [   SHADOW_W-1:0]                shadow_perr_index;
 
-  // one-hot register vectors of this cycle
+  function automatic vec_t decode(preg_t tag);
+    return vec_t'(1) << tag;
+  endfunction
+
+  // each tag of this cycle is decoded once
+  for (genvar l = 0; l < RENAME_W; l++) begin : g_alloc_hot
+    assign alloc_hot[l] = i_alloc[l] ? decode(o_tag[l]) : '0;
+  end
+
+  for (genvar l = 0; l < WALK_W; l++) begin : g_walk_hot
+    assign walk_hot[l] = i_walk[l] ? decode(i_walk_lane[l].new_tag[PREG_W-1:0]) : '0;
+    assign undo_hot[l] = undo[l] ? decode(undo_new[l]) : '0;
+  end
+
+  for (genvar l = 0; l < RETIRE_W; l++) begin : g_retire_hot
+    assign retire_hot[l] = i_retire_valid[l] ? decode(i_retire[l].new_tag[PREG_W-1:0]) : '0;
+    assign pop_hot[l]    = pop_free[l] ? decode(pop_free_tag[l]) : '0;
+  end
+
   always_comb begin
     alloc_vec      = '0;
     ckpt_start_vec = '0;
     walk_vec       = '0;
     pop_vec        = '0;
-    leave_vec      = '0;
+    undo_vec       = '0;
     for (int l = 0; l < RENAME_W; l++) begin
-      alloc_vec |= i_alloc[l] ? (vec_t'(1) << o_tag[l]) : '0;
+      alloc_vec |= alloc_hot[l];
       if (l > int'(i_ckpt_alloc_lane)) begin
-        ckpt_start_vec |= i_alloc[l] ? (vec_t'(1) << o_tag[l]) : '0;
+        ckpt_start_vec |= alloc_hot[l];
       end
     end
     for (int l = 0; l < WALK_W; l++) begin
-      walk_vec |= i_walk[l] ? (vec_t'(1) << i_walk_lane[l].new_tag[PREG_W-1:0]) : '0;
+      walk_vec |= walk_hot[l];
+      undo_vec |= undo_hot[l];
     end
     for (int l = 0; l < RETIRE_W; l++) begin
-      pop_vec |= pop_free[l] ? (vec_t'(1) << pop_free_tag[l]) : '0;
+      pop_vec |= pop_hot[l];
     end
     for (int t = 0; t < NUM_THREADS; t++) begin
       leave_vec[t] = (int'(i_walk_tid) == t) ? walk_vec : '0;
       for (int l = 0; l < RETIRE_W; l++) begin
-        if (i_retire_valid[l] && (int'(i_retire[l].tid) == t)) begin
-          leave_vec[t] |= vec_t'(1) << i_retire[l].new_tag[PREG_W-1:0];
+        if (int'(i_retire[l].tid) == t) begin
+          leave_vec[t] |= retire_hot[l];
         end
       end
     end
@@ -97,7 +140,7 @@ module wb_freelist_domain
       .i_alloc     (i_alloc),
       .o_tag       (o_tag),
       .o_avail     (o_avail),
-      .i_free      (walk_vec | pop_vec),
+      .i_free      (walk_vec | pop_vec | undo_vec),
       .i_release   (release_vec),
       .o_perr      (pool_perr),
       .o_perr_index(pool_perr_index),
@@ -125,16 +168,30 @@ module wb_freelist_domain
   );
 
   wb_freelist_shadow u_shadow (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_push      (i_retire_valid),
-      .i_retire    (i_retire),
-      .i_harden_seq(i_harden_seq),
-      .o_room      (o_shadow_room),
-      .o_free      (pop_free),
-      .o_free_tag  (pop_free_tag),
-      .o_perr      (shadow_perr),
-      .o_perr_index(shadow_perr_index)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_push       (i_retire_valid),
+      .i_retire     (i_retire),
+      .i_harden_cur (i_harden_cur),
+      .i_harden_nxt (i_harden_nxt),
+      .i_harden_hold(i_harden_hold),
+      .o_room       (o_shadow_room),
+      .o_free       (pop_free),
+      .o_free_tag   (pop_free_tag),
+      .i_rb_start   (i_rb_start),
+      .i_rb_seq     (i_rb_seq),
+      .i_ckstop     (i_ckstop),
+      .o_walk       (undo),
+      .o_walk_tid   (undo_tid),
+      .o_walk_seq   (undo_seq),
+      .o_walk_arch  (undo_arch),
+      .o_walk_prev  (undo_prev),
+      .o_walk_new   (undo_new),
+      .o_held_nxt   (o_held_nxt),
+      .o_perr       (shadow_perr),
+      .o_perr_walk  (shadow_perr_walk),
+      .o_perr_tid   (shadow_perr_tid),
+      .o_perr_index (shadow_perr_index)
   );
 
   wb_freelist_cmap u_cmap (
@@ -142,6 +199,12 @@ module wb_freelist_domain
       .i_rst_n    (i_rst_n),
       .i_write    (i_retire_valid),
       .i_retire   (i_retire),
+      .i_walk     (undo),
+      .i_walk_tid (undo_tid),
+      .i_walk_seq (undo_seq),
+      .i_walk_arch(undo_arch),
+      .i_walk_prev(undo_prev),
+      .i_walk_idle(~i_rb_busy),
       .o_map      (map),
       .o_perr     (cmap_perr),
       .o_perr_tid (cmap_perr_tid),
@@ -168,21 +231,67 @@ module wb_freelist_domain
       o_err.tid_known = 1'b1;
       o_err.tid       = cmap_perr_tid;
     end else if (shadow_perr) begin
-      o_err.valid = 1'b1;
-      o_err.src   = ES_SHADOW;
-      o_err.index = {DOM == DOM_FP, 1'b0, shadow_perr_index};
+      o_err.valid     = 1'b1;
+      o_err.src       = ES_SHADOW;
+      o_err.index     = {DOM == DOM_FP, shadow_perr_walk, shadow_perr_index};
+      o_err.tid_known = 1'b1;
+      o_err.tid       = shadow_perr_tid;
     end
   end
 
 `ifndef SYNTHESIS
-  // every register has exactly one owner
-  int unsigned own_count[PREGS];
+  // registers of a check-stopped thread stay allocated until reset
+  vec_t        stopped_r;
+  vec_t        stopped_nxt;
+  preg_t       held_owned[SHADOW_DEPTH];
+  int unsigned own_count [       PREGS];
   logic        own_ok;
   int          own_bad;
 
+  // a walk-buffer row owns its new mapping once an older row of the same
+  // register has been restored, and its previous mapping before that
+  always_comb begin
+    for (int e = 0; e < SHADOW_DEPTH; e++) begin
+      tid_t  tid;
+      areg_t arch;
+      tid  = (NUM_THREADS > 1) ? u_shadow.data_r[e].tid : '0;
+      arch = u_shadow.data_r[e].arch;
+      held_owned[e] = (u_cmap.restored_r[tid][arch] &&
+          seq_older(u_cmap.restored_seq_r[tid][arch], u_shadow.data_r[e].seq)) ?
+          u_shadow.data_r[e].new_tag : u_shadow.data_r[e].prev_tag;
+    end
+  end
+
+  always_comb begin
+    stopped_nxt = stopped_r;
+    for (int e = 0; e < SHADOW_DEPTH; e++) begin
+      if (i_ckstop[u_shadow.data_r[e].tid]) begin
+        if (u_shadow.held_r[e]) begin
+          stopped_nxt |= decode(held_owned[e]);
+        end else if (u_shadow.live_r[e] && !u_shadow.hole_r[e]) begin
+          stopped_nxt |= decode(u_shadow.data_r[e].prev_tag);
+        end
+      end
+    end
+    for (int l = 0; l < RETIRE_W; l++) begin
+      if (i_retire_valid[l] && i_ckstop[i_retire[l].tid]) begin
+        stopped_nxt |= decode(i_retire[l].prev_tag[PREG_W-1:0]);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stopped_r <= '0;
+    end else begin
+      stopped_r <= stopped_nxt;
+    end
+  end
+
+  // every register has exactly one owner
   always_comb begin
     for (int r = 0; r < PREGS; r++) begin
-      own_count[r] = int'(u_pool.own_free[r]) + int'(u_masks.own_inflight[r]);
+      own_count[r] = int'(u_pool.own_free[r]) + int'(u_masks.own_inflight[r]) + int'(stopped_r[r]);
     end
     for (int t = 0; t < NUM_THREADS; t++) begin
       for (int a = 0; a < ARCH_REGS; a++) begin
@@ -192,9 +301,13 @@ module wb_freelist_domain
       end
     end
     for (int e = 0; e < SHADOW_DEPTH; e++) begin
-      if (u_shadow.entry_live[e] && !u_shadow.entry_r[e].hole &&
-          (int'(u_shadow.entry_r[e].prev_tag) < PREGS)) begin
-        own_count[u_shadow.entry_r[e].prev_tag] += 1;
+      if (u_shadow.held_r[e]) begin
+        if (int'(held_owned[e]) < PREGS) begin
+          own_count[held_owned[e]] += 1;
+        end
+      end else if (u_shadow.live_r[e] && !u_shadow.hole_r[e] &&
+                   (int'(u_shadow.data_r[e].prev_tag) < PREGS)) begin
+        own_count[u_shadow.data_r[e].prev_tag] += 1;
       end
     end
     own_ok  = 1'b1;
@@ -211,6 +324,10 @@ module wb_freelist_domain
   assert property (@(posedge i_clk) disable iff (!i_rst_n) own_ok)
   else
     $error("wb_freelist_domain %0d: register %0d has %0d owners", DOM, own_bad, own_count[own_bad]);
+
+  a_undo_frees_walk_buffer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (undo_vec & (u_pool.own_free | u_masks.own_inflight | stopped_r)) == '0);
 
   a_walk_frees_inflight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -32,42 +32,38 @@ module wb_freelist_masks
   mask_t [NUM_THREADS-1:0][NUM_CKPT-1:0] ckpt_nxt;
   mask_t [NUM_THREADS-1:0]               release_vec;
 
+  // one set and one clear vector per thread, shared by all masks of the thread
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_thread
-    mask_t restore_vec;
-    mask_t leave;
-    mask_t alloc;
+    ckpt_mask_t restore_sel;
+    ckpt_mask_t start_sel;
+    mask_t      restore_vec;
+    mask_t      clear_vec;
+    mask_t      set_vec;
+
+    for (genvar c = 0; c < NUM_CKPT; c++) begin : g_sel
+      assign restore_sel[c] = i_ckpt_restore && (int'(i_ckpt_restore_tid) == t) &&
+          (int'(i_ckpt_restore_id) == c);
+      assign start_sel[c] = i_ckpt_alloc && (int'(i_ckpt_alloc_tid) == t) &&
+          (int'(i_ckpt_alloc_id) == c);
+    end
 
     // restore reads one checkpoint mask of the thread, as an and-or select
     always_comb begin
       restore_vec = '0;
       for (int c = 0; c < NUM_CKPT; c++) begin
-        if (i_ckpt_restore && (int'(i_ckpt_restore_tid) == t) && (int'(i_ckpt_restore_id) == c)) begin
-          restore_vec |= ckpt_r[t][c];
-        end
+        restore_vec |= restore_sel[c] ? ckpt_r[t][c] : '0;
       end
     end
 
     assign release_vec[t]  = restore_vec | (i_inflight_release[t] ? inflight_r[t] : '0);
-    assign leave           = i_leave_vec[t] | release_vec[t];
-    assign alloc           = (int'(i_alloc_tid) == t) ? i_alloc_vec : '0;
+    assign clear_vec       = i_leave_vec[t] | release_vec[t];
+    assign set_vec         = (int'(i_alloc_tid) == t) ? i_alloc_vec : '0;
 
-    assign inflight_nxt[t] = (inflight_r[t] & ~leave) | alloc;
+    assign inflight_nxt[t] = (inflight_r[t] & ~clear_vec) | set_vec;
 
     // a new checkpoint starts with the lanes after its branch
     for (genvar c = 0; c < NUM_CKPT; c++) begin : g_ckpt
-      logic start;
-
-      assign start = i_ckpt_alloc && (int'(i_ckpt_alloc_tid) == t) && (int'(i_ckpt_alloc_id) == c);
-
-      always_comb begin
-        if (start) begin
-          ckpt_nxt[t][c] = i_ckpt_start_vec;
-        end else if (i_ckpt_live[t][c]) begin
-          ckpt_nxt[t][c] = (ckpt_r[t][c] & ~leave) | alloc;
-        end else begin
-          ckpt_nxt[t][c] = '0;
-        end
-      end
+      assign ckpt_nxt[t][c] = start_sel[c] ? i_ckpt_start_vec : (ckpt_r[t][c] & ~clear_vec) | set_vec;
     end
   end
 
@@ -81,11 +77,15 @@ module wb_freelist_masks
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       inflight_r <= '0;
-      ckpt_r     <= '0;
     end else begin
       inflight_r <= inflight_nxt;
-      ckpt_r     <= ckpt_nxt;
     end
+  end
+
+  // a mask is written whole when its checkpoint is taken and read only while
+  // the checkpoint is live, so a dead mask keeps stale bits and needs no reset
+  always_ff @(posedge i_clk) begin
+    ckpt_r <= ckpt_nxt;
   end
 
 `ifndef SYNTHESIS
@@ -101,7 +101,7 @@ module wb_freelist_masks
       inflight_disjoint &= (own_inflight & inflight_r[t]) == '0;
       own_inflight |= inflight_r[t];
       for (int c = 0; c < NUM_CKPT; c++) begin
-        ckpt_within &= (ckpt_r[t][c] & ~inflight_r[t]) == '0;
+        ckpt_within &= !i_ckpt_live[t][c] || ((ckpt_r[t][c] & ~inflight_r[t]) == '0);
       end
     end
   end

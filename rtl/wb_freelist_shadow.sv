@@ -9,182 +9,492 @@ module wb_freelist_shadow
     input retire_map_t [RETIRE_W-1:0] i_retire,
 
     // hardening
-    input  seq_t  [NUM_THREADS-1:0] i_harden_seq,
+    input  seq_t  [NUM_THREADS-1:0] i_harden_cur,
+    input  seq_t  [NUM_THREADS-1:0] i_harden_nxt,
+    input  logic  [NUM_THREADS-1:0] i_harden_hold,
     output logic  [     SHADOW_W:0] o_room,
     output logic  [   RETIRE_W-1:0] o_free,
     output preg_t [   RETIRE_W-1:0] o_free_tag,
 
+    // rollback
+    input  logic  [NUM_THREADS-1:0] i_rb_start,
+    input  seq_t  [NUM_THREADS-1:0] i_rb_seq,
+    input  logic  [NUM_THREADS-1:0] i_ckstop,
+    output logic  [     WALK_W-1:0] o_walk,
+    output tid_t  [     WALK_W-1:0] o_walk_tid,
+    output seq_t  [     WALK_W-1:0] o_walk_seq,
+    output areg_t [     WALK_W-1:0] o_walk_arch,
+    output preg_t [     WALK_W-1:0] o_walk_prev,
+    output preg_t [     WALK_W-1:0] o_walk_new,
+    output logic  [NUM_THREADS-1:0] o_held_nxt,
+
     output logic                o_perr,
+    output logic                o_perr_walk,
+    output tid_t                o_perr_tid,
     output logic [SHADOW_W-1:0] o_perr_index
 );
 
+  localparam int DEPTH = SHADOW_DEPTH;
   localparam int POP_W = RETIRE_W;
+  localparam int NUM_CASES = 1 << NUM_THREADS;
 
-  // the hole bit is set by a rollback copy, a hole pops without freeing
   typedef struct packed {
-    logic  hole;
     tid_t  tid;
     seq_t  seq;
     areg_t arch;
     preg_t prev_tag;
     preg_t new_tag;
-  } shadow_entry_t;
+  } shadow_data_t;
 
   typedef logic [SHADOW_W-1:0] sptr_t;
   typedef logic [SHADOW_W:0] scount_t;
+  typedef logic [DEPTH-1:0] row_vec_t;
 
   function automatic sptr_t ptr_add(sptr_t ptr, scount_t offset);
     logic [SHADOW_W+1:0] sum;
     sum = (SHADOW_W + 2)'(ptr) + (SHADOW_W + 2)'(offset);
-    if (sum >= (SHADOW_W + 2)'(SHADOW_DEPTH)) begin
-      sum = sum - (SHADOW_W + 2)'(SHADOW_DEPTH);
+    if (sum >= (SHADOW_W + 2)'(2 * DEPTH)) begin
+      sum = sum - (SHADOW_W + 2)'(2 * DEPTH);
+    end else if (sum >= (SHADOW_W + 2)'(DEPTH)) begin
+      sum = sum - (SHADOW_W + 2)'(DEPTH);
     end
     return sptr_t'(sum);
   endfunction
 
-  shadow_entry_t [SHADOW_DEPTH-1:0] entry_r;
-  shadow_entry_t [SHADOW_DEPTH-1:0] entry_nxt;
-  logic          [SHADOW_DEPTH-1:0] entry_par_r;
-  logic          [SHADOW_DEPTH-1:0] entry_par_nxt;
-  sptr_t                            head_r;
-  sptr_t                            head_nxt;
-  scount_t                          count_r;
-  scount_t                          count_nxt;
+  function automatic scount_t ptr_sub(sptr_t a, sptr_t b);
+    return (a >= b) ? scount_t'(a - b) : scount_t'(DEPTH) - scount_t'(b - a);
+  endfunction
 
-  shadow_entry_t [    RETIRE_W-1:0] push_entry;
-  logic          [    RETIRE_W-1:0] push_par;
-  sptr_t         [    RETIRE_W-1:0] push_ptr;
-  scount_t                          push_count;
-  shadow_entry_t [       POP_W-1:0] pop_entry;
-  logic          [       POP_W-1:0] pop_ok;
-  logic          [       POP_W-1:0] pop;
-  logic                             pop_run;
-  scount_t                          pop_count;
-  sptr_t                            tail;
-  logic          [SHADOW_DEPTH-1:0] entry_live;
-  logic          [SHADOW_DEPTH-1:0] entry_err;
-
-  // pop from the head while the entry has hardened
-  for (genvar j = 0; j < POP_W; j++) begin : g_pop
-    tid_t harden_tid;
-    logic hardened;
-
-    assign pop_entry[j] = entry_r[ptr_add(head_r, scount_t'(j))];
-    assign harden_tid = (NUM_THREADS > 1) ? pop_entry[j].tid : '0;
-    assign hardened = !seq_older(i_harden_seq[harden_tid], pop_entry[j].seq);
-    assign pop_ok[j] = (scount_t'(j) < count_r) && (pop_entry[j].hole || hardened);
-    assign o_free[j] = pop[j] && !pop_entry[j].hole;
-    assign o_free_tag[j] = pop_entry[j].prev_tag;
-  end
-
-  always_comb begin
-    pop_run   = 1'b1;
-    pop_count = '0;
-    for (int j = 0; j < POP_W; j++) begin
-      pop_run   = pop_run && pop_ok[j];
-      pop[j]    = pop_run;
-      pop_count = pop_count + scount_t'(pop_run);
+  function automatic row_vec_t decode(sptr_t ptr);
+    row_vec_t vec;
+    for (int e = 0; e < DEPTH; e++) begin
+      vec[e] = (ptr == sptr_t'(e));
     end
+    return vec;
+  endfunction
+
+  // one-hot pointer moved on by a fixed offset
+  function automatic row_vec_t rotate(row_vec_t vec, int offset);
+    row_vec_t out;
+    for (int e = 0; e < DEPTH; e++) begin
+      out[(e+offset)%DEPTH] = vec[e];
+    end
+    return out;
+  endfunction
+
+  shadow_data_t [   DEPTH-1:0]                data_r;
+  logic         [   DEPTH-1:0]                par_r;
+  row_vec_t                                   live_r;
+  row_vec_t                                   live_nxt;
+  row_vec_t                                   hole_r;
+  row_vec_t                                   hole_nxt;
+  row_vec_t                                   held_r;
+  row_vec_t                                   held_nxt;
+  sptr_t                                      head_r;
+  sptr_t                                      head_nxt;
+  sptr_t                                      tail_r;
+  sptr_t                                      tail_nxt;
+  scount_t                                    count_r;
+  scount_t                                    count_nxt;
+  sptr_t                                      walk_r;
+  sptr_t                                      walk_nxt;
+
+  row_vec_t                                   head_hot;
+  row_vec_t                                   tail_hot;
+  row_vec_t                                   walk_hot;
+  row_vec_t     [   POP_W-1:0]                pop_hot;
+  row_vec_t     [RETIRE_W-1:0]                push_hot;
+  row_vec_t     [  WALK_W-1:0]                scan_hot;
+
+  shadow_data_t [RETIRE_W-1:0]                lane_data;
+  logic         [RETIRE_W-1:0][        1:0]   lane_rank;
+  shadow_data_t [RETIRE_W-1:0]                push_data;
+  logic         [RETIRE_W-1:0]                push_par;
+  logic         [RETIRE_W-1:0]                push_hole;
+  scount_t                                    push_count;
+  row_vec_t                                   row_write;
+  shadow_data_t [   DEPTH-1:0]                row_data;
+  logic         [   DEPTH-1:0]                row_par;
+  logic         [   DEPTH-1:0]                row_hole;
+
+  shadow_data_t [   POP_W-1:0]                pop_data;
+  logic         [   POP_W-1:0]                pop_hole;
+  logic         [   POP_W-1:0]                pop_held;
+  logic         [   POP_W-1:0]                hard_cur;
+  logic         [   POP_W-1:0]                hard_nxt;
+  logic         [NUM_CASES-1:0][POP_W-1:0]    case_pop;
+  scount_t      [NUM_CASES-1:0]               case_count;
+  scount_t      [NUM_CASES-1:0]               case_freed;
+  scount_t      [NUM_CASES-1:0]               case_room;
+  scount_t                                    freed;
+  logic         [   POP_W-1:0]                pop;
+  scount_t                                    pop_count;
+  row_vec_t                                   pop_clear;
+
+  logic                                       any_held;
+  logic                                       walk_behind;
+  scount_t                                    lag;
+  logic                                       start_any;
+  row_vec_t                                   in_front;
+  logic                                       restart;
+  scount_t                                    scan_len;
+  row_vec_t                                   scan_clear;
+  shadow_data_t [  WALK_W-1:0]                walk_data;
+  logic         [  WALK_W-1:0]                walk_held;
+
+  row_vec_t                                   extract;
+  row_vec_t                                   stop_row;
+  row_vec_t                                   check;
+  row_vec_t                                   row_err;
+
+  assign head_hot = decode(head_r);
+  assign tail_hot = decode(tail_r);
+  assign walk_hot = decode(walk_r);
+
+  for (genvar j = 0; j < POP_W; j++) begin : g_pop_hot
+    assign pop_hot[j] = rotate(head_hot, j);
   end
 
-  assign o_room = scount_t'(SHADOW_DEPTH) - count_r + pop_count;
+  for (genvar j = 0; j < RETIRE_W; j++) begin : g_push_hot
+    assign push_hot[j] = rotate(tail_hot, j);
+  end
 
-  // push in lane order behind the live entries
-  assign tail   = ptr_add(head_r, count_r);
+  for (genvar j = 0; j < WALK_W; j++) begin : g_scan_hot
+    assign scan_hot[j] = rotate(walk_hot, j);
+  end
 
+  // push lanes packed to the front, in lane order
   always_comb begin
     push_count = '0;
     for (int l = 0; l < RETIRE_W; l++) begin
-      push_ptr[l] = ptr_add(tail, push_count);
-      push_count  = push_count + scount_t'(i_push[l]);
+      lane_rank[l] = push_count[1:0];
+      lane_data[l] = '{
+          tid: i_retire[l].tid,
+          seq: i_retire[l].seq,
+          arch: i_retire[l].arch,
+          prev_tag: i_retire[l].prev_tag[PREG_W-1:0],
+          new_tag: i_retire[l].new_tag[PREG_W-1:0]
+      };
+      push_count = push_count + scount_t'(i_push[l]);
     end
   end
 
-  for (genvar l = 0; l < RETIRE_W; l++) begin : g_push
-    assign push_entry[l] = '{
-            hole: 1'b0,
-            tid: i_retire[l].tid,
-            seq: i_retire[l].seq,
-            arch: i_retire[l].arch,
-            prev_tag: i_retire[l].prev_tag[PREG_W-1:0],
-            new_tag: i_retire[l].new_tag[PREG_W-1:0]
-        };
+  always_comb begin
+    push_data = '0;
+    push_hole = '0;
+    for (int k = 0; k < RETIRE_W; k++) begin
+      for (int l = 0; l < RETIRE_W; l++) begin
+        if (i_push[l] && (int'(lane_rank[l]) == k)) begin
+          push_data[k] = lane_data[l];
+          push_hole[k] = i_ckstop[lane_data[l].tid];
+        end
+      end
+    end
+  end
 
+  for (genvar k = 0; k < RETIRE_W; k++) begin : g_push_par
     wb_parity #(
-        .WIDTH($bits(shadow_entry_t))
+        .WIDTH($bits(shadow_data_t))
     ) u_push_par (
-        .i_data  (push_entry[l]),
-        .o_parity(push_par[l])
+        .i_data  (push_data[k]),
+        .o_parity(push_par[k])
     );
   end
 
+  // row writes, one enable per row from the tail pointer
   always_comb begin
-    entry_nxt     = entry_r;
-    entry_par_nxt = entry_par_r;
-    for (int l = 0; l < RETIRE_W; l++) begin
-      if (i_push[l]) begin
-        entry_nxt[push_ptr[l]]     = push_entry[l];
-        entry_par_nxt[push_ptr[l]] = push_par[l];
+    row_write = '0;
+    row_data  = '0;
+    row_par   = '0;
+    row_hole  = '0;
+    for (int e = 0; e < DEPTH; e++) begin
+      for (int k = 0; k < RETIRE_W; k++) begin
+        if (push_hot[k][e] && (scount_t'(k) < push_count)) begin
+          row_write[e] = 1'b1;
+          row_data[e]  = push_data[k];
+          row_par[e]   = push_par[k];
+          row_hole[e]  = push_hole[k];
+        end
+      end
+    end
+  end
+
+  for (genvar e = 0; e < DEPTH; e++) begin : g_row
+    logic         row_clk;
+    shadow_data_t data_q;
+    logic         par_q;
+
+    wb_clk_gate u_gate (
+        .i_clk    (i_clk),
+        .i_en     (row_write[e]),
+        .i_test_en(1'b0),
+        .o_gclk   (row_clk)
+    );
+
+    // entries are data and need no reset
+    always_ff @(posedge row_clk) begin
+      data_q <= row_data[e];
+      par_q  <= row_par[e];
+    end
+
+    assign data_r[e] = data_q;
+    assign par_r[e]  = par_q;
+  end
+
+  // head lanes, read through the one-hot head
+  always_comb begin
+    pop_data = '0;
+    pop_hole = '0;
+    pop_held = '0;
+    for (int j = 0; j < POP_W; j++) begin
+      for (int e = 0; e < DEPTH; e++) begin
+        if (pop_hot[j][e]) begin
+          pop_data[j] = pop_data[j] | data_r[e];
+          pop_hole[j] = pop_hole[j] | hole_r[e];
+          pop_held[j] = pop_held[j] | held_r[e];
+        end
+      end
+    end
+  end
+
+  for (genvar j = 0; j < POP_W; j++) begin : g_hard
+    tid_t tid;
+
+    assign tid = (NUM_THREADS > 1) ? pop_data[j].tid : '0;
+    assign hard_cur[j] = !seq_older(i_harden_cur[tid], pop_data[j].seq);
+    assign hard_nxt[j] = !seq_older(i_harden_nxt[tid], pop_data[j].seq);
+    assign o_free_tag[j] = pop_data[j].prev_tag;
+  end
+
+  // walk-buffer rows behind the head still hold their slots
+  assign any_held    = |held_r;
+  assign walk_behind = any_held && (ptr_sub(walk_r, head_r) >= count_r);
+  assign lag         = walk_behind ? ptr_sub(head_r, walk_r) : '0;
+
+  // pop run and room for every combination of held hardening points
+  always_comb begin
+    for (int h = 0; h < NUM_CASES; h++) begin
+      logic run;
+      logic free_run;
+      run           = 1'b1;
+      free_run      = (lag == '0);
+      case_freed[h] = '0;
+      case_count[h] = '0;
+      for (int j = 0; j < POP_W; j++) begin
+        logic [NUM_THREADS-1:0] held_points;
+        tid_t tid;
+        held_points = NUM_THREADS'(h);
+        tid = (NUM_THREADS > 1) ? pop_data[j].tid : '0;
+        run = run && (scount_t'(j) < count_r) && (pop_hole[j] || (held_points[tid] ? hard_cur[j] : hard_nxt[j]));
+        free_run = free_run && run && !pop_held[j];
+        case_pop[h][j] = run;
+        case_count[h] = case_count[h] + scount_t'(run);
+        case_freed[h] = case_freed[h] + scount_t'(free_run);
+      end
+      case_room[h] = scount_t'(DEPTH) - count_r - lag + case_freed[h];
+    end
+  end
+
+  // the late hold only selects
+  assign pop       = case_pop[i_harden_hold];
+  assign pop_count = case_count[i_harden_hold];
+  assign o_room    = case_room[i_harden_hold];
+  assign freed     = case_freed[i_harden_hold];
+  assign o_free    = pop & ~pop_hole;
+
+  always_comb begin
+    pop_clear = '0;
+    for (int j = 0; j < POP_W; j++) begin
+      pop_clear |= pop[j] ? pop_hot[j] : '0;
+    end
+  end
+
+  // rollback extraction, one compare per row against its thread's target
+  for (genvar e = 0; e < DEPTH; e++) begin : g_extract
+    tid_t tid;
+
+    assign tid = (NUM_THREADS > 1) ? data_r[e].tid : '0;
+    assign stop_row[e] = i_ckstop[tid];
+    assign extract[e] = live_r[e] && !hole_r[e] && i_rb_start[tid] && !i_ckstop[tid] &&
+        !seq_older(data_r[e].seq, i_rb_seq[tid]);
+  end
+
+  // walk scan, four rows a cycle in age order from the oldest held row
+  assign start_any = |(i_rb_start & ~i_ckstop);
+
+  // rows from the head up to the scan pointer, when the pointer is ahead
+  always_comb begin
+    for (int e = 0; e < DEPTH; e++) begin
+      logic after_head;
+      logic before_walk;
+      after_head  = sptr_t'(e) >= head_r;
+      before_walk = sptr_t'(e) < walk_r;
+      in_front[e] = (head_r <= walk_r) ? (after_head && before_walk) : (after_head || before_walk);
+    end
+  end
+
+  assign restart = !any_held || (start_any && !walk_behind && ((extract & in_front) != '0));
+
+  // an extraction cycle never scans a row at or after the head, so a row
+  // extracted in this cycle cannot be passed over
+  always_comb begin
+    if (!any_held) begin
+      scan_len = '0;
+    end else if (!start_any) begin
+      scan_len = scount_t'(WALK_W);
+    end else if (walk_behind) begin
+      scan_len = (lag < scount_t'(WALK_W)) ? lag : scount_t'(WALK_W);
+    end else begin
+      scan_len = '0;
+    end
+  end
+
+  // ahead of the head, the pointer moves past the rows that a push of this
+  // cycle may reuse, which hold no walk-buffer entry
+  always_comb begin
+    scount_t ahead;
+    scount_t past_free;
+    ahead     = ptr_sub(walk_r, head_r) + scan_len;
+    past_free = (ahead > freed) ? ahead : freed;
+    if (restart) begin
+      walk_nxt = head_nxt;
+    end else if (walk_behind) begin
+      walk_nxt = ptr_add(walk_r, scan_len);
+    end else begin
+      walk_nxt = ptr_add(head_r, past_free);
+    end
+  end
+
+  always_comb begin
+    walk_data  = '0;
+    walk_held  = '0;
+    scan_clear = '0;
+    for (int j = 0; j < WALK_W; j++) begin
+      for (int e = 0; e < DEPTH; e++) begin
+        if (scan_hot[j][e]) begin
+          walk_data[j] = walk_data[j] | data_r[e];
+          walk_held[j] = walk_held[j] | held_r[e];
+        end
+      end
+      if (scount_t'(j) < scan_len) begin
+        scan_clear |= scan_hot[j];
+      end
+    end
+  end
+
+  for (genvar j = 0; j < WALK_W; j++) begin : g_walk
+    tid_t tid;
+
+    assign tid = (NUM_THREADS > 1) ? walk_data[j].tid : '0;
+    assign o_walk[j] = (scount_t'(j) < scan_len) && walk_held[j] && !i_ckstop[tid];
+    assign o_walk_tid[j] = walk_data[j].tid;
+    assign o_walk_seq[j] = walk_data[j].seq;
+    assign o_walk_arch[j] = walk_data[j].arch;
+    assign o_walk_prev[j] = walk_data[j].prev_tag;
+    assign o_walk_new[j] = walk_data[j].new_tag;
+  end
+
+  // row state
+  assign live_nxt = (live_r & ~pop_clear) | row_write;
+  assign hole_nxt = (row_write & row_hole) | (~row_write & (hole_r | extract | (live_r & stop_row)));
+  assign held_nxt = (held_r & ~scan_clear & ~stop_row) | extract;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      o_held_nxt[t] = 1'b0;
+      for (int e = 0; e < DEPTH; e++) begin
+        o_held_nxt[t] |= held_nxt[e] && (int'(data_r[e].tid) == t || NUM_THREADS == 1);
       end
     end
   end
 
   assign head_nxt  = ptr_add(head_r, pop_count);
+  assign tail_nxt  = ptr_add(tail_r, push_count);
   assign count_nxt = count_r - pop_count + push_count;
 
-  // parity of live entries
-  for (genvar e = 0; e < SHADOW_DEPTH; e++) begin : g_entry
-    sptr_t offset;
+  // parity of every row in the queue or the walk buffer
+  assign check     = live_r | held_r;
 
-    assign offset = (sptr_t'(e) >= head_r) ? sptr_t'(e) - head_r :
-        sptr_t'(e + SHADOW_DEPTH - int'(head_r));
-    assign entry_live[e] = scount_t'(offset) < count_r;
-
+  for (genvar e = 0; e < DEPTH; e++) begin : g_check
     wb_parity_chk #(
-        .WIDTH($bits(shadow_entry_t))
-    ) u_entry_chk (
-        .i_data  (entry_r[e]),
-        .i_parity(entry_par_r[e]),
-        .o_err   (entry_err[e])
+        .WIDTH($bits(shadow_data_t))
+    ) u_row_chk (
+        .i_data  (data_r[e]),
+        .i_parity(par_r[e]),
+        .o_err   (row_err[e])
     );
   end
 
   always_comb begin
     o_perr       = 1'b0;
+    o_perr_walk  = 1'b0;
+    o_perr_tid   = '0;
     o_perr_index = '0;
-    for (int e = SHADOW_DEPTH - 1; e >= 0; e--) begin
-      if (entry_live[e] && entry_err[e]) begin
+    for (int e = DEPTH - 1; e >= 0; e--) begin
+      if (check[e] && row_err[e]) begin
         o_perr       = 1'b1;
+        o_perr_walk  = held_r[e];
+        o_perr_tid   = data_r[e].tid;
         o_perr_index = sptr_t'(e);
       end
     end
   end
 
-  // entries are data and need no reset
-  always_ff @(posedge i_clk) begin
-    entry_r     <= entry_nxt;
-    entry_par_r <= entry_par_nxt;
-  end
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      live_r  <= '0;
+      hole_r  <= '0;
+      held_r  <= '0;
       head_r  <= '0;
+      tail_r  <= '0;
       count_r <= '0;
+      walk_r  <= '0;
     end else begin
+      live_r  <= live_nxt;
+      hole_r  <= hole_nxt;
+      held_r  <= held_nxt;
       head_r  <= head_nxt;
+      tail_r  <= tail_nxt;
       count_r <= count_nxt;
+      walk_r  <= walk_nxt;
     end
   end
 
 `ifndef SYNTHESIS
+  scount_t          walk_span;
+  logic    [DEPTH-1:0] held_outside;
+
+  // held rows lie between the scan pointer and the tail
+  always_comb begin
+    walk_span = walk_behind ? count_r + lag : count_r - ptr_sub(walk_r, head_r);
+    for (int e = 0; e < DEPTH; e++) begin
+      held_outside[e] = held_r[e] && (ptr_sub(sptr_t'(e), walk_r) >= walk_span);
+    end
+  end
+
   a_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) push_count <= o_room);
 
   a_count_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= scount_t'(SHADOW_DEPTH));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r + lag <= scount_t'(DEPTH));
 
   a_no_underflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pop_count <= count_r);
+
+  a_tail_follows_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tail_r == ptr_add(head_r, count_r));
+
+  a_live_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(live_r) == int'(count_r));
+
+  a_held_after_scan :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) held_outside == '0);
+
+  a_no_write_over_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (row_write & held_r) == '0);
+
+  a_no_pop_of_extracted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (pop_clear & extract) == '0);
 `endif
 
 endmodule

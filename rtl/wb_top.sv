@@ -150,6 +150,14 @@ module wb_top
   retire_map_t  [   RETIRE_W-1:0]                                 retire_map;
   logic         [NUM_DOMAINS-1:0][     SHADOW_W:0]                shadow_room;
   seq_t         [NUM_THREADS-1:0]                                 harden_seq;
+  seq_t         [NUM_THREADS-1:0]                                 harden_cur;
+  seq_t         [NUM_THREADS-1:0]                                 harden_nxt;
+  logic         [NUM_THREADS-1:0]                                 harden_hold;
+  logic         [NUM_THREADS-1:0]                                 rb_start;
+  seq_t         [NUM_THREADS-1:0]                                 rb_seq;
+  logic         [NUM_THREADS-1:0]                                 ckstop;
+  logic         [NUM_THREADS-1:0]                                 rb_busy;
+  logic         [NUM_THREADS-1:0]                                 rb_done;
   logic         [NUM_THREADS-1:0]                                 flush_req;
   seq_t         [NUM_THREADS-1:0]                                 flush_seq;
   kill_reason_e [NUM_THREADS-1:0]                                 flush_reason;
@@ -259,11 +267,29 @@ module wb_top
       .i_walk_tid        (walk_tid),
       .i_walk_lane       (walk_lane),
       .i_retire          (retire_map),
-      .i_harden_seq      (harden_seq),
+      .i_harden_cur      (harden_cur),
+      .i_harden_nxt      (harden_nxt),
+      .i_harden_hold     (harden_hold),
       .o_shadow_room     (shadow_room),
       .o_cmap            (cmap),
+      .i_rb_start        (rb_start),
+      .i_rb_seq          (rb_seq),
+      .i_ckstop          (ckstop),
+      .o_rb_busy         (rb_busy),
+      .o_rb_done         (rb_done),
       .o_err             (err[1])
   );
+
+  // rollback control stand-in until wb_commit and wb_recover drive these
+  assign harden_cur  = harden_seq;
+  assign harden_nxt  = harden_seq;
+  assign harden_hold = '0;
+  assign rb_start    = '0;
+  assign rb_seq      = '0;
+  assign ckstop      = '0;
+
+  logic unused_rollback;
+  assign unused_rollback = ^{rb_busy, rb_done};
 
   // reorder buffer
   wb_rob u_rob (

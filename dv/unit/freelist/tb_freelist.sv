@@ -6,6 +6,10 @@ module tb_freelist;
   localparam int OWN_INFLIGHT = 1;
   localparam int OWN_COMMITTED = 2;
   localparam int OWN_SHADOW = 3;
+  localparam int OWN_UNDO = 4;
+  localparam int OWN_RESTORE = 5;
+  localparam int OWN_STOPPED = 6;
+  localparam int WALK_BOUND = SHADOW_DEPTH / WALK_W + 1;
   localparam int ROB_CAP = 96;
   localparam int SEQ_MOD = 1 << SEQ_W;
 
@@ -34,7 +38,14 @@ module tb_freelist;
   tid_t                                                          walk_tid;
   walk_lane_t  [     WALK_W-1:0]                                 walk_lane;
   retire_map_t [   RETIRE_W-1:0]                                 retire;
-  seq_t        [NUM_THREADS-1:0]                                 harden_seq;
+  seq_t        [NUM_THREADS-1:0]                                 harden_cur;
+  seq_t        [NUM_THREADS-1:0]                                 harden_nxt;
+  logic        [NUM_THREADS-1:0]                                 harden_hold;
+  logic        [NUM_THREADS-1:0]                                 rb_start;
+  seq_t        [NUM_THREADS-1:0]                                 rb_seq;
+  logic        [NUM_THREADS-1:0]                                 ckstop;
+  logic        [NUM_THREADS-1:0]                                 rb_busy;
+  logic        [NUM_THREADS-1:0]                                 rb_done;
   logic        [NUM_DOMAINS-1:0][     SHADOW_W:0]                shadow_room;
   ptag_t       [NUM_THREADS-1:0][NUM_DOMAINS-1:0][ARCH_REGS-1:0] cmap;
   err_rpt_t                                                      err;
@@ -61,20 +72,29 @@ module tb_freelist;
       .i_walk_tid        (walk_tid),
       .i_walk_lane       (walk_lane),
       .i_retire          (retire),
-      .i_harden_seq      (harden_seq),
+      .i_harden_cur      (harden_cur),
+      .i_harden_nxt      (harden_nxt),
+      .i_harden_hold     (harden_hold),
       .o_shadow_room     (shadow_room),
       .o_cmap            (cmap),
+      .i_rb_start        (rb_start),
+      .i_rb_seq          (rb_seq),
+      .i_ckstop          (ckstop),
+      .o_rb_busy         (rb_busy),
+      .o_rb_done         (rb_done),
       .o_err             (err)
   );
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
-  // free registers as the design holds them, vector and queue
+  // free and in-flight registers as the design holds them
   logic [DOMS-1:0][MAX_PREGS-1:0] design_free;
+  logic [DOMS-1:0][MAX_PREGS-1:0] design_inflight;
 
   for (genvar d = 0; d < DOMS; d++) begin : g_peek
-    assign design_free[d] = MAX_PREGS'(dut.g_domain[d].u_domain.u_pool.own_free);
+    assign design_free[d]     = MAX_PREGS'(dut.g_domain[d].u_domain.u_pool.own_free);
+    assign design_inflight[d] = MAX_PREGS'(dut.g_domain[d].u_domain.u_masks.own_inflight);
   end
 
   // reference model
@@ -93,7 +113,10 @@ module tb_freelist;
   typedef struct {
     int tid;
     int seq;
+    int arch;
     int prev_tag;
+    int new_tag;
+    bit hole;
   } shadow_t;
 
   uop_t        rob              [NUM_THREADS] [        $];
@@ -108,6 +131,23 @@ module tb_freelist;
   int          r_hist           [NUM_THREADS] [        $];
   int          row_cnt          [NUM_THREADS];
   int          avail_m          [       DOMS];
+
+  // hardening points and rollback state
+  int          h_cur            [NUM_THREADS];
+  bit          rb_walking       [NUM_THREADS];
+  int          rb_entries       [NUM_THREADS];
+  int          rb_start_cycle   [NUM_THREADS];
+  int          rb_deadline      [NUM_THREADS];
+  bit          rb_exact         [NUM_THREADS];
+  int          rb_target        [NUM_THREADS];
+  int          rb_done_cycle    [NUM_THREADS];
+  bit          stopped          [NUM_THREADS];
+  int          cnt_rollback;
+  int          rb_pct;
+  int          hold_pct;
+  int          cnt_extend;
+  int          cnt_last_step;
+  int          cnt_done;
 
   // plan of the next cycle
   bit          p_rename;
@@ -126,6 +166,10 @@ module tb_freelist;
   int          p_resolve_idx;
   bit          p_mispredict;
   bit          p_release        [NUM_THREADS];
+  bit          p_hold           [NUM_THREADS];
+  bit          p_rb             [NUM_THREADS];
+  int          p_rb_seq         [NUM_THREADS];
+  bit          p_ckstop         [NUM_THREADS];
 
   // observed results
   int          granted          [       DOMS];
@@ -197,6 +241,10 @@ module tb_freelist;
     end
     for (int t = 0; t < n_threads; t++) begin
       p_release[t] = 1'b0;
+      p_hold[t]    = 1'b0;
+      p_rb[t]      = 1'b0;
+      p_rb_seq[t]  = 0;
+      p_ckstop[t]  = 1'b0;
     end
   endfunction
 
@@ -215,6 +263,13 @@ module tb_freelist;
       r_hist[t].delete();
       retire_pt[t] = SEQ_MOD - 1;
       row_cnt[t]   = 0;
+      h_cur[t]     = SEQ_MOD - 1;
+      rb_walking[t] = 1'b0;
+      rb_entries[t] = 0;
+      rb_deadline[t] = 0;
+      rb_exact[t]  = 1'b0;
+      rb_target[t] = 0;
+      stopped[t]   = 1'b0;
       for (int d = 0; d < n_doms; d++) begin
         for (int a = 0; a < n_arch; a++) begin
           cmap_m[t][d][a] = ARCH_REGS * t + a;
@@ -283,14 +338,186 @@ module tb_freelist;
     walk_tid         = '0;
     walk_lane        = '0;
     retire           = '0;
-    harden_seq       = '0;
+    harden_cur       = '0;
+    harden_nxt       = '0;
+    harden_hold      = '0;
+    rb_start         = '0;
+    rb_seq           = '0;
+    ckstop           = '0;
   endfunction
 
   function automatic void idle_inputs();
     clear_inputs();
     for (int t = 0; t < n_threads; t++) begin
-      harden_seq[t] = seq_t'(harden_of(t));
+      harden_cur[t]  = seq_t'(h_cur[t]);
+      harden_nxt[t]  = seq_t'(harden_of(t));
+      harden_hold[t] = 1'b1;
     end
+  endfunction
+
+  function automatic bit rb_any_walking();
+    for (int t = 0; t < n_threads; t++) begin
+      if (rb_walking[t]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // the walk of thread t has ended, its effects are now exact
+  function automatic void rb_finish(int t);
+    for (int d = 0; d < n_doms; d++) begin
+      for (int r = 0; r < pregs_of(d); r++) begin
+        if (owner_tid[d][r] == t && owner[d][r] == OWN_UNDO) begin
+          if (!design_free[d][r]) begin
+            fail($sformatf("dom %0d reg %0d not freed by the walk of thread %0d", d, r, t));
+          end
+          owner[d][r] = OWN_FREE;
+        end else if (owner_tid[d][r] == t && owner[d][r] == OWN_RESTORE) begin
+          owner[d][r] = OWN_COMMITTED;
+        end
+      end
+    end
+    rb_walking[t] = 1'b0;
+    rb_entries[t] = 0;
+    rb_done_cycle[t] = cycle_cnt;
+    cnt_done++;
+  endfunction
+
+  // done and busy against the model, at the start of a cycle
+  function automatic void rb_check_outputs();
+    for (int t = 0; t < n_threads; t++) begin
+      if (rb_done[t]) begin
+        if (!rb_walking[t]) begin
+          fail($sformatf("done of thread %0d without a rollback", t));
+        end else if (rb_exact[t] && cycle_cnt != rb_deadline[t]) begin
+          fail($sformatf("empty rollback of thread %0d done at %0d, expected %0d", t, cycle_cnt,
+                         rb_deadline[t]));
+        end else if (cycle_cnt > rb_deadline[t]) begin
+          fail($sformatf("walk of thread %0d done at %0d, bound %0d", t, cycle_cnt, rb_deadline[t]));
+        end
+        if (rb_walking[t]) begin
+          rb_finish(t);
+        end
+      end else if (rb_walking[t] && cycle_cnt >= rb_deadline[t]) begin
+        fail($sformatf("walk of thread %0d not done by %0d", t, rb_deadline[t]));
+        rb_finish(t);
+      end
+      if (rb_busy[t] && !rb_walking[t]) begin
+        fail($sformatf("thread %0d busy without a rollback", t));
+      end
+      if (rb_walking[t] && rb_entries[t] > 0 && !rb_done[t] && cycle_cnt > rb_start_cycle[t] &&
+          !rb_busy[t]) begin
+        fail($sformatf("thread %0d walking but not busy", t));
+      end
+    end
+  endfunction
+
+  // thread t moves its shadow entries at and after x into the walk buffer
+  function automatic void rb_extract(int t, int x);
+    int n;
+    shadow_t moved[$];
+    n = 0;
+    for (int d = 0; d < n_doms; d++) begin
+      moved.delete();
+      foreach (shadow_q[d][i]) begin
+        if (shadow_q[d][i].tid == t && !shadow_q[d][i].hole &&
+            !seq_older(seq_t'(shadow_q[d][i].seq), seq_t'(x))) begin
+          shadow_q[d][i].hole = 1'b1;
+          moved.push_back(shadow_q[d][i]);
+        end
+      end
+      foreach (moved[i]) begin
+        if (owner[d][moved[i].prev_tag] != OWN_SHADOW) begin
+          fail($sformatf("extracted prev reg %0d owner %0d", moved[i].prev_tag,
+                         owner[d][moved[i].prev_tag]));
+        end
+        owner[d][moved[i].prev_tag]     = OWN_RESTORE;
+        owner_tid[d][moved[i].prev_tag] = t;
+      end
+      foreach (moved[i]) begin
+        owner[d][moved[i].new_tag]     = OWN_UNDO;
+        owner_tid[d][moved[i].new_tag] = t;
+      end
+      // reverse order, so the oldest previous mapping is the one left
+      for (int i = moved.size() - 1; i >= 0; i--) begin
+        cmap_m[t][d][moved[i].arch] = moved[i].prev_tag;
+      end
+      n += moved.size();
+    end
+
+    // the hardening delay line is trimmed below the target
+    foreach (r_hist[t][i]) begin
+      if (seq_older(seq_t'(x - 1), seq_t'(r_hist[t][i]))) begin
+        r_hist[t][i] = (x - 1 + SEQ_MOD) % SEQ_MOD;
+      end
+    end
+    if (seq_older(seq_t'(x - 1), seq_t'(retire_pt[t]))) begin
+      retire_pt[t] = (x - 1 + SEQ_MOD) % SEQ_MOD;
+    end
+
+    if (rb_walking[t]) begin
+      cnt_extend++;
+    end else begin
+      cnt_rollback++;
+      rb_entries[t] = 0;
+    end
+    // a start of another thread may send the scan back to the head
+    for (int u = 0; u < n_threads; u++) begin
+      if (u != t && rb_walking[u] && !rb_exact[u] && rb_deadline[u] < cycle_cnt + WALK_BOUND) begin
+        rb_deadline[u] = cycle_cnt + WALK_BOUND;
+      end
+    end
+    rb_exact[t] = !rb_walking[t] && n == 0;
+    rb_walking[t] = 1'b1;
+    rb_entries[t] += n;
+    rb_start_cycle[t] = cycle_cnt;
+    rb_deadline[t] = cycle_cnt + ((n == 0 && rb_exact[t]) ? 1 : WALK_BOUND);
+    rb_target[t] = x;
+  endfunction
+
+  // a check-stopped thread keeps its committed and walk registers until reset
+  function automatic void rb_stop(int t);
+    for (int d = 0; d < n_doms; d++) begin
+      foreach (shadow_q[d][i]) begin
+        if (shadow_q[d][i].tid == t && !shadow_q[d][i].hole) begin
+          shadow_q[d][i].hole = 1'b1;
+        end
+      end
+      for (int r = 0; r < pregs_of(d); r++) begin
+        if (owner_tid[d][r] == t) begin
+          if (owner[d][r] == OWN_UNDO || owner[d][r] == OWN_RESTORE) begin
+            owner[d][r] = design_free[d][r] ? OWN_FREE : OWN_STOPPED;
+          end else if (owner[d][r] == OWN_COMMITTED || owner[d][r] == OWN_SHADOW) begin
+            owner[d][r] = OWN_STOPPED;
+          end
+        end
+      end
+    end
+    rb_walking[t] = 1'b0;
+    rb_entries[t] = 0;
+    stopped[t]    = 1'b1;
+  endfunction
+
+  // a rollback target that the contract allows: unhardened and at most R + 1
+  function automatic int pick_target(int t, bit extend);
+    int cands[$];
+    int nxt;
+    int lim;
+    nxt = harden_of(t);
+    lim = extend ? rb_target[t] : (retire_pt[t] + 1) % SEQ_MOD;
+    for (int d = 0; d < n_doms; d++) begin
+      foreach (shadow_q[d][i]) begin
+        if (shadow_q[d][i].tid == t && !shadow_q[d][i].hole &&
+            seq_older(seq_t'(nxt), seq_t'(shadow_q[d][i].seq)) &&
+            seq_older(seq_t'(h_cur[t]), seq_t'(shadow_q[d][i].seq)) &&
+            seq_older(seq_t'(shadow_q[d][i].seq), seq_t'(lim))) begin
+          cands.push_back(shadow_q[d][i].seq);
+        end
+      end
+    end
+    if (!extend && seq_older(seq_t'(nxt), seq_t'(lim)) && seq_older(seq_t'(h_cur[t]), seq_t'(lim))) begin
+      cands.push_back(lim);
+    end
+    return (cands.size() == 0) ? -1 : cands[rnd(cands.size())];
   endfunction
 
   // one clock cycle of stimulus, model and checks
@@ -302,15 +529,30 @@ module tb_freelist;
     int walk_t;
     int pops[DOMS];
     int pushes[DOMS];
+    int h_eff[NUM_THREADS];
     bit stop;
     int lane;
     uop_t u;
     uop_t killed[$];
 
+    rb_check_outputs();
     clear_inputs();
     for (int t = 0; t < n_threads; t++) begin
-      kill_from[t]  = -1;
-      harden_seq[t] = seq_t'(harden_of(t));
+      kill_from[t]   = -1;
+      harden_cur[t]  = seq_t'(h_cur[t]);
+      harden_nxt[t]  = seq_t'(harden_of(t));
+      harden_hold[t] = p_hold[t];
+      h_eff[t]       = p_hold[t] ? h_cur[t] : harden_of(t);
+      if (p_ckstop[t]) begin
+        p_release[t] = 1'b1;
+        p_rb[t]      = 1'b0;
+        ckstop[t]    = 1'b1;
+      end
+      if (p_rb[t]) begin
+        p_release[t] = 1'b1;
+        rb_start[t]  = 1'b1;
+        rb_seq[t]    = seq_t'(p_rb_seq[t]);
+      end
     end
     for (int d = 0; d < n_doms; d++) begin
       granted[d] = 0;
@@ -431,18 +673,29 @@ module tb_freelist;
       while (pops[d] < RETIRE_W && shadow_q[d].size() > 0) begin
         shadow_t e;
         e = shadow_q[d][0];
-        if (seq_older(seq_t'(harden_seq[e.tid]), seq_t'(e.seq))) begin
+        if (!e.hole && seq_older(seq_t'(h_eff[e.tid]), seq_t'(e.seq))) begin
           break;
         end
         void'(shadow_q[d].pop_front());
-        if (owner[d][e.prev_tag] != OWN_SHADOW) begin
-          fail($sformatf("pop of dom %0d reg %0d not in shadow", d, e.prev_tag));
+        if (!e.hole) begin
+          if (owner[d][e.prev_tag] != OWN_SHADOW) begin
+            fail($sformatf("pop of dom %0d reg %0d not in shadow", d, e.prev_tag));
+          end
+          owner[d][e.prev_tag] = OWN_FREE;
         end
-        owner[d][e.prev_tag] = OWN_FREE;
         pops[d]++;
       end
       room_seen[d] = int'(shadow_room[d]);
-      if (room_seen[d] != SHADOW_DEPTH - depth_before + pops[d]) begin
+      if (rb_any_walking()) begin
+        if (room_seen[d] > SHADOW_DEPTH - depth_before + pops[d]) begin
+          fail($sformatf(
+               "dom %0d shadow room %0d above the free rows %0d",
+               d,
+               room_seen[d],
+               SHADOW_DEPTH - depth_before + pops[d]
+               ));
+        end
+      end else if (room_seen[d] != SHADOW_DEPTH - depth_before + pops[d]) begin
         fail($sformatf(
              "dom %0d shadow room %0d, expected %0d",
              d,
@@ -452,8 +705,18 @@ module tb_freelist;
       end
     end
 
+    // rollback extraction and check-stop, after this cycle's pops
+    for (int t = 0; t < n_threads; t++) begin
+      if (p_ckstop[t]) begin
+        rb_stop(t);
+      end else if (p_rb[t]) begin
+        rb_extract(t, p_rb_seq[t]);
+      end
+    end
+
     // retire from the head, within the room
-    if (p_retire && kill_from[p_retire_tid] != 0) begin
+    if (p_retire && kill_from[p_retire_tid] != 0 && !rb_walking[p_retire_tid] &&
+        !stopped[p_retire_tid]) begin
       int t;
       t = p_retire_tid;
       lane = 0;
@@ -481,7 +744,14 @@ module tb_freelist;
             end
             owner[int'(u.fp)][u.prev_tag] = OWN_SHADOW;
             cmap_m[t][int'(u.fp)][u.arch] = u.new_tag;
-            shadow_q[int'(u.fp)].push_back('{tid: t, seq: u.seq, prev_tag: u.prev_tag});
+            shadow_q[int'(u.fp)].push_back('{
+                tid: t,
+                seq: u.seq,
+                arch: u.arch,
+                prev_tag: u.prev_tag,
+                new_tag: u.new_tag,
+                hole: 1'b0
+            });
           end
           retire_pt[t] = u.seq;
           cnt_retire++;
@@ -576,6 +846,10 @@ module tb_freelist;
           if (new_tag[l][PTAG_W-1] != u.fp) begin
             fail($sformatf("lane %0d tag %0h has the wrong domain", l, new_tag[l]));
           end
+          if (u.new_tag < pregs_of(d) && owner[d][u.new_tag] == OWN_UNDO &&
+              design_free[d][u.new_tag]) begin
+            owner[d][u.new_tag] = OWN_FREE;
+          end
           if (u.new_tag >= pregs_of(d) || owner[d][u.new_tag] != OWN_FREE) begin
             fail($sformatf(
                  "lane %0d allocated dom %0d reg %0d owned by %0d",
@@ -635,6 +909,7 @@ module tb_freelist;
       if (ckpt_alloc && int'(ckpt_alloc_tid) == t) begin
         ck_live[t][int'(ckpt_alloc_id)] = 1'b1;
       end
+      h_cur[t] = h_eff[t];
       r_hist[t].push_back(retire_pt[t]);
       if (r_hist[t].size() > 2 * HARDEN_DELAY) begin
         void'(r_hist[t].pop_front());
@@ -668,16 +943,24 @@ module tb_freelist;
     end
   end
 
+  // every register has exactly one owner in the model, and the design agrees
+  // on the free and in-flight ones; a walked register may be free early
   function automatic void check_state();
     for (int d = 0; d < n_doms; d++) begin
       for (int r = 0; r < pregs_of(d); r++) begin
-        if (design_free[d][r] != (owner[d][r] == OWN_FREE)) begin
+        if (owner[d][r] != OWN_UNDO && design_free[d][r] != (owner[d][r] == OWN_FREE)) begin
           fail($sformatf(
                "dom %0d reg %0d free %0b, model owner %0d", d, r, design_free[d][r], owner[d][r]));
+        end
+        if (design_inflight[d][r] != (owner[d][r] == OWN_INFLIGHT)) begin
+          fail($sformatf(
+               "dom %0d reg %0d in flight %0b, model owner %0d", d, r, design_inflight[d][r],
+               owner[d][r]));
         end
       end
     end
     for (int t = 0; t < n_threads; t++) begin
+      if (rb_walking[t] || stopped[t]) continue;
       for (int d = 0; d < n_doms; d++) begin
         for (int a = 0; a < n_arch; a++) begin
           if (cmap[t][d][a] != {d == DOM_FP, preg_t'(cmap_m[t][d][a])}) begin
@@ -741,10 +1024,45 @@ module tb_freelist;
       end
     end
 
+    // post-retire rollbacks, extensions and held hardening points
+    if (rb_pct > 0) begin
+      for (int tt = 0; tt < n_threads; tt++) begin
+        int x;
+        if (stopped[tt] || (p_resolve && p_resolve_tid == tt)) continue;
+        p_hold[tt] = rnd(100) < hold_pct;
+        if (!rb_walking[tt] && rnd(1000) < rb_pct * 10) begin
+          x = pick_target(tt, 1'b0);
+          if (x >= 0) begin
+            p_rb[tt]     = 1'b1;
+            p_rb_seq[tt] = x;
+          end
+        end else if (rb_walking[tt] && rnd(100) < 15) begin
+          x = pick_target(tt, 1'b1);
+          if (x >= 0) begin
+            p_rb[tt]     = 1'b1;
+            p_rb_seq[tt] = x;
+          end
+        end
+      end
+      if (NUM_THREADS > 1 && p_rb[0] && !rb_walking[n_threads-1] && !stopped[n_threads-1] &&
+          !(p_resolve && p_resolve_tid == n_threads - 1) && rnd(100) < 30) begin
+        int x;
+        x = pick_target(n_threads - 1, 1'b0);
+        if (x >= 0) begin
+          p_rb[n_threads-1]     = 1'b1;
+          p_rb_seq[n_threads-1] = x;
+        end
+      end
+      for (int tt = 0; tt < n_threads; tt++) begin
+        if (p_rb[tt]) p_release[tt] = 1'b1;
+      end
+    end
+
     t = rnd(NUM_THREADS);
     if (rnd(
             100
         ) < rename_pct && walk_list[t].size() == 0 && rob[t].size() < ROB_CAP && !p_release[t] &&
+            !rb_walking[t] && !stopped[t] &&
             !(p_resolve && p_resolve_tid == t && p_mispredict)) begin
       p_rename     = 1'b1;
       p_rename_tid = t;
@@ -1108,14 +1426,80 @@ module tb_freelist;
     dut.g_domain[0].u_domain.u_cmap.par_r[NUM_THREADS-1][9] =
         ~dut.g_domain[0].u_domain.u_cmap.par_r[NUM_THREADS-1][9];
 
-    dut.g_domain[0].u_domain.u_shadow.entry_par_r[3] = ~dut.g_domain[0].u_domain.u_shadow.entry_par_r[3];
+    dut.g_domain[0].u_domain.u_shadow.g_row[3].par_q = ~dut.g_domain[0].u_domain.u_shadow.g_row[3].par_q;
     expect_err(ES_SHADOW, 8'h03, "shadow entry 3");
-    dut.g_domain[0].u_domain.u_shadow.entry_par_r[3] = ~dut.g_domain[0].u_domain.u_shadow.entry_par_r[3];
+    if (err.tid_known != 1'b1 || err.tid != 0) fail("shadow error thread");
+    dut.g_domain[0].u_domain.u_shadow.g_row[3].par_q = ~dut.g_domain[0].u_domain.u_shadow.g_row[3].par_q;
 
     @(posedge clk);
     #1;
     if (err.valid) fail("error report stays after the flip is undone");
     finish_test("parity_errors", e);
+  endtask
+
+  task automatic expect_err_now(err_src_e src, logic [7:0] index, string what);
+    #1;
+    if (!err.valid || err.src != src || err.index != index) begin
+      fail($sformatf(
+           "%s: error %0b source %0d index %0h, expected %0d %0h",
+           what,
+           err.valid,
+           err.src,
+           err.index,
+           src,
+           index
+           ));
+    end
+  endtask
+
+  // flips in the walk buffer and in the committed map while a walk runs
+  task automatic test_parity_rollback();
+    int e;
+    int row;
+    e = errors;
+    do_reset();
+    rng = 32'h8383;
+    fill_window(0, 8, 1'b0);
+    p_rb[0]     = 1'b1;
+    p_rb_seq[0] = oldest_unhardened(0, DOM_INT);
+    p_hold[0]   = 1'b1;
+    step();
+    idle_inputs();
+
+    // the youngest row is walked last
+    row = (int'(dut.g_domain[0].u_domain.u_shadow.tail_r) + SHADOW_DEPTH - 1) % SHADOW_DEPTH;
+    if (!dut.g_domain[0].u_domain.u_shadow.held_r[row]) fail("youngest row not in the walk buffer");
+    force_row_parity(row);
+    expect_err_now(ES_SHADOW, {2'b01, 6'(row)}, "walk buffer row");
+    if (err.tid_known != 1'b1 || err.tid != 0) fail("walk buffer error thread");
+    force_row_parity(row);
+    #1;
+    if (err.valid) fail("error report stays after the walk buffer flip is undone");
+
+    dut.g_domain[0].u_domain.u_cmap.par_r[0][5] = ~dut.g_domain[0].u_domain.u_cmap.par_r[0][5];
+    expect_err_now(ES_COMMIT_MAP, 8'h05, "committed map during the walk");
+    if (err.tid_known != 1'b1 || err.tid != 0) fail("map error thread");
+    if (!rb_busy[0]) fail("walk not running during the map flip");
+    finish_test("parity_rollback", e);
+  endtask
+
+  // a generate index must be constant, so each row has its own flipper
+  event flip_event;
+  int   flip_row_sel;
+
+  for (genvar g = 0; g < SHADOW_DEPTH; g++) begin : g_flip
+    always @(flip_event) begin
+      if (flip_row_sel == g) begin
+        dut.g_domain[0].u_domain.u_shadow.g_row[g].par_q =
+            ~dut.g_domain[0].u_domain.u_shadow.g_row[g].par_q;
+      end
+    end
+  end
+
+  task automatic force_row_parity(int row);
+    flip_row_sel = row;
+    ->flip_event;
+    #0;
   endtask
 
   task automatic test_random(int seed, int fp_pct, int mispredict_pct, int release_pct,
@@ -1137,6 +1521,323 @@ module tb_freelist;
         fail($sformatf("dom %0d has %0d free after drain", d, free_count(d)));
       end
     end
+    finish_test(name, e);
+  endtask
+
+  // retire groups of thread t with its hardening point held, so the window fills
+  task automatic fill_window(int t, int cycles, bit fp_mix);
+    for (int i = 0; i < cycles; i++) begin
+      plan_group(t, RENAME_W, 1'b0, -1);
+      if (fp_mix) begin
+        for (int l = 0; l < n_lanes; l++) begin
+          p_fp[l]   = FP_EN && (rnd(2) == 1);
+          p_arch[l] = p_fp[l] ? rnd(ARCH_REGS) : 1 + rnd(ARCH_REGS - 1);
+        end
+      end
+      p_hold[t]    = 1'b1;
+      p_retire     = 1'b1;
+      p_retire_tid = t;
+      p_retire_n   = RETIRE_W;
+      step();
+    end
+  endtask
+
+  // the caller holds the hardening point in the start cycle
+  function automatic int oldest_unhardened(int t, int d);
+    foreach (shadow_q[d][i]) begin
+      if (shadow_q[d][i].tid == t && !shadow_q[d][i].hole &&
+          seq_older(seq_t'(h_cur[t]), seq_t'(shadow_q[d][i].seq))) begin
+        return shadow_q[d][i].seq;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic int thread_entries(int t, int d);
+    int n;
+    n = 0;
+    foreach (shadow_q[d][i]) begin
+      n += int'(shadow_q[d][i].tid == t && !shadow_q[d][i].hole);
+    end
+    return n;
+  endfunction
+
+  // every free register of the model, after a drain
+  function automatic void check_drained(string what);
+    for (int d = 0; d < n_doms; d++) begin
+      int stuck;
+      stuck = 0;
+      for (int r = 0; r < pregs_of(d); r++) begin
+        stuck += int'(owner[d][r] == OWN_STOPPED);
+      end
+      if (free_count(d) != pregs_of(d) - ARCH_REGS * NUM_THREADS - stuck + stuck_committed(d)) begin
+        fail($sformatf("%s: dom %0d has %0d free after drain", what, d, free_count(d)));
+      end
+    end
+  endfunction
+
+  function automatic int stuck_committed(int d);
+    int n;
+    n = 0;
+    for (int t = 0; t < n_threads; t++) begin
+      if (stopped[t]) n += ARCH_REGS;
+    end
+    return n;
+  endfunction
+
+  // a full window of one thread rolled back to its oldest entry, the other
+  // thread retiring through the holes
+  task automatic test_rollback_full();
+    int e;
+    int x;
+    int start;
+    int walk_cycles;
+    int other_retired;
+    e = errors;
+    do_reset();
+    rng = 32'h3131;
+    fill_window(0, 16, 1'b0);
+    if (thread_entries(0, DOM_INT) != SHADOW_DEPTH) begin
+      fail($sformatf("window holds %0d entries, expected %0d", thread_entries(0, DOM_INT),
+                     SHADOW_DEPTH));
+    end
+    x = oldest_unhardened(0, DOM_INT);
+    if (NUM_THREADS > 1) begin
+      for (int i = 0; i < 2; i++) begin
+        plan_group(n_threads - 1, RENAME_W, 1'b0, -1);
+        p_hold[0] = 1'b1;
+        step();
+      end
+    end
+    p_rb[0]     = 1'b1;
+    p_rb_seq[0] = x;
+    p_hold[0]   = 1'b1;
+    step();
+    start         = cycle_cnt - 1;
+    other_retired = 0;
+    while (rb_walking[0] && cycle_cnt < start + 40) begin
+      p_hold[0] = 1'b1;
+      if (NUM_THREADS > 1) begin
+        plan_group(n_threads - 1, RENAME_W, 1'b0, -1);
+        p_retire     = 1'b1;
+        p_retire_tid = n_threads - 1;
+        p_retire_n   = RETIRE_W;
+      end
+      step();
+      other_retired += retired_n;
+    end
+    walk_cycles = rb_done_cycle[0] - start;
+    $display("MEASURE rollback_full: %0d entries, start to done %0d cycles, other thread retired %0d",
+             SHADOW_DEPTH, walk_cycles, other_retired);
+    if (walk_cycles > WALK_BOUND) fail($sformatf("walk took %0d cycles", walk_cycles));
+    if (NUM_THREADS > 1 && other_retired < 8) fail("other thread did not retire during the walk");
+    drain();
+    check_drained("rollback_full");
+    finish_test("rollback_full", e);
+  endtask
+
+  function automatic int middle_entry(int t, int d);
+    int seqs[$];
+    foreach (shadow_q[d][i]) begin
+      if (shadow_q[d][i].tid == t && !shadow_q[d][i].hole) seqs.push_back(shadow_q[d][i].seq);
+    end
+    return (seqs.size() == 0) ? -1 : seqs[seqs.size()/2];
+  endfunction
+
+  // rollback into the middle of a window with both domains, then an older extension
+  task automatic test_rollback_extend();
+    int e;
+    int x;
+    e = errors;
+    do_reset();
+    rng = 32'h4747;
+    fill_window(0, 10, 1'b1);
+    x = middle_entry(0, DOM_INT);
+    p_rb[0]     = 1'b1;
+    p_rb_seq[0] = x;
+    p_hold[0]   = 1'b1;
+    step();
+    for (int i = 0; i < 2; i++) begin
+      p_hold[0] = 1'b1;
+      step();
+    end
+    x = pick_target(0, 1'b1);
+    if (x < 0 || !rb_walking[0]) begin
+      fail("no older target for the extension");
+    end else begin
+      p_rb[0]     = 1'b1;
+      p_rb_seq[0] = x;
+      p_hold[0]   = 1'b1;
+      step();
+    end
+    while (rb_walking[0]) begin
+      p_hold[0] = 1'b1;
+      step();
+    end
+    if (cnt_extend == 0) fail("no extension seen");
+
+    // an extension in the cycle of the last walk step; the inputs of the
+    // previous step carry no start, so the design's next busy state predicts it
+    fill_window(0, 6, 1'b1);
+    x = middle_entry(0, DOM_INT);
+    p_rb[0]     = 1'b1;
+    p_rb_seq[0] = x;
+    p_hold[0]   = 1'b1;
+    step();
+    while (rb_walking[0]) begin
+      p_hold[0] = 1'b1;
+      if (dut.busy_r[0] && !dut.busy_nxt[0]) begin
+        x = pick_target(0, 1'b1);
+        if (x >= 0) begin
+          p_rb[0]     = 1'b1;
+          p_rb_seq[0] = x;
+          cnt_last_step++;
+        end
+      end
+      step();
+    end
+    if (cnt_last_step == 0) fail("no extension in the last walk step");
+
+    // a start that finds no entry is done one cycle later
+    p_rb[0]     = 1'b1;
+    p_rb_seq[0] = (retire_pt[0] + 1) % SEQ_MOD;
+    step();
+    step();
+    if (rb_walking[0]) fail("empty rollback still walking");
+    drain();
+    check_drained("rollback_extend");
+    finish_test("rollback_extend", e);
+  endtask
+
+  // both threads roll back in one cycle and walk at once
+  task automatic test_rollback_both_threads();
+    int e;
+    e = errors;
+    do_reset();
+    rng = 32'h5353;
+    for (int i = 0; i < 12; i++) begin
+      plan_group(i % NUM_THREADS, RENAME_W, 1'b0, -1);
+      for (int l = 0; l < n_lanes; l++) begin
+        p_fp[l]   = FP_EN && (rnd(3) == 0);
+        p_arch[l] = p_fp[l] ? rnd(ARCH_REGS) : 1 + rnd(ARCH_REGS - 1);
+      end
+      for (int t = 0; t < n_threads; t++) p_hold[t] = 1'b1;
+      p_retire     = 1'b1;
+      p_retire_tid = (i + 1) % NUM_THREADS;
+      p_retire_n   = RETIRE_W;
+      step();
+    end
+    for (int t = 0; t < n_threads; t++) begin
+      p_rb[t]     = 1'b1;
+      p_rb_seq[t] = oldest_unhardened(t, DOM_INT);
+      if (p_rb_seq[t] < 0) p_rb_seq[t] = (retire_pt[t] + 1) % SEQ_MOD;
+      p_hold[t] = 1'b1;
+    end
+    step();
+    if (NUM_THREADS > 1 && !(rb_busy[0] && rb_busy[NUM_THREADS-1])) begin
+      fail("both threads not walking");
+    end
+    while (rb_any_walking()) begin
+      for (int t = 0; t < n_threads; t++) p_hold[t] = 1'b1;
+      step();
+    end
+    drain();
+    check_drained("rollback_both_threads");
+    finish_test("rollback_both_threads", e);
+  endtask
+
+  // check-stop in mid-walk, the other thread keeps popping and allocating
+  task automatic test_ckstop_walk();
+    int e;
+    int other_alloc;
+    int other_retired;
+    e = errors;
+    do_reset();
+    rng = 32'h6161;
+    fill_window(0, 10, 1'b1);
+    p_rb[0]     = 1'b1;
+    p_rb_seq[0] = oldest_unhardened(0, DOM_INT);
+    p_hold[0]   = 1'b1;
+    step();
+    p_hold[0] = 1'b1;
+    step();
+    p_ckstop[0] = 1'b1;
+    step();
+    if (rb_busy[0]) fail("check-stopped thread still busy");
+    other_alloc   = 0;
+    other_retired = 0;
+    for (int i = 0; i < 200; i++) begin
+      if (NUM_THREADS > 1) begin
+        plan_group(n_threads - 1, RENAME_W, FP_EN && (i % 4 == 0), -1);
+        p_retire     = 1'b1;
+        p_retire_tid = n_threads - 1;
+        p_retire_n   = (rob[n_threads-1].size() > 8) ? RETIRE_W : 0;
+      end
+      step();
+      other_retired += retired_n;
+      for (int d = 0; d < n_doms; d++) other_alloc += granted[d];
+    end
+    $display("MEASURE ckstop_walk: other thread allocated %0d and retired %0d in 200 cycles",
+             other_alloc, other_retired);
+    if (NUM_THREADS > 1 && other_alloc < 400) fail("other thread starved after check-stop");
+    for (int d = 0; d < n_doms; d++) begin
+      foreach (shadow_q[d][i]) begin
+        if (shadow_q[d][i].tid == 0 && !shadow_q[d][i].hole) fail("check-stopped entry left");
+      end
+    end
+    drain();
+    check_drained("ckstop_walk");
+    finish_test("ckstop_walk", e);
+  endtask
+
+  // pops follow the held or the advanced hardening point
+  task automatic test_hold_select();
+    int e;
+    int room_before;
+    e = errors;
+    do_reset();
+    rng = 32'h7272;
+    fill_window(0, 8, 1'b0);
+    for (int i = 0; i < HARDEN_DELAY; i++) begin
+      p_hold[0] = 1'b1;
+      step();
+    end
+    room_before = room_seen[DOM_INT];
+    p_hold[0]   = 1'b1;
+    step();
+    if (room_seen[DOM_INT] != room_before) fail("held point popped entries");
+    step();
+    if (room_seen[DOM_INT] <= room_before) fail("released point popped nothing");
+    for (int i = 0; i < 60; i++) begin
+      plan_group(0, RENAME_W, 1'b0, -1);
+      p_retire     = 1'b1;
+      p_retire_tid = 0;
+      p_retire_n   = RETIRE_W;
+      p_hold[0]    = (i % 3) != 0;
+      step();
+    end
+    drain();
+    check_drained("hold_select");
+    finish_test("hold_select", e);
+  endtask
+
+  task automatic test_random_rollback(int seed, int pct, string name);
+    int e;
+    e = errors;
+    do_reset();
+    cnt_rollback = 0;
+    cnt_extend   = 0;
+    cnt_done     = 0;
+    rb_pct       = pct;
+    hold_pct     = 20;
+    run_random(seed, 3000, 30, 10, 0);
+    rb_pct   = 0;
+    hold_pct = 0;
+    drain();
+    $display("MEASURE %s: %0d rollbacks, %0d extensions, %0d walks done", name, cnt_rollback,
+             cnt_extend, cnt_done);
+    if (cnt_rollback < 20) fail("too few rollbacks");
+    check_drained(name);
     finish_test(name, e);
   endtask
 
@@ -1181,6 +1882,8 @@ module tb_freelist;
     failed      = 0;
     cycle_cnt   = 0;
     rng         = 32'h1;
+    rb_pct      = 0;
+    hold_pct    = 0;
     rst_n       = 1'b0;
     clear_inputs();
     clear_plan();
@@ -1201,6 +1904,14 @@ module tb_freelist;
     test_parity();
     test_random(1, 30, 30, 1, "random_seed1");
     test_random(2, 50, 10, 0, "random_seed2");
+    test_rollback_full();
+    test_rollback_extend();
+    test_rollback_both_threads();
+    test_ckstop_walk();
+    test_hold_select();
+    test_random_rollback(3, 3, "random_rollback_seed3");
+    test_random_rollback(4, 8, "random_rollback_seed4");
+    test_parity_rollback();
     test_reset_mid_traffic();
 
     $display("tb_freelist: %0d passed, %0d failed", passed, failed);
