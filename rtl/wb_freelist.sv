@@ -46,18 +46,18 @@ module wb_freelist
     output err_rpt_t o_err
 );
 
-  ckpt_mask_t [NUM_THREADS-1:0]               ckpt_live_r;
-  ckpt_mask_t [NUM_THREADS-1:0]               ckpt_live_nxt;
-  logic       [NUM_DOMAINS-1:0][RENAME_W-1:0] alloc;
-  logic       [NUM_DOMAINS-1:0][  WALK_W-1:0] walk;
-  logic       [NUM_DOMAINS-1:0][RETIRE_W-1:0] retire;
-  preg_t      [NUM_DOMAINS-1:0][RENAME_W-1:0] tag;
-  err_rpt_t   [NUM_DOMAINS-1:0]               err;
+  ckpt_mask_t [NUM_THREADS-1:0]                  ckpt_live_r;
+  ckpt_mask_t [NUM_THREADS-1:0]                  ckpt_live_nxt;
+  logic       [NUM_DOMAINS-1:0][   RENAME_W-1:0] alloc;
+  logic       [NUM_DOMAINS-1:0][     WALK_W-1:0] walk;
+  logic       [NUM_DOMAINS-1:0][   RETIRE_W-1:0] retire;
+  preg_t      [NUM_DOMAINS-1:0][   RENAME_W-1:0] tag;
+  err_rpt_t   [NUM_DOMAINS-1:0]                  err;
   logic       [NUM_DOMAINS-1:0][NUM_THREADS-1:0] held_nxt;
-  logic       [NUM_THREADS-1:0]               busy_r;
-  logic       [NUM_THREADS-1:0]               busy_nxt;
-  logic       [NUM_THREADS-1:0]               done_r;
-  logic       [NUM_THREADS-1:0]               done_nxt;
+  logic       [NUM_THREADS-1:0]                  busy_r;
+  logic       [NUM_THREADS-1:0]                  busy_nxt;
+  logic       [NUM_THREADS-1:0]                  done_r;
+  logic       [NUM_THREADS-1:0]                  done_nxt;
 
   // live checkpoints, a new one wins over a free of the same id
   always_comb begin

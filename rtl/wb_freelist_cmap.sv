@@ -50,8 +50,9 @@ module wb_freelist_cmap
     tid_t tid;
 
     assign tid = (NUM_THREADS > 1) ? i_walk_tid[j] : '0;
-    assign walk_wins[j] = i_walk[j] && (!restored_r[tid][i_walk_arch[j]] ||
-        seq_older(i_walk_seq[j], restored_seq_r[tid][i_walk_arch[j]]));
+    assign walk_wins[j] = i_walk[j] && (!restored_r[tid][i_walk_arch[j]] || seq_older(
+        i_walk_seq[j], restored_seq_r[tid][i_walk_arch[j]]
+    ));
 
     wb_parity #(
         .WIDTH(PREG_W)

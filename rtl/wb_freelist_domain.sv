@@ -243,8 +243,8 @@ module wb_freelist_domain
   // registers of a check-stopped thread stay allocated until reset
   vec_t        stopped_r;
   vec_t        stopped_nxt;
-  preg_t       held_owned[SHADOW_DEPTH];
-  int unsigned own_count [       PREGS];
+  preg_t       held_owned  [SHADOW_DEPTH];
+  int unsigned own_count   [       PREGS];
   logic        own_ok;
   int          own_bad;
 
@@ -254,10 +254,10 @@ module wb_freelist_domain
     for (int e = 0; e < SHADOW_DEPTH; e++) begin
       tid_t  tid;
       areg_t arch;
-      tid  = (NUM_THREADS > 1) ? u_shadow.data_r[e].tid : '0;
+      tid = (NUM_THREADS > 1) ? u_shadow.data_r[e].tid : '0;
       arch = u_shadow.data_r[e].arch;
       held_owned[e] = (u_cmap.restored_r[tid][arch] &&
-          seq_older(u_cmap.restored_seq_r[tid][arch], u_shadow.data_r[e].seq)) ?
+                       seq_older(u_cmap.restored_seq_r[tid][arch], u_shadow.data_r[e].seq)) ?
           u_shadow.data_r[e].new_tag : u_shadow.data_r[e].prev_tag;
     end
   end

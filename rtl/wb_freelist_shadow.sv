@@ -37,6 +37,10 @@ module wb_freelist_shadow
   localparam int DEPTH = SHADOW_DEPTH;
   localparam int POP_W = RETIRE_W;
   localparam int NUM_CASES = 1 << NUM_THREADS;
+  localparam int NUM_BANKS = 4;
+  localparam int BANK_W = 2;
+  localparam int BANK_ROWS = DEPTH / NUM_BANKS;
+  localparam int BANK_ROW_W = $clog2(BANK_ROWS);
 
   typedef struct packed {
     tid_t  tid;
@@ -49,6 +53,7 @@ module wb_freelist_shadow
   typedef logic [SHADOW_W-1:0] sptr_t;
   typedef logic [SHADOW_W:0] scount_t;
   typedef logic [DEPTH-1:0] row_vec_t;
+  typedef logic [BANK_ROW_W-1:0] brow_t;
 
   function automatic sptr_t ptr_add(sptr_t ptr, scount_t offset);
     logic [SHADOW_W+1:0] sum;
@@ -82,70 +87,86 @@ module wb_freelist_shadow
     return out;
   endfunction
 
-  shadow_data_t [   DEPTH-1:0]                data_r;
-  logic         [   DEPTH-1:0]                par_r;
-  row_vec_t                                   live_r;
-  row_vec_t                                   live_nxt;
-  row_vec_t                                   hole_r;
-  row_vec_t                                   hole_nxt;
-  row_vec_t                                   held_r;
-  row_vec_t                                   held_nxt;
-  sptr_t                                      head_r;
-  sptr_t                                      head_nxt;
-  sptr_t                                      tail_r;
-  sptr_t                                      tail_nxt;
-  scount_t                                    count_r;
-  scount_t                                    count_nxt;
-  sptr_t                                      walk_r;
-  sptr_t                                      walk_nxt;
+  // rows are interleaved over four banks (bank b holds row 4*i+b), so four
+  // consecutive rows are one row of each bank
+  function automatic brow_t bank_row(sptr_t ptr, int bank);
+    brow_t row;
+    row = brow_t'(ptr >> BANK_W);
+    if (bank < int'(ptr[BANK_W-1:0])) begin
+      row = (row == brow_t'(BANK_ROWS - 1)) ? '0 : row + 1'b1;
+    end
+    return row;
+  endfunction
 
-  row_vec_t                                   head_hot;
-  row_vec_t                                   tail_hot;
-  row_vec_t                                   walk_hot;
-  row_vec_t     [   POP_W-1:0]                pop_hot;
-  row_vec_t     [RETIRE_W-1:0]                push_hot;
-  row_vec_t     [  WALK_W-1:0]                scan_hot;
+  shadow_data_t [    DEPTH-1:0]            data_r;
+  logic         [    DEPTH-1:0]            par_r;
+  row_vec_t                                live_r;
+  row_vec_t                                live_nxt;
+  row_vec_t                                hole_r;
+  row_vec_t                                hole_nxt;
+  row_vec_t                                held_r;
+  row_vec_t                                held_nxt;
+  sptr_t                                   head_r;
+  sptr_t                                   head_nxt;
+  sptr_t                                   tail_r;
+  sptr_t                                   tail_nxt;
+  scount_t                                 count_r;
+  scount_t                                 count_nxt;
+  sptr_t                                   walk_r;
+  sptr_t                                   walk_nxt;
 
-  shadow_data_t [RETIRE_W-1:0]                lane_data;
-  logic         [RETIRE_W-1:0][        1:0]   lane_rank;
-  shadow_data_t [RETIRE_W-1:0]                push_data;
-  logic         [RETIRE_W-1:0]                push_par;
-  logic         [RETIRE_W-1:0]                push_hole;
-  scount_t                                    push_count;
-  row_vec_t                                   row_write;
-  shadow_data_t [   DEPTH-1:0]                row_data;
-  logic         [   DEPTH-1:0]                row_par;
-  logic         [   DEPTH-1:0]                row_hole;
+  row_vec_t                                head_hot;
+  row_vec_t                                tail_hot;
+  row_vec_t                                walk_hot;
+  row_vec_t     [    POP_W-1:0]            pop_hot;
+  row_vec_t     [ RETIRE_W-1:0]            push_hot;
+  row_vec_t     [   WALK_W-1:0]            scan_hot;
 
-  shadow_data_t [   POP_W-1:0]                pop_data;
-  logic         [   POP_W-1:0]                pop_hole;
-  logic         [   POP_W-1:0]                pop_held;
-  logic         [   POP_W-1:0]                hard_cur;
-  logic         [   POP_W-1:0]                hard_nxt;
-  logic         [NUM_CASES-1:0][POP_W-1:0]    case_pop;
-  scount_t      [NUM_CASES-1:0]               case_count;
-  scount_t      [NUM_CASES-1:0]               case_freed;
-  scount_t      [NUM_CASES-1:0]               case_room;
-  scount_t                                    freed;
-  logic         [   POP_W-1:0]                pop;
-  scount_t                                    pop_count;
-  row_vec_t                                   pop_clear;
+  shadow_data_t [ RETIRE_W-1:0]            lane_data;
+  logic         [ RETIRE_W-1:0][      1:0] lane_rank;
+  shadow_data_t [ RETIRE_W-1:0]            push_data;
+  logic         [ RETIRE_W-1:0]            push_par;
+  logic         [ RETIRE_W-1:0]            push_hole;
+  scount_t                                 push_count;
+  row_vec_t                                row_write;
+  shadow_data_t [NUM_BANKS-1:0]            bank_data;
+  logic         [NUM_BANKS-1:0]            bank_par;
+  logic         [NUM_BANKS-1:0]            bank_hole;
+  logic         [    DEPTH-1:0]            row_hole;
 
-  logic                                       any_held;
-  logic                                       walk_behind;
-  scount_t                                    lag;
-  logic                                       start_any;
-  row_vec_t                                   in_front;
-  logic                                       restart;
-  scount_t                                    scan_len;
-  row_vec_t                                   scan_clear;
-  shadow_data_t [  WALK_W-1:0]                walk_data;
-  logic         [  WALK_W-1:0]                walk_held;
+  shadow_data_t [    POP_W-1:0]            pop_data;
+  logic         [    POP_W-1:0]            pop_hole;
+  logic         [    POP_W-1:0]            pop_held;
+  logic         [    POP_W-1:0]            hard_cur;
+  logic         [    POP_W-1:0]            hard_nxt;
+  logic         [NUM_CASES-1:0][POP_W-1:0] case_pop;
+  scount_t      [NUM_CASES-1:0]            case_count;
+  scount_t      [NUM_CASES-1:0]            case_freed;
+  scount_t      [NUM_CASES-1:0]            case_room;
+  scount_t                                 freed;
+  logic         [    POP_W-1:0]            pop;
+  scount_t                                 pop_count;
+  row_vec_t                                pop_clear;
 
-  row_vec_t                                   extract;
-  row_vec_t                                   stop_row;
-  row_vec_t                                   check;
-  row_vec_t                                   row_err;
+  logic                                    any_held;
+  logic                                    walk_behind;
+  scount_t                                 lag;
+  logic                                    start_any;
+  row_vec_t                                in_front;
+  logic                                    restart;
+  scount_t                                 scan_len;
+  row_vec_t                                scan_clear;
+  shadow_data_t [   WALK_W-1:0]            walk_data;
+  logic         [   WALK_W-1:0]            walk_held;
+
+  row_vec_t                                extract;
+  row_vec_t                                stop_row;
+  row_vec_t                                check;
+  row_vec_t                                row_err;
+
+  if (RETIRE_W != NUM_BANKS || WALK_W != NUM_BANKS || DEPTH % NUM_BANKS != 0) begin : g_bank_check
+    $error("wb_freelist_shadow: four lanes over four banks are assumed");
+  end
 
   assign head_hot = decode(head_r);
   assign tail_hot = decode(tail_r);
@@ -201,21 +222,26 @@ module wb_freelist_shadow
     );
   end
 
-  // row writes, one enable per row from the tail pointer
+  // packed lanes turned to their banks, one enable per row from the tail
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      logic [BANK_W-1:0] lane;
+      lane = BANK_W'(b) - tail_r[BANK_W-1:0];
+      bank_data[b] = push_data[lane];
+      bank_par[b] = push_par[lane];
+      bank_hole[b] = push_hole[lane];
+    end
+  end
+
   always_comb begin
     row_write = '0;
-    row_data  = '0;
-    row_par   = '0;
-    row_hole  = '0;
-    for (int e = 0; e < DEPTH; e++) begin
-      for (int k = 0; k < RETIRE_W; k++) begin
-        if (push_hot[k][e] && (scount_t'(k) < push_count)) begin
-          row_write[e] = 1'b1;
-          row_data[e]  = push_data[k];
-          row_par[e]   = push_par[k];
-          row_hole[e]  = push_hole[k];
-        end
+    for (int k = 0; k < RETIRE_W; k++) begin
+      if (scount_t'(k) < push_count) begin
+        row_write |= push_hot[k];
       end
+    end
+    for (int e = 0; e < DEPTH; e++) begin
+      row_hole[e] = bank_hole[e%NUM_BANKS];
     end
   end
 
@@ -233,27 +259,32 @@ module wb_freelist_shadow
 
     // entries are data and need no reset
     always_ff @(posedge row_clk) begin
-      data_q <= row_data[e];
-      par_q  <= row_par[e];
+      data_q <= bank_data[e%NUM_BANKS];
+      par_q  <= bank_par[e%NUM_BANKS];
     end
 
     assign data_r[e] = data_q;
     assign par_r[e]  = par_q;
   end
 
-  // head lanes, read through the one-hot head
+  // head lanes, one row of each bank
   always_comb begin
-    pop_data = '0;
-    pop_hole = '0;
-    pop_held = '0;
+    shadow_data_t [NUM_BANKS-1:0] bank_out;
+    logic [NUM_BANKS-1:0] bank_out_hole;
+    logic [NUM_BANKS-1:0] bank_out_held;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      sptr_t row;
+      row              = sptr_t'({bank_row(head_r, b), BANK_W'(b)});
+      bank_out[b]      = data_r[row];
+      bank_out_hole[b] = hole_r[row];
+      bank_out_held[b] = held_r[row];
+    end
     for (int j = 0; j < POP_W; j++) begin
-      for (int e = 0; e < DEPTH; e++) begin
-        if (pop_hot[j][e]) begin
-          pop_data[j] = pop_data[j] | data_r[e];
-          pop_hole[j] = pop_hole[j] | hole_r[e];
-          pop_held[j] = pop_held[j] | held_r[e];
-        end
-      end
+      logic [BANK_W-1:0] bank;
+      bank        = head_r[BANK_W-1:0] + BANK_W'(j);
+      pop_data[j] = bank_out[bank];
+      pop_hole[j] = bank_out_hole[bank];
+      pop_held[j] = bank_out_held[bank];
     end
   end
 
@@ -315,8 +346,9 @@ module wb_freelist_shadow
 
     assign tid = (NUM_THREADS > 1) ? data_r[e].tid : '0;
     assign stop_row[e] = i_ckstop[tid];
-    assign extract[e] = live_r[e] && !hole_r[e] && i_rb_start[tid] && !i_ckstop[tid] &&
-        !seq_older(data_r[e].seq, i_rb_seq[tid]);
+    assign extract[e] = live_r[e] && !hole_r[e] && i_rb_start[tid] && !i_ckstop[tid] && !seq_older(
+        data_r[e].seq, i_rb_seq[tid]
+    );
   end
 
   // walk scan, four rows a cycle in age order from the oldest held row
@@ -366,16 +398,20 @@ module wb_freelist_shadow
   end
 
   always_comb begin
-    walk_data  = '0;
-    walk_held  = '0;
+    shadow_data_t [NUM_BANKS-1:0] bank_out;
+    logic [NUM_BANKS-1:0] bank_out_held;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      sptr_t row;
+      row              = sptr_t'({bank_row(walk_r, b), BANK_W'(b)});
+      bank_out[b]      = data_r[row];
+      bank_out_held[b] = held_r[row];
+    end
     scan_clear = '0;
     for (int j = 0; j < WALK_W; j++) begin
-      for (int e = 0; e < DEPTH; e++) begin
-        if (scan_hot[j][e]) begin
-          walk_data[j] = walk_data[j] | data_r[e];
-          walk_held[j] = walk_held[j] | held_r[e];
-        end
-      end
+      logic [BANK_W-1:0] bank;
+      bank         = walk_r[BANK_W-1:0] + BANK_W'(j);
+      walk_data[j] = bank_out[bank];
+      walk_held[j] = bank_out_held[bank];
       if (scount_t'(j) < scan_len) begin
         scan_clear |= scan_hot[j];
       end
@@ -461,7 +497,7 @@ module wb_freelist_shadow
   end
 
 `ifndef SYNTHESIS
-  scount_t          walk_span;
+  scount_t             walk_span;
   logic    [DEPTH-1:0] held_outside;
 
   // held rows lie between the scan pointer and the tail

@@ -261,15 +261,15 @@ module tb_freelist;
       rob[t].delete();
       walk_list[t].delete();
       r_hist[t].delete();
-      retire_pt[t] = SEQ_MOD - 1;
-      row_cnt[t]   = 0;
-      h_cur[t]     = SEQ_MOD - 1;
-      rb_walking[t] = 1'b0;
-      rb_entries[t] = 0;
+      retire_pt[t]   = SEQ_MOD - 1;
+      row_cnt[t]     = 0;
+      h_cur[t]       = SEQ_MOD - 1;
+      rb_walking[t]  = 1'b0;
+      rb_entries[t]  = 0;
       rb_deadline[t] = 0;
-      rb_exact[t]  = 1'b0;
-      rb_target[t] = 0;
-      stopped[t]   = 1'b0;
+      rb_exact[t]    = 1'b0;
+      rb_target[t]   = 0;
+      stopped[t]     = 1'b0;
       for (int d = 0; d < n_doms; d++) begin
         for (int a = 0; a < n_arch; a++) begin
           cmap_m[t][d][a] = ARCH_REGS * t + a;
@@ -389,10 +389,13 @@ module tb_freelist;
         if (!rb_walking[t]) begin
           fail($sformatf("done of thread %0d without a rollback", t));
         end else if (rb_exact[t] && cycle_cnt != rb_deadline[t]) begin
-          fail($sformatf("empty rollback of thread %0d done at %0d, expected %0d", t, cycle_cnt,
-                         rb_deadline[t]));
+          fail(
+              $sformatf(
+              "empty rollback of thread %0d done at %0d, expected %0d", t, cycle_cnt, rb_deadline[t]
+              ));
         end else if (cycle_cnt > rb_deadline[t]) begin
-          fail($sformatf("walk of thread %0d done at %0d, bound %0d", t, cycle_cnt, rb_deadline[t]));
+          fail($sformatf("walk of thread %0d done at %0d, bound %0d", t, cycle_cnt, rb_deadline[t]
+               ));
         end
         if (rb_walking[t]) begin
           rb_finish(t);
@@ -419,16 +422,17 @@ module tb_freelist;
     for (int d = 0; d < n_doms; d++) begin
       moved.delete();
       foreach (shadow_q[d][i]) begin
-        if (shadow_q[d][i].tid == t && !shadow_q[d][i].hole &&
-            !seq_older(seq_t'(shadow_q[d][i].seq), seq_t'(x))) begin
+        if (shadow_q[d][i].tid == t && !shadow_q[d][i].hole && !seq_older(
+                seq_t'(shadow_q[d][i].seq), seq_t'(x)
+            )) begin
           shadow_q[d][i].hole = 1'b1;
           moved.push_back(shadow_q[d][i]);
         end
       end
       foreach (moved[i]) begin
         if (owner[d][moved[i].prev_tag] != OWN_SHADOW) begin
-          fail($sformatf("extracted prev reg %0d owner %0d", moved[i].prev_tag,
-                         owner[d][moved[i].prev_tag]));
+          fail($sformatf(
+               "extracted prev reg %0d owner %0d", moved[i].prev_tag, owner[d][moved[i].prev_tag]));
         end
         owner[d][moved[i].prev_tag]     = OWN_RESTORE;
         owner_tid[d][moved[i].prev_tag] = t;
@@ -466,7 +470,7 @@ module tb_freelist;
         rb_deadline[u] = cycle_cnt + WALK_BOUND;
       end
     end
-    rb_exact[t] = !rb_walking[t] && n == 0;
+    rb_exact[t]   = !rb_walking[t] && n == 0;
     rb_walking[t] = 1'b1;
     rb_entries[t] += n;
     rb_start_cycle[t] = cycle_cnt;
@@ -497,8 +501,9 @@ module tb_freelist;
     stopped[t]    = 1'b1;
   endfunction
 
-  // a rollback target that the contract allows: unhardened and at most R + 1
-  function automatic int pick_target(int t, bit extend);
+  // a rollback target that the contract allows: unhardened and at most R + 1;
+  // with the point held in the start cycle only the registered point counts
+  function automatic int pick_target(int t, bit extend, bit held);
     int cands[$];
     int nxt;
     int lim;
@@ -506,15 +511,22 @@ module tb_freelist;
     lim = extend ? rb_target[t] : (retire_pt[t] + 1) % SEQ_MOD;
     for (int d = 0; d < n_doms; d++) begin
       foreach (shadow_q[d][i]) begin
-        if (shadow_q[d][i].tid == t && !shadow_q[d][i].hole &&
-            seq_older(seq_t'(nxt), seq_t'(shadow_q[d][i].seq)) &&
-            seq_older(seq_t'(h_cur[t]), seq_t'(shadow_q[d][i].seq)) &&
-            seq_older(seq_t'(shadow_q[d][i].seq), seq_t'(lim))) begin
+        if (shadow_q[d][i].tid == t && !shadow_q[d][i].hole && (held || seq_older(
+                seq_t'(nxt), seq_t'(shadow_q[d][i].seq)
+            )) && seq_older(
+                seq_t'(h_cur[t]), seq_t'(shadow_q[d][i].seq)
+            ) && seq_older(
+                seq_t'(shadow_q[d][i].seq), seq_t'(lim)
+            )) begin
           cands.push_back(shadow_q[d][i].seq);
         end
       end
     end
-    if (!extend && seq_older(seq_t'(nxt), seq_t'(lim)) && seq_older(seq_t'(h_cur[t]), seq_t'(lim))) begin
+    if (!extend && (held || seq_older(
+            seq_t'(nxt), seq_t'(lim)
+        )) && seq_older(
+            seq_t'(h_cur[t]), seq_t'(lim)
+        )) begin
       cands.push_back(lim);
     end
     return (cands.size() == 0) ? -1 : cands[rnd(cands.size())];
@@ -744,14 +756,9 @@ module tb_freelist;
             end
             owner[int'(u.fp)][u.prev_tag] = OWN_SHADOW;
             cmap_m[t][int'(u.fp)][u.arch] = u.new_tag;
-            shadow_q[int'(u.fp)].push_back('{
-                tid: t,
-                seq: u.seq,
-                arch: u.arch,
-                prev_tag: u.prev_tag,
-                new_tag: u.new_tag,
-                hole: 1'b0
-            });
+            shadow_q[int'(u.fp)].push_back('{tid: t, seq: u.seq, arch: u.arch,
+                                           prev_tag: u.prev_tag, new_tag: u.new_tag, hole: 1'b0
+                                           });
           end
           retire_pt[t] = u.seq;
           cnt_retire++;
@@ -846,8 +853,9 @@ module tb_freelist;
           if (new_tag[l][PTAG_W-1] != u.fp) begin
             fail($sformatf("lane %0d tag %0h has the wrong domain", l, new_tag[l]));
           end
-          if (u.new_tag < pregs_of(d) && owner[d][u.new_tag] == OWN_UNDO &&
-              design_free[d][u.new_tag]) begin
+          if (u.new_tag < pregs_of(
+                  d
+              ) && owner[d][u.new_tag] == OWN_UNDO && design_free[d][u.new_tag]) begin
             owner[d][u.new_tag] = OWN_FREE;
           end
           if (u.new_tag >= pregs_of(d) || owner[d][u.new_tag] != OWN_FREE) begin
@@ -954,8 +962,12 @@ module tb_freelist;
         end
         if (design_inflight[d][r] != (owner[d][r] == OWN_INFLIGHT)) begin
           fail($sformatf(
-               "dom %0d reg %0d in flight %0b, model owner %0d", d, r, design_inflight[d][r],
-               owner[d][r]));
+               "dom %0d reg %0d in flight %0b, model owner %0d",
+               d,
+               r,
+               design_inflight[d][r],
+               owner[d][r]
+               ));
         end
       end
     end
@@ -1031,13 +1043,13 @@ module tb_freelist;
         if (stopped[tt] || (p_resolve && p_resolve_tid == tt)) continue;
         p_hold[tt] = rnd(100) < hold_pct;
         if (!rb_walking[tt] && rnd(1000) < rb_pct * 10) begin
-          x = pick_target(tt, 1'b0);
+          x = pick_target(tt, 1'b0, p_hold[tt]);
           if (x >= 0) begin
             p_rb[tt]     = 1'b1;
             p_rb_seq[tt] = x;
           end
         end else if (rb_walking[tt] && rnd(100) < 15) begin
-          x = pick_target(tt, 1'b1);
+          x = pick_target(tt, 1'b1, p_hold[tt]);
           if (x >= 0) begin
             p_rb[tt]     = 1'b1;
             p_rb_seq[tt] = x;
@@ -1045,9 +1057,11 @@ module tb_freelist;
         end
       end
       if (NUM_THREADS > 1 && p_rb[0] && !rb_walking[n_threads-1] && !stopped[n_threads-1] &&
-          !(p_resolve && p_resolve_tid == n_threads - 1) && rnd(100) < 30) begin
+          !(p_resolve && p_resolve_tid == n_threads - 1) && rnd(
+              100
+          ) < 30) begin
         int x;
-        x = pick_target(n_threads - 1, 1'b0);
+        x = pick_target(n_threads - 1, 1'b0, p_hold[n_threads-1]);
         if (x >= 0) begin
           p_rb[n_threads-1]     = 1'b1;
           p_rb_seq[n_threads-1] = x;
@@ -1545,8 +1559,9 @@ module tb_freelist;
   // the caller holds the hardening point in the start cycle
   function automatic int oldest_unhardened(int t, int d);
     foreach (shadow_q[d][i]) begin
-      if (shadow_q[d][i].tid == t && !shadow_q[d][i].hole &&
-          seq_older(seq_t'(h_cur[t]), seq_t'(shadow_q[d][i].seq))) begin
+      if (shadow_q[d][i].tid == t && !shadow_q[d][i].hole && seq_older(
+              seq_t'(h_cur[t]), seq_t'(shadow_q[d][i].seq)
+          )) begin
         return shadow_q[d][i].seq;
       end
     end
@@ -1598,8 +1613,8 @@ module tb_freelist;
     rng = 32'h3131;
     fill_window(0, 16, 1'b0);
     if (thread_entries(0, DOM_INT) != SHADOW_DEPTH) begin
-      fail($sformatf("window holds %0d entries, expected %0d", thread_entries(0, DOM_INT),
-                     SHADOW_DEPTH));
+      fail($sformatf(
+           "window holds %0d entries, expected %0d", thread_entries(0, DOM_INT), SHADOW_DEPTH));
     end
     x = oldest_unhardened(0, DOM_INT);
     if (NUM_THREADS > 1) begin
@@ -1627,8 +1642,9 @@ module tb_freelist;
       other_retired += retired_n;
     end
     walk_cycles = rb_done_cycle[0] - start;
-    $display("MEASURE rollback_full: %0d entries, start to done %0d cycles, other thread retired %0d",
-             SHADOW_DEPTH, walk_cycles, other_retired);
+    $display(
+        "MEASURE rollback_full: %0d entries, start to done %0d cycles, other thread retired %0d",
+        SHADOW_DEPTH, walk_cycles, other_retired);
     if (walk_cycles > WALK_BOUND) fail($sformatf("walk took %0d cycles", walk_cycles));
     if (NUM_THREADS > 1 && other_retired < 8) fail("other thread did not retire during the walk");
     drain();
@@ -1652,7 +1668,7 @@ module tb_freelist;
     do_reset();
     rng = 32'h4747;
     fill_window(0, 10, 1'b1);
-    x = middle_entry(0, DOM_INT);
+    x           = middle_entry(0, DOM_INT);
     p_rb[0]     = 1'b1;
     p_rb_seq[0] = x;
     p_hold[0]   = 1'b1;
@@ -1661,7 +1677,7 @@ module tb_freelist;
       p_hold[0] = 1'b1;
       step();
     end
-    x = pick_target(0, 1'b1);
+    x = pick_target(0, 1'b1, 1'b1);
     if (x < 0 || !rb_walking[0]) begin
       fail("no older target for the extension");
     end else begin
@@ -1679,7 +1695,7 @@ module tb_freelist;
     // an extension in the cycle of the last walk step; the inputs of the
     // previous step carry no start, so the design's next busy state predicts it
     fill_window(0, 6, 1'b1);
-    x = middle_entry(0, DOM_INT);
+    x           = middle_entry(0, DOM_INT);
     p_rb[0]     = 1'b1;
     p_rb_seq[0] = x;
     p_hold[0]   = 1'b1;
@@ -1687,7 +1703,7 @@ module tb_freelist;
     while (rb_walking[0]) begin
       p_hold[0] = 1'b1;
       if (dut.busy_r[0] && !dut.busy_nxt[0]) begin
-        x = pick_target(0, 1'b1);
+        x = pick_target(0, 1'b1, 1'b1);
         if (x >= 0) begin
           p_rb[0]     = 1'b1;
           p_rb_seq[0] = x;
