@@ -349,7 +349,10 @@ shared capacity of the two is the number of rows.
      - Thread, sequence number, architectural register, previous and new
        mapping, and even parity over them. Written only by a push, through
        a clock gate per row whose enable is decoded once from the tail
-       pointer. Not reset.
+       pointer. Not reset. The rows are interleaved over four banks by
+       index, so the four rows that a push, the pop lanes or the walk
+       lanes touch are one row of each bank. Each bank has one 12-to-1
+       read multiplexer per port and no write multiplexer.
    * - ``live_r``
      - The row is in the shadow queue (between head and tail).
    * - ``hole_r``

@@ -98,71 +98,71 @@ module wb_freelist_shadow
     return row;
   endfunction
 
-  shadow_data_t [    DEPTH-1:0]            data_r;
-  logic         [    DEPTH-1:0]            par_r;
-  row_vec_t                                live_r;
-  row_vec_t                                live_nxt;
-  row_vec_t                                hole_r;
-  row_vec_t                                hole_nxt;
-  row_vec_t                                held_r;
-  row_vec_t                                held_nxt;
-  sptr_t                                   head_r;
-  sptr_t                                   head_nxt;
-  sptr_t                                   tail_r;
-  sptr_t                                   tail_nxt;
-  scount_t                                 count_r;
-  scount_t                                 count_nxt;
-  sptr_t                                   walk_r;
-  sptr_t                                   walk_nxt;
+  shadow_data_t [    DEPTH-1:0]             data_r;
+  logic         [    DEPTH-1:0]             par_r;
+  row_vec_t                                 live_r;
+  row_vec_t                                 live_nxt;
+  row_vec_t                                 hole_r;
+  row_vec_t                                 hole_nxt;
+  row_vec_t                                 held_r;
+  row_vec_t                                 held_nxt;
+  sptr_t                                    head_r;
+  sptr_t                                    head_nxt;
+  sptr_t                                    tail_r;
+  sptr_t                                    tail_nxt;
+  scount_t                                  count_r;
+  scount_t                                  count_nxt;
+  sptr_t                                    walk_r;
+  sptr_t                                    walk_nxt;
 
-  row_vec_t                                head_hot;
-  row_vec_t                                tail_hot;
-  row_vec_t                                walk_hot;
-  row_vec_t     [    POP_W-1:0]            pop_hot;
-  row_vec_t     [ RETIRE_W-1:0]            push_hot;
-  row_vec_t     [   WALK_W-1:0]            scan_hot;
+  row_vec_t                                 head_hot;
+  row_vec_t                                 tail_hot;
+  row_vec_t                                 walk_hot;
+  row_vec_t     [    POP_W-1:0]             pop_hot;
+  row_vec_t     [ RETIRE_W-1:0]             push_hot;
+  row_vec_t     [   WALK_W-1:0]             scan_hot;
 
-  shadow_data_t [ RETIRE_W-1:0]            lane_data;
-  logic         [ RETIRE_W-1:0][      1:0] lane_rank;
-  shadow_data_t [ RETIRE_W-1:0]            push_data;
-  logic         [ RETIRE_W-1:0]            push_par;
-  logic         [ RETIRE_W-1:0]            push_hole;
-  scount_t                                 push_count;
-  row_vec_t                                row_write;
-  shadow_data_t [NUM_BANKS-1:0]            bank_data;
-  logic         [NUM_BANKS-1:0]            bank_par;
-  logic         [NUM_BANKS-1:0]            bank_hole;
-  logic         [    DEPTH-1:0]            row_hole;
+  shadow_data_t [ RETIRE_W-1:0]             lane_data;
+  logic         [ RETIRE_W-1:0][BANK_W-1:0] lane_rank;
+  shadow_data_t [ RETIRE_W-1:0]             push_data;
+  logic         [ RETIRE_W-1:0]             push_par;
+  logic         [ RETIRE_W-1:0]             push_hole;
+  scount_t                                  push_count;
+  row_vec_t                                 row_write;
+  shadow_data_t [NUM_BANKS-1:0]             bank_data;
+  logic         [NUM_BANKS-1:0]             bank_par;
+  logic         [NUM_BANKS-1:0]             bank_hole;
+  logic         [    DEPTH-1:0]             row_hole;
 
-  shadow_data_t [    POP_W-1:0]            pop_data;
-  logic         [    POP_W-1:0]            pop_hole;
-  logic         [    POP_W-1:0]            pop_held;
-  logic         [    POP_W-1:0]            hard_cur;
-  logic         [    POP_W-1:0]            hard_nxt;
-  logic         [NUM_CASES-1:0][POP_W-1:0] case_pop;
-  scount_t      [NUM_CASES-1:0]            case_count;
-  scount_t      [NUM_CASES-1:0]            case_freed;
-  scount_t      [NUM_CASES-1:0]            case_room;
-  scount_t                                 freed;
-  logic         [    POP_W-1:0]            pop;
-  scount_t                                 pop_count;
-  row_vec_t                                pop_clear;
+  shadow_data_t [    POP_W-1:0]             pop_data;
+  logic         [    POP_W-1:0]             pop_hole;
+  logic         [    POP_W-1:0]             pop_held;
+  logic         [    POP_W-1:0]             hard_cur;
+  logic         [    POP_W-1:0]             hard_nxt;
+  logic         [NUM_CASES-1:0][ POP_W-1:0] case_pop;
+  scount_t      [NUM_CASES-1:0]             case_count;
+  scount_t      [NUM_CASES-1:0]             case_freed;
+  scount_t      [NUM_CASES-1:0]             case_room;
+  scount_t                                  freed;
+  logic         [    POP_W-1:0]             pop;
+  scount_t                                  pop_count;
+  row_vec_t                                 pop_clear;
 
-  logic                                    any_held;
-  logic                                    walk_behind;
-  scount_t                                 lag;
-  logic                                    start_any;
-  row_vec_t                                in_front;
-  logic                                    restart;
-  scount_t                                 scan_len;
-  row_vec_t                                scan_clear;
-  shadow_data_t [   WALK_W-1:0]            walk_data;
-  logic         [   WALK_W-1:0]            walk_held;
+  logic                                     any_held;
+  logic                                     walk_behind;
+  scount_t                                  lag;
+  logic                                     start_any;
+  row_vec_t                                 in_front;
+  logic                                     restart;
+  scount_t                                  scan_len;
+  row_vec_t                                 scan_clear;
+  shadow_data_t [   WALK_W-1:0]             walk_data;
+  logic         [   WALK_W-1:0]             walk_held;
 
-  row_vec_t                                extract;
-  row_vec_t                                stop_row;
-  row_vec_t                                check;
-  row_vec_t                                row_err;
+  row_vec_t                                 extract;
+  row_vec_t                                 stop_row;
+  row_vec_t                                 check;
+  row_vec_t                                 row_err;
 
   if (RETIRE_W != NUM_BANKS || WALK_W != NUM_BANKS || DEPTH % NUM_BANKS != 0) begin : g_bank_check
     $error("wb_freelist_shadow: four lanes over four banks are assumed");
@@ -188,7 +188,7 @@ module wb_freelist_shadow
   always_comb begin
     push_count = '0;
     for (int l = 0; l < RETIRE_W; l++) begin
-      lane_rank[l] = push_count[1:0];
+      lane_rank[l] = push_count[BANK_W-1:0];
       lane_data[l] = '{
           tid: i_retire[l].tid,
           seq: i_retire[l].seq,
