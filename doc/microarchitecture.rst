@@ -384,8 +384,8 @@ order, and restores every held row among them. Rows that are not held are
 passed over, so a walk of up to 48 rows ends within 12 cycles of its last
 start. A row of either thread may be walked in the same cycle, so both
 threads walk at once. In a cycle with a start the scan stops at the head,
-so a row extracted in that cycle is never passed over, and it moves back
-to the head when a newly extracted row lies before it.
+so a row extracted in that cycle is never passed over, and the pointer
+moves back to the head when a newly extracted row lies before it.
 
 The walk runs oldest first. Each thread keeps, per architectural register
 of each domain, the sequence number of the oldest entry restored so far. A
@@ -424,7 +424,10 @@ table for a rollback that starts in cycle *s*.
      - ``o_rb_done[t]``, the committed map is final
 
 Every start of another thread during the walk can add one cycle, and a
-start with the scan pointer moved back to the head can add up to 12.
+start with the scan pointer moved back to the head can add up to 12. For
+T3, a report in cycle *r* starts the rollback in *r* + 1, so the walk of a
+full window ends by *r* + 14 and leaves six cycles for the map copy and
+the refetch.
 
 A mapping held in the reorder buffer carries parity from rename. An entry
 whose parity fails at the head does not retire, and the thread is flushed at
