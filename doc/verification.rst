@@ -314,6 +314,20 @@ Unit testbenches
        scheduler on purpose (``fdiv_busy``, ``no_cancel``, ``no_wake``,
        ``no_kill_read``, ``no_parity``) to show that the checks catch it.
 
+       random traffic with the ownership check. Post-retire rollback: a full
+       48-entry window walked while the other thread retires, a rollback
+       into the middle of a window with both domains, extension by an older
+       target (also in the cycle of the last walk step), a start that finds
+       nothing, both threads walking at once, check-stop during a walk with
+       the other thread popping and allocating, held and advanced
+       hardening points, random rollbacks with extensions and held points.
+       Parity flips in the free vector, refill queue, committed map (also
+       during a walk), shadow queue and walk buffer. The model keeps one
+       owner per register and compares the free and in-flight registers with
+       the design every cycle. A register that a walk frees may be free in
+       the design before the walk ends, and the committed map of a walking
+       thread is compared at the walk end.
+
 
 Cover points
 ------------
@@ -377,6 +391,12 @@ build, so no memory or FP micro-op issues and the memory and FP tests fail.
 They are listed in ``dv/tests/known_failures.txt``. Post-retire rollback,
 result-error retry, machine checks and the bit-flip campaign (T3, T4) are
 not built, so their tests are not written, except ``mem_store_rollback``. Their rules are in
+
+The memory and FP schedulers, load-hit speculation and replay, the control
+of post-retire rollback, result-error retry, machine checks and the bit-flip
+campaign (T3, T4) are not built, so their top-level tests are not written.
+The shadow-queue side of rollback and check-stop is tested in
+``tb_freelist`` only. Their rules are in
 
 ``doc/microarchitecture.rst`` and their cases in ``doc/design_review.rst``.
 The RV64IM programs checked against an instruction-set simulator's commit
