@@ -380,7 +380,7 @@ Findings of the memory scheduler design
      - Not yet. A top-level test with an integer consumer of an FP compare
        two cycles behind it is needed.
 
-   * - 27
+   * - 33
      - A walk buffer separate from the shadow queue must take up to 48
        entries of one thread, scattered among the other thread's entries, in
        one cycle, which is a 48-way compaction. Indexing it by shadow row
