@@ -4,5 +4,7 @@ dv/tb/tb_cluster.sv
 dv/tb/tb_trap.sv
 dv/tb/tb_store_check.sv
 dv/tb/tb_apb.sv
+dv/tb/tb_flip.sv
++incdir+dv/tb
 dv/tb/tb_top.sv
 dv/tb/tb_dpi.cpp

@@ -17,6 +17,8 @@ module tb_cluster
   input  rt_lane_t [RETIRE_W-1:0]               i_rt_lane,
   input  seq_t     [NUM_THREADS-1:0]            i_rt_harden,
   input  seq_t     [NUM_THREADS-1:0]            i_st_rel_seq,
+  input  logic     [NUM_THREADS-1:0]            i_rt_rollback,
+  input  seq_t     [NUM_THREADS-1:0]            i_rt_rollback_seq,
 
   output logic     [NUM_PORTS-1:0]              o_cmpl_valid,
   output cmpl_t    [NUM_PORTS-1:0]              o_cmpl,
@@ -50,6 +52,7 @@ module tb_cluster
 
   typedef struct {
     seq_t seq;
+    areg_t arch;
     ptag_t prev;
   } harden_ev_t;
 
@@ -73,7 +76,6 @@ module tb_cluster
   seq_t mul_seq;
   longint mul_cycle;
 
-  assign o_cluster_err = 1'b0;
 
   function automatic string pkt_str(int port, iss_pkt_t pkt);
     return $sformatf("port %0d t%0d seq %0d rob %0d pc %h cls %0d ctrl %h", port, pkt.tid,
@@ -120,6 +122,103 @@ module tb_cluster
       mul_live = 1'b0;
   endfunction
 
+  // result error on a completion, targeted by pc or at the random rate
+  function automatic logic result_error(int port, iss_pkt_t pkt);
+    longint key;
+    if (!errs.active) return 1'b0;
+    foreach (errs.targets[i]) begin
+      if (errs.targets[i].fails > 0 && int'(pkt.tid) == errs.targets[i].tid &&
+          pkt.pc == errs.targets[i].pc && cyc >= errs.targets[i].after) begin
+        errs.targets[i].fails--;
+        errs.n_res_err++;
+        if (env.verbose) env.note($sformatf("result error deposited, %s", pkt_str(port, pkt)));
+        return 1'b1;
+      end
+    end
+
+    // the random rate spares non-retryable and branch micro-ops and a recent victim
+    if (errs.res_err_permille == 0 || pkt.cls inside {CL_CSR, CL_BR, CL_NOP}) return 1'b0;
+    key = (longint'(pkt.tid) << 40) | longint'(pkt.pc);
+    if (errs.last_hit.exists(key) && cyc - errs.last_hit[key] < 400) return 1'b0;
+    if ($urandom_range(0, 999) >= errs.res_err_permille) return 1'b0;
+    errs.last_hit[key] = cyc;
+    errs.n_res_err++;
+    return 1'b1;
+  endfunction
+
+  // retire history for late reports
+  task automatic note_retire(tid_t t, rt_lane_t lane, logic first_lane);
+    retired_uop_t u;
+    u.seq = lane.seq;
+    u.rob = lane.rob;
+    u.pc = lane.pc;
+    u.dst_valid = lane.dst_valid;
+    u.dst_tag = lane.dst_tag;
+    begin
+      tb_inst_t inst;
+      // a non-retryable micro-op is always an instruction of its own
+      inst = env.prog[t].fetch(lane.pc);
+      u.nonretry = (inst.n == 1) && inst.uop[0].nonretry;
+    end
+    u.retire_cycle = cyc - 1;
+    errs.history[t].push_back(u);
+    if (errs.history[t].size() > 512) void'(errs.history[t].pop_front());
+    if (!first_lane) return;
+    foreach (errs.late[i]) begin
+      if (errs.late[i].state == LATE_ARMED && errs.late[i].tid == int'(t)) begin
+        if (errs.late[i].skip > 0) errs.late[i].skip--;
+        else begin
+          errs.late[i].state = LATE_SCHEDULED;
+          errs.late[i].seq = u.seq;
+          errs.late[i].rob = u.rob;
+          errs.late[i].pc = u.pc;
+          errs.late[i].dst_tag = u.dst_tag;
+          errs.late[i].retire_cycle = u.retire_cycle;
+          errs.late[i].present = u.retire_cycle + errs.late[i].delay;
+        end
+      end
+    end
+  endtask
+
+  // a rollback to seq restores the committed map mirror and frees the walked mappings
+  task automatic rewind(tid_t t, seq_t seq);
+    harden_ev_t ev;
+    while (harden_q[t].size() > 0 && !seq_older(harden_q[t][$].seq, seq)) begin
+      ev = harden_q[t].pop_back();
+      ready_at[cmap[t][ev.arch]] = NEVER;
+      cmap[t][ev.arch] = ev.prev;
+    end
+    while (errs.history[t].size() > 0 && !seq_older(errs.history[t][$].seq, seq))
+      void'(errs.history[t].pop_back());
+    drop_uop(t, seq, 1'b1);
+  endtask
+
+  // random late reports, naming any retired micro-op still in its window
+  task automatic random_late();
+    int t;
+    int n;
+    int pick;
+    if (errs.late_permille == 0 || $urandom_range(0, 999) >= errs.late_permille) return;
+    t = $urandom_range(0, NUM_THREADS - 1);
+    n = 0;
+    foreach (errs.history[t][i])
+      if (errs.unhardened(t, errs.history[t][i].seq) && !errs.history[t][i].nonretry &&
+          errs.history[t][i].retire_cycle + HARDEN_DELAY >= cyc + 2)
+        n++;
+    if (n == 0) return;
+    pick = $urandom_range(0, n - 1);
+    foreach (errs.history[t][i]) begin
+      if (errs.unhardened(t, errs.history[t][i].seq) && !errs.history[t][i].nonretry &&
+          errs.history[t][i].retire_cycle + HARDEN_DELAY >= cyc + 2) begin
+        if (pick == 0) begin
+          void'(errs.late_at(t, errs.history[t][i], cyc + 1));
+          break;
+        end
+        pick--;
+      end
+    end
+  endtask
+
   task automatic reset_state();
     for (int p = 0; p < NUM_PORTS; p++) pending[p].delete();
     wakes.delete();
@@ -134,6 +233,10 @@ module tb_cluster
         if (FP_EN) ready_at[(1 << PREG_W) + 32*t+i] = 0;
       end
     end
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      errs.history[t].delete();
+      errs.harden[t] = '1;
+    end
     last_valid = '0;
     div_live = 1'b0;
     mul_live = 1'b0;
@@ -143,6 +246,7 @@ module tb_cluster
     o_vwake_tag <= '0;
     o_br_valid <= 1'b0;
     o_br <= '0;
+    o_cluster_err <= 1'b0;
   endtask
 
   task automatic issue(int port, iss_pkt_t pkt);
@@ -153,6 +257,7 @@ module tb_cluster
     logic [XLEN-1:0] val[2];
     longint done;
     tid_t tid;
+    logic bad;
     tid = pkt.tid;
 
     if (!FP_EN && port >= P_FP0) env.fail($sformatf("FP port issue in a build without FP, %s",
@@ -204,11 +309,15 @@ module tb_cluster
       env.fail($sformatf("testbench would report an exception off ALU/BR, %s", pkt_str(port, pkt)));
     if (pkt.cls == CL_CSR && !res.exc) csr[tid] = res.csr_new;
 
+    bad = result_error(port, pkt);
     if (pkt.dst_valid) begin
       if (!pkt.dst[PTAG_W-1] && pkt.dst[PREG_W-1:0] < 32 * NUM_THREADS &&
           pkt.dst[4:0] == 5'd0)
         env.fail($sformatf("write to the x0 register %h, %s", pkt.dst, pkt_str(port, pkt)));
       env.regfile[pkt.dst] = res.value;
+
+      // a bad result is really bad, so retiring it fails the reference check
+      if (bad) env.regfile[pkt.dst] ^= 64'd1 << $urandom_range(0, XLEN - 1);
     end
 
     // latency and completion time
@@ -254,6 +363,7 @@ module tb_cluster
     ev.cmpl.exc = res.exc;
     ev.cmpl.cause = res.cause;
     ev.cmpl.tval = res.exc ? res.tval : '0;
+    ev.cmpl.res_err = bad;
     ev.is_br = (pkt.cls == CL_BR);
     ev.br = '0;
     ev.br.tid = tid;
@@ -274,6 +384,9 @@ module tb_cluster
 
   always @(posedge i_clk) begin
     int pick;
+    logic [NUM_PORTS-1:0] busy;
+    logic sync_late;
+    sync_late = 1'b0;
     if (!i_rst_n) begin
       reset_state();
     end else begin
@@ -285,14 +398,21 @@ module tb_cluster
           for (int i = flight[t].size() - 1; i >= 0; i--)
             if (!seq_older(lane.seq, flight[t][i].seq)) flight[t].delete(i);
           if (lane.dst_valid && !lane.dst_fp) begin
-            harden_q[t].push_back('{seq: lane.seq, prev: cmap[t][lane.dst_arch]});
+            harden_q[t].push_back('{seq: lane.seq, arch: lane.dst_arch,
+                                    prev: cmap[t][lane.dst_arch]});
             cmap[t][lane.dst_arch] = lane.dst_tag;
           end
+          note_retire(t, lane, l == 0);
         end
       end
 
+      // post-retire rollback
+      for (int t = 0; t < NUM_THREADS; t++)
+        if (i_rt_rollback[t]) rewind(tid_t'(t), i_rt_rollback_seq[t]);
+
       // a hardened previous mapping is free and may be reallocated
       for (int t = 0; t < NUM_THREADS; t++) begin
+        errs.harden[t] = i_rt_harden[t];
         while (harden_q[t].size() > 0 && !seq_older(i_rt_harden[t], harden_q[t][0].seq)) begin
           ready_at[harden_q[t][0].prev] = NEVER;
           void'(harden_q[t].pop_front());
@@ -324,14 +444,19 @@ module tb_cluster
       end
 
       // reports for the next cycle, at most one per port
+      busy = '0;
       for (int p = 0; p < NUM_PORTS; p++) begin
         pick = -1;
         for (int i = 0; i < pending[p].size(); i++)
           if (pending[p][i].due <= cyc + 1 && (pick < 0 || pending[p][i].due < pending[p][pick].due))
             pick = i;
         if (pick >= 0) begin
+          busy[p] = 1'b1;
           o_cmpl_valid[p] <= 1'b1;
           o_cmpl[p] <= pending[p][pick].cmpl;
+          if (errs.sync_mispredict && pending[p][pick].is_br && pending[p][pick].br.mispredict &&
+              int'(pending[p][pick].cmpl.tid) != errs.sync_tid)
+            sync_late = 1'b1;
           if (p == P_ALUBR) begin
             o_br_valid <= pending[p][pick].is_br;
             o_br <= pending[p][pick].br;
@@ -346,6 +471,70 @@ module tb_cluster
           end
         end
       end
+      // an error on the other thread in the cycle of this mispredict
+      if (sync_late) begin
+        for (int i = errs.history[errs.sync_tid].size() - 1; i >= 0; i--) begin
+          if (errs.unhardened(errs.sync_tid, errs.history[errs.sync_tid][i].seq) &&
+              !errs.history[errs.sync_tid][i].nonretry &&
+              errs.history[errs.sync_tid][i].retire_cycle + HARDEN_DELAY >= cyc + 2) begin
+            void'(errs.late_at(errs.sync_tid, errs.history[errs.sync_tid][i], cyc + 1));
+            errs.sync_mispredict = 1'b0;
+            errs.sync_cycle = cyc + 1;
+            break;
+          end
+        end
+        sync_late = 1'b0;
+      end
+
+      // late reports on ports without a completion in that cycle
+      if (errs.active) random_late();
+      foreach (errs.late[i]) begin
+        if (errs.late[i].state == LATE_SCHEDULED && errs.late[i].present <= cyc + 1) begin
+          for (int p = NUM_PORTS - 1; p >= 0; p--) begin
+            if (!busy[p]) begin
+              cmpl_t c;
+              c = '0;
+              c.tid = tid_t'(errs.late[i].tid);
+              c.rob = errs.late[i].rob;
+              c.seq = errs.late[i].seq;
+              c.res_err = 1'b1;
+              busy[p] = 1'b1;
+              o_cmpl_valid[p] <= 1'b1;
+              o_cmpl[p] <= c;
+              if (p == P_ALUBR) o_br_valid <= 1'b0;
+              errs.late[i].state = LATE_SENT;
+              errs.late[i].present = cyc + 1;
+              errs.late[i].window = 0;
+              for (int t = 0; t < NUM_THREADS; t++)
+                errs.late[i].window += errs.window_size(t, 1'b1);
+              errs.n_late++;
+              if (errs.unhardened(errs.late[i].tid, errs.late[i].seq)) errs.n_late_window++;
+              if (env.verbose)
+                env.note($sformatf("late error report t%0d seq %0d rob %0d on port %0d, retired in cycle %0d, presented in %0d",
+                                   errs.late[i].tid, c.seq, c.rob, p, errs.late[i].retire_cycle,
+                                   cyc + 1));
+              break;
+            end
+          end
+        end
+      end
+
+      // untagged cluster error
+      o_cluster_err <= 1'b0;
+      if (errs.active && errs.cluster_err_per_10k > 0 &&
+          $urandom_range(0, 9999) < errs.cluster_err_per_10k) begin
+        logic clean;
+        clean = 1'b1;
+        for (int t = 0; t < NUM_THREADS; t++) clean &= !errs.window_has_nonretry(t);
+        if (clean) errs.cluster_err_at.push_back(cyc + 1);
+      end
+      foreach (errs.cluster_err_at[i]) begin
+        if (errs.cluster_err_at[i] == cyc + 1) begin
+          o_cluster_err <= 1'b1;
+          errs.n_cluster_err++;
+        end
+      end
+
       pick = -1;
       for (int i = 0; i < wakes.size(); i++) begin
         if (wakes[i].due == cyc + 1) begin

@@ -64,14 +64,16 @@ module tb_store_check
                   $sformatf("thread %0d hardening point %0d is past the retire point %0d", t, h,
                             last_retired[t]));
 
-        // a micro-op retired in cycle r is covered from cycle r+13 on
+        // a micro-op retired in cycle r is covered from cycle r+13 on, later when an
+        // error report has held the hardening point
         while (window[t].size() > 0) begin
           if (covers(h, window[t][0].seq)) begin
             env.check(cyc >= window[t][0].retire_cycle + HARDEN_DELAY + 1,
                       $sformatf("thread %0d seq %0d retired in cycle %0d released in cycle %0d",
                                 t, window[t][0].seq, window[t][0].retire_cycle, cyc));
             void'(window[t].pop_front());
-          end else if (cyc >= window[t][0].retire_cycle + HARDEN_DELAY + 1 && !i_rt_rollback[t]) begin
+          end else if (cyc >= window[t][0].retire_cycle + HARDEN_DELAY + 1 && !i_rt_rollback[t] &&
+                     !errs.active) begin
             env.fail($sformatf("thread %0d seq %0d retired in cycle %0d not released by cycle %0d (H %0d)",
                                t, window[t][0].seq, window[t][0].retire_cycle, cyc, h));
             void'(window[t].pop_front());

@@ -150,7 +150,9 @@ module tb_top;
     .i_rt_tid      (o_rt_tid),
     .i_rt_lane     (o_rt_lane),
     .i_rt_harden   (o_rt_harden),
-    .i_st_rel_seq  (o_st_rel_seq),
+    .i_st_rel_seq      (o_st_rel_seq),
+    .i_rt_rollback     (o_rt_rollback),
+    .i_rt_rollback_seq (o_rt_rollback_seq),
     .o_cmpl_valid  (i_cmpl_valid),
     .o_cmpl        (i_cmpl),
     .o_vwake_valid (i_vwake_valid),
@@ -182,6 +184,11 @@ module tb_top;
     .i_rt_tid       (o_rt_tid),
     .i_rt_lane      (o_rt_lane),
     .i_rt_rollback  (o_rt_rollback)
+  );
+
+  tb_flip u_flip (
+    .i_clk   (i_clk),
+    .i_rst_n (i_rst_n)
   );
 
   tb_apb u_apb (
@@ -255,6 +262,7 @@ module tb_top;
       t2_pending = '0;
       last_retire_cycle = cyc;
       for (int i = 0; i < NUM_THREADS; i++) harden_prev[i] = '1;
+      err_monitor_reset();
     end else begin
       // decode handshake
       ready_threads = 0;
@@ -306,11 +314,14 @@ module tb_top;
         end
       end
 
+      err_monitor();
+
       // kills, and the kill due for last cycle's mispredict
       for (int i = 0; i < NUM_THREADS; i++) begin
         if (o_kill[i].valid) begin
           env.kills++;
-          env.check(o_kill[i].reason inside {KR_MISPREDICT, KR_EXCEPTION, KR_INTERRUPT},
+          env.check(o_kill[i].reason inside {KR_MISPREDICT, KR_EXCEPTION, KR_INTERRUPT} ||
+                    errs.active,
                     $sformatf("thread %0d kill reason %0d with no error or load in flight", i,
                               o_kill[i].reason));
           if (env.verbose)
@@ -368,7 +379,8 @@ module tb_top;
         t2_start[i_br.tid] = cyc;
       end
 
-      env.check(o_rt_rollback == '0 && o_rt_ckstop == '0,
+      if (!errs.active)
+        env.check(o_rt_rollback == '0 && o_rt_ckstop == '0,
                 $sformatf("rollback %b or check-stop %b with no error injected", o_rt_rollback,
                           o_rt_ckstop));
 
@@ -1119,6 +1131,9 @@ module tb_top;
     for (int t = 0; t < NUM_THREADS; t++) expect_retired(t, 300);
   endtask
 
+  // error, rollback and bit-flip tests
+  `include "tests_err.svh"
+
   initial begin
     string name;
     i_rst_n = 1'b0;
@@ -1150,6 +1165,27 @@ module tb_top;
       "cap_stress": test_cap_stress();
       "fp_illegal": test_fp_illegal();
       "starve_guard": test_starve_guard();
+      "err_baseline": test_err_baseline();
+      "err_retry_pass": test_err_retry(1);
+      "err_retry_twice": test_err_retry(2);
+      "err_retry_mcheck": test_err_retry(3);
+      "err_window_last": test_err_window(HARDEN_DELAY);
+      "err_window_late": test_err_window(HARDEN_DELAY + 1);
+      "err_t3": test_err_t3();
+      "err_older_walk": test_err_older_walk(1'b0);
+      "err_shared_room": test_err_older_walk(1'b1);
+      "err_extend_end": test_err_extend_end();
+      "err_same_twice": test_err_same_twice();
+      "err_kill_first": test_err_kill_first();
+      "err_cluster_both": test_err_cluster_both();
+      "err_mispredict_other": test_err_mispredict_other();
+      "err_rollback_nonretry": test_err_rollback_nonretry();
+      "err_ckpt_flush": test_err_ckpt_flush();
+      "err_map_walk": test_err_map_walk();
+      "err_ckstop_regs": test_err_ckstop_regs();
+      "err_fflags_group": test_err_fflags_group();
+      "err_rand_mix": test_err_rand_mix();
+      "flip_campaign": test_flip_campaign();
       default: env.fail($sformatf("unknown test %s", name));
     endcase
     end_test();

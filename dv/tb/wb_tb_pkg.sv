@@ -414,6 +414,215 @@ package wb_tb_pkg;
     endfunction
   endclass
 
+  // error deposits and what the testbench expects from them
+  typedef struct {
+    int tid;
+    vaddr_t pc;
+    int fails;
+    longint after;
+  } err_target_t;
+
+  // a report naming a retired micro-op, presented delay cycles after its retire
+  typedef struct {
+    int tid;
+    int skip;
+    int delay;
+    int state;
+    seq_t seq;
+    rob_idx_t rob;
+    vaddr_t pc;
+    ptag_t dst_tag;
+    longint retire_cycle;
+    longint present;
+    int window;
+  } late_rpt_t;
+
+  localparam int LATE_ARMED = 0;
+  localparam int LATE_SCHEDULED = 1;
+  localparam int LATE_SENT = 2;
+
+  typedef struct {
+    seq_t seq;
+    rob_idx_t rob;
+    vaddr_t pc;
+    logic dst_valid;
+    ptag_t dst_tag;
+    logic nonretry;
+    longint retire_cycle;
+  } retired_uop_t;
+
+  class wb_err_env;
+    bit active;
+
+    // cluster deposits
+    int res_err_permille;
+    int late_permille;
+    int cluster_err_per_10k;
+    err_target_t targets[$];
+    late_rpt_t late[$];
+    longint cluster_err_at[$];
+    longint last_hit[longint];
+    bit sync_mispredict;
+    int sync_tid;
+
+    // observed history of retired micro-ops, per thread, with retire cycles
+    retired_uop_t history[NUM_THREADS][$];
+    seq_t harden[NUM_THREADS];
+
+    // outcomes
+    int n_res_err;
+    int n_late;
+    int n_late_window;
+    int n_cluster_err;
+    int rollbacks[NUM_THREADS];
+    int retries[NUM_THREADS];
+    int mchecks[NUM_THREADS];
+    seq_t last_rollback_seq[NUM_THREADS];
+    int rollback_older[NUM_THREADS];
+    longint last_rollback_cycle[NUM_THREADS];
+    longint last_refetch_cycle[NUM_THREADS];
+    bit mcheck_ok[NUM_THREADS];
+    bit ckstop[NUM_THREADS];
+    longint ckstop_cycle[NUM_THREADS];
+    trap_t mcheck_trap[NUM_THREADS];
+    longint sync_cycle = -1;
+
+    function void clear_run();
+      targets.delete();
+      late.delete();
+      cluster_err_at.delete();
+      last_hit.delete();
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        history[t].delete();
+        harden[t] = '1;
+        last_rollback_cycle[t] = -1;
+        last_refetch_cycle[t] = -1;
+        ckstop[t] = 1'b0;
+      end
+    endfunction
+
+    function void hit_pc(int tid, vaddr_t pc, int fails, longint after = 0);
+      err_target_t tg;
+      tg.tid = tid;
+      tg.pc = pc;
+      tg.fails = fails;
+      tg.after = after;
+      targets.push_back(tg);
+    endfunction
+
+    // name lane 0 of the thread's (skip+1)-th retire group from now
+    function int arm_late(int tid, int delay, int skip = 0);
+      late_rpt_t r;
+      r = '{default: 0};
+      r.tid = tid;
+      r.skip = skip;
+      r.delay = delay;
+      r.state = LATE_ARMED;
+      late.push_back(r);
+      return late.size() - 1;
+    endfunction
+
+    // name a known retired micro-op, presented in an absolute cycle
+    function int late_at(int tid, retired_uop_t u, longint present);
+      late_rpt_t r;
+      r = '{default: 0};
+      r.tid = tid;
+      r.state = LATE_SCHEDULED;
+      r.seq = u.seq;
+      r.rob = u.rob;
+      r.pc = u.pc;
+      r.dst_tag = u.dst_tag;
+      r.retire_cycle = u.retire_cycle;
+      r.present = present;
+      late.push_back(r);
+      return late.size() - 1;
+    endfunction
+
+    // a retired micro-op is in the window while the hardening point has not passed it
+    function bit unhardened(int tid, seq_t seq);
+      return seq_older(harden[tid], seq);
+    endfunction
+
+    function int window_size(int tid, bit dst_only);
+      int n;
+      n = 0;
+      foreach (history[tid][i])
+        if (unhardened(tid, history[tid][i].seq) && (!dst_only || history[tid][i].dst_valid)) n++;
+      return n;
+    endfunction
+
+    function bit window_has_nonretry(int tid);
+      foreach (history[tid][i])
+        if (unhardened(tid, history[tid][i].seq) && history[tid][i].nonretry) return 1'b1;
+      return 1'b0;
+    endfunction
+  endclass
+
+  wb_err_env errs = new();
+
+  // bit-flip sites: one row per protected array, indexed by domain and entry
+  typedef struct {
+    string name;
+    err_src_e src;
+    int domains;
+    int entries;
+    int bits;
+  } flip_site_t;
+
+  localparam int SITE_SPEC_MAP = 0;
+  localparam int SITE_SPEC_PAR = 1;
+  localparam int SITE_CKPT = 2;
+  localparam int SITE_CMAP = 3;
+  localparam int SITE_CMAP_PAR = 4;
+  localparam int SITE_FREE = 5;
+  localparam int SITE_FREE_PAR = 6;
+  localparam int SITE_REFILL = 7;
+  localparam int SITE_REFILL_PAR = 8;
+  localparam int SITE_SHADOW = 9;
+  localparam int SITE_SHADOW_PAR = 10;
+  localparam int SITE_ROB = 11;
+  localparam int SITE_ROB_PAR = 12;
+  localparam int SITE_IQ = 13;
+  localparam int NUM_FLIP_SITES = 14;
+
+  // the checkpoint array sits in a RAM macro except in the reduced build
+`ifdef WB_REDUCED
+  localparam bit CKPT_IN_MACRO = 1'b0;
+`else
+  localparam bit CKPT_IN_MACRO = 1'b1;
+`endif
+  localparam int CKPT_ROW_W = NUM_DOMAINS * ARCH_REGS * (PTAG_W + 1);
+  localparam int SHADOW_ENTRY_W = 1 + THREAD_W + SEQ_W + ARCH_W + 2 * PREG_W;
+  localparam int REFILL_DEPTH = 8;
+  localparam int IQ_ENTRY_W = $bits(iss_pkt_t) + 3 - $bits(uop_part_e);
+
+  function automatic flip_site_t flip_site(int s);
+    flip_site_t st;
+    case (s)
+      SITE_SPEC_MAP: st = '{"speculative map", ES_SPEC_MAP, 1, NUM_THREADS * NUM_DOMAINS * ARCH_REGS, PTAG_W};
+      SITE_SPEC_PAR: st = '{"speculative map parity", ES_SPEC_MAP, 1, NUM_THREADS * NUM_DOMAINS * ARCH_REGS, 1};
+      SITE_CKPT: st = '{"checkpoint array", ES_CKPT, 1, CKPT_IN_MACRO ? NUM_THREADS * NUM_CKPT : 0, CKPT_ROW_W};
+      SITE_CMAP: st = '{"committed map", ES_COMMIT_MAP, NUM_DOMAINS, NUM_THREADS * ARCH_REGS, PREG_W};
+      SITE_CMAP_PAR: st = '{"committed map parity", ES_COMMIT_MAP, NUM_DOMAINS, NUM_THREADS * ARCH_REGS, 1};
+      SITE_FREE: st = '{"free vector", ES_FREE_LIST, NUM_DOMAINS, 1, INT_PREGS};
+      SITE_FREE_PAR: st = '{"free vector parity", ES_FREE_LIST, NUM_DOMAINS, 1, 4};
+      SITE_REFILL: st = '{"refill queue", ES_FREE_LIST, NUM_DOMAINS, REFILL_DEPTH, PREG_W};
+      SITE_REFILL_PAR: st = '{"refill queue parity", ES_FREE_LIST, NUM_DOMAINS, REFILL_DEPTH, 1};
+      SITE_SHADOW: st = '{"shadow queue", ES_SHADOW, NUM_DOMAINS, SHADOW_DEPTH, SHADOW_ENTRY_W};
+      SITE_SHADOW_PAR: st = '{"shadow queue parity", ES_SHADOW, NUM_DOMAINS, SHADOW_DEPTH, 1};
+      SITE_ROB: st = '{"reorder-buffer entry", ES_ROB, 1, ROB_ENTRIES, $bits(rob_wr_t)};
+      SITE_ROB_PAR: st = '{"reorder-buffer parity", ES_ROB, 1, ROB_ENTRIES, 1};
+      default: st = '{"scheduler payload", ES_IQ_PAYLOAD, 2, IQ_INT_DEPTH, IQ_ENTRY_W};
+    endcase
+    return st;
+  endfunction
+
+  // the FP free vector has fewer registers than the integer one
+  function automatic int site_bits(int s, int d);
+    if (s == SITE_FREE && d == DOM_FP) return FP_PREGS;
+    return flip_site(s).bits;
+  endfunction
+
   // per-thread architectural executor of the micro-op stream
   class wb_ref_model;
     typedef struct {
@@ -565,7 +774,13 @@ package wb_tb_pkg;
 
     function string check_trap(trap_t tr, logic irq_pending, cause_t irq_cause);
       string msg;
-      if (tr.kind == TK_MCHECK) return $sformatf("machine check at pc %h cause %0d", tr.pc, tr.cause);
+      if (tr.kind == TK_MCHECK) begin
+        if (!errs.mcheck_ok[tid])
+          return $sformatf("machine check at pc %h cause %0d with none expected", tr.pc, tr.cause);
+        // pc is checked once the last retire before the trap has been applied
+        errs.mcheck_trap[tid] = tr;
+        return "";
+      end
       if (uidx != 0)
         return $sformatf("trap at pc %h inside an instruction, %0d of its micro-ops retired", tr.pc,
                          uidx);
@@ -590,26 +805,29 @@ package wb_tb_pkg;
       return msg;
     endfunction
 
-    // undo every retire at or after seq, for a post-retire rollback
+    // undo every retire at or after seq, back to the start of its instruction
     function void rewind(seq_t seq);
       undo_t entry;
-      while (undo.size() > 0 && !seq_older(undo[$].seq, seq)) begin
+      bit mid;
+      mid = 1'b0;
+      while (undo.size() > 0 && (!seq_older(undo[$].seq, seq) || mid)) begin
         entry = undo.pop_back();
         if (entry.areg > 0) regs[entry.areg] = entry.old_value;
         csr = entry.old_csr;
         pc = entry.pc;
         uidx = entry.uidx;
+        mid = (entry.uidx != 0);
         retired--;
       end
       last_seq = (undo.size() > 0) ? undo[$].seq : seq - 1'b1;
-      cur = prog.fetch(pc);
-      begin
-        int keep;
-        keep = uidx;
-        uidx = 0;
-        load_inst();
-        uidx = keep;
-      end
+      uidx = 0;
+      load_inst();
+    endfunction
+
+    // the micro-op is among the retires the model can still undo
+    function bit holds(seq_t seq);
+      foreach (undo[i]) if (undo[i].seq == seq) return 1'b1;
+      return 1'b0;
     endfunction
   endclass
 

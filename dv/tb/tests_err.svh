@@ -1,0 +1,894 @@
+  // rollback, check-stop and hardening monitor, called after the retire trace of each cycle
+  typedef struct {
+    seq_t seq;
+    longint retire_cycle;
+  } mon_retire_t;
+
+  typedef struct {
+    longint cycle;
+    seq_t seq;
+  } mon_rollback_t;
+
+  mon_retire_t mon_window[NUM_THREADS][$];
+  mon_rollback_t mon_rollbacks[NUM_THREADS][$];
+  seq_t mon_retire_point[NUM_THREADS];
+  logic [NUM_THREADS-1:0] mon_kill_pending;
+  seq_t mon_kill_target[NUM_THREADS];
+  logic [NUM_THREADS-1:0] mon_pc_pending;
+  vaddr_t mon_trap_pc[NUM_THREADS];
+  longint mon_inflight_dst[NUM_THREADS];
+  longint mon_inflight_max[NUM_THREADS];
+  longint mon_resets;
+
+  function automatic void err_monitor_reset();
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      mon_window[t].delete();
+      mon_rollbacks[t].delete();
+      mon_retire_point[t] = '1;
+      mon_inflight_dst[t] = 0;
+      mon_inflight_max[t] = 0;
+      errs.ckstop[t] = 1'b0;
+      errs.last_rollback_cycle[t] = -1;
+      errs.last_refetch_cycle[t] = -1;
+    end
+    mon_kill_pending = '0;
+    mon_pc_pending = '0;
+  endfunction
+
+  function automatic void err_monitor();
+    seq_t h;
+    seq_t x;
+    int t;
+
+    // retire trace
+    if (o_rt_valid != '0 && int'(o_rt_tid) < NUM_THREADS) begin
+      t = int'(o_rt_tid);
+      if (errs.ckstop[t])
+        env.fail($sformatf("thread %0d retired seq %0d in check-stop", t, o_rt_lane[0].seq));
+      if (mon_kill_pending[t])
+        env.fail($sformatf("thread %0d retired seq %0d before the kill of its rollback to %0d", t,
+                           o_rt_lane[0].seq, mon_kill_target[t]));
+      for (int l = 0; l < RETIRE_W; l++) begin
+        if (o_rt_valid[l]) begin
+          mon_window[t].push_back('{seq: o_rt_lane[l].seq, retire_cycle: cyc - 1});
+          mon_retire_point[t] = o_rt_lane[l].seq;
+          if (o_rt_lane[l].dst_valid) mon_inflight_dst[t]--;
+        end
+      end
+    end
+
+    // machine-check pc, once the retires before the trap have been applied
+    for (int i = 0; i < NUM_THREADS; i++) begin
+      if (mon_pc_pending[i]) begin
+        mon_pc_pending[i] = 1'b0;
+        if (!env.lost_sync[i])
+          env.check(env.refm[i].pc == mon_trap_pc[i],
+                    $sformatf("thread %0d machine check names pc %h, the oldest unretired instruction is at %h",
+                              i, mon_trap_pc[i], env.refm[i].pc));
+      end
+    end
+
+    for (int i = 0; i < NUM_THREADS; i++) begin
+      h = o_st_rel_seq[i];
+
+      // rollback start
+      if (o_rt_rollback[i]) begin
+        x = o_rt_rollback_seq[i];
+        errs.rollbacks[i]++;
+        errs.last_rollback_seq[i] = x;
+        errs.last_rollback_cycle[i] = cyc;
+        mon_rollbacks[i].push_back('{cycle: cyc, seq: x});
+        if (env.verbose) env.note($sformatf("rollback t%0d to seq %0d, H %0d", i, x, h));
+        env.check(seq_older(h, x), $sformatf("thread %0d rollback to seq %0d, which is hardened (H %0d)",
+                                             i, x, h));
+        env.check(!errs.ckstop[i], $sformatf("thread %0d rollback in check-stop", i));
+        errs.rollback_older[i] = 0;
+        foreach (mon_window[i][j])
+          if (seq_older(h, mon_window[i][j].seq) && seq_older(mon_window[i][j].seq, x))
+            errs.rollback_older[i]++;
+        while (mon_window[i].size() > 0 && !seq_older(mon_window[i][$].seq, x))
+          void'(mon_window[i].pop_back());
+        mon_retire_point[i] = (mon_window[i].size() > 0) ? mon_window[i][$].seq : h;
+        if (!env.lost_sync[i]) env.refm[i].rewind(x);
+        mon_kill_pending[i] = 1'b1;
+        mon_kill_target[i] = x;
+      end
+
+      // kills: the rollback kill, the refetch after the walk, retries
+      if (o_kill[i].valid) begin
+        if (o_kill[i].reason == KR_ROLLBACK && mon_kill_pending[i] &&
+            !seq_older(mon_kill_target[i], o_kill[i].seq))
+          mon_kill_pending[i] = 1'b0;
+        if (o_kill[i].reason == KR_ROLLBACK && o_kill[i].refetch) begin
+          errs.last_refetch_cycle[i] = cyc;
+          if (!env.lost_sync[i])
+            env.check(o_kill[i].pc == env.refm[i].pc,
+                      $sformatf("thread %0d rollback refetch at pc %h, expected %h", i,
+                                o_kill[i].pc, env.refm[i].pc));
+        end
+        if (o_kill[i].reason == KR_RETRY) begin
+          errs.retries[i]++;
+          if (!env.lost_sync[i])
+            env.check(o_kill[i].refetch && o_kill[i].pc == env.refm[i].pc,
+                      $sformatf("thread %0d retry kill refetch %0d pc %h, head instruction at %h", i,
+                                o_kill[i].refetch, o_kill[i].pc, env.refm[i].pc));
+        end
+        if (!errs.active)
+          env.check(!(o_kill[i].reason inside {KR_RETRY, KR_ROLLBACK, KR_MCHECK, KR_REBUILD}),
+                    $sformatf("thread %0d kill reason %0d with no error deposited", i,
+                              o_kill[i].reason));
+        mon_inflight_dst[i] = 0;
+      end
+
+      // hardening: never past the retire point, so never past a rolled-back micro-op
+      env.check(h == mon_retire_point[i] || seq_older(h, mon_retire_point[i]),
+                $sformatf("thread %0d hardening point %0d is past the retire point %0d", i, h,
+                          mon_retire_point[i]));
+      while (mon_window[i].size() > 0 && !seq_older(h, mon_window[i][0].seq)) begin
+        env.check(cyc >= mon_window[i][0].retire_cycle + HARDEN_DELAY + 1,
+                  $sformatf("thread %0d seq %0d retired in cycle %0d hardened in cycle %0d", i,
+                            mon_window[i][0].seq, mon_window[i][0].retire_cycle, cyc));
+        void'(mon_window[i].pop_front());
+      end
+
+      // machine check and check-stop
+      if (o_trap_valid[i] && o_trap[i].kind == TK_MCHECK) begin
+        errs.mchecks[i]++;
+        env.check(errs.mcheck_ok[i], $sformatf("thread %0d machine check with none expected", i));
+        env.check(o_trap[i].cause == CAUSE_MCHECK,
+                  $sformatf("thread %0d machine check cause %0d, expected %0d", i, o_trap[i].cause,
+                            CAUSE_MCHECK));
+        errs.ckstop[i] = 1'b1;
+        errs.ckstop_cycle[i] = cyc;
+        env.fe_enable[i] = 1'b0;
+        mon_pc_pending[i] = 1'b1;
+        mon_trap_pc[i] = o_trap[i].pc;
+        if (env.verbose)
+          env.note($sformatf("machine check t%0d pc %h", i, o_trap[i].pc));
+      end else if (errs.ckstop[i] && cyc > errs.ckstop_cycle[i]) begin
+        env.check(o_rt_ckstop[i], $sformatf("thread %0d o_rt_ckstop low after its machine check",
+                                            i));
+      end else if (!errs.ckstop[i]) begin
+        env.check(!o_rt_ckstop[i], $sformatf("thread %0d o_rt_ckstop with no machine check", i));
+      end
+
+      // registers the thread holds in flight, from its decode takes
+      for (int l = 0; l < RENAME_W; l++)
+        if (o_dec_ready[i][l] && i_dec_valid[i][l] && uop_has_dst(i_dec_uop[i][l]) &&
+            !i_dec_uop[i][l].exc && i_dec_uop[i][l].cls != CL_NOP)
+          mon_inflight_dst[i]++;
+      if (mon_inflight_dst[i] > mon_inflight_max[i]) mon_inflight_max[i] = mon_inflight_dst[i];
+    end
+
+    // each report naming a micro-op inside its window must start a rollback that covers it
+    foreach (errs.late[k]) begin
+      if (errs.late[k].state == LATE_SENT && cyc >= errs.late[k].present + 3) begin
+        errs.late[k].state = LATE_SENT + 1;
+        if (errs.late[k].present > errs.late[k].retire_cycle + HARDEN_DELAY ||
+            errs.ckstop[errs.late[k].tid])
+          continue;
+        begin
+          bit covered;
+          covered = 1'b0;
+          foreach (mon_rollbacks[errs.late[k].tid][j])
+            if (mon_rollbacks[errs.late[k].tid][j].cycle <= errs.late[k].present + 3 &&
+                mon_rollbacks[errs.late[k].tid][j].cycle >= errs.late[k].present - 64 &&
+                !seq_older(errs.late[k].seq, mon_rollbacks[errs.late[k].tid][j].seq))
+              covered = 1'b1;
+          env.check(covered, $sformatf("thread %0d report on seq %0d in cycle %0d, retired in cycle %0d, started no rollback",
+                                       errs.late[k].tid, errs.late[k].seq, errs.late[k].present,
+                                       errs.late[k].retire_cycle));
+        end
+      end
+    end
+  endfunction
+
+  // setup shared by the error tests
+  task automatic err_setup();
+    errs.active = 1'b1;
+    errs.clear_run();
+    errs.res_err_permille = 0;
+    errs.late_permille = 0;
+    errs.cluster_err_per_10k = 0;
+    errs.sync_mispredict = 1'b0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      errs.mcheck_ok[t] = 1'b0;
+      errs.rollbacks[t] = 0;
+      errs.retries[t] = 0;
+      errs.mchecks[t] = 0;
+    end
+  endtask
+
+  // every architectural register read once at the end, so a wrong committed mapping shows
+  task automatic gen_epilogue(wb_prog_gen gen);
+    for (int i = 1; i < ARCH_REGS; i++) gen.alu(OP_ADD, i, i, 0);
+    gen.halt();
+  endtask
+
+  function automatic gen_weights_t err_weights();
+    gen_weights_t w;
+    w = mix_weights(1'b0, 1'b0);
+    w.loop = 0;
+    w.div = 1;
+    return w;
+  endfunction
+
+  // straight-line programs, so every pc runs once
+  task automatic err_programs(int n, gen_weights_t w);
+    wb_prog_gen gen;
+    clear_programs();
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      gen = new(env.prog[t]);
+      gen.gen_random(n, w, 1'b0);
+      gen_epilogue(gen);
+    end
+  endtask
+
+  // independent micro-ops with destinations, four a cycle when the thread has retire to itself
+  task automatic dense_program(int t, int n);
+    wb_prog_gen gen;
+    env.prog[t].insts.delete();
+    gen = new(env.prog[t]);
+    for (int i = 0; i < n; i++) begin
+      if (i[0]) gen.li(1 + i % 29, i);
+      else gen.alu(OP_ADDI, 1 + i % 29, 0, -1, i);
+    end
+    gen_epilogue(gen);
+    env.fe_bubble_pct[t] = 0;
+  endtask
+
+  // index of a single-micro-op instruction with a destination at or after idx
+  function automatic int find_target(int t, int idx);
+    for (int i = idx; i < env.prog[t].size(); i++) begin
+      if (env.prog[t].insts[i].n == 1 && env.prog[t].insts[i].uop[0].cls inside {CL_ALU, CL_MUL} &&
+          uop_has_dst(env.prog[t].insts[i].uop[0]))
+        return i;
+    end
+    return -1;
+  endfunction
+
+  task automatic run_until_done(int max_cycles);
+    for (int i = 0; i < max_cycles; i++) begin
+      @(posedge i_clk);
+      if (hang_reported || all_halted()) break;
+    end
+    run(40);
+  endtask
+
+  task automatic expect_done(int t);
+    env.check(env.refm[t].halted(), $sformatf("thread %0d did not finish its program (pc %h, %0d retired)",
+                                              t, env.refm[t].pc, env.refm[t].retired));
+  endtask
+
+  task automatic wait_sent(int id, int max_cycles);
+    for (int i = 0; i < max_cycles && errs.late[id].state < LATE_SENT; i++) @(posedge i_clk);
+    env.check(errs.late[id].state >= LATE_SENT,
+              $sformatf("late report %0d never presented (state %0d)", id, errs.late[id].state));
+  endtask
+
+  task automatic expect_synd(err_src_e src, int t, bit known);
+    logic [31:0] data;
+    logic err;
+    u_apb.read(12'h040, data, err);
+    env.check(!err && data[0] && data[5:2] == 4'(src) && data[15] == known &&
+              (!known || data[14] == 1'(t)),
+              $sformatf("SYND %h, expected valid, source %0d, thread %0d known %0d", data, src, t,
+                        known));
+  endtask
+
+  task automatic expect_cnt(logic [11:0] addr, string name, int expected);
+    logic [31:0] data;
+    logic err;
+    u_apb.read(addr, data, err);
+    env.check(!err && data == 32'(expected), $sformatf("%s reads %0d, expected %0d", name, data,
+                                                        expected));
+  endtask
+
+  // no deposit: nothing rolls back, checks or logs
+  task automatic test_err_baseline();
+    err_setup();
+    err_programs(1200, err_weights());
+    for (int t = 0; t < NUM_THREADS; t++) env.fe_bubble_pct[t] = 20;
+    env.cmpl_jitter_pct = 20;
+    reset_dut(8);
+    run_until_done(30000);
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      expect_done(t);
+      env.check(errs.rollbacks[t] == 0 && errs.mchecks[t] == 0 && errs.retries[t] == 0,
+                $sformatf("thread %0d %0d rollbacks, %0d retries, %0d machine checks", t,
+                          errs.rollbacks[t], errs.retries[t], errs.mchecks[t]));
+    end
+    u_apb.expect_read(12'h040, 32'h0, 1'b0, "SYND");
+    expect_cnt(12'h050, "CNT_CE", 0);
+    expect_cnt(12'h054, "CNT_ROLLBACK", 0);
+    expect_cnt(12'h05C, "CNT_MCHECK", 0);
+    expect_cnt(12'h060, "CNT_RETRY", 0);
+  endtask
+
+  // fails result errors on one micro-op: a retry, then a rollback, then a machine check
+  task automatic test_err_retry(int fails);
+    int idx;
+    vaddr_t pc;
+    err_setup();
+    err_programs(400, err_weights());
+    idx = find_target(0, 150);
+    pc = env.prog[0].base + 39'(4 * idx);
+    errs.hit_pc(0, pc, fails);
+    errs.mcheck_ok[0] = (fails >= 3);
+    reset_dut(8);
+    run_until_done(20000);
+    $display("result errors on pc %h: %0d deposited, %0d retries, %0d rollbacks, %0d machine checks",
+             pc, errs.n_res_err, errs.retries[0], errs.rollbacks[0], errs.mchecks[0]);
+    env.check(errs.n_res_err == fails, $sformatf("%0d of %0d result errors deposited",
+                                                  errs.n_res_err, fails));
+    env.check(errs.retries[0] == 1, $sformatf("%0d retries, expected 1", errs.retries[0]));
+    env.check(errs.rollbacks[0] == ((fails >= 2) ? 1 : 0),
+              $sformatf("%0d rollbacks after %0d failures", errs.rollbacks[0], fails));
+    if (errs.rollbacks[0] > 0)
+      env.check(errs.rollback_older[0] == 0,
+                $sformatf("escalation rolled back to seq %0d, leaving %0d older micro-ops unhardened",
+                          errs.last_rollback_seq[0], errs.rollback_older[0]));
+    env.check(errs.mchecks[0] == ((fails >= 3) ? 1 : 0),
+              $sformatf("%0d machine checks after %0d failures", errs.mchecks[0], fails));
+    if (NUM_THREADS > 1) expect_done(1);
+    if (fails < 3) expect_done(0);
+    expect_synd(ES_RESULT, 0, 1'b1);
+    expect_cnt(12'h060, "CNT_RETRY", 1);
+    expect_cnt(12'h054, "CNT_ROLLBACK", (fails >= 2) ? 1 : 0);
+    expect_cnt(12'h05C, "CNT_MCHECK", (fails >= 3) ? 1 : 0);
+    if (fails < 3) expect_cnt(12'h050, "CNT_CE", 1);
+  endtask
+
+  // a report delay cycles after retire: inside the window it rolls back, past it it checks
+  task automatic test_err_window(int delay);
+    int id;
+    bit late;
+    late = (delay > HARDEN_DELAY);
+    err_setup();
+    dense_program(0, 1500);
+    if (NUM_THREADS > 1) begin
+      wb_prog_gen gen;
+      env.prog[1].insts.delete();
+      gen = new(env.prog[1]);
+      gen.gen_random(800, err_weights(), 1'b0);
+      gen_epilogue(gen);
+    end
+    errs.mcheck_ok[0] = late;
+    reset_dut(8);
+    run(200);
+    id = errs.arm_late(0, delay);
+    wait_sent(id, 200);
+    run(4);
+    $display("report on t0 seq %0d pc %h retired in cycle %0d, presented in cycle %0d",
+             errs.late[id].seq, errs.late[id].pc, errs.late[id].retire_cycle, errs.late[id].present);
+    if (late) begin
+      env.check(errs.mchecks[0] == 1 && errs.rollbacks[0] == 0,
+                $sformatf("report %0d cycles after retire: %0d machine checks, %0d rollbacks",
+                          delay, errs.mchecks[0], errs.rollbacks[0]));
+    end else begin
+      env.check(errs.rollbacks[0] == 1 && errs.last_rollback_seq[0] == errs.late[id].seq &&
+                errs.last_rollback_cycle[0] == errs.late[id].present + 1,
+                $sformatf("report %0d cycles after retire: %0d rollbacks, last to seq %0d in cycle %0d, expected seq %0d in cycle %0d",
+                          delay, errs.rollbacks[0], errs.last_rollback_seq[0],
+                          errs.last_rollback_cycle[0], errs.late[id].seq,
+                          errs.late[id].present + 1));
+    end
+    run_until_done(20000);
+    if (NUM_THREADS > 1) expect_done(1);
+    if (late) begin
+      expect_synd(ES_UNKNOWN_TAG, 0, 1'b1);
+      expect_cnt(12'h05C, "CNT_MCHECK", 1);
+    end else begin
+      expect_done(0);
+      expect_synd(ES_RESULT, 0, 1'b1);
+      expect_cnt(12'h054, "CNT_ROLLBACK", 1);
+      expect_cnt(12'h050, "CNT_CE", 1);
+    end
+  endtask
+
+  // T3: report on the oldest entry of a full shadow queue to the refetch, other thread retiring
+  task automatic test_err_t3();
+    int id;
+    int occupancy;
+    longint other_before;
+    longint t3;
+    wb_prog_gen gen;
+    err_setup();
+    clear_programs();
+    gen = new(env.prog[0]);
+    gen.gen_independent(4096, 1);
+    env.fe_bubble_pct[0] = 0;
+    if (NUM_THREADS > 1) begin
+      gen = new(env.prog[1]);
+      gen.gen_independent(4096, 2);
+      env.fe_bubble_pct[1] = 85;
+    end
+    reset_dut(8);
+    run(600);
+    for (int i = 0; i < 2000 && errs.window_size(0, 1'b1) < 40; i++) @(posedge i_clk);
+    id = errs.arm_late(0, HARDEN_DELAY);
+    wait_sent(id, 200);
+    other_before = (NUM_THREADS > 1) ? env.retired[1] : 0;
+    occupancy = errs.late[id].window;
+    for (int i = 0; i < 200 && errs.last_refetch_cycle[0] < errs.late[id].present; i++)
+      @(posedge i_clk);
+    t3 = errs.last_refetch_cycle[0] - errs.late[id].present;
+    $display("shadow entries with a destination at the report: %0d, named t0 seq %0d retired in cycle %0d, reported in cycle %0d",
+             occupancy, errs.late[id].seq, errs.late[id].retire_cycle, errs.late[id].present);
+    if (errs.last_refetch_cycle[0] < errs.late[id].present) begin
+      $display("MEASURE T3 none (no rollback refetch within 200 cycles)");
+      env.fail("T3: no rollback refetch after the report");
+    end else begin
+      $display("MEASURE T3 %0d", t3);
+      env.check(t3 <= 20, $sformatf("T3 %0d cycles, limit 20", t3));
+    end
+    env.check(occupancy >= 44, $sformatf("T3 window held only %0d shadow entries", occupancy));
+    if (NUM_THREADS > 1) begin
+      $display("thread 1 retired %0d micro-ops during the rollback", env.retired[1] - other_before);
+      env.check(env.retired[1] > other_before, "thread 1 retired nothing during the rollback");
+    end
+    run(1500);
+    env.check(env.refm[0].retired > 2000, $sformatf("thread 0 retired only %0d after the rollback",
+                                                     env.refm[0].retired));
+  endtask
+
+  // an older report of the same thread while the first rollback still walks
+  task automatic test_err_older_walk(bit shared_room);
+    int first;
+    int second;
+    int rt;
+    int ot;
+    int found;
+    rt = (shared_room && NUM_THREADS > 1) ? 1 : 0;
+    ot = 1 - rt;
+    err_setup();
+    dense_program(rt, 1500);
+    if (NUM_THREADS > 1) begin
+      if (shared_room) dense_program(ot, 1500);
+      else begin
+        wb_prog_gen gen;
+        env.prog[ot].insts.delete();
+        gen = new(env.prog[ot]);
+        gen.gen_random(800, err_weights(), 1'b0);
+        gen_epilogue(gen);
+      end
+    end
+    reset_dut(8);
+    run(300);
+    first = errs.arm_late(rt, HARDEN_DELAY);
+    for (int i = 0; i < 200 && errs.late[first].state != LATE_SCHEDULED; i++) @(posedge i_clk);
+
+    // the next group of the thread is named two cycles before the older one
+    found = -1;
+    for (int i = 0; i < 4 && found < 0; i++) begin
+      @(posedge i_clk);
+      foreach (errs.history[rt][j])
+        if (found < 0 && errs.history[rt][j].retire_cycle > errs.late[first].retire_cycle)
+          found = j;
+    end
+    if (found < 0) begin
+      env.fail("no second retire group within four cycles of the first");
+      return;
+    end
+    second = errs.late_at(rt, errs.history[rt][found], errs.late[first].present - 2);
+    wait_sent(first, 40);
+    run(4);
+    $display("reports on t%0d seq %0d in cycle %0d and older seq %0d in cycle %0d, rollbacks %0d",
+             rt, errs.late[second].seq, errs.late[second].present, errs.late[first].seq,
+             errs.late[first].present, errs.rollbacks[rt]);
+    env.check(errs.rollbacks[rt] >= 1 && errs.last_rollback_seq[rt] == errs.late[first].seq,
+              $sformatf("thread %0d last rollback to seq %0d, expected the older seq %0d", rt,
+                        errs.last_rollback_seq[rt], errs.late[first].seq));
+    run_until_done(20000);
+    for (int t = 0; t < NUM_THREADS; t++) expect_done(t);
+  endtask
+
+  // the older report lands at different points of the first walk, so one meets its last read
+  task automatic test_err_extend_end();
+    int first;
+    int found;
+    for (int k = 1; k <= 10; k++) begin
+      err_setup();
+      dense_program(0, 900);
+      if (NUM_THREADS > 1) dense_program(1, 900);
+      env.fe_bubble_pct[1 % NUM_THREADS] = 40;
+      reset_dut(4);
+      run(250);
+      first = errs.arm_late(0, HARDEN_DELAY);
+      for (int i = 0; i < 200 && errs.late[first].state != LATE_SCHEDULED; i++) @(posedge i_clk);
+      found = -1;
+      for (int i = 0; i < 6 && found < 0; i++) begin
+        @(posedge i_clk);
+        foreach (errs.history[0][j])
+          if (found < 0 && errs.history[0][j].retire_cycle > errs.late[first].retire_cycle) found = j;
+      end
+      if (found < 0) begin
+        env.fail($sformatf("offset %0d: no second retire group", k));
+        continue;
+      end
+      void'(errs.late_at(0, errs.history[0][found], errs.late[first].present - k));
+      wait_sent(first, 40);
+      run_until_done(10000);
+      env.check(errs.rollbacks[0] >= 1 && errs.last_rollback_seq[0] == errs.late[first].seq,
+                $sformatf("offset %0d: last rollback to seq %0d, expected %0d", k,
+                          errs.last_rollback_seq[0], errs.late[first].seq));
+      for (int t = 0; t < NUM_THREADS; t++) expect_done(t);
+    end
+  endtask
+
+  // two reports naming one micro-op: one rollback
+  task automatic test_err_same_twice();
+    int first;
+    err_setup();
+    dense_program(0, 1200);
+    if (NUM_THREADS > 1) dense_program(1, 800);
+    reset_dut(8);
+    run(300);
+    first = errs.arm_late(0, 5);
+    wait_sent(first, 200);
+    void'(errs.late_at(0, '{seq: errs.late[first].seq, rob: errs.late[first].rob,
+                             pc: errs.late[first].pc, dst_valid: 1'b1,
+                             dst_tag: errs.late[first].dst_tag, nonretry: 1'b0,
+                             retire_cycle: errs.late[first].retire_cycle}, cyc + 2));
+    run_until_done(20000);
+    env.check(errs.rollbacks[0] == 1, $sformatf("%0d rollbacks for two reports on seq %0d",
+                                                 errs.rollbacks[0], errs.late[first].seq));
+    for (int t = 0; t < NUM_THREADS; t++) expect_done(t);
+    expect_cnt(12'h054, "CNT_ROLLBACK", 1);
+  endtask
+
+  // repeated rollbacks: each kill reaches the neighbors before the thread retires again
+  task automatic test_err_kill_first();
+    int id;
+    err_setup();
+    dense_program(0, 3000);
+    if (NUM_THREADS > 1) dense_program(1, 2000);
+    env.fe_bubble_pct[1 % NUM_THREADS] = 30;
+    reset_dut(8);
+    run(200);
+    for (int i = 0; i < 8; i++) begin
+      id = errs.arm_late(0, 3 + i);
+      wait_sent(id, 300);
+      run(60);
+    end
+    run_until_done(20000);
+    env.check(errs.rollbacks[0] == 8, $sformatf("%0d rollbacks for 8 reports", errs.rollbacks[0]));
+    for (int t = 0; t < NUM_THREADS; t++) expect_done(t);
+  endtask
+
+  // untagged cluster error: every thread rolls back to its hardening point
+  task automatic test_err_cluster_both();
+    err_setup();
+    for (int t = 0; t < NUM_THREADS; t++) dense_program(t, 1500);
+    reset_dut(8);
+    run(400);
+    errs.cluster_err_at.push_back(cyc + 2);
+    run(8);
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      env.check(errs.rollbacks[t] == 1 && errs.rollback_older[t] == 0,
+                $sformatf("thread %0d: %0d rollbacks, the last to seq %0d left %0d older retired micro-ops unhardened",
+                          t, errs.rollbacks[t], errs.last_rollback_seq[t], errs.rollback_older[t]));
+    end
+    run_until_done(20000);
+    for (int t = 0; t < NUM_THREADS; t++) expect_done(t);
+    expect_synd(ES_CLUSTER, 0, 1'b0);
+  endtask
+
+  // a report on thread 0 in the cycle thread 1 reports a mispredict
+  task automatic test_err_mispredict_other();
+    wb_prog_gen gen;
+    gen_weights_t w;
+    int events;
+    if (NUM_THREADS < 2) begin
+      env.note("err_mispredict_other needs two threads, nothing to check in this build");
+      env.pass();
+      return;
+    end
+    err_setup();
+    dense_program(0, 4000);
+    env.fe_bubble_pct[0] = 10;
+    w = err_weights();
+    w.br = 30;
+    env.prog[1].insts.delete();
+    gen = new(env.prog[1]);
+    gen.gen_random(1500, w, 1'b0);
+    gen_epilogue(gen);
+    env.fe_taken_pct = 50;
+    reset_dut(8);
+    run(300);
+    events = 0;
+    for (int i = 0; i < 6; i++) begin
+      errs.sync_tid = 0;
+      errs.sync_mispredict = 1'b1;
+      for (int c = 0; c < 2000 && errs.sync_mispredict; c++) @(posedge i_clk);
+      if (errs.sync_mispredict) break;
+      events++;
+      run(80);
+    end
+    errs.sync_mispredict = 1'b0;
+    run_until_done(30000);
+    $display("%0d reports on thread 0 in a thread 1 mispredict cycle, %0d rollbacks", events,
+             errs.rollbacks[0]);
+    env.check(events >= 5, $sformatf("only %0d mispredict cycles met", events));
+    env.check(errs.rollbacks[0] == events, $sformatf("%0d rollbacks for %0d reports",
+                                                      errs.rollbacks[0], events));
+    for (int t = 0; t < NUM_THREADS; t++) expect_done(t);
+  endtask
+
+  // a rollback that reaches a retired non-retryable micro-op checks the thread
+  task automatic test_err_rollback_nonretry();
+    wb_prog_gen gen;
+    int csr_idx;
+    vaddr_t csr_pc;
+    int found;
+    err_setup();
+    clear_programs();
+    gen = new(env.prog[0]);
+    for (int i = 0; i < 100; i++) gen.rand_alu();
+    csr_idx = gen.here();
+    gen.csr(5, 6, 16);
+    for (int i = 0; i < 600; i++) gen.rand_alu();
+    gen_epilogue(gen);
+    csr_pc = env.prog[0].base + 39'(4 * csr_idx);
+    if (NUM_THREADS > 1) begin
+      gen = new(env.prog[1]);
+      gen.gen_random(800, err_weights(), 1'b0);
+      gen_epilogue(gen);
+    end
+    errs.mcheck_ok[0] = 1'b1;
+    reset_dut(8);
+    found = -1;
+    for (int c = 0; c < 3000 && found < 0; c++) begin
+      @(posedge i_clk);
+      foreach (errs.history[0][j]) if (errs.history[0][j].pc == csr_pc) found = j;
+    end
+    if (found < 0) begin
+      env.fail("the non-retryable micro-op never retired");
+      return;
+    end
+    void'(errs.late_at(0, errs.history[0][found], errs.history[0][found].retire_cycle + 6));
+    run_until_done(20000);
+    env.check(errs.mchecks[0] == 1, $sformatf("%0d machine checks after a rollback onto the CSR at %h",
+                                              errs.mchecks[0], csr_pc));
+    if (NUM_THREADS > 1) expect_done(1);
+    expect_synd(ES_ROLLBACK_NR, 0, 1'b1);
+  endtask
+
+  // result errors on a divide with every checkpoint taken behind it
+  task automatic test_err_ckpt_flush();
+    wb_prog_gen gen;
+    int start;
+    int div_idx;
+    gen_weights_t w;
+    err_setup();
+    clear_programs();
+    gen = new(env.prog[0]);
+    start = gen.here();
+    gen.li(10, 100000);
+    gen.li(11, 3);
+    div_idx = gen.here();
+    gen.div(12, 10, 11);
+    for (int k = 0; k < NUM_CKPT + 4; k++) begin
+      gen.br(OP_BEQ, 12, 0, 2, HINT_NOT_TAKEN);
+      gen.alu(OP_ADDI, 13 + k % 8, 12, -1, k);
+    end
+    for (int k = 0; k < 4; k++) begin
+      gen.br(OP_BNE, 12, 0, 2, HINT_NOT_TAKEN);
+      gen.li(21 + k, k);
+      gen.alu(OP_ADD, 25, 12, 13);
+    end
+    gen.jump_to(start);
+    if (NUM_THREADS > 1) begin
+      w = mix_weights(1'b0, 1'b0);
+      w.br = 4;
+      gen = new(env.prog[1]);
+      gen.gen_random(300, w);
+      env.fe_bubble_pct[1] = 30;
+    end
+    env.div_min = 100;
+    env.div_max = 140;
+    reset_dut(8);
+    for (int i = 0; i < 24; i++) begin
+      if (errs.targets.size() == 0 || errs.targets[0].fails == 0)
+        errs.hit_pc(0, env.prog[0].base + 39'(4 * div_idx), 1, cyc);
+      run(500);
+    end
+    $display("divide result errors %0d, retries %0d, mispredicts %0d", errs.n_res_err,
+             errs.retries[0], env.mispredicts);
+    env.check(errs.retries[0] >= 8, $sformatf("only %0d retries", errs.retries[0]));
+    env.check(env.mispredicts >= 40, $sformatf("only %0d mispredicts", env.mispredicts));
+    expect_retired(0, 800);
+  endtask
+
+  // committed-map parity error while a rollback walks: machine check, the other thread goes on
+  task automatic test_err_map_walk();
+    int id;
+    err_setup();
+    dense_program(0, 1500);
+    if (NUM_THREADS > 1) begin
+      wb_prog_gen gen;
+      env.prog[1].insts.delete();
+      gen = new(env.prog[1]);
+      gen.gen_random(1200, err_weights(), 1'b0);
+      gen_epilogue(gen);
+    end
+    errs.mcheck_ok[0] = 1'b1;
+    reset_dut(8);
+    run(300);
+    id = errs.arm_late(0, 4);
+    wait_sent(id, 200);
+    for (int i = 0; i < 4 && errs.last_rollback_cycle[0] < errs.late[id].present; i++)
+      @(posedge i_clk);
+    env.check(errs.last_rollback_cycle[0] >= errs.late[id].present,
+              "no rollback to flip the committed map under");
+    u_flip.flip(SITE_CMAP, DOM_INT, 7, 0);
+    run_until_done(20000);
+    env.check(errs.mchecks[0] == 1, $sformatf("%0d machine checks after the map flip during the walk",
+                                              errs.mchecks[0]));
+    if (NUM_THREADS > 1) expect_done(1);
+    expect_synd(ES_COMMIT_MAP, 0, 1'b1);
+  endtask
+
+  // a check-stopped thread gives back its in-flight registers
+  task automatic test_err_ckstop_regs();
+    wb_prog_gen gen;
+    int top;
+    int id;
+    if (NUM_THREADS < 2) begin
+      env.note("err_ckstop_regs needs two threads, nothing to check in this build");
+      env.pass();
+      return;
+    end
+    err_setup();
+    clear_programs();
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      gen = new(env.prog[t]);
+      gen.li(10, 100000);
+      gen.li(11, 3);
+      top = gen.here();
+      gen.div(12, 10, 11);
+      for (int i = 0; i < 140; i++) gen.li(1 + i % 9 + 13 * t, i);
+      gen.jump_to(top);
+      env.fe_bubble_pct[t] = 0;
+    end
+    env.fe_enable[1] = 1'b0;
+    env.div_min = 300;
+    env.div_max = 320;
+    errs.mcheck_ok[0] = 1'b1;
+    reset_dut(8);
+    run(250);
+    $display("thread 0 holds %0d micro-ops with a destination in flight", mon_inflight_dst[0]);
+    env.check(mon_inflight_dst[0] >= 100, $sformatf("thread 0 holds only %0d registers in flight",
+                                                    mon_inflight_dst[0]));
+
+    // a report naming a long-hardened micro-op check-stops thread 0
+    id = errs.late_at(0, errs.history[0][0], cyc + 2);
+    wait_sent(id, 10);
+    run(10);
+    env.check(errs.ckstop[0], "thread 0 not check-stopped by a report on a hardened micro-op");
+    env.div_min = 60;
+    env.div_max = 70;
+    env.fe_enable[1] = 1'b1;
+    run(6000);
+    $display("thread 1 after the check-stop: %0d retired, at most %0d micro-ops with a destination in flight",
+             env.refm[1].retired, mon_inflight_max[1]);
+    env.check(mon_inflight_max[1] >= 120,
+              $sformatf("thread 1 reached only %0d registers in flight, so thread 0 kept its own",
+                        mon_inflight_max[1]));
+    expect_retired(1, 3000);
+    expect_synd(ES_UNKNOWN_TAG, 0, 1'b1);
+  endtask
+
+  // needs FP micro-ops with flags, which the testbench does not generate yet
+  task automatic test_err_fflags_group();
+    env.fail("no FP micro-ops with flags in the testbench, so a rollback into a retire group cannot be checked");
+  endtask
+
+  // errors of every kind under random traffic, and a reset in mid-rollback
+  task automatic test_err_rand_mix();
+    gen_weights_t w;
+    longint rollback_seen;
+    err_setup();
+    setup_rand_mix();
+    w = mix_weights(1'b1, 1'b0);
+    clear_programs();
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      wb_prog_gen gen;
+      gen = new(env.prog[t]);
+      gen.gen_random(1500, w);
+    end
+    errs.res_err_permille = 4;
+    errs.late_permille = 4;
+    errs.cluster_err_per_10k = 4;
+    reset_dut(8);
+    run(15000);
+    rollback_seen = errs.last_rollback_cycle[0];
+    for (int c = 0; c < 5000 && errs.last_rollback_cycle[0] == rollback_seen; c++) @(posedge i_clk);
+    env.check(errs.last_rollback_cycle[0] != rollback_seen, "no rollback to reset in the middle of");
+    run($urandom_range(0, 3));
+    reset_dut(3);
+    run(15000);
+    $display("result errors %0d, late reports %0d (%0d in window), cluster errors %0d",
+             errs.n_res_err, errs.n_late, errs.n_late_window, errs.n_cluster_err);
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      $display("thread %0d: retries %0d, rollbacks %0d, machine checks %0d", t, errs.retries[t],
+               errs.rollbacks[t], errs.mchecks[t]);
+      expect_retired(t, 5000);
+      env.check(errs.rollbacks[t] >= 10, $sformatf("thread %0d only %0d rollbacks", t,
+                                                  errs.rollbacks[t]));
+    end
+  endtask
+
+  // single-bit flips, one per run segment with a reset before each
+  task automatic test_flip_campaign();
+    int flips;
+    int site_id;
+    int dom;
+    int entry;
+    int bit_idx;
+    int fails_before;
+    int corrected[];
+    int checked[];
+    int missed[];
+    int good;
+    bit any_mcheck;
+    bit done;
+    logic [31:0] synd;
+    logic err;
+    string first;
+    if (!$value$plusargs("FLIPS=%d", flips)) flips = 20;
+    corrected = new[NUM_FLIP_SITES];
+    checked = new[NUM_FLIP_SITES];
+    missed = new[NUM_FLIP_SITES];
+    for (int s = 0; s < NUM_FLIP_SITES; s++) begin
+      corrected[s] = 0;
+      checked[s] = 0;
+      missed[s] = 0;
+    end
+    for (int n = 0; n < flips; n++) begin
+      err_setup();
+      for (int t = 0; t < NUM_THREADS; t++) errs.mcheck_ok[t] = 1'b1;
+      err_programs(220, err_weights());
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        env.fe_enable[t] = 1'b1;
+        env.fe_bubble_pct[t] = 10;
+      end
+      hang_reported = 1'b0;
+      fails_before = env.n_fail;
+      first = env.first_fail;
+      env.n_printed = 25;
+      reset_dut(4);
+      run($urandom_range(20, 250));
+      u_flip.flip_random(site_id, dom, entry, bit_idx);
+      run_until_done(4000);
+      any_mcheck = 1'b0;
+      done = 1'b1;
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        any_mcheck |= errs.ckstop[t];
+        if (!errs.ckstop[t]) done &= env.refm[t].halted();
+      end
+      u_apb.read(12'h040, synd, err);
+      if (env.n_fail == fails_before && done && !any_mcheck) corrected[site_id]++;
+      else if (env.n_fail == fails_before && done && synd[0] &&
+               synd[5:2] == 4'(flip_site(site_id).src))
+        checked[site_id]++;
+      else begin
+        missed[site_id]++;
+        $display("MISS flip %0d: %s domain %0d entry %0d bit %0d, %0d check failures, finished %0d, machine check %0d, SYND %h (%s)",
+                 n, flip_site(site_id).name, dom, entry, bit_idx, env.n_fail - fails_before,
+                 done, any_mcheck, synd, (env.n_fail > fails_before) ? env.first_fail : "");
+      end
+      env.n_fail = fails_before;
+      env.first_fail = first;
+    end
+    good = 0;
+    for (int s = 0; s < NUM_FLIP_SITES; s++) begin
+      good += corrected[s] + checked[s];
+      if (corrected[s] + checked[s] + missed[s] > 0)
+        $display("flips in %s: %0d corrected, %0d machine-checked, %0d missed",
+                 flip_site(s).name, corrected[s], checked[s], missed[s]);
+    end
+    $display("MEASURE T4 %.1f of %0d", 100.0 * real'(good) / real'(flips), flips);
+    env.check(good * 100 >= flips * 99, $sformatf("T4: %0d of %0d flips ended correctly, below 99%%",
+                                                  good, flips));
+  endtask
