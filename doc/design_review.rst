@@ -35,7 +35,9 @@ Findings against the plan
        Interrupts, rebuilds and retries wait for its retire. An error on it
        or a both-thread rollback covering it is a machine check. The MMIO
        report sets the entry's non-retryable bit.
-     - not yet covered: the memory scheduler and rollback are not built
+     - rollback through a retired non-retryable CSR access:
+       ``err_rollback_nonretry`` (fails until rollback is built); MMIO
+       loads not yet covered, the memory scheduler is not built
    * - 3
      - A row killed ahead of a walk is reused by the other thread before the
        walk reads it, so the walk writes the other thread's tags into this
@@ -83,14 +85,15 @@ Findings against the plan
      - high
      - The rollback copies the thread's entries at and after X into a walk
        buffer in its first cycle and marks them as holes.
-     - not yet covered: rollback is not built
+     - ``err_t3``, which counts the other thread's retires during the walk
+       (fails until rollback is built)
    * - 9
      - A machine check during a rollback walk leaves the thread's entries in
        the shared shadow queue, and the healthy thread stops retiring.
      - high
      - On check-stop the thread's unhardened stores are killed, the walk is
        abandoned and its shadow entries become holes.
-     - not yet covered: rollback and check-stop are not built
+     - ``err_map_walk`` (fails until rollback and check-stop are built)
    * - 10
      - A branch that depends on a speculatively woken load resolves before
        the cancel reaches the cluster, and fetch stays on a wrong path.
@@ -123,8 +126,9 @@ Findings against the plan
      - A micro-op retired in cycle r hardens at the end of r+12, and any
        error report freezes that cycle's hardening.
      - no-stall part: ``t1_two`` and ``tb_freelist`` full-rate case; the
-       store-release check in every top-level test; the error part is not
-       yet covered, rollback is not built
+       store-release check in every top-level test; the error part by
+       ``err_window_last`` and ``err_window_late`` (fail until rollback is
+       built)
 
 Findings of the second review
 -----------------------------
@@ -147,8 +151,8 @@ Findings of the second review
      - An older rollback of the same thread extends the running walk. The
        unwalked walk-buffer entries are kept, the older shadow entries are
        placed behind them, and the walk finishes in reverse order.
-     - protocol model ``wb_commit_pipe``; simulation test not yet written,
-       rollback is not built
+     - protocol model ``wb_commit_pipe``; ``err_older_walk`` (fails until
+       rollback is built)
    * - 15
      - A hardened store waits in the store buffer while the thread's
        sequence numbers wrap, and a later kill or release compare treats it
@@ -165,15 +169,15 @@ Findings of the second review
      - high
      - On entry to check-stop the thread's in-flight registers return to the
        free list. Only its committed and shadow registers stay allocated.
-     - not yet covered: check-stop is not built
+     - ``err_ckstop_regs`` (fails until check-stop is built)
    * - 17
      - A bit flip in a register mapping held in the reorder buffer is
        written into the committed map and shadow queue with fresh parity.
      - high
      - Each entry's destination fields carry parity from rename. It is
        checked at the head and in walks, and a bad entry does not retire.
-     - detection only; the recovery flush and the bit-flip test are not
-       built yet
+     - detection only; the recovery flush is not built. The reorder-buffer
+       sites of ``flip_campaign`` flip entry and parity bits
    * - 18
      - A rollback into the middle of a retire group restores the flags saved
        before the group and loses the flags of the group's surviving older
@@ -182,8 +186,8 @@ Findings of the second review
      - The window keeps each retired micro-op's own flags, and a rollback
        ORs the flags of the surviving older micro-ops of the group into the
        restored value.
-     - protocol model ``wb_commit_pipe``; simulation test not yet written,
-       rollback is not built
+     - protocol model ``wb_commit_pipe``; ``err_fflags_group`` fails until
+       the testbench has FP micro-ops
 
 Findings of the protocol models
 -------------------------------
@@ -208,7 +212,7 @@ which they also reproduce.
      - high
      - Hardening of every thread holds from the report cycle until the
        rollback has trimmed the delay line.
-     - model case C1; simulation test not yet written, rollback is not built
+     - model case C1; ``err_window_last`` (fails until rollback is built)
    * - 20
      - An older report extends a rollback in the cycle the walk reads its
        last entry, and the thread refetched before the extension was walked.
@@ -216,21 +220,23 @@ which they also reproduce.
      - A walk ends only with no walk-buffer entry left and no extension in
        that cycle, and the refetch waits for the walk end that names the
        current target.
-     - model case C4; simulation test not yet written
+     - model case C4; ``err_extend_end`` (fails until rollback is built)
    * - 21
      - A second report naming an already rolled-back micro-op started a new
        rollback to a micro-op that was no longer retired.
      - medium
      - A report at or after the running rollback's target, or naming a
        micro-op that is not retired, never starts a rollback.
-     - model case C5; simulation test not yet written
+     - model case C5; ``err_same_twice`` (fails until rollback is built)
    * - 22
      - A rollback kill reached the store buffer after the refetched copy of
        a store, with the same sequence number, had been released.
      - high
      - The store buffer applies a kill in the kill cycle, before the thread
        can retire again. Stated in the interface specification.
-     - model case C6; simulation test not yet written
+     - model case C6; ``err_kill_first`` checks the engine side (fails until
+       rollback is built); the store-buffer side waits for stores in the
+       testbench
    * - 23
      - Holes popped at once let the other thread refill the shadow queue,
        and a second rollback then overflowed the walk buffer.
@@ -238,7 +244,7 @@ which they also reproduce.
      - The shadow queue and the walk buffer share one capacity. Holes leave
        through the pop lanes, at most four a cycle, and the walk reads at
        least as many.
-     - model case C7; simulation test not yet written
+     - model case C7; ``err_shared_room`` (fails until rollback is built)
 
 Findings during integration
 ---------------------------
@@ -279,3 +285,54 @@ Findings during integration
      - The row write carries the trap value of the oldest decode exception
        in the row into the reorder buffer's exception register.
      - ``rand_mix`` (reduced build, seed 6)
+
+Findings of the error testbench
+-------------------------------
+
+Writing the error tests from the interface specification left these points
+open. Each row gives the rule the testbench checks until the specification
+states one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 27
+     - A machine-check trap reports a PC, but the interface does not say
+       which one, so the trap unit cannot tell where the thread stopped.
+     - medium
+     - The testbench expects the PC of the thread's oldest unretired
+       instruction, which is where its architectural state ends.
+     - ``err_window_late``, ``err_retry_mcheck``, ``err_rollback_nonretry``,
+       ``err_map_walk``
+   * - 28
+     - An older report extends a running rollback, but the retire trace
+       does not say whether ``o_rt_rollback`` rises again, so a trace
+       observer cannot rewind to the older micro-op.
+     - medium
+     - The testbench expects a second ``o_rt_rollback`` naming the older
+       micro-op.
+     - ``err_older_walk``, ``err_extend_end``, ``err_shared_room``
+   * - 29
+     - The register map does not say which errors ``SYND`` logs and which
+       ``CNT_CE`` counts, nor the source of a third result failure after an
+       escalation.
+     - low
+     - The testbench expects every deposited error to be logged (the first
+       one in ``SYND``), a result error recovered by a retry or a rollback
+       to count once in ``CNT_CE``, and a third failure to log
+       ``ES_RESULT`` with its thread.
+     - ``err_retry_pass``, ``err_retry_mcheck``, ``err_window_last``
+   * - 30
+     - A second result failure rolls the thread back to its hardening
+       point, but the interface does not say which sequence number
+       ``o_rt_rollback_seq`` names when that rollback starts.
+     - low
+     - The testbench requires that no retired, unhardened micro-op older
+       than the named one is left.
+     - ``err_retry_twice``, ``err_cluster_both``

@@ -193,13 +193,207 @@ beside each.
    * - Divide port freed by a kill
      - ``br_nockpt``
 
+Errors, rollback and bit flips
+------------------------------
+
+The cluster model deposits result errors in three ways. A completion can
+carry ``res_err`` at a random rate (never on a branch, a CSR access or a
+micro-op that failed in the last 400 cycles) or on the first *n* completions
+of a chosen thread and PC, and the bad result is also written into the
+register file with one bit inverted, so a micro-op that retires it fails
+the reference check. A late report names a retired micro-op by thread and
+sequence number on a port that has no completion in that cycle, either a
+chosen retire group a set number of cycles after its retire or a random
+micro-op still in its window. ``i_cluster_err`` is raised at a chosen cycle
+or at a random rate while no window holds a non-retryable micro-op.
+
+A micro-op retired in cycle *r* is reported on the trace in *r* + 1, so a
+report presented in cycle *r* + *d* names it *d* cycles after retire. The
+last window cycle is *d* = 12.
+
+At ``o_rt_rollback`` the reference model and the cluster's committed-map
+mirror are rewound to the start of the named micro-op's instruction, and
+every later retire is checked again through its committed tag. A monitor
+beside the scoreboard checks each rollback, kill and machine check against
+the rules below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Event
+     - Check
+   * - Rollback to X
+     - X is unhardened. The thread retires nothing until a kill with reason
+       rollback covers X. The refetch after the walk names the PC of X's
+       instruction.
+   * - Report inside its window
+     - A rollback covering the named micro-op starts within three cycles.
+   * - Hardening point
+     - Never past the retire point as rewound by rollbacks, so never past a
+       rolled-back micro-op, and never covers a micro-op earlier than
+       twelve cycles after its retire.
+   * - Retry kill
+     - Reason retry, refetch at the PC of the oldest unretired instruction.
+   * - Machine check
+     - Expected by the test, cause 63, the PC of the oldest unretired
+       instruction, ``o_rt_ckstop`` high from the next cycle, no retire of
+       the thread afterwards, the other thread finishes its program.
+   * - Syndrome and counters
+     - ``SYND`` source, thread and thread-known bits and the event counters
+       read over APB at the end of each directed test.
+
+Straight-line programs end with an epilogue that reads every architectural
+register, so a wrong committed mapping fails the reference check before the
+end of the run.
+
+The flip harness (``tb_flip``) inverts one bit of a protected array by
+hierarchical reference at a falling clock edge. The site table in
+``wb_tb_pkg`` lists each array with its expected syndrome source, domains,
+entries and bits. A flip picks a row, then a domain, entry and bit of it,
+each uniformly, so every array gets flips although their sizes differ.
+The campaign runs one flip per run segment. Each segment resets the engine,
+runs a new straight-line random program on every thread, flips one bit 20 to
+250 cycles after reset and runs until every thread has finished or
+check-stopped. A flip is corrected when every check passes and every thread
+finishes, machine-checked when a machine check is taken with the site's
+syndrome source and every running thread finishes, and missed otherwise.
+The test prints the counts per array and ``MEASURE T4 <percent> of <N>``
+and fails below 99%. ``+FLIPS=<n>`` sets the number of flips (20 by
+default). The testbench's cycle watchdog limits one run to about 250
+segments, so 2,000 flips take several seeds.
+
+.. list-table:: Flip sites
+   :header-rows: 1
+   :widths: 34 22 44
+
+   * - Array
+     - Expected source
+     - Outcome that passes
+   * - Speculative map, its parity
+     - ``ES_SPEC_MAP``
+     - rebuild, correct state
+   * - Checkpoint array (RAM macro)
+     - ``ES_CKPT``
+     - fall back to the walk, correct state
+   * - Committed map, its parity
+     - ``ES_COMMIT_MAP``
+     - machine check
+   * - Free vector, refill queue, their parity
+     - ``ES_FREE_LIST``
+     - machine check of both threads
+   * - Shadow queue, its parity
+     - ``ES_SHADOW``
+     - machine check of both threads
+   * - Reorder-buffer entry, its parity
+     - ``ES_ROB``
+     - flush at the head, correct state
+   * - Scheduler payload (integer queues)
+     - ``ES_IQ_PAYLOAD``
+     - rollback of both threads, correct state
+
+The walk buffer is not in the RTL yet and has no site.
+
+.. list-table:: Error tests
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Test
+     - Builds
+     - Checks
+   * - ``err_baseline``
+     - full, one-thread, reduced
+     - The error monitors on and nothing deposited: no rollback, retry or
+       machine check, ``SYND`` and the counters zero.
+   * - ``err_retry_pass``
+     - full, one-thread, reduced
+     - One result error: one retry, the program finishes, ``CNT_RETRY`` and
+       ``CNT_CE`` are 1.
+   * - ``err_retry_twice``
+     - full
+     - The retry fails again: a rollback to the hardening point.
+   * - ``err_retry_mcheck``
+     - full
+     - A third failure after the escalation: machine check, source
+       ``ES_RESULT``.
+   * - ``err_window_last``
+     - full, one-thread, reduced
+     - A report exactly 12 cycles after retire rolls back to the named
+       micro-op in the next cycle (model case C1).
+   * - ``err_window_late``
+     - full, one-thread
+     - The same report one cycle later is a machine check with source
+       ``ES_UNKNOWN_TAG``, and thread 1 finishes.
+   * - ``err_t3``
+     - full
+     - T3: a report on the oldest entry of a full shadow queue in its last
+       window cycle to the refetch, at most 20 cycles, thread 1 retiring
+       meanwhile. Prints ``MEASURE T3``.
+   * - ``err_older_walk``
+     - full
+     - An older report of the same thread during the running rollback
+       extends it (model case C2).
+   * - ``err_extend_end``
+     - full
+     - The older report placed 1 to 10 cycles after the first, so one meets
+       the last read of the walk (model case C4).
+   * - ``err_same_twice``
+     - full
+     - Two reports naming one micro-op start one rollback (model case C5).
+   * - ``err_kill_first``
+     - full
+     - Eight rollbacks, each kill before the thread retires again (model
+       case C6, engine side).
+   * - ``err_shared_room``
+     - full
+     - Thread 1 rolls back and gets an older report while thread 0 fills
+       the shadow queue (model case C7).
+   * - ``err_cluster_both``
+     - full
+     - ``i_cluster_err`` rolls both threads back to their hardening
+       points, source ``ES_CLUSTER`` with the thread unknown.
+   * - ``err_mispredict_other``
+     - full
+     - A report on thread 0 in the cycle of a thread 1 mispredict, six
+       times.
+   * - ``err_rollback_nonretry``
+     - full
+     - A report naming a retired non-retryable CSR access: machine check,
+       source ``ES_ROLLBACK_NR``.
+   * - ``err_ckpt_flush``
+     - full
+     - Result errors on a divide with every checkpoint taken behind it, so
+       retry flushes meet checkpoint exhaustion.
+   * - ``err_map_walk``
+     - full
+     - A committed-map flip while a rollback walks: machine check of that
+       thread, source ``ES_COMMIT_MAP``, thread 1 finishes.
+   * - ``err_ckstop_regs``
+     - full
+     - Thread 0 check-stops holding over 100 registers in flight, and
+       thread 1 must then hold at least 120.
+   * - ``err_fflags_group``
+     - full
+     - A rollback into the middle of a retire group restores the flags of
+       the surviving micro-ops (model case C3). The testbench has no FP
+       micro-ops, so the test fails until it has.
+   * - ``err_rand_mix``
+     - full, one-thread, reduced
+     - Random result errors, late reports and cluster errors with
+       branches, exceptions, interrupts, bubbles and completion jitter, and
+       a reset in mid-rollback.
+   * - ``flip_campaign``
+     - full
+     - T4 campaign of 20 flips.
+
 Not yet verified
 ----------------
 
-The memory and FP schedulers, load-hit speculation and replay, post-retire
-rollback, result-error retry, machine checks and the bit-flip campaign
-(T3, T4) are not built, so their tests are not written. Their rules are in
-``doc/microarchitecture.rst`` and their cases in ``doc/design_review.rst``.
-The RV64IM programs checked against an instruction-set simulator's commit
-log, coverage collection, formal proofs and the gate-level check are also
-not done yet.
+The memory and FP schedulers and load-hit speculation and replay are not
+built, so their tests are not written. Post-retire rollback, result-error
+retry and check-stop are not built either. Their tests are written and are
+listed in ``dv/tests/known_failures.txt`` until the RTL arrives. The
+store-buffer side of model case C6 needs stores, which the testbench does
+not generate yet. The RV64IM programs checked against an instruction-set
+simulator's commit log, coverage collection, formal proofs and the
+gate-level check are also not done yet.

@@ -123,30 +123,13 @@ module tb_flip
 `endif
   endtask
 
-  // uniform over the bits of every site that the build holds
+  // a site row, then a domain, entry and bit of it, each uniformly
   task automatic flip_random(output int s, output int d, output int e, output int b);
-    longint total;
-    longint pick;
-    longint size;
-    total = 0;
-    for (int i = 0; i < NUM_FLIP_SITES; i++)
-      for (int j = 0; j < flip_site(i).domains; j++)
-        total += longint'(flip_site(i).entries) * longint'(site_bits(i, j));
-    pick = longint'({$urandom(), $urandom()} % 64'(total));
-    for (int i = 0; i < NUM_FLIP_SITES; i++) begin
-      for (int j = 0; j < flip_site(i).domains; j++) begin
-        size = longint'(flip_site(i).entries) * longint'(site_bits(i, j));
-        if (pick < size) begin
-          s = i;
-          d = j;
-          e = int'(pick / longint'(site_bits(i, j)));
-          b = int'(pick % longint'(site_bits(i, j)));
-          flip(s, d, e, b);
-          return;
-        end
-        pick -= size;
-      end
-    end
+    do s = $urandom_range(0, NUM_FLIP_SITES - 1); while (flip_site(s).entries == 0);
+    d = $urandom_range(0, flip_site(s).domains - 1);
+    e = $urandom_range(0, flip_site(s).entries - 1);
+    b = $urandom_range(0, flip_site_bits(s, d) - 1);
+    flip(s, d, e, b);
   endtask
 
 endmodule

@@ -309,8 +309,20 @@
   task automatic test_err_retry(int fails);
     int idx;
     vaddr_t pc;
+    gen_weights_t w;
     err_setup();
     err_programs(400, err_weights());
+
+    // no branch in thread 0, so the chosen micro-op is on the executed path
+    begin
+      wb_prog_gen gen;
+      env.prog[0].insts.delete();
+      gen = new(env.prog[0]);
+      w = err_weights();
+      w.br = 0;
+      gen.gen_random(400, w, 1'b0);
+      gen_epilogue(gen);
+    end
     idx = find_target(0, 150);
     pc = env.prog[0].base + 39'(4 * idx);
     errs.hit_pc(0, pc, fails);
@@ -398,16 +410,22 @@
     gen = new(env.prog[0]);
     gen.gen_independent(4096, 1);
     env.fe_bubble_pct[0] = 0;
+
+    // thread 1 retires NOPs, which take no shadow entry, and stays quiet while the window fills
     if (NUM_THREADS > 1) begin
       gen = new(env.prog[1]);
-      gen.gen_independent(4096, 2);
-      env.fe_bubble_pct[1] = 85;
+      for (int i = 0; i < 64; i++) gen.nop();
+      gen.jump_to(0);
+      env.fe_bubble_pct[1] = 0;
+      env.fe_enable[1] = 1'b0;
     end
     reset_dut(8);
     run(600);
-    for (int i = 0; i < 2000 && errs.window_size(0, 1'b1) < 40; i++) @(posedge i_clk);
     id = errs.arm_late(0, HARDEN_DELAY);
-    wait_sent(id, 200);
+    for (int i = 0; i < 200 && errs.late[id].state != LATE_SCHEDULED; i++) @(posedge i_clk);
+    while (cyc + 3 < errs.late[id].present) @(posedge i_clk);
+    if (NUM_THREADS > 1) env.fe_enable[1] = 1'b1;
+    wait_sent(id, 20);
     other_before = (NUM_THREADS > 1) ? env.retired[1] : 0;
     occupancy = errs.late[id].window;
     for (int i = 0; i < 200 && errs.last_refetch_cycle[0] < errs.late[id].present; i++)
@@ -424,7 +442,8 @@
     end
     env.check(occupancy >= 44, $sformatf("T3 window held only %0d shadow entries", occupancy));
     if (NUM_THREADS > 1) begin
-      $display("thread 1 retired %0d micro-ops during the rollback", env.retired[1] - other_before);
+      $display("thread 1 retired %0d micro-ops between the report and the refetch",
+               env.retired[1] - other_before);
       env.check(env.retired[1] > other_before, "thread 1 retired nothing during the rollback");
     end
     run(1500);

@@ -618,7 +618,7 @@ package wb_tb_pkg;
   endfunction
 
   // the FP free vector has fewer registers than the integer one
-  function automatic int site_bits(int s, int d);
+  function automatic int flip_site_bits(int s, int d);
     if (s == SITE_FREE && d == DOM_FP) return FP_PREGS;
     return flip_site(s).bits;
   endfunction
