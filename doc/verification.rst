@@ -258,6 +258,9 @@ runs a new straight-line random program on every thread, flips one bit 20 to
 check-stopped. A flip is corrected when every check passes and every thread
 finishes, machine-checked when a machine check is taken with the site's
 syndrome source and every running thread finishes, and missed otherwise.
+Design assertions describe fault-free state and can fire on the way to a
+correct machine check, so they are counted and listed per flip but do not
+decide the outcome.
 The test prints the counts per array and ``MEASURE T4 <percent> of <N>``
 and fails below 99%. ``+FLIPS=<n>`` sets the number of flips (20 by
 default). The testbench's cycle watchdog limits one run to about 250

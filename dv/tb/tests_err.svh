@@ -18,7 +18,8 @@
   vaddr_t mon_trap_pc[NUM_THREADS];
   longint mon_inflight_dst[NUM_THREADS];
   longint mon_inflight_max[NUM_THREADS];
-  longint mon_resets;
+  int mon_errors_seen;
+  int mon_assert_cycles;
 
   function automatic void err_monitor_reset();
     for (int t = 0; t < NUM_THREADS; t++) begin
@@ -39,6 +40,12 @@
     seq_t h;
     seq_t x;
     int t;
+
+    // cycles with a design assertion, each of which the scoreboard has counted as a failure
+    if (tb_error_count() > mon_errors_seen) begin
+      mon_assert_cycles++;
+      mon_errors_seen = tb_error_count();
+    end
 
     // retire trace
     if (o_rt_valid != '0 && int'(o_rt_tid) < NUM_THREADS) begin
@@ -846,6 +853,8 @@
     int entry;
     int bit_idx;
     int fails_before;
+    int asserts_before;
+    int arch_fails;
     int corrected[];
     int checked[];
     int missed[];
@@ -874,6 +883,7 @@
       end
       hang_reported = 1'b0;
       fails_before = env.n_fail;
+      asserts_before = mon_assert_cycles;
       first = env.first_fail;
       env.n_printed = 25;
       reset_dut(4);
@@ -887,16 +897,23 @@
         if (!errs.ckstop[t]) done &= env.refm[t].halted();
       end
       u_apb.read(12'h040, synd, err);
-      if (env.n_fail == fails_before && done && !any_mcheck) corrected[site_id]++;
-      else if (env.n_fail == fails_before && done && synd[0] &&
-               synd[5:2] == 4'(flip_site(site_id).src))
+
+      // design assertions describe fault-free state, so a flip may trip them on its way
+      // to a machine check; they are listed but the outcome is judged at the ports
+      arch_fails = env.n_fail - fails_before - (mon_assert_cycles - asserts_before);
+      if (arch_fails == 0 && done && !any_mcheck) corrected[site_id]++;
+      else if (arch_fails == 0 && done && synd[0] && synd[5:2] == 4'(flip_site(site_id).src))
         checked[site_id]++;
       else begin
         missed[site_id]++;
         $display("MISS flip %0d: %s domain %0d entry %0d bit %0d, %0d check failures, finished %0d, machine check %0d, SYND %h (%s)",
-                 n, flip_site(site_id).name, dom, entry, bit_idx, env.n_fail - fails_before,
-                 done, any_mcheck, synd, (env.n_fail > fails_before) ? env.first_fail : "");
+                 n, flip_site(site_id).name, dom, entry, bit_idx, arch_fails, done, any_mcheck,
+                 synd, (env.n_fail > fails_before) ? env.first_fail : "");
       end
+      if (mon_assert_cycles > asserts_before)
+        $display("flip %0d: %s domain %0d entry %0d bit %0d, design assertions in %0d cycles",
+                 n, flip_site(site_id).name, dom, entry, bit_idx,
+                 mon_assert_cycles - asserts_before);
       env.n_fail = fails_before;
       env.first_fail = first;
     end
