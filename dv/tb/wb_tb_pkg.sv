@@ -496,6 +496,7 @@ package wb_tb_pkg;
         history[t].delete();
         harden[t] = '1;
         last_rollback_cycle[t] = -1;
+        last_rollback_seq[t] = '0;
         last_refetch_cycle[t] = -1;
         ckstop[t] = 1'b0;
       end
