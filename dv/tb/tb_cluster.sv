@@ -486,12 +486,13 @@ module tb_cluster
         sync_late = 1'b0;
       end
 
-      // late reports on ports without a completion in that cycle
+      // late reports on ports without a completion in that cycle, never on an FP port that the
+      // build leaves out
       if (errs.active) random_late();
       foreach (errs.late[i]) begin
         if (errs.late[i].state == LATE_SCHEDULED && errs.late[i].present <= cyc + 1) begin
           for (int p = NUM_PORTS - 1; p >= 0; p--) begin
-            if (!busy[p]) begin
+            if (!busy[p] && (FP_EN || p < P_FP0)) begin
               cmpl_t c;
               c = '0;
               c.tid = tid_t'(errs.late[i].tid);
