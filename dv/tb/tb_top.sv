@@ -140,26 +140,26 @@ module tb_top;
   end
 
   tb_cluster u_cluster (
-    .i_clk         (i_clk),
-    .i_rst_n       (i_rst_n),
-    .i_iss_valid   (o_iss_valid),
-    .i_iss_pkt     (o_iss_pkt),
-    .i_iss_cancel  (o_iss_cancel),
-    .i_kill        (o_kill),
-    .i_rt_valid    (o_rt_valid),
-    .i_rt_tid      (o_rt_tid),
-    .i_rt_lane     (o_rt_lane),
-    .i_rt_harden   (o_rt_harden),
+    .i_clk             (i_clk),
+    .i_rst_n           (i_rst_n),
+    .i_iss_valid       (o_iss_valid),
+    .i_iss_pkt         (o_iss_pkt),
+    .i_iss_cancel      (o_iss_cancel),
+    .i_kill            (o_kill),
+    .i_rt_valid        (o_rt_valid),
+    .i_rt_tid          (o_rt_tid),
+    .i_rt_lane         (o_rt_lane),
+    .i_rt_harden       (o_rt_harden),
     .i_st_rel_seq      (o_st_rel_seq),
     .i_rt_rollback     (o_rt_rollback),
     .i_rt_rollback_seq (o_rt_rollback_seq),
-    .o_cmpl_valid  (i_cmpl_valid),
-    .o_cmpl        (i_cmpl),
-    .o_vwake_valid (i_vwake_valid),
-    .o_vwake_tag   (i_vwake_tag),
-    .o_cluster_err (i_cluster_err),
-    .o_br_valid    (i_br_valid),
-    .o_br          (i_br)
+    .o_cmpl_valid      (i_cmpl_valid),
+    .o_cmpl            (i_cmpl),
+    .o_vwake_valid     (i_vwake_valid),
+    .o_vwake_tag       (i_vwake_tag),
+    .o_cluster_err     (i_cluster_err),
+    .o_br_valid        (i_br_valid),
+    .o_br              (i_br)
   );
 
   tb_trap u_trap (
