@@ -479,7 +479,6 @@ module tb_cluster
               errs.history[errs.sync_tid][i].retire_cycle + HARDEN_DELAY >= cyc + 2) begin
             void'(errs.late_at(errs.sync_tid, errs.history[errs.sync_tid][i], cyc + 1));
             errs.sync_mispredict = 1'b0;
-            errs.sync_cycle = cyc + 1;
             break;
           end
         end

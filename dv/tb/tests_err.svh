@@ -170,7 +170,7 @@
     // each report naming a micro-op inside its window must start a rollback that covers it
     foreach (errs.late[k]) begin
       if (errs.late[k].state == LATE_SENT && cyc >= errs.late[k].present + 3) begin
-        errs.late[k].state = LATE_SENT + 1;
+        errs.late[k].state = LATE_JUDGED;
         if (errs.late[k].present > errs.late[k].retire_cycle + HARDEN_DELAY ||
             errs.ckstop[errs.late[k].tid])
           continue;

@@ -440,6 +440,7 @@ package wb_tb_pkg;
   localparam int LATE_ARMED = 0;
   localparam int LATE_SCHEDULED = 1;
   localparam int LATE_SENT = 2;
+  localparam int LATE_JUDGED = 3;
 
   typedef struct {
     seq_t seq;
@@ -484,8 +485,6 @@ package wb_tb_pkg;
     bit mcheck_ok[NUM_THREADS];
     bit ckstop[NUM_THREADS];
     longint ckstop_cycle[NUM_THREADS];
-    trap_t mcheck_trap[NUM_THREADS];
-    longint sync_cycle = -1;
 
     function void clear_run();
       targets.delete();
@@ -778,8 +777,7 @@ package wb_tb_pkg;
       if (tr.kind == TK_MCHECK) begin
         if (!errs.mcheck_ok[tid])
           return $sformatf("machine check at pc %h cause %0d with none expected", tr.pc, tr.cause);
-        // pc is checked once the last retire before the trap has been applied
-        errs.mcheck_trap[tid] = tr;
+        // the scoreboard checks the pc once the retires before the trap have been applied
         return "";
       end
       if (uidx != 0)
@@ -823,12 +821,6 @@ package wb_tb_pkg;
       last_seq = (undo.size() > 0) ? undo[$].seq : seq - 1'b1;
       uidx = 0;
       load_inst();
-    endfunction
-
-    // the micro-op is among the retires the model can still undo
-    function bit holds(seq_t seq);
-      foreach (undo[i]) if (undo[i].seq == seq) return 1'b1;
-      return 1'b0;
     endfunction
   endclass
 
