@@ -231,7 +231,7 @@
     end
   endtask
 
-  // independent micro-ops with destinations, four a cycle when the thread has retire to itself
+  // independent micro-ops with destinations, which retire up to four a cycle
   task automatic dense_program(int t, int n);
     wb_prog_gen gen;
     env.prog[t].insts.delete();
