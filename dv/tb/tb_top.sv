@@ -132,24 +132,26 @@ module tb_top;
   end
 
   tb_cluster u_cluster (
-    .i_clk         (i_clk),
-    .i_rst_n       (i_rst_n),
-    .i_iss_valid   (o_iss_valid),
-    .i_iss_pkt     (o_iss_pkt),
-    .i_iss_cancel  (o_iss_cancel),
-    .i_kill        (o_kill),
-    .i_rt_valid    (o_rt_valid),
-    .i_rt_tid      (o_rt_tid),
-    .i_rt_lane     (o_rt_lane),
-    .i_rt_harden   (o_rt_harden),
-    .i_st_rel_seq  (o_st_rel_seq),
-    .o_cmpl_valid  (i_cmpl_valid),
-    .o_cmpl        (i_cmpl),
-    .o_vwake_valid (i_vwake_valid),
-    .o_vwake_tag   (i_vwake_tag),
-    .o_cluster_err (i_cluster_err),
-    .o_br_valid    (i_br_valid),
-    .o_br          (i_br)
+    .i_clk             (i_clk),
+    .i_rst_n           (i_rst_n),
+    .i_iss_valid       (o_iss_valid),
+    .i_iss_pkt         (o_iss_pkt),
+    .i_iss_cancel      (o_iss_cancel),
+    .i_kill            (o_kill),
+    .i_rt_valid        (o_rt_valid),
+    .i_rt_tid          (o_rt_tid),
+    .i_rt_lane         (o_rt_lane),
+    .i_rt_harden       (o_rt_harden),
+    .i_st_rel_seq      (o_st_rel_seq),
+    .i_rt_rollback     (o_rt_rollback),
+    .i_rt_rollback_seq (o_rt_rollback_seq),
+    .o_cmpl_valid      (i_cmpl_valid),
+    .o_cmpl            (i_cmpl),
+    .o_vwake_valid     (i_vwake_valid),
+    .o_vwake_tag       (i_vwake_tag),
+    .o_cluster_err     (i_cluster_err),
+    .o_br_valid        (i_br_valid),
+    .o_br              (i_br)
   );
 
   tb_lsu u_lsu (
@@ -187,6 +189,11 @@ module tb_top;
     .i_rt_lane      (o_rt_lane),
     .i_rt_rollback  (o_rt_rollback),
     .i_kill         (o_kill)
+  );
+
+  tb_flip u_flip (
+    .i_clk   (i_clk),
+    .i_rst_n (i_rst_n)
   );
 
   tb_apb u_apb (
@@ -262,6 +269,8 @@ module tb_top;
       last_retire_cycle = cyc;
       for (int i = 0; i < NUM_THREADS; i++) harden_prev[i] = '1;
       for (int i = 0; i < NUM_THREADS; i++) fflags_prev[i] = '0;
+      err_monitor_reset();
+
     end else begin
       // decode handshake
       ready_threads = 0;
@@ -321,13 +330,16 @@ module tb_top;
         end
         fflags_prev[i] = env.refm[i].fflags;
       end
+      err_monitor();
+
 
       // kills, and the kill due for last cycle's mispredict
       for (int i = 0; i < NUM_THREADS; i++) begin
         if (o_kill[i].valid) begin
           env.kills++;
           env.check(o_kill[i].reason inside {KR_MISPREDICT, KR_EXCEPTION, KR_INTERRUPT} ||
-                    (o_kill[i].reason == KR_ORDER && env.order_kills_ok),
+                    (o_kill[i].reason == KR_ORDER && env.order_kills_ok) || errs.active,
+
                     $sformatf("thread %0d kill reason %0d with no error or load in flight", i,
                               o_kill[i].reason));
           if (env.verbose)
@@ -385,9 +397,10 @@ module tb_top;
         t2_start[i_br.tid] = cyc;
       end
 
-      env.check((o_rt_rollback == '0 || env.rollback_ok) && o_rt_ckstop == '0,
-                $sformatf("rollback %b or check-stop %b with no error injected", o_rt_rollback,
-                          o_rt_ckstop));
+      if (!errs.active)
+        env.check((o_rt_rollback == '0 || env.rollback_ok) && o_rt_ckstop == '0,
+                  $sformatf("rollback %b or check-stop %b with no error injected", o_rt_rollback,
+                            o_rt_ckstop));
 
       // watchdog on retire progress
       if (!hang_reported && cyc - last_retire_cycle > env.hang_limit && !all_halted()) begin
@@ -1202,6 +1215,9 @@ module tb_top;
 
   `include "tests_mem.svh"
   `include "tests_fp.svh"
+  // error, rollback and bit-flip tests
+  `include "tests_err.svh"
+
 
   initial begin
     string name;
@@ -1252,6 +1268,28 @@ module tb_top;
       "fp_exhaust": test_fp_exhaust();
       "fp_rand": test_fp_rand();
       "fp_cross_wake": test_fp_cross_wake();
+      "err_baseline": test_err_baseline();
+      "err_retry_pass": test_err_retry(1);
+      "err_retry_twice": test_err_retry(2);
+      "err_retry_mcheck": test_err_retry(3);
+      "err_window_last": test_err_window(HARDEN_DELAY);
+      "err_window_late": test_err_window(HARDEN_DELAY + 1);
+      "err_t3": test_err_t3();
+      "err_older_walk": test_err_older_walk(1'b0);
+      "err_shared_room": test_err_older_walk(1'b1);
+      "err_extend_end": test_err_extend_end();
+      "err_same_twice": test_err_same_twice();
+      "err_kill_first": test_err_kill_first();
+      "err_cluster_both": test_err_cluster_both();
+      "err_mispredict_other": test_err_mispredict_other();
+      "err_rollback_nonretry": test_err_rollback_nonretry();
+      "err_ckpt_flush": test_err_ckpt_flush();
+      "err_map_walk": test_err_map_walk();
+      "err_ckstop_regs": test_err_ckstop_regs();
+      "err_fflags_group": test_err_fflags_group();
+      "err_rand_mix": test_err_rand_mix();
+      "flip_campaign": test_flip_campaign();
+
       default: env.fail($sformatf("unknown test %s", name));
     endcase
     end_test();
