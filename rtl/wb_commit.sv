@@ -6,7 +6,32 @@ module wb_commit
 
     input ikill_t [NUM_THREADS-1:0] i_kill,
     input logic   [NUM_THREADS-1:0] i_retire_block,
-    input logic                     i_err_freeze,
+    input logic                     i_err_hold,
+    input logic   [NUM_THREADS-1:0] i_ckstop,
+
+    // rollback commands from wb_recover
+    input  logic   [NUM_THREADS-1:0] i_rb_hold,
+    input  logic   [NUM_THREADS-1:0] i_rb_start,
+    input  seq_t   [NUM_THREADS-1:0] i_rb_seq,
+    output vaddr_t [NUM_THREADS-1:0] o_rb_pc,
+    output logic   [NUM_THREADS-1:0] o_rb_nonretry,
+
+    // head flushes, retry and escalation
+    input  logic         [NUM_THREADS-1:0] i_head_flush,
+    input  kill_reason_e [NUM_THREADS-1:0] i_head_flush_reason,
+    output logic         [NUM_THREADS-1:0] o_head_err,
+    output logic         [NUM_THREADS-1:0] o_head_err_nonretry,
+    output logic         [NUM_THREADS-1:0] o_head_err_taken,
+    input  logic         [NUM_THREADS-1:0] i_retry,
+    input  logic         [NUM_THREADS-1:0] i_escalate,
+    input  logic         [NUM_THREADS-1:0] i_retry_mcheck,
+    output logic         [NUM_THREADS-1:0] o_esc_req,
+    output seq_t         [NUM_THREADS-1:0] o_esc_seq,
+    output logic         [NUM_THREADS-1:0] o_mcheck_req,
+    output err_rpt_t                       o_err,
+    output logic         [NUM_THREADS-1:0] o_refetch,
+    output vaddr_t                         o_refetch_pc,
+    input  logic         [NUM_THREADS-1:0] i_mcheck_kill,
 
     // reorder buffer head
     input  logic     [NUM_THREADS-1:0]               i_head_valid,
@@ -22,7 +47,10 @@ module wb_commit
     // committed maps and shadow queues
     output retire_map_t [   RETIRE_W-1:0]             o_retire_map,
     input  logic        [NUM_DOMAINS-1:0][SHADOW_W:0] i_shadow_room,
-    output seq_t        [NUM_THREADS-1:0]             o_harden_seq,
+    output seq_t        [NUM_THREADS-1:0]             o_retire_seq,
+    output seq_t        [NUM_THREADS-1:0]             o_harden_cur,
+    output seq_t        [NUM_THREADS-1:0]             o_harden_nxt,
+    output logic        [NUM_THREADS-1:0]             o_harden_hold,
 
     // flush requests to wb_recover
     output logic         [NUM_THREADS-1:0] o_flush_req,
@@ -85,6 +113,31 @@ module wb_commit
   logic       [NUM_THREADS-1:0]                   trap_cand_r;
   tid_t                                           trap_cand_tid_r;
   logic       [NUM_THREADS-1:0]                   flush_hold_r;
+  kill_reason_e [NUM_THREADS-1:0]                 flush_reason;
+
+  // result errors, parity and pending head flushes
+  logic       [NUM_THREADS-1:0]                   head_err;
+  logic       [NUM_THREADS-1:0]                   head_err_nr;
+  logic       [NUM_THREADS-1:0]                   head_par;
+  logic       [NUM_THREADS-1:0]                   head_par_nr;
+  logic       [NUM_THREADS-1:0]                   err_act;
+  logic       [NUM_THREADS-1:0]                   err_flush;
+  logic       [NUM_THREADS-1:0]                   rebuild_act;
+  logic       [NUM_THREADS-1:0]                   flush_pend_r;
+  kill_reason_e [NUM_THREADS-1:0]                 flush_pend_reason_r;
+  logic                                           pend_refetch_r;
+  err_rpt_t                                       err_r;
+
+  // window of retired groups
+  logic       [NUM_THREADS-1:0]                   win_full;
+  logic       [NUM_THREADS-1:0]                   win_empty;
+  vaddr_t     [NUM_THREADS-1:0]                   win_oldest_pc;
+  logic       [NUM_THREADS-1:0]                   win_found;
+  vaddr_t     [NUM_THREADS-1:0]                   win_found_pc;
+  fflags_t    [NUM_THREADS-1:0]                   win_found_fflags;
+  vaddr_t     [NUM_THREADS-1:0]                   last_pc_r;
+  vaddr_t     [NUM_THREADS-1:0]                   mcheck_pc;
+  seq_t       [NUM_THREADS-1:0]                   trim_seq;
 
   // trap hand-off, one cycle after the request
   logic                                           trap_pend_r;
@@ -114,6 +167,11 @@ module wb_commit
   logic       [     LANE_W-1:0]                   rt_first_r;
   rt_lane_t   [   RETIRE_W-1:0]                   rt_lane_nxt;
   logic       [   RETIRE_W-1:0]                   rt_valid_nxt;
+  logic       [   RETIRE_W-1:0]                   rt_nonretry_r;
+  logic       [   RETIRE_W-1:0]                   rt_fflags_wr_r;
+  fflags_t                                        rt_fflags_before_r;
+  logic       [   RETIRE_W-1:0]                   rt_nonretry_nxt;
+  logic       [   RETIRE_W-1:0]                   rt_fflags_wr_nxt;
 
   // head row lanes
   always_comb begin
@@ -193,11 +251,23 @@ module wb_commit
 
       exc_take[t] = 1'b0;
       exc_cause[t] = first_uop[t].cause;
+      head_err[t] = 1'b0;
+      head_err_nr[t] = 1'b0;
+      head_par[t] = 1'b0;
+      head_par_nr[t] = 1'b0;
       in_inst = 1'b0;
       prior_clean = 1'b1;
       for (int l = 0; l < RETIRE_W; l++) begin
         if (first_lane[t] == LANE_W'(l)) begin
           in_inst = 1'b1;
+        end
+        if (in_inst && lane_live[t][l] && i_head[t][l].done && i_head[t][l].res_err) begin
+          head_err[t] = 1'b1;
+          head_err_nr[t] |= i_head[t][l].nonretry;
+        end
+        if (in_inst && lane_live[t][l] && i_head[t][l].par_err) begin
+          head_par[t] = 1'b1;
+          head_par_nr[t] |= i_head[t][l].nonretry;
         end
         if (in_inst && prior_clean && !exc_take[t] && lane_live[t][l] && i_head[t][l].done &&
             i_head[t][l].exc) begin
@@ -210,8 +280,47 @@ module wb_commit
       exc_take[t] = exc_take[t] && head_live[t] && !first_killed[t];
       irq_take[t] = i_irq[t] && head_live[t] && !first_killed[t] &&
           (!first_uop[t].nonretry || exc_take[t]);
-      trap_ready[t] = (exc_take[t] || irq_take[t]) && window_empty[t] && !i_retire_block[t] &&
-          !flush_hold_r[t];
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      // a result error is retried or escalated, a bad entry or a bad map is
+      // rebuilt; neither waits for the window, but a rebuild waits for a
+      // non-retryable micro-op to retire, because it may have issued
+      err_act[t] = head_err[t] && head_live[t] && !first_killed[t] && !i_retire_block[t] &&
+          !flush_hold_r[t] && !i_ckstop[t];
+      err_flush[t] = err_act[t] && (i_retry[t] || (i_escalate[t] && window_empty[t]));
+      rebuild_act[t] = !head_err[t] && (head_par[t] || flush_pend_r[t]) && !head_par_nr[t] &&
+          !(first_uop[t].nonretry && !head_par[t]) && head_live[t] && !first_killed[t] &&
+          !i_retire_block[t] && !flush_hold_r[t] && !i_ckstop[t];
+      trap_ready[t] = ((exc_take[t] || irq_take[t]) && !head_err[t] && !head_par[t] &&
+          !flush_pend_r[t] && window_empty[t] && !i_retire_block[t] && !flush_hold_r[t] &&
+          !i_ckstop[t]) || err_flush[t] || rebuild_act[t];
+
+      if (err_flush[t]) begin
+        flush_reason[t] = i_retry[t] ? KR_RETRY : KR_ROLLBACK;
+      end else if (rebuild_act[t]) begin
+        flush_reason[t] = head_par[t] ? KR_REBUILD : flush_pend_reason_r[t];
+      end else if (irq_take[t]) begin
+        flush_reason[t] = KR_INTERRUPT;
+      end else begin
+        flush_reason[t] = KR_EXCEPTION;
+      end
+    end
+  end
+
+  // retry unit and escalation
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      o_head_err[t] = err_act[t];
+      o_head_err_nonretry[t] = head_err_nr[t];
+      o_esc_req[t] = err_act[t] && i_escalate[t] && !window_empty[t];
+      o_esc_seq[t] = harden_r[t] + 1'b1;
+      o_mcheck_req[t] = (err_act[t] && i_retry_mcheck[t]) ||
+          (head_par[t] && head_par_nr[t] && head_live[t] && !first_killed[t] &&
+           !i_retire_block[t] && !i_ckstop[t]);
+      o_head_err_taken[t] = (o_flush_req[t] && err_flush[t]) || o_esc_req[t];
     end
   end
 
@@ -224,9 +333,10 @@ module wb_commit
     for (int t = 0; t < NUM_THREADS; t++) begin
       o_flush_req[t] = trap_cand_r[t] && trap_ready[t];
       o_flush_seq[t] = first_uop[t].seq;
-      o_flush_reason[t] = irq_take[t] ? KR_INTERRUPT : KR_EXCEPTION;
+      o_flush_reason[t] = flush_reason[t];
       trap_next[t] = trap_ready[t] && !o_flush_req[t];
-      retire_ready[t] = (|lane_mask[t]) && !i_retire_block[t] && !(|trap_cand_r);
+      retire_ready[t] = (|lane_mask[t]) && !i_retire_block[t] && !(|trap_cand_r) &&
+          !win_full[t] && !flush_pend_r[t] && !i_ckstop[t];
     end
   end
 
@@ -282,8 +392,19 @@ module wb_commit
     end
   end
 
+  // a rollback to X trims the retire point and every stage to X - 1
+  function automatic seq_t trim(seq_t seq, logic en, seq_t last);
+    return (en && seq_older(last, seq)) ? last : seq;
+  endfunction
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      trim_seq[t] = i_rb_seq[t] - 1'b1;
+    end
+  end
+
   // the delay line takes this cycle's retire point, so a micro-op retired in
-  // cycle r reaches H at the end of r+12; a frozen cycle holds H only
+  // cycle r reaches H at the end of r+12; a held cycle holds H only
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       retire_seq_r <= {NUM_THREADS{SEQ_RESET}};
@@ -291,10 +412,10 @@ module wb_commit
       harden_r <= {NUM_THREADS{SEQ_RESET}};
     end else begin
       for (int t = 0; t < NUM_THREADS; t++) begin
-        retire_seq_r[t] <= retire_seq_nxt[t];
-        delay_r[t][0]   <= retire_seq_nxt[t];
+        retire_seq_r[t] <= trim(retire_seq_nxt[t], i_rb_start[t], trim_seq[t]);
+        delay_r[t][0]   <= trim(retire_seq_nxt[t], i_rb_start[t], trim_seq[t]);
         for (int k = 1; k < HARDEN_DELAY; k++) begin
-          delay_r[t][k] <= delay_r[t][k-1];
+          delay_r[t][k] <= trim(delay_r[t][k-1], i_rb_start[t], trim_seq[t]);
         end
         harden_r[t] <= harden_nxt[t];
       end
@@ -308,15 +429,19 @@ module wb_commit
   end
 
   // the shadow queues pop in the hardening cycle itself, so at four retires a
-  // cycle the 48 entries of twelve cycles are enough
+  // cycle the 48 entries of twelve cycles are enough; the hold is late, so the
+  // free list forms both outcomes from the two flop values and selects
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      harden_nxt[t] = i_err_freeze ? harden_r[t] : delay_r[t][HARDEN_DELAY-1];
+      o_harden_hold[t] = i_err_hold || i_rb_hold[t] || i_ckstop[t] || o_esc_req[t];
+      harden_nxt[t] = o_harden_hold[t] ? harden_r[t] : delay_r[t][HARDEN_DELAY-1];
+      o_harden_nxt[t] = delay_r[t][HARDEN_DELAY-1];
     end
   end
 
+  assign o_harden_cur   = harden_r;
+  assign o_retire_seq   = retire_seq_r;
   assign o_window_empty = window_empty;
-  assign o_harden_seq   = harden_nxt;
   assign o_st_rel_seq   = harden_r;
 
   // release is valid in every cycle out of reset, including the first
@@ -328,12 +453,18 @@ module wb_commit
     end
   end
 
-  // fp flags
+  // fp flags, restored by a rollback from the window
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fflags_r <= '0;
-    end else if (o_retire_valid) begin
-      fflags_r[retire_tid] <= fflags_retired;
+    end else begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (i_rb_start[t] && win_found[t]) begin
+          fflags_r[t] <= win_found_fflags[t];
+        end else if (retire_thread[t]) begin
+          fflags_r[t] <= fflags_retired;
+        end
+      end
     end
   end
 
@@ -347,6 +478,8 @@ module wb_commit
       flush_hold_r <= '0;
       trap_cand_r <= '0;
       trap_cand_tid_r <= '0;
+      flush_pend_r <= '0;
+      flush_pend_reason_r <= {NUM_THREADS{KR_REBUILD}};
     end else begin
       if (o_retire_valid) begin
         retire_last_r <= retire_tid;
@@ -355,6 +488,14 @@ module wb_commit
         trap_last_r <= trap_tid;
       end
       flush_hold_r <= o_flush_req;
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (o_flush_req[t] || i_rb_start[t] || i_ckstop[t]) begin
+          flush_pend_r[t] <= 1'b0;
+        end else if (i_head_flush[t]) begin
+          flush_pend_r[t] <= 1'b1;
+          flush_pend_reason_r[t] <= i_head_flush_reason[t];
+        end
+      end
       for (int t = 0; t < NUM_THREADS; t++) begin
         trap_cand_r[t] <= (|trap_next) && (rr_pick(trap_next, trap_last_r) == tid_t'(t));
       end
@@ -368,6 +509,14 @@ module wb_commit
       trap_pend_r <= 1'b0;
     end else begin
       trap_pend_r <= trap_any;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pend_refetch_r <= 1'b0;
+    end else if (trap_any) begin
+      pend_refetch_r <= err_flush[trap_tid] || rebuild_act[trap_tid];
     end
   end
 
@@ -388,17 +537,58 @@ module wb_commit
     end
   end
 
-  // the trap leaves only with the kill that wb_recover made of the request
+  // the trap leaves only with the kill that wb_recover made of the request; a
+  // head flush for retry or rebuild hands its pc back for the refetch instead
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      o_trap_valid[t] = i_rst_n && trap_pend_r && (trap_tid_r == tid_t'(t)) &&
-          i_kill[t].valid && !i_kill[t].keep_rows && (i_kill[t].seq == trap_seq_r);
-      o_trap[t].kind = trap_kind_r;
-      o_trap[t].cause = trap_cause_r;
-      o_trap[t].pc = i_pc_rd[trap_lane_r];
-      o_trap[t].tval = trap_tval_r;
+      logic pend_hit;
+      pend_hit = i_rst_n && trap_pend_r && (trap_tid_r == tid_t'(t)) && i_kill[t].valid &&
+          !i_kill[t].keep_rows && (i_kill[t].seq == trap_seq_r);
+      o_refetch[t] = pend_hit && pend_refetch_r;
+      o_trap_valid[t] = (pend_hit && !pend_refetch_r) || (i_rst_n && i_mcheck_kill[t]);
+      if (i_mcheck_kill[t]) begin
+        o_trap[t].kind  = TK_MCHECK;
+        o_trap[t].cause = CAUSE_MCHECK;
+        o_trap[t].pc    = mcheck_pc[t];
+        o_trap[t].tval  = '0;
+      end else begin
+        o_trap[t].kind  = trap_kind_r;
+        o_trap[t].cause = trap_cause_r;
+        o_trap[t].pc    = i_pc_rd[trap_lane_r];
+        o_trap[t].tval  = trap_tval_r;
+      end
     end
   end
+
+  assign o_refetch_pc = i_pc_rd[trap_lane_r];
+
+  // a machine check names the oldest micro-op of the window, or the last
+  // retired one when the window is empty
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      mcheck_pc[t] = win_empty[t] ? last_pc_r[t] : win_oldest_pc[t];
+    end
+  end
+
+  // result error or bad entry on a non-retryable micro-op
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      err_r <= '0;
+    end else begin
+      err_r <= '0;
+      for (int t = NUM_THREADS - 1; t >= 0; t--) begin
+        if (o_mcheck_req[t]) begin
+          err_r.valid <= 1'b1;
+          err_r.src <= head_err[t] ? ES_RESULT : ES_ROB;
+          err_r.index <= 8'({i_head_row[t], first_lane[t]});
+          err_r.tid_known <= 1'b1;
+          err_r.tid <= tid_t'(t);
+        end
+      end
+    end
+  end
+
+  assign o_err = err_r;
 
   // retire trace, compacted by the first retired lane
   always_comb begin
@@ -415,6 +605,8 @@ module wb_commit
       rt_lane_nxt[k].dst_arch = i_head[retire_tid][src].dst_arch;
       rt_lane_nxt[k].dst_tag = i_head[retire_tid][src].new_tag;
       rt_lane_nxt[k].fflags = i_head[retire_tid][src].fflags;
+      rt_nonretry_nxt[k] = i_head[retire_tid][src].nonretry;
+      rt_fflags_wr_nxt[k] = i_head[retire_tid][src].fflags_wr;
     end
   end
 
@@ -431,8 +623,62 @@ module wb_commit
       rt_tid_r   <= retire_tid;
       rt_lane_r  <= rt_lane_nxt;
       rt_first_r <= first_lane[retire_tid];
+      rt_nonretry_r <= rt_nonretry_nxt;
+      rt_fflags_wr_r <= rt_fflags_wr_nxt;
+      rt_fflags_before_r <= fflags_r[retire_tid];
     end
   end
+
+  // pc of the last retired micro-op of each thread
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_pc_r <= '0;
+    end else if (rt_valid_r[0]) begin
+      for (int k = 0; k < RETIRE_W; k++) begin
+        if (rt_valid_r[k]) begin
+          last_pc_r[rt_tid_r] <= o_rt_lane[k].pc;
+        end
+      end
+    end
+  end
+
+  // window of retired groups, one per thread
+  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_window
+    vaddr_t [RETIRE_W-1:0] push_pc;
+    fflags_t [RETIRE_W-1:0] push_fflags;
+
+    always_comb begin
+      for (int k = 0; k < RETIRE_W; k++) begin
+        push_pc[k] = o_rt_lane[k].pc;
+        push_fflags[k] = rt_lane_r[k].fflags;
+      end
+    end
+
+    wb_commit_window u_window (
+        .i_clk               (i_clk),
+        .i_rst_n             (i_rst_n),
+        .i_push              (rt_valid_r[0] && (rt_tid_r == tid_t'(t))),
+        .i_push_seq          (rt_lane_r[0].seq),
+        .i_push_valid        (rt_valid_r),
+        .i_push_pc           (push_pc),
+        .i_push_fflags_before(rt_fflags_before_r),
+        .i_push_fflags       (push_fflags),
+        .i_push_fflags_wr    (rt_fflags_wr_r),
+        .i_push_nonretry     (rt_nonretry_r),
+        .i_harden            (harden_r[t]),
+        .i_trim              (i_rb_start[t]),
+        .i_trim_seq          (i_rb_seq[t]),
+        .o_found             (win_found[t]),
+        .o_found_pc          (win_found_pc[t]),
+        .o_found_fflags      (win_found_fflags[t]),
+        .o_found_nonretry    (o_rb_nonretry[t]),
+        .o_full              (win_full[t]),
+        .o_empty             (win_empty[t]),
+        .o_oldest_pc         (win_oldest_pc[t])
+    );
+  end
+
+  assign o_rb_pc = win_found_pc;
 
   always_comb begin
     for (int k = 0; k < RETIRE_W; k++) begin

@@ -21,7 +21,10 @@ rtl/wb_iq_mux.sv
 rtl/wb_iq_age.sv
 rtl/wb_iq_queue.sv
 rtl/wb_iq_int.sv
+rtl/wb_commit_window.sv
 rtl/wb_commit.sv
+rtl/wb_recover_err.sv
 rtl/wb_recover.sv
+rtl/wb_replay_retry.sv
 rtl/wb_ras.sv
 rtl/wb_top.sv

@@ -461,5 +461,24 @@ package wb_pkg;
     return (c == CL_LOAD) || (c == CL_STORE) || (c == CL_FENCE);
   endfunction
 
+  // post-retire rollback, retry and check-stop
+  localparam int WIN_GROUPS = 16;
+  localparam int WIN_W = $clog2(WIN_GROUPS);
+
+  typedef enum logic [1:0] {
+    RS_NONE = 2'd0,
+    RS_RETRIED = 2'd1,
+    RS_ESCALATED = 2'd2
+  } retry_state_e;
+
+  // request of a thread from the error classifier
+  typedef struct packed {
+    logic rollback;
+    seq_t seq;
+    logic head_flush;
+    kill_reason_e reason;
+    logic mcheck;
+  } err_act_t;
+
 endpackage
 /* verilator lint_on UNUSEDPARAM */

@@ -28,6 +28,29 @@ module wb_recover
     output tid_t                   o_walk_tid,
     input  logic [NUM_THREADS-1:0] i_walk_pending,
 
+    // errors, retry escalation and head refetch
+    input err_act_t [NUM_THREADS-1:0] i_err_act,
+    input logic                       i_err_pending,
+    input logic     [NUM_THREADS-1:0] i_esc_req,
+    input seq_t     [NUM_THREADS-1:0] i_esc_seq,
+    input logic     [NUM_THREADS-1:0] i_mcheck_req,
+    input logic     [NUM_THREADS-1:0] i_refetch,
+    input vaddr_t                     i_refetch_pc,
+    input seq_t     [NUM_THREADS-1:0] i_harden_cur,
+
+    // post-retire rollback
+    output logic   [NUM_THREADS-1:0] o_rb_start,
+    output seq_t   [NUM_THREADS-1:0] o_rb_seq,
+    output logic   [NUM_THREADS-1:0] o_rb_hold,
+    input  vaddr_t [NUM_THREADS-1:0] i_rb_pc,
+    input  logic   [NUM_THREADS-1:0] i_rb_nonretry,
+    input  logic   [NUM_THREADS-1:0] i_rb_done,
+    output logic   [NUM_THREADS-1:0] o_ckstop_entry,
+    output logic   [NUM_THREADS-1:0] o_ckstop,
+    output logic   [NUM_THREADS-1:0] o_mcheck_kill,
+    output err_rpt_t                 o_err,
+    output logic   [NUM_THREADS-1:0] o_evt_rollback,
+
     // kill bundles
     output ikill_t [NUM_THREADS-1:0] o_kill,
     output kill_t  [NUM_THREADS-1:0] o_kill_ext,
@@ -96,8 +119,28 @@ module wb_recover
   logic       [NUM_THREADS-1:0] walk_want;
   tid_t                         walk_last_r;
 
-  // ordering violations are handled with the post-retire work, so the
-  // report is not read yet, nor is the branch's rob index
+  // post-retire rollback and check-stop
+  logic       [NUM_THREADS-1:0] rb_act_r;
+  seq_t       [NUM_THREADS-1:0] rb_seq_r;
+  vaddr_t     [NUM_THREADS-1:0] rb_pc_r;
+  logic       [NUM_THREADS-1:0] rb_start_r;
+  logic       [NUM_THREADS-1:0] rb_fin_r;
+  logic       [NUM_THREADS-1:0] rb_new_r;
+  logic       [NUM_THREADS-1:0] rb_req;
+  seq_t       [NUM_THREADS-1:0] rb_req_seq;
+  logic       [NUM_THREADS-1:0] rb_accept;
+  logic       [NUM_THREADS-1:0] rb_finish;
+  logic       [NUM_THREADS-1:0] mc_req;
+  logic       [NUM_THREADS-1:0] mc_accept;
+  logic       [NUM_THREADS-1:0] ckstop_r;
+  logic       [NUM_THREADS-1:0] mc_kill_r;
+  logic       [NUM_THREADS-1:0] nr_hit_r;
+  logic       [NUM_THREADS-1:0] refetch_take;
+  logic       [NUM_THREADS-1:0] release_r;
+  err_rpt_t                     err_r;
+
+  // ordering violations are not handled yet, and the branch's rob index is
+  // not needed
   // verilator lint_off UNUSEDSIGNAL
   logic                         unread_inputs;
   assign unread_inputs = i_ordv_valid ^ (^i_ordv) ^ (^i_br.rob);
@@ -106,8 +149,34 @@ module wb_recover
   // current kill point of each thread
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      cur_act[t] = kill_r[t].valid || walk_act_r[t];
-      cur_seq[t] = kill_r[t].valid ? kill_r[t].seq : walk_seq_r[t];
+      cur_act[t] = kill_r[t].valid || walk_act_r[t] || rb_act_r[t] || ckstop_r[t];
+      if (kill_r[t].valid) begin
+        cur_seq[t] = kill_r[t].seq;
+      end else if (rb_act_r[t] || ckstop_r[t]) begin
+        cur_seq[t] = rb_seq_r[t];
+      end else begin
+        cur_seq[t] = walk_seq_r[t];
+      end
+    end
+  end
+
+  // rollback requests; an older one extends a running rollback, a younger one
+  // is dropped, and a machine check ends everything of the thread
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      rb_req[t] = i_err_act[t].rollback || i_esc_req[t];
+      rb_req_seq[t] = i_err_act[t].seq;
+      if (i_esc_req[t] && (!i_err_act[t].rollback || seq_older(i_esc_seq[t], i_err_act[t].seq)))
+      begin
+        rb_req_seq[t] = i_esc_seq[t];
+      end
+      mc_req[t] = i_err_act[t].mcheck || i_mcheck_req[t] || nr_hit_r[t];
+      mc_accept[t] = mc_req[t] && !ckstop_r[t];
+      rb_accept[t] = rb_req[t] && !mc_req[t] && !ckstop_r[t] &&
+          (!rb_act_r[t] || seq_older(rb_req_seq[t], rb_seq_r[t]));
+      rb_finish[t] = rb_act_r[t] && i_rb_done[t] && !rb_start_r[t] && !rb_accept[t] &&
+          !mc_req[t];
+      refetch_take[t] = i_refetch[t] && !rb_accept[t] && !mc_req[t] && !rb_act_r[t];
     end
   end
 
@@ -148,7 +217,8 @@ module wb_recover
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       ev_win[t] = pick_older(ev_flush[t], ev_branch[t]);
-      ev_accept[t] = ev_win[t].valid && (!cur_act[t] || seq_older(ev_win[t].seq, cur_seq[t]));
+      ev_accept[t] = ev_win[t].valid && (!cur_act[t] || seq_older(ev_win[t].seq, cur_seq[t])) &&
+          !rb_accept[t] && !mc_req[t] && !rb_finish[t] && !refetch_take[t] && !ckstop_r[t];
     end
   end
 
@@ -182,25 +252,53 @@ module wb_recover
       copy_commit_r <= '0;
       walk_act_r <= '0;
       walk_seq_r <= '0;
+      release_r <= '0;
     end else begin
       for (int t = 0; t < NUM_THREADS; t++) begin
-        kill_r[t].valid <= ev_accept[t];
-        kill_r[t].seq <= ev_win[t].seq;
-        kill_r[t].keep_rows <= ev_accept[t] && (ev_win[t].kind == RK_ROB_WALK);
-        kill_ext_r[t].valid <= ev_accept[t];
-        kill_ext_r[t].seq <= ev_win[t].seq;
-        kill_ext_r[t].reason <= ev_win[t].reason;
-        kill_ext_r[t].refetch <= ev_accept[t] && ev_win[t].refetch;
-        kill_ext_r[t].pc <= ev_win[t].pc;
+        kill_r[t].valid <= ev_accept[t] || mc_accept[t] || rb_accept[t] || rb_finish[t] ||
+            refetch_take[t];
+        kill_ext_r[t].valid <= ev_accept[t] || mc_accept[t] || rb_accept[t] || rb_finish[t] ||
+            refetch_take[t];
+        kill_r[t].keep_rows <= ev_accept[t] && (ev_win[t].kind == RK_ROB_WALK) &&
+            !mc_req[t] && !rb_accept[t];
+        kill_ext_r[t].refetch <= (ev_accept[t] && ev_win[t].refetch) || rb_finish[t] ||
+            refetch_take[t];
+        if (mc_accept[t]) begin
+          kill_r[t].seq <= i_harden_cur[t] + 1'b1;
+          kill_ext_r[t].seq <= i_harden_cur[t] + 1'b1;
+          kill_ext_r[t].reason <= KR_MCHECK;
+        end else if (rb_accept[t]) begin
+          kill_r[t].seq <= rb_req_seq[t];
+          kill_ext_r[t].seq <= rb_req_seq[t];
+          kill_ext_r[t].reason <= KR_ROLLBACK;
+        end else if (rb_finish[t]) begin
+          kill_r[t].seq <= rb_seq_r[t];
+          kill_ext_r[t].seq <= rb_seq_r[t];
+          kill_ext_r[t].reason <= KR_ROLLBACK;
+          kill_ext_r[t].pc <= rb_pc_r[t];
+        end else if (refetch_take[t]) begin
+          kill_ext_r[t].pc <= i_refetch_pc;
+        end else begin
+          kill_r[t].seq <= ev_win[t].seq;
+          kill_ext_r[t].seq <= ev_win[t].seq;
+          kill_ext_r[t].reason <= ev_win[t].reason;
+          kill_ext_r[t].pc <= ev_win[t].pc;
+        end
         ckpt_copy_r[t] <= ev_accept[t] && (ev_win[t].kind == RK_CKPT_COPY);
-        copy_commit_r[t] <= ev_accept[t] && (ev_win[t].kind == RK_COMMIT_COPY);
+        copy_commit_r[t] <= (ev_accept[t] && (ev_win[t].kind == RK_COMMIT_COPY)) ||
+            rb_finish[t];
+        release_r[t] <= (ev_accept[t] && (ev_win[t].kind == RK_COMMIT_COPY)) || rb_accept[t] ||
+            mc_accept[t];
         // a checkpoint being freed now is never named again, since its id
         // may be handed out at the end of this cycle
-        ckpt_free_r[t] <= ((ev_accept[t] ? ev_win[t].free : '0) | br_correct_free[t] |
+        ckpt_free_r[t] <= ((ev_accept[t] ? ev_win[t].free : '0) |
+            ((rb_accept[t] || mc_accept[t]) ? i_ckpt_valid[t] : '0) | br_correct_free[t] |
             ckpt_sweep[t]) & ~ckpt_free_r[t];
 
         // a copy ends a walk; an older walk moves the kill point and continues
-        if (ev_accept[t]) begin
+        if (rb_accept[t] || mc_accept[t]) begin
+          walk_act_r[t] <= 1'b0;
+        end else if (ev_accept[t]) begin
           walk_act_r[t] <= (ev_win[t].kind == RK_ROB_WALK);
           walk_seq_r[t] <= ev_win[t].seq;
         end else if (walk_done[t]) begin
@@ -220,11 +318,77 @@ module wb_recover
   assign o_ckpt_restore_id = restore_id_r;
   assign o_ckpt_free = ckpt_free_r;
   assign o_copy_commit = copy_commit_r;
-  assign o_inflight_release = copy_commit_r;
-  assign o_rename_block = walk_act_r;
+  assign o_inflight_release = release_r;
 
-  // post-retire rollback is not built yet, so retire is never blocked
-  assign o_retire_block = '0;
+  // rollback and check-stop state
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rb_act_r <= '0;
+      rb_seq_r <= '0;
+      rb_start_r <= '0;
+      rb_fin_r <= '0;
+      rb_new_r <= '0;
+      ckstop_r <= '0;
+      mc_kill_r <= '0;
+      nr_hit_r <= '0;
+    end else begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        rb_start_r[t] <= rb_accept[t];
+        rb_new_r[t] <= rb_accept[t] && !rb_act_r[t];
+        rb_fin_r[t] <= rb_finish[t];
+        mc_kill_r[t] <= mc_accept[t];
+        nr_hit_r[t] <= rb_start_r[t] && i_rb_nonretry[t] && !mc_accept[t];
+        if (mc_accept[t]) begin
+          ckstop_r[t] <= 1'b1;
+          rb_act_r[t] <= 1'b0;
+          rb_seq_r[t] <= i_harden_cur[t] + 1'b1;
+        end else if (rb_accept[t]) begin
+          rb_act_r[t] <= 1'b1;
+          rb_seq_r[t] <= rb_req_seq[t];
+        end else if (rb_finish[t]) begin
+          rb_act_r[t] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // the window lookup answers in the start cycle
+  always_ff @(posedge i_clk) begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (rb_start_r[t]) begin
+        rb_pc_r[t] <= i_rb_pc[t];
+      end
+    end
+  end
+
+  // a rollback that reaches a retired non-retryable micro-op
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      err_r <= '0;
+    end else begin
+      err_r <= '0;
+      for (int t = NUM_THREADS - 1; t >= 0; t--) begin
+        if (nr_hit_r[t]) begin
+          err_r.valid <= 1'b1;
+          err_r.src <= ES_ROLLBACK_NR;
+          err_r.index <= 8'(rb_seq_r[t]);
+          err_r.tid_known <= 1'b1;
+          err_r.tid <= tid_t'(t);
+        end
+      end
+    end
+  end
+
+  assign o_rb_start = rb_start_r;
+  assign o_rb_seq = rb_seq_r;
+  assign o_rb_hold = rb_act_r;
+  assign o_ckstop_entry = mc_kill_r;
+  assign o_ckstop = ckstop_r;
+  assign o_mcheck_kill = mc_kill_r;
+  assign o_err = err_r;
+  assign o_evt_rollback = rb_new_r;
+  assign o_rename_block = walk_act_r | rb_act_r | rb_fin_r | ckstop_r;
+  assign o_retire_block = rb_act_r | rb_fin_r | ckstop_r | {NUM_THREADS{i_err_pending}};
 
   // valid stays low in the reset cycle, as the port contract requires
   always_comb begin
@@ -281,8 +445,8 @@ module wb_recover
 
     a_kill_older :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        cur_act[t] |=> (!o_kill[t].valid || seq_older(
-        o_kill[t].seq, $past(cur_seq[t])
+        cur_act[t] |=> (!o_kill[t].valid || !seq_older(
+        $past(cur_seq[t]), o_kill[t].seq
     )));
   end
 `endif

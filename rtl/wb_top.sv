@@ -69,7 +69,11 @@ module wb_top
     output logic                    o_pslverr
 );
 
-  localparam int NUM_ERR = 6;
+  localparam int NUM_UNIT_ERR = 6;
+  localparam int NUM_ERR = NUM_UNIT_ERR + 3;
+  localparam int E_CLASSIFY = NUM_UNIT_ERR;
+  localparam int E_COMMIT = NUM_UNIT_ERR + 1;
+  localparam int E_RECOVER = NUM_UNIT_ERR + 2;
 
   // recovery
   ikill_t       [NUM_THREADS-1:0]                                 kill;
@@ -149,13 +153,44 @@ module wb_top
   vaddr_t       [   RENAME_W-1:0]                                 pc_rd;
   retire_map_t  [   RETIRE_W-1:0]                                 retire_map;
   logic         [NUM_DOMAINS-1:0][     SHADOW_W:0]                shadow_room;
+  seq_t         [NUM_THREADS-1:0]                                 harden_cur;
+  seq_t         [NUM_THREADS-1:0]                                 harden_nxt;
+  logic         [NUM_THREADS-1:0]                                 harden_hold;
   seq_t         [NUM_THREADS-1:0]                                 harden_seq;
+  seq_t         [NUM_THREADS-1:0]                                 retire_seq;
   logic         [NUM_THREADS-1:0]                                 flush_req;
   seq_t         [NUM_THREADS-1:0]                                 flush_seq;
   kill_reason_e [NUM_THREADS-1:0]                                 flush_reason;
   seq_t         [NUM_THREADS-1:0]                                 head_seq;
   logic         [NUM_THREADS-1:0]                                 window_empty;
-  logic                                                           err_freeze;
+  logic                                                           err_hold;
+
+  // rollback, retry and check-stop
+  err_act_t     [NUM_THREADS-1:0]                                 err_act;
+  logic                                                           err_pending;
+  logic         [NUM_THREADS-1:0]                                 rb_start;
+  seq_t         [NUM_THREADS-1:0]                                 rb_seq;
+  logic         [NUM_THREADS-1:0]                                 rb_hold;
+  vaddr_t       [NUM_THREADS-1:0]                                 rb_pc;
+  logic         [NUM_THREADS-1:0]                                 rb_nonretry;
+  logic         [NUM_THREADS-1:0]                                 rb_done;
+  logic         [NUM_THREADS-1:0]                                 ckstop_entry;
+  logic         [NUM_THREADS-1:0]                                 ckstop;
+  logic         [NUM_THREADS-1:0]                                 mcheck_kill;
+  logic         [NUM_THREADS-1:0]                                 head_err;
+  logic         [NUM_THREADS-1:0]                                 head_err_nonretry;
+  logic         [NUM_THREADS-1:0]                                 head_err_taken;
+  logic         [NUM_THREADS-1:0]                                 retry;
+  logic         [NUM_THREADS-1:0]                                 escalate;
+  logic         [NUM_THREADS-1:0]                                 retry_mcheck;
+  logic         [NUM_THREADS-1:0]                                 esc_req;
+  seq_t         [NUM_THREADS-1:0]                                 esc_seq;
+  logic         [NUM_THREADS-1:0]                                 mcheck_req;
+  logic         [NUM_THREADS-1:0]                                 refetch;
+  vaddr_t                                                         refetch_pc;
+  logic         [NUM_THREADS-1:0]                                 head_flush;
+  kill_reason_e [NUM_THREADS-1:0]                                 head_flush_reason;
+  logic         [NUM_THREADS-1:0]                                 evt_rollback;
 
   // errors
   err_rpt_t     [    NUM_ERR-1:0]                                 err;
@@ -265,6 +300,29 @@ module wb_top
       .o_err             (err[1])
   );
 
+  // this free list still takes one hardening point and has no walk buffer,
+  // so a rollback here restores no committed-map entry and its done pulse
+  // follows the start; the contract ports replace this block
+  logic [NUM_THREADS-1:0] rb_done_r;
+  logic                   fl_contract_unused;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      harden_seq[t] = harden_hold[t] ? harden_cur[t] : harden_nxt[t];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rb_done_r <= '0;
+    end else begin
+      rb_done_r <= rb_start;
+    end
+  end
+
+  assign rb_done = rb_done_r;
+  assign fl_contract_unused = ^{ckstop_entry, rb_seq};
+
   // reorder buffer
   wb_rob u_rob (
       .i_clk         (i_clk),
@@ -366,7 +424,28 @@ module wb_top
       .i_rst_n       (i_rst_n),
       .i_kill        (kill),
       .i_retire_block(retire_block),
-      .i_err_freeze  (err_freeze),
+      .i_err_hold    (err_hold),
+      .i_ckstop      (ckstop),
+      .i_rb_hold     (rb_hold),
+      .i_rb_start    (rb_start),
+      .i_rb_seq      (rb_seq),
+      .o_rb_pc       (rb_pc),
+      .o_rb_nonretry (rb_nonretry),
+      .i_head_flush  (head_flush),
+      .i_head_flush_reason(head_flush_reason),
+      .o_head_err    (head_err),
+      .o_head_err_nonretry(head_err_nonretry),
+      .o_head_err_taken(head_err_taken),
+      .i_retry       (retry),
+      .i_escalate    (escalate),
+      .i_retry_mcheck(retry_mcheck),
+      .o_esc_req     (esc_req),
+      .o_esc_seq     (esc_seq),
+      .o_mcheck_req  (mcheck_req),
+      .o_err         (err[E_COMMIT]),
+      .o_refetch     (refetch),
+      .o_refetch_pc  (refetch_pc),
+      .i_mcheck_kill (mcheck_kill),
       .i_head_valid  (head_valid),
       .i_head_row    (head_row),
       .i_head        (head),
@@ -378,7 +457,10 @@ module wb_top
       .i_pc_rd       (pc_rd),
       .o_retire_map  (retire_map),
       .i_shadow_room (shadow_room),
-      .o_harden_seq  (harden_seq),
+      .o_retire_seq  (retire_seq),
+      .o_harden_cur  (harden_cur),
+      .o_harden_nxt  (harden_nxt),
+      .o_harden_hold (harden_hold),
       .o_flush_req   (flush_req),
       .o_flush_seq   (flush_seq),
       .o_flush_reason(flush_reason),
@@ -397,22 +479,66 @@ module wb_top
   );
 
   assign o_rt_harden = o_st_rel_seq;
+  assign o_rt_rollback = rb_start;
+  assign o_rt_rollback_seq = rb_seq;
+  assign o_rt_ckstop = ckstop;
 
-  // post-retire rollback is not built yet
-  assign o_rt_rollback = '0;
-  assign o_rt_rollback_seq = '0;
-  assign o_rt_ckstop = '0;
-
-  // any error report freezes this cycle's hardening
+  // any error report freezes this cycle's hardening, and the next one while
+  // the report is classified
   always_comb begin
-    err_freeze = i_cluster_err;
+    err_hold = i_cluster_err || err_pending;
     for (int p = 0; p < NUM_PORTS; p++) begin
-      err_freeze |= i_cmpl_valid[p] && i_cmpl[p].res_err;
+      err_hold |= i_cmpl_valid[p] && i_cmpl[p].res_err;
     end
     for (int e = 0; e < NUM_ERR; e++) begin
-      err_freeze |= err[e].valid;
+      err_hold |= err[e].valid;
     end
   end
+
+  // error classification
+  wb_recover_err #(
+      .NUM_UNIT_ERR(NUM_UNIT_ERR)
+  ) u_recover_err (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_cmpl_valid (i_cmpl_valid),
+      .i_cmpl       (i_cmpl),
+      .i_cluster_err(i_cluster_err),
+      .i_unit_err   (err[NUM_UNIT_ERR-1:0]),
+      .i_kill       (kill),
+      .i_harden     (harden_cur),
+      .i_retire_seq (retire_seq),
+      .i_alloc_seq  (rob_alloc_seq),
+      .i_ckstop     (ckstop),
+      .o_pending    (err_pending),
+      .o_act        (err_act),
+      .o_err        (err[E_CLASSIFY])
+  );
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      head_flush[t] = err_act[t].head_flush;
+      head_flush_reason[t] = err_act[t].reason;
+    end
+  end
+
+  // single micro-op retry
+  wb_replay_retry u_replay_retry (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_head_err         (head_err),
+      .i_head_err_nonretry(head_err_nonretry),
+      .i_head_err_taken   (head_err_taken),
+      .i_refetch          (refetch),
+      .i_refetch_pc       (refetch_pc),
+      .i_ckstop           (ckstop),
+      .i_rt_valid         (o_rt_valid),
+      .i_rt_tid           (o_rt_tid),
+      .i_rt_lane          (o_rt_lane),
+      .o_retry            (retry),
+      .o_escalate         (escalate),
+      .o_mcheck           (retry_mcheck)
+  );
 
   // recovery sequencing
   wb_recover u_recover (
@@ -436,6 +562,25 @@ module wb_top
       .o_walk_req        (walk_req),
       .o_walk_tid        (walk_req_tid),
       .i_walk_pending    (walk_pending),
+      .i_err_act         (err_act),
+      .i_err_pending     (err_pending),
+      .i_esc_req         (esc_req),
+      .i_esc_seq         (esc_seq),
+      .i_mcheck_req      (mcheck_req),
+      .i_refetch         (refetch),
+      .i_refetch_pc      (refetch_pc),
+      .i_harden_cur      (harden_cur),
+      .o_rb_start        (rb_start),
+      .o_rb_seq          (rb_seq),
+      .o_rb_hold         (rb_hold),
+      .i_rb_pc           (rb_pc),
+      .i_rb_nonretry     (rb_nonretry),
+      .i_rb_done         (rb_done),
+      .o_ckstop_entry    (ckstop_entry),
+      .o_ckstop          (ckstop),
+      .o_mcheck_kill     (mcheck_kill),
+      .o_err             (err[E_RECOVER]),
+      .o_evt_rollback    (evt_rollback),
       .o_kill            (kill),
       .o_kill_ext        (o_kill),
       .o_rename_block    (rename_block),
@@ -463,9 +608,9 @@ module wb_top
       .o_replay_limit  (replay_limit),
       .o_replay_backoff(replay_backoff),
       .i_err           (err),
-      .i_evt_rollback  ('0),
-      .i_evt_retry     ('0),
-      .i_evt_mcheck    ('0),
+      .i_evt_rollback  (evt_rollback),
+      .i_evt_retry     (head_err_taken & retry),
+      .i_evt_mcheck    (mcheck_kill),
       .i_evt_replay    (1'b0)
   );
 

@@ -1,0 +1,191 @@
+module wb_commit_window
+  import wb_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // retire group of the previous cycle, lanes compacted
+    input logic                    i_push,
+    input seq_t                    i_push_seq,
+    input logic     [RETIRE_W-1:0] i_push_valid,
+    input vaddr_t   [RETIRE_W-1:0] i_push_pc,
+    input fflags_t                 i_push_fflags_before,
+    input fflags_t  [RETIRE_W-1:0] i_push_fflags,
+    input logic     [RETIRE_W-1:0] i_push_fflags_wr,
+    input logic     [RETIRE_W-1:0] i_push_nonretry,
+
+    input seq_t i_harden,
+
+    // rollback to X: lookup and trim
+    input  logic    i_trim,
+    input  seq_t    i_trim_seq,
+    output logic    o_found,
+    output vaddr_t  o_found_pc,
+    output fflags_t o_found_fflags,
+    output logic    o_found_nonretry,
+
+    output logic   o_full,
+    output logic   o_empty,
+    output vaddr_t o_oldest_pc
+);
+
+  typedef struct packed {
+    seq_t seq;
+    logic [RETIRE_W-1:0] valid;
+    fflags_t fflags_before;
+    fflags_t [RETIRE_W-1:0] fflags;
+    logic [RETIRE_W-1:0] fflags_wr;
+    logic [RETIRE_W-1:0] nonretry;
+  } group_t;
+
+  localparam int CNT_W = WIN_W + 1;
+
+  logic   [WIN_GROUPS-1:0]                    live_r;
+  logic   [WIN_GROUPS-1:0]                    live_nxt;
+  group_t [WIN_GROUPS-1:0]                    group_r;
+  vaddr_t [WIN_GROUPS-1:0][RETIRE_W-1:0]      pc_r;
+  logic   [     WIN_W-1:0]                    head_r;
+  logic   [     WIN_W-1:0]                    tail_r;
+  logic   [     WIN_W-1:0]                    head_nxt;
+  logic   [     WIN_W-1:0]                    tail_nxt;
+  logic   [     CNT_W-1:0]                    count_r;
+  logic   [     CNT_W-1:0]                    count_nxt;
+  logic   [WIN_GROUPS-1:0]                    hardened;
+  logic   [WIN_GROUPS-1:0][  RETIRE_W-1:0]    lane_kept;
+  logic   [WIN_GROUPS-1:0]                    group_dropped;
+  logic   [     CNT_W-1:0]                    hardened_cnt;
+  logic   [     CNT_W-1:0]                    dropped_cnt;
+  group_t                                     push_group;
+
+  function automatic seq_t last_seq(seq_t first, logic [RETIRE_W-1:0] valid);
+    seq_t seq;
+    seq = first;
+    for (int l = 1; l < RETIRE_W; l++) begin
+      if (valid[l]) begin
+        seq = first + seq_t'(l);
+      end
+    end
+    return seq;
+  endfunction
+
+  // lanes at or after X, and whole groups hardened or dropped
+  always_comb begin
+    hardened_cnt = '0;
+    dropped_cnt  = '0;
+    for (int g = 0; g < WIN_GROUPS; g++) begin
+      for (int l = 0; l < RETIRE_W; l++) begin
+        lane_kept[g][l] = group_r[g].valid[l] &&
+            !(i_trim && seq_killed(group_r[g].seq + seq_t'(l), i_trim_seq));
+      end
+      hardened[g] = live_r[g] && !seq_older(i_harden, last_seq(group_r[g].seq, group_r[g].valid));
+      group_dropped[g] = live_r[g] && !hardened[g] && (lane_kept[g] == '0);
+      hardened_cnt = hardened_cnt + CNT_W'(hardened[g]);
+      dropped_cnt = dropped_cnt + CNT_W'(group_dropped[g]);
+    end
+  end
+
+
+  // oldest group with a lane at or after X
+  always_comb begin
+    logic   [WIN_W-1:0] idx;
+    logic               seen;
+    o_found = 1'b0;
+    o_found_pc = '0;
+    o_found_fflags = '0;
+    o_found_nonretry = 1'b0;
+    for (int k = 0; k < WIN_GROUPS; k++) begin
+      idx  = head_r + WIN_W'(k);
+      seen = 1'b0;
+      if (live_r[idx] && !hardened[idx]) begin
+        for (int l = RETIRE_W - 1; l >= 0; l--) begin
+          if (group_r[idx].valid[l] && !lane_kept[idx][l]) begin
+            seen = 1'b1;
+            if (!o_found) begin
+              o_found_pc = pc_r[idx][l];
+            end
+          end
+        end
+        if (seen && !o_found) begin
+          o_found = 1'b1;
+          o_found_fflags = group_r[idx].fflags_before;
+          for (int l = 0; l < RETIRE_W; l++) begin
+            if (lane_kept[idx][l]) begin
+              if (group_r[idx].fflags_wr[l]) begin
+                o_found_fflags = group_r[idx].fflags[l];
+              end else begin
+                o_found_fflags = o_found_fflags | group_r[idx].fflags[l];
+              end
+            end
+          end
+        end
+        for (int l = 0; l < RETIRE_W; l++) begin
+          o_found_nonretry |= group_r[idx].valid[l] && !lane_kept[idx][l] &&
+              group_r[idx].nonretry[l];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    push_group.seq = i_push_seq;
+    push_group.valid = i_push_valid;
+    push_group.fflags_before = i_push_fflags_before;
+    push_group.fflags = i_push_fflags;
+    push_group.fflags_wr = i_push_fflags_wr;
+    push_group.nonretry = i_push_nonretry;
+  end
+
+  // hardened groups leave at the head, dropped ones at the tail; a group
+  // pushed in a trim cycle is younger than X and is not kept
+  always_comb begin
+    live_nxt  = live_r & ~hardened & ~group_dropped;
+    head_nxt  = head_r + WIN_W'(hardened_cnt);
+    tail_nxt  = tail_r - WIN_W'(dropped_cnt);
+    count_nxt = count_r - hardened_cnt - dropped_cnt;
+    if (i_push && !i_trim) begin
+      live_nxt[tail_r] = 1'b1;
+      tail_nxt = tail_r + WIN_W'(1);
+      count_nxt = count_r - hardened_cnt + CNT_W'(1);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      live_r  <= '0;
+      head_r  <= '0;
+      tail_r  <= '0;
+      count_r <= '0;
+    end else begin
+      live_r  <= live_nxt;
+      head_r  <= head_nxt;
+      tail_r  <= tail_nxt;
+      count_r <= count_nxt;
+    end
+  end
+
+  // a trim keeps the older lanes of the group that holds X
+  always_ff @(posedge i_clk) begin
+    for (int g = 0; g < WIN_GROUPS; g++) begin
+      if (i_push && !i_trim && (tail_r == WIN_W'(g))) begin
+        group_r[g] <= push_group;
+        pc_r[g] <= i_push_pc;
+      end else if (i_trim) begin
+        group_r[g].valid <= lane_kept[g];
+      end
+    end
+  end
+
+  // one push can be in flight behind the retire that checks this flag
+  assign o_full = count_r >= CNT_W'(WIN_GROUPS - 2);
+  assign o_empty = count_r == '0;
+  assign o_oldest_pc = pc_r[head_r][0];
+
+`ifndef SYNTHESIS
+  a_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> count_r < CNT_W'(WIN_GROUPS));
+
+  a_count_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r == CNT_W'($countones(live_r)));
+`endif
+
+endmodule

@@ -1,0 +1,175 @@
+module wb_recover_err
+  import wb_pkg::*;
+#(
+    parameter int NUM_UNIT_ERR = 6
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // error reports
+    input logic     [   NUM_PORTS-1:0] i_cmpl_valid,
+    input cmpl_t    [   NUM_PORTS-1:0] i_cmpl,
+    input logic                        i_cluster_err,
+    input err_rpt_t [NUM_UNIT_ERR-1:0] i_unit_err,
+    input ikill_t   [ NUM_THREADS-1:0] i_kill,
+
+    // thread state, all registered
+    input seq_t [NUM_THREADS-1:0] i_harden,
+    input seq_t [NUM_THREADS-1:0] i_retire_seq,
+    input seq_t [NUM_THREADS-1:0] i_alloc_seq,
+    input logic [NUM_THREADS-1:0] i_ckstop,
+
+    output logic                       o_pending,
+    output err_act_t [NUM_THREADS-1:0] o_act,
+    output err_rpt_t                   o_err
+);
+
+  localparam int PORT_W = $clog2(NUM_PORTS);
+
+  // reports of the last cycle
+  logic     [   NUM_PORTS-1:0]                  rpt_valid_r;
+  tid_t     [   NUM_PORTS-1:0]                  rpt_tid_r;
+  seq_t     [   NUM_PORTS-1:0]                  rpt_seq_r;
+  logic                                         cluster_r;
+  err_rpt_t [NUM_UNIT_ERR-1:0]                  unit_r;
+
+  // classification
+  logic     [ NUM_THREADS-1:0][  NUM_PORTS-1:0] late;
+  logic     [ NUM_THREADS-1:0][  NUM_PORTS-1:0] unknown;
+  logic     [ NUM_THREADS-1:0]                  win_open;
+  logic     [ NUM_THREADS-1:0]                  late_any;
+  seq_t     [ NUM_THREADS-1:0]                  late_seq;
+  logic     [ NUM_THREADS-1:0]                  all_rollback;
+  logic     [ NUM_THREADS-1:0]                  rebuild;
+  logic     [ NUM_THREADS-1:0]                  mcheck;
+  err_rpt_t                                     err_nxt;
+
+  // a report covered by a kill of its own cycle is dropped
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rpt_valid_r <= '0;
+      cluster_r   <= 1'b0;
+      unit_r      <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        rpt_valid_r[p] <= i_cmpl_valid[p] && i_cmpl[p].res_err &&
+            !kill_hit(i_kill, i_cmpl[p].tid, i_cmpl[p].seq);
+      end
+      cluster_r <= i_cluster_err;
+      unit_r <= i_unit_err;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      rpt_tid_r[p] <= i_cmpl[p].tid;
+      rpt_seq_r[p] <= i_cmpl[p].seq;
+    end
+  end
+
+  assign o_pending = (|rpt_valid_r) || cluster_r;
+
+  // a report names a retired micro-op in the window, an unretired one that
+  // the reorder buffer has marked already, or nothing it can trust
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      win_open[t] = i_harden[t] != i_retire_seq[t];
+      late_any[t] = 1'b0;
+      late_seq[t] = '0;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        logic mine;
+        logic in_window;
+        logic in_flight;
+        mine = rpt_valid_r[p] && !i_ckstop[t] &&
+            ((rpt_tid_r[p] == tid_t'(t)) || ((NUM_THREADS == 1) && (t == 0)));
+        in_window = seq_older(i_harden[t], rpt_seq_r[p]) &&
+            !seq_older(i_retire_seq[t], rpt_seq_r[p]);
+        in_flight = seq_older(i_retire_seq[t], rpt_seq_r[p]) &&
+            seq_older(rpt_seq_r[p], i_alloc_seq[t]);
+        late[t][p] = mine && in_window && (rpt_tid_r[p] == tid_t'(t));
+        unknown[t][p] = mine && !in_flight && !late[t][p];
+        if (late[t][p] && (!late_any[t] || seq_older(rpt_seq_r[p], late_seq[t]))) begin
+          late_any[t] = 1'b1;
+          late_seq[t] = rpt_seq_r[p];
+        end
+      end
+    end
+  end
+
+  // shared and map errors
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      all_rollback[t] = cluster_r;
+      rebuild[t] = 1'b0;
+      mcheck[t] = |unknown[t];
+      for (int e = 0; e < NUM_UNIT_ERR; e++) begin
+        logic named;
+        named = unit_r[e].valid && (!unit_r[e].tid_known || (unit_r[e].tid == tid_t'(t)));
+        case (unit_r[e].src)
+          ES_IQ_PAYLOAD: all_rollback[t] |= unit_r[e].valid;
+          ES_SPEC_MAP, ES_CKPT, ES_ROB: rebuild[t] |= named;
+          ES_COMMIT_MAP: mcheck[t] |= named;
+          ES_FREE_LIST, ES_SHADOW: mcheck[t] |= unit_r[e].valid;
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // one action per thread; a shared error rolls back to the hardening point,
+  // which an empty window turns into a flush at the head
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      o_act[t].mcheck = mcheck[t] && !i_ckstop[t];
+      o_act[t].rollback = !o_act[t].mcheck && !i_ckstop[t] &&
+          ((all_rollback[t] && win_open[t]) || late_any[t]);
+      o_act[t].seq = (all_rollback[t] && win_open[t]) ? (i_harden[t] + 1'b1) : late_seq[t];
+      o_act[t].head_flush = !o_act[t].mcheck && !o_act[t].rollback && !i_ckstop[t] &&
+          ((all_rollback[t] && !win_open[t]) || rebuild[t]);
+      o_act[t].reason = (all_rollback[t] && !win_open[t]) ? KR_ROLLBACK : KR_REBUILD;
+    end
+  end
+
+  // log of the reports that no unit logs itself
+  always_comb begin
+    err_nxt = '0;
+    for (int p = NUM_PORTS - 1; p >= 0; p--) begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (late[t][p] || unknown[t][p]) begin
+          err_nxt.valid = 1'b1;
+          err_nxt.src = unknown[t][p] ? ES_UNKNOWN_TAG : ES_RESULT;
+          err_nxt.index = 8'(PORT_W'(p));
+          err_nxt.tid_known = 1'b1;
+          err_nxt.tid = rpt_tid_r[p];
+        end
+      end
+    end
+    if (!err_nxt.valid && cluster_r) begin
+      err_nxt.valid = 1'b1;
+      err_nxt.src = ES_CLUSTER;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_err <= '0;
+    end else begin
+      o_err <= err_nxt;
+    end
+  end
+
+`ifndef SYNTHESIS
+  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_assert
+    a_one_action :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+        {o_act[t].rollback, o_act[t].head_flush, o_act[t].mcheck}
+    ));
+
+    a_rollback_in_window :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_act[t].rollback |-> seq_older(i_harden[t], o_act[t].seq) &&
+        !seq_older(i_retire_seq[t], o_act[t].seq));
+  end
+`endif
+
+endmodule

@@ -1,0 +1,101 @@
+module wb_replay_retry
+  import wb_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // result error in the head instruction
+    input logic [NUM_THREADS-1:0] i_head_err,
+    input logic [NUM_THREADS-1:0] i_head_err_nonretry,
+    input logic [NUM_THREADS-1:0] i_head_err_taken,
+    input logic [NUM_THREADS-1:0] i_refetch,
+    input vaddr_t                 i_refetch_pc,
+    input logic [NUM_THREADS-1:0] i_ckstop,
+
+    // retire trace
+    input logic     [RETIRE_W-1:0] i_rt_valid,
+    input tid_t                    i_rt_tid,
+    input rt_lane_t [RETIRE_W-1:0] i_rt_lane,
+
+    output logic [NUM_THREADS-1:0] o_retry,
+    output logic [NUM_THREADS-1:0] o_escalate,
+    output logic [NUM_THREADS-1:0] o_mcheck
+);
+
+  retry_state_e [NUM_THREADS-1:0] state_r;
+  vaddr_t       [NUM_THREADS-1:0] pc_r;
+  logic         [NUM_THREADS-1:0] pc_pending_r;
+  logic         [NUM_THREADS-1:0] retired;
+  logic         [NUM_THREADS-1:0] pc_retired;
+
+  // action for the failing head instruction
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      o_mcheck[t] = i_head_err[t] && (i_head_err_nonretry[t] || (state_r[t] == RS_ESCALATED));
+      o_escalate[t] = i_head_err[t] && !o_mcheck[t] && (state_r[t] == RS_RETRIED);
+      o_retry[t] = i_head_err[t] && !o_mcheck[t] && (state_r[t] == RS_NONE);
+    end
+  end
+
+  // retire of the thread, and of the failing instruction
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      retired[t] = (i_rt_valid != '0) && (i_rt_tid == tid_t'(t));
+      pc_retired[t] = 1'b0;
+      for (int l = 0; l < RETIRE_W; l++) begin
+        pc_retired[t] |= retired[t] && i_rt_valid[l] && (i_rt_lane[l].pc == pc_r[t]);
+      end
+    end
+  end
+
+  // a retried instruction is the oldest of its thread, so any retire ends
+  // the retry; after an escalation the older window is retired again first,
+  // so the state then ends with the failing instruction's own pc
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= {NUM_THREADS{RS_NONE}};
+      pc_pending_r <= '0;
+    end else begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (i_ckstop[t]) begin
+          state_r[t] <= RS_NONE;
+        end else if (i_head_err_taken[t] && o_retry[t]) begin
+          state_r[t] <= RS_RETRIED;
+        end else if (i_head_err_taken[t] && o_escalate[t]) begin
+          state_r[t] <= RS_ESCALATED;
+        end else if ((state_r[t] == RS_RETRIED) && retired[t]) begin
+          state_r[t] <= RS_NONE;
+        end else if ((state_r[t] == RS_ESCALATED) && !pc_pending_r[t] && pc_retired[t]) begin
+          state_r[t] <= RS_NONE;
+        end
+        if (i_head_err_taken[t] && o_retry[t]) begin
+          pc_pending_r[t] <= 1'b1;
+        end else if (i_refetch[t]) begin
+          pc_pending_r[t] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (i_refetch[t] && pc_pending_r[t]) begin
+        pc_r[t] <= i_refetch_pc;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_assert
+    a_one_action :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+        {o_retry[t], o_escalate[t], o_mcheck[t]}
+    ));
+
+    a_action_needs_error :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (o_retry[t] || o_escalate[t] || o_mcheck[t]) |-> i_head_err[t]);
+  end
+`endif
+
+endmodule
