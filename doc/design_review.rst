@@ -279,3 +279,37 @@ Findings during integration
      - The row write carries the trap value of the oldest decode exception
        in the row into the reorder buffer's exception register.
      - ``rand_mix`` (reduced build, seed 6)
+   * - 27
+     - A residue report that arrives in the cycle its micro-op retires marks
+       a reorder-buffer entry that is being freed, and the error is lost.
+     - high
+     - Reports are registered and classified one cycle later against the
+       registered retire point, and no thread retires in that cycle, so the
+       micro-op is found in the window and rolled back.
+     - ``rb_single``, ``rb_older``
+   * - 28
+     - Holding H for the whole walk delays the release of every older
+       micro-op of the thread by the walk's length, and a hold that waits
+       for the end of the walk to trim the delay line lets H pass X in the
+       cycle of an extension.
+     - medium
+     - The start cycle of a rollback or of an extension trims the retire
+       point and every delay-line stage to X - 1 and holds H in that cycle
+       only. H then advances no further than X - 1.
+     - ``rb_older``
+   * - 29
+     - A committed-map parity error persists after its thread check-stops.
+       If every error report held hardening on both threads, the other
+       thread's shadow entries would never pop and it would stop retiring.
+     - high
+     - A unit error report holds H only on the threads it names that are
+       not in check-stop, and H of a check-stopped thread is not held.
+     - ``rb_mcheck_walk``
+   * - 30
+     - Check-stop entered while the free list walks: a register freed by a
+       walk step just before the check-stop is also kept as a stopped
+       register, so it has two owners (ownership assertion in the free
+       list, seen with the free list's walk buffer).
+     - high
+     - Open, in the free list's check-stop capture.
+     - ``rb_mcheck_walk``

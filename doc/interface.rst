@@ -274,6 +274,40 @@ written no later than the cycle of its completion. A completion makes the
 micro-op retirable from the next cycle on. A load that misses completes
 through ``i_lsu_fill`` instead of its port.
 
+A report with ``res_err`` set is an error report. For a micro-op that has not
+completed yet it is also its completion: the result is bad, and the micro-op
+is marked and retried at the head. A report with ``res_err`` set for a
+micro-op that has already completed is an error report only, for a residue
+found after write-back. The engine finds an unretired micro-op by ``rob`` and
+``seq`` and a retired one by ``tid`` and ``seq``, which is in the thread's
+window when H < ``seq`` <= R. A late report naming a retired, unhardened
+micro-op X rolls the thread back to X. One naming a hardened micro-op, or a
+``seq`` that is neither in flight nor in the window, is a machine check
+(``ES_UNKNOWN_TAG``). A late report may come on any completion port, at most
+one per port per cycle. ``i_cluster_err`` is the untagged error, and it rolls
+both threads back to their hardening points.
+
+.. list-table:: Outcome of an error on a result
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Outcome
+   * - First failure of the head instruction
+     - Kill with reason retry at the instruction, then a refetch at its PC.
+   * - Second failure of the same instruction, before it retires
+     - Rollback to the hardening point (a flush at the head with reason
+       rollback when the window is empty).
+   * - A failure after that escalation, before the failing instruction
+       retires again
+     - Machine check.
+   * - Any failure of a non-retryable micro-op
+     - Machine check.
+   * - A report naming a retired, unhardened micro-op X
+     - Rollback to X.
+   * - A report naming a hardened or unknown micro-op
+     - Machine check.
+
 Branch resolution
 -----------------
 
@@ -377,9 +411,29 @@ covered micro-ops are dropped by the engine. The decode queue of the thread
 is not taken in the kill cycle. The front end may present the new path from
 the cycle after the kill.
 
-A kill can cover retired micro-ops only when its reason is rollback, and
-then only unhardened ones, so the store buffer drops unreleased stores that
-it covers and keeps released ones.
+A kill can cover retired micro-ops only when its reason is rollback or
+machine check, and then only unhardened ones, so the store buffer drops
+unreleased stores that it covers and keeps released ones.
+
+Some recoveries send two kills of the same ``seq``. The first has
+``refetch`` clear and the second, a later cycle, carries the refetch.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Recovery
+     - Kills
+   * - Retry or rebuild at the head
+     - Reason retry or rebuild at the head instruction, then one cycle
+       later the same ``seq`` with the refetch at the head PC.
+   * - Rollback to X
+     - Reason rollback at X, with ``o_rt_rollback[t]``. An older X within
+       the walk sends another such kill. When the walk has ended, reason
+       rollback at X with the refetch at X's PC. At most 20 cycles pass
+       from the report to the refetch with a full shadow queue.
+   * - Machine check
+     - Reason machine check at H + 1, together with the trap. No refetch.
 
 Trap unit
 ---------
@@ -412,6 +466,15 @@ reach the head. When an interrupt and an exception are both ready at the
 head, the interrupt is taken. The trap unit lowers ``i_irq[t]`` no later
 than the cycle after the interrupt's trap.
 
+A machine check trap has kind machine check, cause 63 and trap value 0. Its
+PC is that of the oldest micro-op in the thread's window, or of the last
+retired micro-op when the window is empty. The thread then stays in
+check-stop until reset (``o_rt_ckstop[t]``): it takes no decode lane,
+retires nothing and sends no further kill or trap. The other thread is not
+affected unless the error was in a shared structure (free list, shadow
+queue). The syndrome register logs the first error report, and the
+machine-check counter counts the entries into check-stop.
+
 Retire trace
 ------------
 
@@ -432,7 +495,8 @@ Retire trace
      - The hardening point H.
    * - ``o_rt_rollback[t]``, ``o_rt_rollback_seq[t]``
      - out
-     - A rollback of thread *t* to the named micro-op starts in this cycle.
+     - A rollback of thread *t* to the named micro-op starts in this cycle,
+       or an older one extends the running rollback.
    * - ``o_rt_ckstop[t]``
      - out
      - Thread *t* is in check-stop.
@@ -563,5 +627,18 @@ Requests that meet
    * - An error report in the cycle a micro-op would harden
      - H does not move in that cycle, so the report can still roll the
        micro-op back.
+   * - An error report in the cycle its micro-op retires
+     - The micro-op is treated as retired, and the thread rolls back to it.
+   * - An older error of a thread during its rollback
+     - The rollback extends to the older micro-op. A younger one, or one at
+       the same micro-op, is dropped.
+   * - Errors of both threads in one cycle
+     - Each thread rolls back on its own, and both walks run at once.
+   * - An error and a mispredict of the other thread in one cycle
+     - Both proceed.
+   * - A rollback that covers a retired non-retryable micro-op
+     - Machine check (``ES_ROLLBACK_NR``).
+   * - An error report for a thread in check-stop
+     - Ignored.
    * - An APB write to a cap and a rename decision in one cycle
      - The rename decision uses the old value.

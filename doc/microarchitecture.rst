@@ -158,6 +158,13 @@ a hole or has hardened, and each pop frees the entry's previous mapping.
 At four retires a cycle the queue holds exactly 48 entries, and the pop of
 a cycle makes room for the push of the same cycle.
 
+Each thread also keeps its window in ``wb_commit_window``, a ring of 16
+retire groups written from the retire trace. A group holds the first
+sequence number, the lanes, each lane's PC, FP flags and non-retryable bit,
+and the thread's FP flags before the group. A group leaves when its last
+micro-op hardens. Retire of a thread stops while its ring has fewer than
+two free groups, which happens only when errors hold H for a long time.
+
 An exception or interrupt is taken at the head once the thread's window is
 empty. ``wb_commit`` requests the flush, and the trap goes out together with
 the kill. Retired FP micro-ops accrue their flags into the committed FP
@@ -188,6 +195,18 @@ registered, so a report in cycle *t* kills in *t* + 1.
    * - Exception, interrupt
      - head
      - committed-map copy
+     - in-flight mask
+   * - Retry, rebuild
+     - head
+     - committed-map copy, refetch at the head PC
+     - in-flight mask
+   * - Rollback to X
+     - X, retired ones included
+     - shadow walk in ``wb_freelist``, then committed-map copy
+     - in-flight mask, then each walked new mapping
+   * - Machine check
+     - H + 1
+     - none, check-stop
      - in-flight mask
 
 A checkpoint copy reads the checkpoint array in the cycle of the kill and
@@ -282,8 +301,50 @@ ports' function.
 Rules for post-retire rollback
 ------------------------------
 
-Post-retire rollback, result-error retry, check-stop and load-hit
-speculation are specified here and are not built yet.
+Load-hit speculation is specified here and is not built yet.
+
+Error reports are registered in ``wb_recover_err`` and classified in the
+next cycle against the registered H and R and the thread's next allocation
+sequence number. The classifier asks ``wb_recover`` for a rollback, a flush
+at the head or a machine check per thread. ``wb_recover`` registers the
+command, so the kill and ``i_rb_start`` of the free list come two cycles
+after the report. In the classification cycle no thread retires, so a
+report for a micro-op that retires in its own cycle finds it in the window.
+
+``wb_commit`` trims the retire point and every delay-line stage to X - 1 in
+the start cycle, so H needs a hold only in the report cycle, the
+classification cycle and the start cycle, and then advances no further than
+X - 1 while the walk runs. The ring looks X up in the start cycle for the
+refetch PC, the FP flags to restore and the non-retryable check, and drops
+the lanes at and after X. When ``o_rb_done`` arrives, ``wb_recover`` copies
+the committed map and sends the refetch kill in the next cycle. A shared
+error on a thread with an empty window rolls back nothing retired, so it
+becomes a flush at the head with reason rollback.
+
+A result error in the head instruction is handled by ``wb_replay_retry``.
+The first failure flushes the instruction at the head and refetches it. The
+retry state ends at the thread's next retire, because the retried
+instruction is the oldest. A second failure before that rolls the thread
+back to H + 1, and the state then lasts until the failing instruction's PC
+retires again, since the rolled-back window retires first. Any result error
+at the head of that thread before then is a machine check. A result error on
+a non-retryable micro-op is a machine check.
+
+A speculative-map, checkpoint or reorder-buffer entry parity error sets a
+rebuild request. The thread retires nothing more, and the next micro-op at
+the head is flushed with reason rebuild and refetched, which copies the
+committed map into the speculative map and releases the in-flight mask. A
+non-retryable micro-op at the head retires first, because it may have
+issued. An entry parity error on a non-retryable micro-op is a machine
+check.
+
+A committed-map error is a machine check of its thread, and a free-list or
+shadow-queue error one of both threads. The kill of a machine check starts
+at H + 1 so that the store buffer drops the thread's unreleased stores, and
+``i_ckstop`` goes to the free list in the same cycle. H of a check-stopped
+thread is not held, because it has no store left to release and its shadow
+entries are holes. An error that persists after its thread stopped no
+longer holds the other thread's hardening.
 
 A rollback to micro-op X stops the thread's rename and retire, kills its
 in-flight micro-ops, holds its hardening point below X, copies its shadow
@@ -294,7 +355,7 @@ each new mapping. The walk also trims the hardening delay line to X - 1,
 restores the FP flags, and ends with a committed-map copy into the
 speculative map.
 
-A report is registered, so a rollback takes effect in the cycle after the
+A report is registered, so a rollback takes effect two cycles after the
 report. Hardening of every thread holds from the report cycle until the
 rollback has trimmed the delay line, so a report in the last cycle of a
 window still catches its micro-op. A report that names a micro-op at or

@@ -139,6 +139,29 @@ Tests
    * - ``fp_illegal``
      - no-FP
      - An FP micro-op traps as an illegal instruction.
+   * - ``rb_single``
+     - full, one-thread
+     - T3: with the shadow queue full, a late error names its oldest entry,
+       which belongs to thread 0. The refetch at that micro-op's PC must
+       follow within 20 cycles (printed as ``MEASURE T3``), thread 1 must
+       retire during it, and the reference model rewinds and checks the
+       re-executed micro-ops, whose accumulating chains read the restored
+       committed map.
+   * - ``rb_older``
+     - full
+     - A late error, an older one three cycles later and a younger one
+       after that. Two rollback starts, the second to the older micro-op,
+       and one refetch at its PC.
+   * - ``rb_retry``
+     - full
+     - One result error on a micro-op is retried once. Two on another are
+       retried and then escalated to a rollback. No check-stop.
+   * - ``rb_mcheck_walk``
+     - full
+     - A committed-map parity flip in the start cycle of a rollback of
+       thread 0 ends in a machine-check trap and check-stop of thread 0,
+       thread 1 retires 2,000 micro-ops after it, the syndrome is valid and
+       the machine-check counter reads 1.
 
 Unit testbenches
 ----------------
@@ -196,9 +219,14 @@ beside each.
 Not yet verified
 ----------------
 
-The memory and FP schedulers, load-hit speculation and replay, post-retire
-rollback, result-error retry, machine checks and the bit-flip campaign
-(T3, T4) are not built, so their tests are not written. Their rules are in
+The memory and FP schedulers, load-hit speculation and replay, and the
+bit-flip campaign (T4) are not built, so their tests are not written. The
+rollback tests need the free list's walk buffer and fail without it. They
+were run against that free list outside this repository, where
+``rb_single``, ``rb_older`` and ``rb_retry`` passed and ``rb_mcheck_walk``
+failed on the free list's ownership assertion. Single-step issue of a
+retried micro-op, ordering-violation recovery and the MMIO non-retryable
+marking are not built. Their rules are in
 ``doc/microarchitecture.rst`` and their cases in ``doc/design_review.rst``.
 The RV64IM programs checked against an instruction-set simulator's commit
 log, coverage collection, formal proofs and the gate-level check are also

@@ -6,7 +6,7 @@ module wb_commit
 
     input ikill_t [NUM_THREADS-1:0] i_kill,
     input logic   [NUM_THREADS-1:0] i_retire_block,
-    input logic                     i_err_hold,
+    input logic   [NUM_THREADS-1:0] i_err_hold,
     input logic   [NUM_THREADS-1:0] i_ckstop,
 
     // rollback commands from wb_recover
@@ -433,7 +433,7 @@ module wb_commit
   // free list forms both outcomes from the two flop values and selects
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      o_harden_hold[t] = i_err_hold || i_rb_hold[t] || i_ckstop[t] || o_esc_req[t];
+      o_harden_hold[t] = i_err_hold[t] || i_rb_hold[t] || o_esc_req[t];
       harden_nxt[t] = o_harden_hold[t] ? harden_r[t] : delay_r[t][HARDEN_DELAY-1];
       o_harden_nxt[t] = delay_r[t][HARDEN_DELAY-1];
     end
@@ -738,7 +738,8 @@ module wb_commit
     ));
 
     a_trap_window_empty :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_trap_valid[t] |-> window_empty[t]);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_trap_valid[t] && !i_mcheck_kill[t] |-> window_empty[t]);
   end
 `endif
 

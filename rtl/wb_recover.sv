@@ -381,7 +381,9 @@ module wb_recover
 
   assign o_rb_start = rb_start_r;
   assign o_rb_seq = rb_seq_r;
-  assign o_rb_hold = rb_act_r;
+  // the start cycle trims the delay line to X - 1, so H stays below X with
+  // a hold in that cycle alone
+  assign o_rb_hold = rb_start_r;
   assign o_ckstop_entry = mc_kill_r;
   assign o_ckstop = ckstop_r;
   assign o_mcheck_kill = mc_kill_r;

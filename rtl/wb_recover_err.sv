@@ -67,7 +67,13 @@ module wb_recover_err
     end
   end
 
-  assign o_pending = (|rpt_valid_r) || cluster_r;
+  // reports that may still roll a thread back keep hardening held
+  always_comb begin
+    o_pending = (|rpt_valid_r) || cluster_r;
+    for (int e = 0; e < NUM_UNIT_ERR; e++) begin
+      o_pending |= unit_r[e].valid && (unit_r[e].src == ES_IQ_PAYLOAD);
+    end
+  end
 
   // a report names a retired micro-op in the window, an unretired one that
   // the reorder buffer has marked already, or nothing it can trust

@@ -163,7 +163,8 @@ module wb_top
   kill_reason_e [NUM_THREADS-1:0]                                 flush_reason;
   seq_t         [NUM_THREADS-1:0]                                 head_seq;
   logic         [NUM_THREADS-1:0]                                 window_empty;
-  logic                                                           err_hold;
+  logic         [NUM_THREADS-1:0]                                 err_hold;
+  logic                                                           err_hold_any;
 
   // rollback, retry and check-stop
   err_act_t     [NUM_THREADS-1:0]                                 err_act;
@@ -484,14 +485,19 @@ module wb_top
   assign o_rt_ckstop = ckstop;
 
   // any error report freezes this cycle's hardening, and the next one while
-  // the report is classified
+  // the report is classified; a unit error that persists after its thread
+  // has check-stopped no longer holds the other thread
   always_comb begin
-    err_hold = i_cluster_err || err_pending;
+    err_hold_any = i_cluster_err || err_pending;
     for (int p = 0; p < NUM_PORTS; p++) begin
-      err_hold |= i_cmpl_valid[p] && i_cmpl[p].res_err;
+      err_hold_any |= i_cmpl_valid[p] && i_cmpl[p].res_err;
     end
-    for (int e = 0; e < NUM_ERR; e++) begin
-      err_hold |= err[e].valid;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      err_hold[t] = err_hold_any;
+      for (int e = 0; e < NUM_ERR; e++) begin
+        err_hold[t] |= err[e].valid && (!err[e].tid_known || (err[e].tid == tid_t'(t))) &&
+            !ckstop[t];
+      end
     end
   end
 

@@ -1,3 +1,4 @@
++incdir+dv/tb
 dv/tb/wb_tb_pkg.sv
 dv/tb/tb_frontend.sv
 dv/tb/tb_cluster.sv

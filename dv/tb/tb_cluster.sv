@@ -53,6 +53,26 @@ module tb_cluster
     ptag_t prev;
   } harden_ev_t;
 
+  // error deposit hook for the directed rollback tests
+  typedef struct {
+    seq_t  seq;
+    areg_t arch;
+    ptag_t new_tag;
+    ptag_t prev_tag;
+  } dep_hist_t;
+
+  logic     [NUM_PORTS-1:0] base_cmpl_valid;
+  cmpl_t    [NUM_PORTS-1:0] base_cmpl;
+  bit                       dep_late_req;
+  tid_t                     dep_late_tid;
+  seq_t                     dep_late_seq;
+  bit                       dep_cluster_req;
+  int                       dep_tid;
+  vaddr_t                   dep_pc;
+  int                       dep_count;
+  dep_hist_t                dep_hist[NUM_THREADS][$];
+  ptag_t                    dep_cmap[NUM_THREADS][32];
+
   cmpl_ev_t pending[NUM_PORTS][$];
   wake_ev_t wakes[$];
   flight_t flight[NUM_THREADS][$];
@@ -72,8 +92,6 @@ module tb_cluster
   tid_t mul_tid;
   seq_t mul_seq;
   longint mul_cycle;
-
-  assign o_cluster_err = 1'b0;
 
   function automatic string pkt_str(int port, iss_pkt_t pkt);
     return $sformatf("port %0d t%0d seq %0d rob %0d pc %h cls %0d ctrl %h", port, pkt.tid,
@@ -137,8 +155,8 @@ module tb_cluster
     last_valid = '0;
     div_live = 1'b0;
     mul_live = 1'b0;
-    o_cmpl_valid <= '0;
-    o_cmpl <= '0;
+    base_cmpl_valid <= '0;
+    base_cmpl <= '0;
     o_vwake_valid <= '0;
     o_vwake_tag <= '0;
     o_br_valid <= 1'b0;
@@ -254,6 +272,7 @@ module tb_cluster
     ev.cmpl.exc = res.exc;
     ev.cmpl.cause = res.cause;
     ev.cmpl.tval = res.exc ? res.tval : '0;
+    ev.cmpl.res_err = dep_hit(pkt);
     ev.is_br = (pkt.cls == CL_BR);
     ev.br = '0;
     ev.br.tid = tid;
@@ -330,16 +349,16 @@ module tb_cluster
           if (pending[p][i].due <= cyc + 1 && (pick < 0 || pending[p][i].due < pending[p][pick].due))
             pick = i;
         if (pick >= 0) begin
-          o_cmpl_valid[p] <= 1'b1;
-          o_cmpl[p] <= pending[p][pick].cmpl;
+          base_cmpl_valid[p] <= 1'b1;
+          base_cmpl[p] <= pending[p][pick].cmpl;
           if (p == P_ALUBR) begin
             o_br_valid <= pending[p][pick].is_br;
             o_br <= pending[p][pick].br;
           end
           pending[p].delete(pick);
         end else begin
-          o_cmpl_valid[p] <= 1'b0;
-          o_cmpl[p] <= '0;
+          base_cmpl_valid[p] <= 1'b0;
+          base_cmpl[p] <= '0;
           if (p == P_ALUBR) begin
             o_br_valid <= 1'b0;
             o_br <= '0;
@@ -359,5 +378,71 @@ module tb_cluster
     end
     cyc++;
   end
+
+  // error deposit hook: a result error on the next executions of one pc, a
+  // late error report on a free port, a cluster error, and the rewind of the
+  // committed-map mirror when the engine rolls back
+  function automatic logic dep_hit(iss_pkt_t pkt);
+    if (dep_count > 0 && int'(pkt.tid) == dep_tid && pkt.pc == dep_pc) begin
+      dep_count--;
+      return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void dep_rewind(int t, seq_t x);
+    while (dep_hist[t].size() > 0 && !seq_older(dep_hist[t][$].seq, x)) begin
+      cmap[t][dep_hist[t][$].arch] = dep_hist[t][$].prev_tag;
+      dep_cmap[t][dep_hist[t][$].arch] = dep_hist[t][$].prev_tag;
+      ready_at[dep_hist[t][$].new_tag] = NEVER;
+      void'(dep_hist[t].pop_back());
+    end
+    for (int i = harden_q[t].size() - 1; i >= 0; i--)
+      if (!seq_older(harden_q[t][i].seq, x)) harden_q[t].delete(i);
+    for (int i = flight[t].size() - 1; i >= 0; i--)
+      if (!seq_older(flight[t][i].seq, x)) flight[t].delete(i);
+  endfunction
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dep_late_req <= 1'b0;
+      dep_cluster_req <= 1'b0;
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        dep_hist[t].delete();
+        for (int i = 0; i < 32; i++) dep_cmap[t][i] = ptag_t'(32 * t + i);
+      end
+    end else begin
+      dep_late_req <= 1'b0;
+      dep_cluster_req <= 1'b0;
+      for (int l = 0; l < RETIRE_W; l++) begin
+        if (i_rt_valid[l] && i_rt_lane[l].dst_valid && !i_rt_lane[l].dst_fp) begin
+          dep_hist[i_rt_tid].push_back('{seq: i_rt_lane[l].seq, arch: i_rt_lane[l].dst_arch,
+                                        new_tag: i_rt_lane[l].dst_tag,
+                                        prev_tag: dep_cmap[i_rt_tid][i_rt_lane[l].dst_arch]});
+          dep_cmap[i_rt_tid][i_rt_lane[l].dst_arch] = i_rt_lane[l].dst_tag;
+        end
+      end
+      for (int t = 0; t < NUM_THREADS; t++)
+        while (dep_hist[t].size() > 4 * SHADOW_DEPTH) void'(dep_hist[t].pop_front());
+    end
+  end
+
+  always_comb begin
+    int port;
+    o_cmpl_valid = base_cmpl_valid;
+    o_cmpl = base_cmpl;
+    port = -1;
+    for (int p = NUM_PORTS - 1; p >= 0; p--) if (!base_cmpl_valid[p]) port = p;
+    if (!base_cmpl_valid[P_MEM0]) port = P_MEM0;
+    if (dep_late_req && port >= 0) begin
+      o_cmpl_valid[port] = 1'b1;
+      o_cmpl[port] = '0;
+      o_cmpl[port].tid = dep_late_tid;
+      o_cmpl[port].seq = dep_late_seq;
+      o_cmpl[port].res_err = 1'b1;
+    end
+  end
+
+  assign o_cluster_err = dep_cluster_req;
 
 endmodule

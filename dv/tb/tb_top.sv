@@ -199,6 +199,8 @@ module tb_top;
     .i_pslverr (o_pslverr)
   );
 
+`include "tests_rollback_dir.svh"
+
   // scoreboard
   longint cyc;
   logic rst_prev;
@@ -310,7 +312,7 @@ module tb_top;
       for (int i = 0; i < NUM_THREADS; i++) begin
         if (o_kill[i].valid) begin
           env.kills++;
-          env.check(o_kill[i].reason inside {KR_MISPREDICT, KR_EXCEPTION, KR_INTERRUPT},
+          env.check(rb_expect || o_kill[i].reason inside {KR_MISPREDICT, KR_EXCEPTION, KR_INTERRUPT},
                     $sformatf("thread %0d kill reason %0d with no error or load in flight", i,
                               o_kill[i].reason));
           if (env.verbose)
@@ -368,7 +370,7 @@ module tb_top;
         t2_start[i_br.tid] = cyc;
       end
 
-      env.check(o_rt_rollback == '0 && o_rt_ckstop == '0,
+      env.check(rb_expect || (o_rt_rollback == '0 && o_rt_ckstop == '0),
                 $sformatf("rollback %b or check-stop %b with no error injected", o_rt_rollback,
                           o_rt_ckstop));
 
@@ -1150,6 +1152,10 @@ module tb_top;
       "cap_stress": test_cap_stress();
       "fp_illegal": test_fp_illegal();
       "starve_guard": test_starve_guard();
+      "rb_single": test_rb_single();
+      "rb_older": test_rb_older();
+      "rb_retry": test_rb_retry();
+      "rb_mcheck_walk": test_rb_mcheck_walk();
       default: env.fail($sformatf("unknown test %s", name));
     endcase
     end_test();
