@@ -486,6 +486,30 @@ of the cycle in which they are seen.
    * - ``err[n]`` (``err_rpt_t``)
      - units, ras and recover
      - Parity error found in an array this cycle.
+   * - ``harden_cur[t]``, ``harden_nxt[t]``, ``harden_hold[t]``
+     - commit, freelist
+     - H now, the last delay-line stage, and whether H holds this cycle.
+       Both values are flops, and the hold only selects between them.
+   * - ``rb_start[t]``, ``rb_seq[t]``
+     - recover, commit and freelist
+     - Start or extend a rollback of thread *t* to X, registered.
+   * - ``rb_done[t]``
+     - freelist, recover
+     - The walk of thread *t* has ended, one-cycle pulse.
+   * - ``ckstop_entry[t]``
+     - recover, freelist
+     - Thread *t* enters check-stop, one-cycle pulse with its kill.
+   * - ``err_act[t]`` (``err_act_t``)
+     - recover_err, recover and commit
+     - Classified error of thread *t*: rollback to ``seq``, flush at the
+       head with ``reason``, or machine check.
+   * - ``head_err[t]``, ``retry[t]``, ``escalate[t]``
+     - commit, replay_retry
+     - A result error in the head instruction, and the action of the retry
+       state for it.
+   * - ``refetch[t]``, ``refetch_pc``
+     - commit, recover
+     - The head PC of a retry or rebuild flush, one cycle after its kill.
 
 Relation to the reference documents
 -----------------------------------

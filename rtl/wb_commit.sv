@@ -85,93 +85,93 @@ module wb_commit
 
 
   // retire point, delay line, hardening point
-  seq_t       [NUM_THREADS-1:0]                   retire_seq_r;
-  seq_t       [NUM_THREADS-1:0]                   retire_seq_nxt;
-  seq_t       [NUM_THREADS-1:0][HARDEN_DELAY-1:0] delay_r;
-  seq_t       [NUM_THREADS-1:0]                   harden_r;
-  seq_t       [NUM_THREADS-1:0]                   harden_nxt;
-  logic       [NUM_THREADS-1:0]                   window_empty;
+  seq_t         [NUM_THREADS-1:0]                   retire_seq_r;
+  seq_t         [NUM_THREADS-1:0]                   retire_seq_nxt;
+  seq_t         [NUM_THREADS-1:0][HARDEN_DELAY-1:0] delay_r;
+  seq_t         [NUM_THREADS-1:0]                   harden_r;
+  seq_t         [NUM_THREADS-1:0]                   harden_nxt;
+  logic         [NUM_THREADS-1:0]                   window_empty;
 
   // head row decode
-  logic       [NUM_THREADS-1:0][    RETIRE_W-1:0] lane_live;
-  logic       [NUM_THREADS-1:0][    RETIRE_W-1:0] lane_clean;
-  logic       [NUM_THREADS-1:0]                   head_live;
-  logic       [NUM_THREADS-1:0][      LANE_W-1:0] first_lane;
-  rob_rd_t    [NUM_THREADS-1:0]                   first_uop;
-  logic       [NUM_THREADS-1:0]                   first_killed;
-  logic       [NUM_THREADS-1:0][    RETIRE_W-1:0] lane_mask;
+  logic         [NUM_THREADS-1:0][    RETIRE_W-1:0] lane_live;
+  logic         [NUM_THREADS-1:0][    RETIRE_W-1:0] lane_clean;
+  logic         [NUM_THREADS-1:0]                   head_live;
+  logic         [NUM_THREADS-1:0][      LANE_W-1:0] first_lane;
+  rob_rd_t      [NUM_THREADS-1:0]                   first_uop;
+  logic         [NUM_THREADS-1:0]                   first_killed;
+  logic         [NUM_THREADS-1:0][    RETIRE_W-1:0] lane_mask;
 
   // exceptions and interrupts at the head
-  logic       [NUM_THREADS-1:0]                   exc_take;
-  cause_t     [NUM_THREADS-1:0]                   exc_cause;
-  logic       [NUM_THREADS-1:0]                   irq_take;
-  logic       [NUM_THREADS-1:0]                   trap_ready;
-  logic                                           trap_any;
-  tid_t                                           trap_tid;
-  tid_t                                           trap_last_r;
-  logic       [NUM_THREADS-1:0]                   trap_next;
-  logic       [NUM_THREADS-1:0]                   trap_cand_r;
-  tid_t                                           trap_cand_tid_r;
-  logic       [NUM_THREADS-1:0]                   flush_hold_r;
-  kill_reason_e [NUM_THREADS-1:0]                 flush_reason;
+  logic         [NUM_THREADS-1:0]                   exc_take;
+  cause_t       [NUM_THREADS-1:0]                   exc_cause;
+  logic         [NUM_THREADS-1:0]                   irq_take;
+  logic         [NUM_THREADS-1:0]                   trap_ready;
+  logic                                             trap_any;
+  tid_t                                             trap_tid;
+  tid_t                                             trap_last_r;
+  logic         [NUM_THREADS-1:0]                   trap_next;
+  logic         [NUM_THREADS-1:0]                   trap_cand_r;
+  tid_t                                             trap_cand_tid_r;
+  logic         [NUM_THREADS-1:0]                   flush_hold_r;
+  kill_reason_e [NUM_THREADS-1:0]                   flush_reason;
 
   // result errors, parity and pending head flushes
-  logic       [NUM_THREADS-1:0]                   head_err;
-  logic       [NUM_THREADS-1:0]                   head_err_nr;
-  logic       [NUM_THREADS-1:0]                   head_par;
-  logic       [NUM_THREADS-1:0]                   head_par_nr;
-  logic       [NUM_THREADS-1:0]                   err_act;
-  logic       [NUM_THREADS-1:0]                   err_flush;
-  logic       [NUM_THREADS-1:0]                   rebuild_act;
-  logic       [NUM_THREADS-1:0]                   flush_pend_r;
-  kill_reason_e [NUM_THREADS-1:0]                 flush_pend_reason_r;
-  logic                                           pend_refetch_r;
-  err_rpt_t                                       err_r;
+  logic         [NUM_THREADS-1:0]                   head_err;
+  logic         [NUM_THREADS-1:0]                   head_err_nr;
+  logic         [NUM_THREADS-1:0]                   head_par;
+  logic         [NUM_THREADS-1:0]                   head_par_nr;
+  logic         [NUM_THREADS-1:0]                   err_act;
+  logic         [NUM_THREADS-1:0]                   err_flush;
+  logic         [NUM_THREADS-1:0]                   rebuild_act;
+  logic         [NUM_THREADS-1:0]                   flush_pend_r;
+  kill_reason_e [NUM_THREADS-1:0]                   flush_pend_reason_r;
+  logic                                             pend_refetch_r;
+  err_rpt_t                                         err_r;
 
   // window of retired groups
-  logic       [NUM_THREADS-1:0]                   win_full;
-  logic       [NUM_THREADS-1:0]                   win_empty;
-  vaddr_t     [NUM_THREADS-1:0]                   win_oldest_pc;
-  logic       [NUM_THREADS-1:0]                   win_found;
-  vaddr_t     [NUM_THREADS-1:0]                   win_found_pc;
-  fflags_t    [NUM_THREADS-1:0]                   win_found_fflags;
-  vaddr_t     [NUM_THREADS-1:0]                   last_pc_r;
-  vaddr_t     [NUM_THREADS-1:0]                   mcheck_pc;
-  seq_t       [NUM_THREADS-1:0]                   trim_seq;
+  logic         [NUM_THREADS-1:0]                   win_full;
+  logic         [NUM_THREADS-1:0]                   win_empty;
+  vaddr_t       [NUM_THREADS-1:0]                   win_oldest_pc;
+  logic         [NUM_THREADS-1:0]                   win_found;
+  vaddr_t       [NUM_THREADS-1:0]                   win_found_pc;
+  fflags_t      [NUM_THREADS-1:0]                   win_found_fflags;
+  vaddr_t       [NUM_THREADS-1:0]                   last_pc_r;
+  vaddr_t       [NUM_THREADS-1:0]                   mcheck_pc;
+  seq_t         [NUM_THREADS-1:0]                   trim_seq;
 
   // trap hand-off, one cycle after the request
-  logic                                           trap_pend_r;
-  tid_t                                           trap_tid_r;
-  seq_t                                           trap_seq_r;
-  trap_kind_e                                     trap_kind_r;
-  cause_t                                         trap_cause_r;
-  logic       [       XLEN-1:0]                   trap_tval_r;
-  logic       [     LANE_W-1:0]                   trap_lane_r;
+  logic                                             trap_pend_r;
+  tid_t                                             trap_tid_r;
+  seq_t                                             trap_seq_r;
+  trap_kind_e                                       trap_kind_r;
+  cause_t                                           trap_cause_r;
+  logic         [       XLEN-1:0]                   trap_tval_r;
+  logic         [     LANE_W-1:0]                   trap_lane_r;
 
   // retire select
-  logic       [NUM_THREADS-1:0]                   retire_ready;
-  logic       [NUM_THREADS-1:0]                   retire_thread;
-  tid_t                                           retire_tid;
-  tid_t                                           retire_last_r;
-  logic       [   RETIRE_W-1:0]                   retire_mask;
-  seq_t                                           retire_last_seq;
+  logic         [NUM_THREADS-1:0]                   retire_ready;
+  logic         [NUM_THREADS-1:0]                   retire_thread;
+  tid_t                                             retire_tid;
+  tid_t                                             retire_last_r;
+  logic         [   RETIRE_W-1:0]                   retire_mask;
+  seq_t                                             retire_last_seq;
 
   // committed fp flags
-  fflags_t    [NUM_THREADS-1:0]                   fflags_r;
-  fflags_t                                        fflags_retired;
+  fflags_t      [NUM_THREADS-1:0]                   fflags_r;
+  fflags_t                                          fflags_retired;
 
   // retire trace, pc joins a cycle later
-  logic       [   RETIRE_W-1:0]                   rt_valid_r;
-  tid_t                                           rt_tid_r;
-  rt_lane_t   [   RETIRE_W-1:0]                   rt_lane_r;
-  logic       [     LANE_W-1:0]                   rt_first_r;
-  rt_lane_t   [   RETIRE_W-1:0]                   rt_lane_nxt;
-  logic       [   RETIRE_W-1:0]                   rt_valid_nxt;
-  logic       [   RETIRE_W-1:0]                   rt_nonretry_r;
-  logic       [   RETIRE_W-1:0]                   rt_fflags_wr_r;
-  fflags_t                                        rt_fflags_before_r;
-  logic       [   RETIRE_W-1:0]                   rt_nonretry_nxt;
-  logic       [   RETIRE_W-1:0]                   rt_fflags_wr_nxt;
+  logic         [   RETIRE_W-1:0]                   rt_valid_r;
+  tid_t                                             rt_tid_r;
+  rt_lane_t     [   RETIRE_W-1:0]                   rt_lane_r;
+  logic         [     LANE_W-1:0]                   rt_first_r;
+  rt_lane_t     [   RETIRE_W-1:0]                   rt_lane_nxt;
+  logic         [   RETIRE_W-1:0]                   rt_valid_nxt;
+  logic         [   RETIRE_W-1:0]                   rt_nonretry_r;
+  logic         [   RETIRE_W-1:0]                   rt_fflags_wr_r;
+  fflags_t                                          rt_fflags_before_r;
+  logic         [   RETIRE_W-1:0]                   rt_nonretry_nxt;
+  logic         [   RETIRE_W-1:0]                   rt_fflags_wr_nxt;
 
   // head row lanes
   always_comb begin
@@ -620,8 +620,8 @@ module wb_commit
 
   always_ff @(posedge i_clk) begin
     if (o_retire_valid) begin
-      rt_tid_r   <= retire_tid;
-      rt_lane_r  <= rt_lane_nxt;
+      rt_tid_r <= retire_tid;
+      rt_lane_r <= rt_lane_nxt;
       rt_first_r <= first_lane[retire_tid];
       rt_nonretry_r <= rt_nonretry_nxt;
       rt_fflags_wr_r <= rt_fflags_wr_nxt;
@@ -644,7 +644,7 @@ module wb_commit
 
   // window of retired groups, one per thread
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_window
-    vaddr_t [RETIRE_W-1:0] push_pc;
+    vaddr_t  [RETIRE_W-1:0] push_pc;
     fflags_t [RETIRE_W-1:0] push_fflags;
 
     always_comb begin

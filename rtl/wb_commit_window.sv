@@ -5,14 +5,14 @@ module wb_commit_window
     input logic i_rst_n,
 
     // retire group of the previous cycle, lanes compacted
-    input logic                    i_push,
-    input seq_t                    i_push_seq,
-    input logic     [RETIRE_W-1:0] i_push_valid,
-    input vaddr_t   [RETIRE_W-1:0] i_push_pc,
-    input fflags_t                 i_push_fflags_before,
-    input fflags_t  [RETIRE_W-1:0] i_push_fflags,
-    input logic     [RETIRE_W-1:0] i_push_fflags_wr,
-    input logic     [RETIRE_W-1:0] i_push_nonretry,
+    input logic                   i_push,
+    input seq_t                   i_push_seq,
+    input logic    [RETIRE_W-1:0] i_push_valid,
+    input vaddr_t  [RETIRE_W-1:0] i_push_pc,
+    input fflags_t                i_push_fflags_before,
+    input fflags_t [RETIRE_W-1:0] i_push_fflags,
+    input logic    [RETIRE_W-1:0] i_push_fflags_wr,
+    input logic    [RETIRE_W-1:0] i_push_nonretry,
 
     input seq_t i_harden,
 
@@ -40,22 +40,22 @@ module wb_commit_window
 
   localparam int CNT_W = WIN_W + 1;
 
-  logic   [WIN_GROUPS-1:0]                    live_r;
-  logic   [WIN_GROUPS-1:0]                    live_nxt;
-  group_t [WIN_GROUPS-1:0]                    group_r;
-  vaddr_t [WIN_GROUPS-1:0][RETIRE_W-1:0]      pc_r;
-  logic   [     WIN_W-1:0]                    head_r;
-  logic   [     WIN_W-1:0]                    tail_r;
-  logic   [     WIN_W-1:0]                    head_nxt;
-  logic   [     WIN_W-1:0]                    tail_nxt;
-  logic   [     CNT_W-1:0]                    count_r;
-  logic   [     CNT_W-1:0]                    count_nxt;
-  logic   [WIN_GROUPS-1:0]                    hardened;
-  logic   [WIN_GROUPS-1:0][  RETIRE_W-1:0]    lane_kept;
-  logic   [WIN_GROUPS-1:0]                    group_dropped;
-  logic   [     CNT_W-1:0]                    hardened_cnt;
-  logic   [     CNT_W-1:0]                    dropped_cnt;
-  group_t                                     push_group;
+  logic   [WIN_GROUPS-1:0]               live_r;
+  logic   [WIN_GROUPS-1:0]               live_nxt;
+  group_t [WIN_GROUPS-1:0]               group_r;
+  vaddr_t [WIN_GROUPS-1:0][RETIRE_W-1:0] pc_r;
+  logic   [     WIN_W-1:0]               head_r;
+  logic   [     WIN_W-1:0]               tail_r;
+  logic   [     WIN_W-1:0]               head_nxt;
+  logic   [     WIN_W-1:0]               tail_nxt;
+  logic   [     CNT_W-1:0]               count_r;
+  logic   [     CNT_W-1:0]               count_nxt;
+  logic   [WIN_GROUPS-1:0]               hardened;
+  logic   [WIN_GROUPS-1:0][RETIRE_W-1:0] lane_kept;
+  logic   [WIN_GROUPS-1:0]               group_dropped;
+  logic   [     CNT_W-1:0]               hardened_cnt;
+  logic   [     CNT_W-1:0]               dropped_cnt;
+  group_t                                push_group;
 
   function automatic seq_t last_seq(seq_t first, logic [RETIRE_W-1:0] valid);
     seq_t seq;
@@ -87,8 +87,8 @@ module wb_commit_window
 
   // oldest group with a lane at or after X
   always_comb begin
-    logic   [WIN_W-1:0] idx;
-    logic               seen;
+    logic [WIN_W-1:0] idx;
+    logic             seen;
     o_found = 1'b0;
     o_found_pc = '0;
     o_found_fflags = '0;

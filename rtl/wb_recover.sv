@@ -39,17 +39,17 @@ module wb_recover
     input seq_t     [NUM_THREADS-1:0] i_harden_cur,
 
     // post-retire rollback
-    output logic   [NUM_THREADS-1:0] o_rb_start,
-    output seq_t   [NUM_THREADS-1:0] o_rb_seq,
-    output logic   [NUM_THREADS-1:0] o_rb_hold,
-    input  vaddr_t [NUM_THREADS-1:0] i_rb_pc,
-    input  logic   [NUM_THREADS-1:0] i_rb_nonretry,
-    input  logic   [NUM_THREADS-1:0] i_rb_done,
-    output logic   [NUM_THREADS-1:0] o_ckstop_entry,
-    output logic   [NUM_THREADS-1:0] o_ckstop,
-    output logic   [NUM_THREADS-1:0] o_mcheck_kill,
-    output err_rpt_t                 o_err,
-    output logic   [NUM_THREADS-1:0] o_evt_rollback,
+    output logic     [NUM_THREADS-1:0] o_rb_start,
+    output seq_t     [NUM_THREADS-1:0] o_rb_seq,
+    output logic     [NUM_THREADS-1:0] o_rb_hold,
+    input  vaddr_t   [NUM_THREADS-1:0] i_rb_pc,
+    input  logic     [NUM_THREADS-1:0] i_rb_nonretry,
+    input  logic     [NUM_THREADS-1:0] i_rb_done,
+    output logic     [NUM_THREADS-1:0] o_ckstop_entry,
+    output logic     [NUM_THREADS-1:0] o_ckstop,
+    output logic     [NUM_THREADS-1:0] o_mcheck_kill,
+    output err_rpt_t                   o_err,
+    output logic     [NUM_THREADS-1:0] o_evt_rollback,
 
     // kill bundles
     output ikill_t [NUM_THREADS-1:0] o_kill,
@@ -166,16 +166,16 @@ module wb_recover
     for (int t = 0; t < NUM_THREADS; t++) begin
       rb_req[t] = i_err_act[t].rollback || i_esc_req[t];
       rb_req_seq[t] = i_err_act[t].seq;
-      if (i_esc_req[t] && (!i_err_act[t].rollback || seq_older(i_esc_seq[t], i_err_act[t].seq)))
-      begin
+      if (i_esc_req[t] && (!i_err_act[t].rollback || seq_older(
+              i_esc_seq[t], i_err_act[t].seq
+          ))) begin
         rb_req_seq[t] = i_esc_seq[t];
       end
       mc_req[t] = i_err_act[t].mcheck || i_mcheck_req[t] || nr_hit_r[t];
       mc_accept[t] = mc_req[t] && !ckstop_r[t];
       rb_accept[t] = rb_req[t] && !mc_req[t] && !ckstop_r[t] &&
           (!rb_act_r[t] || seq_older(rb_req_seq[t], rb_seq_r[t]));
-      rb_finish[t] = rb_act_r[t] && i_rb_done[t] && !rb_start_r[t] && !rb_accept[t] &&
-          !mc_req[t];
+      rb_finish[t] = rb_act_r[t] && i_rb_done[t] && !rb_start_r[t] && !rb_accept[t] && !mc_req[t];
       refetch_take[t] = i_refetch[t] && !rb_accept[t] && !mc_req[t] && !rb_act_r[t];
     end
   end
@@ -285,8 +285,7 @@ module wb_recover
           kill_ext_r[t].pc <= ev_win[t].pc;
         end
         ckpt_copy_r[t] <= ev_accept[t] && (ev_win[t].kind == RK_CKPT_COPY);
-        copy_commit_r[t] <= (ev_accept[t] && (ev_win[t].kind == RK_COMMIT_COPY)) ||
-            rb_finish[t];
+        copy_commit_r[t] <= (ev_accept[t] && (ev_win[t].kind == RK_COMMIT_COPY)) || rb_finish[t];
         release_r[t] <= (ev_accept[t] && (ev_win[t].kind == RK_COMMIT_COPY)) || rb_accept[t] ||
             mc_accept[t];
         // a checkpoint being freed now is never named again, since its id
@@ -323,21 +322,21 @@ module wb_recover
   // rollback and check-stop state
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rb_act_r <= '0;
-      rb_seq_r <= '0;
+      rb_act_r   <= '0;
+      rb_seq_r   <= '0;
       rb_start_r <= '0;
-      rb_fin_r <= '0;
-      rb_new_r <= '0;
-      ckstop_r <= '0;
-      mc_kill_r <= '0;
-      nr_hit_r <= '0;
+      rb_fin_r   <= '0;
+      rb_new_r   <= '0;
+      ckstop_r   <= '0;
+      mc_kill_r  <= '0;
+      nr_hit_r   <= '0;
     end else begin
       for (int t = 0; t < NUM_THREADS; t++) begin
         rb_start_r[t] <= rb_accept[t];
-        rb_new_r[t] <= rb_accept[t] && !rb_act_r[t];
-        rb_fin_r[t] <= rb_finish[t];
-        mc_kill_r[t] <= mc_accept[t];
-        nr_hit_r[t] <= rb_start_r[t] && i_rb_nonretry[t] && !mc_accept[t];
+        rb_new_r[t]   <= rb_accept[t] && !rb_act_r[t];
+        rb_fin_r[t]   <= rb_finish[t];
+        mc_kill_r[t]  <= mc_accept[t];
+        nr_hit_r[t]   <= rb_start_r[t] && i_rb_nonretry[t] && !mc_accept[t];
         if (mc_accept[t]) begin
           ckstop_r[t] <= 1'b1;
           rb_act_r[t] <= 1'b0;

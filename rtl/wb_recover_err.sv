@@ -27,22 +27,22 @@ module wb_recover_err
   localparam int PORT_W = $clog2(NUM_PORTS);
 
   // reports of the last cycle
-  logic     [   NUM_PORTS-1:0]                  rpt_valid_r;
-  tid_t     [   NUM_PORTS-1:0]                  rpt_tid_r;
-  seq_t     [   NUM_PORTS-1:0]                  rpt_seq_r;
-  logic                                         cluster_r;
-  err_rpt_t [NUM_UNIT_ERR-1:0]                  unit_r;
+  logic     [   NUM_PORTS-1:0]                rpt_valid_r;
+  tid_t     [   NUM_PORTS-1:0]                rpt_tid_r;
+  seq_t     [   NUM_PORTS-1:0]                rpt_seq_r;
+  logic                                       cluster_r;
+  err_rpt_t [NUM_UNIT_ERR-1:0]                unit_r;
 
   // classification
-  logic     [ NUM_THREADS-1:0][  NUM_PORTS-1:0] late;
-  logic     [ NUM_THREADS-1:0][  NUM_PORTS-1:0] unknown;
-  logic     [ NUM_THREADS-1:0]                  win_open;
-  logic     [ NUM_THREADS-1:0]                  late_any;
-  seq_t     [ NUM_THREADS-1:0]                  late_seq;
-  logic     [ NUM_THREADS-1:0]                  all_rollback;
-  logic     [ NUM_THREADS-1:0]                  rebuild;
-  logic     [ NUM_THREADS-1:0]                  mcheck;
-  err_rpt_t                                     err_nxt;
+  logic     [ NUM_THREADS-1:0][NUM_PORTS-1:0] late;
+  logic     [ NUM_THREADS-1:0][NUM_PORTS-1:0] unknown;
+  logic     [ NUM_THREADS-1:0]                win_open;
+  logic     [ NUM_THREADS-1:0]                late_any;
+  seq_t     [ NUM_THREADS-1:0]                late_seq;
+  logic     [ NUM_THREADS-1:0]                all_rollback;
+  logic     [ NUM_THREADS-1:0]                rebuild;
+  logic     [ NUM_THREADS-1:0]                mcheck;
+  err_rpt_t                                   err_nxt;
 
   // a report covered by a kill of its own cycle is dropped
   always_ff @(posedge i_clk) begin
@@ -152,7 +152,7 @@ module wb_recover_err
     end
     if (!err_nxt.valid && cluster_r) begin
       err_nxt.valid = 1'b1;
-      err_nxt.src = ES_CLUSTER;
+      err_nxt.src   = ES_CLUSTER;
     end
   end
 
@@ -172,9 +172,11 @@ module wb_recover_err
     ));
 
     a_rollback_in_window :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        o_act[t].rollback |-> seq_older(i_harden[t], o_act[t].seq) &&
-        !seq_older(i_retire_seq[t], o_act[t].seq));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_act[t].rollback |-> seq_older(
+        i_harden[t], o_act[t].seq
+    ) && !seq_older(
+        i_retire_seq[t], o_act[t].seq
+    ));
   end
 `endif
 

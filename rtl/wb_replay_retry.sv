@@ -5,12 +5,12 @@ module wb_replay_retry
     input logic i_rst_n,
 
     // result error in the head instruction
-    input logic [NUM_THREADS-1:0] i_head_err,
-    input logic [NUM_THREADS-1:0] i_head_err_nonretry,
-    input logic [NUM_THREADS-1:0] i_head_err_taken,
-    input logic [NUM_THREADS-1:0] i_refetch,
-    input vaddr_t                 i_refetch_pc,
-    input logic [NUM_THREADS-1:0] i_ckstop,
+    input logic   [NUM_THREADS-1:0] i_head_err,
+    input logic   [NUM_THREADS-1:0] i_head_err_nonretry,
+    input logic   [NUM_THREADS-1:0] i_head_err_taken,
+    input logic   [NUM_THREADS-1:0] i_refetch,
+    input vaddr_t                   i_refetch_pc,
+    input logic   [NUM_THREADS-1:0] i_ckstop,
 
     // retire trace
     input logic     [RETIRE_W-1:0] i_rt_valid,

@@ -31,6 +31,10 @@ module wb_rob
     input lsu_fill_t                 i_fill,
     /* verilator lint_on UNUSEDSIGNAL */
 
+    // an MMIO load report makes its entry non-retryable
+    input logic     [NUM_MEM_PORTS-1:0] i_lsu_rpt_valid,
+    input lsu_rpt_t [NUM_MEM_PORTS-1:0] i_lsu_rpt,
+
     // head rows and retire
     output logic     [NUM_THREADS-1:0]               o_head_valid,
     output rob_row_t [NUM_THREADS-1:0]               o_head_row,
@@ -309,6 +313,27 @@ module wb_rob
     end
   end
 
+  // mmio reports, one decoder per port
+  logic [RENAME_W-1:0] mmio_r[ROB_ROWS];
+  logic [RENAME_W-1:0] mmio_nxt[ROB_ROWS];
+  logic [NUM_MEM_PORTS-1:0][ROB_ENTRIES-1:0] mmio_hit;
+
+  always_comb begin
+    for (int m = 0; m < NUM_MEM_PORTS; m++) begin
+      rob_row_t row;
+      logic     acc;
+      row = i_lsu_rpt[m].rob[ROB_IDX_W-1:LANE_W];
+      acc = i_lsu_rpt_valid[m] && i_lsu_rpt[m].mmio && (32'(row) < ROB_ROWS)
+          && live_r[row][i_lsu_rpt[m].rob[LANE_W-1:0]]
+          && (row_tid_r[row] == i_lsu_rpt[m].tid)
+          && (row_cnt_r[row] == i_lsu_rpt[m].seq[SEQ_W-1:LANE_W])
+          && (i_lsu_rpt[m].rob[LANE_W-1:0] == i_lsu_rpt[m].seq[LANE_W-1:0])
+          && !kill_hit(i_kill, i_lsu_rpt[m].tid, i_lsu_rpt[m].seq);
+      mmio_hit[m] = '0;
+      mmio_hit[m][i_lsu_rpt[m].rob] = acc;
+    end
+  end
+
   // oldest reported exception, its cause and trap value
   // a decode exception enters the exception register at its row write
   logic   dec_exc_valid;
@@ -403,6 +428,7 @@ module wb_rob
           sta_nxt[r][l] = i_wr[l].done;
           std_nxt[r][l] = i_wr[l].done;
           res_err_nxt[r][l] = 1'b0;
+          mmio_nxt[r][l] = 1'b0;
           fflags_nxt[r][l] = '0;
           fflags_wr_nxt[r][l] = 1'b0;
         end else begin
@@ -412,6 +438,10 @@ module wb_rob
           sta_nxt[r][l] = sta_r[r][l] || ((hit & (rpt_whole | rpt_sta)) != '0);
           std_nxt[r][l] = std_r[r][l] || ((hit & (rpt_whole | rpt_std)) != '0);
           res_err_nxt[r][l] = res_err_r[r][l] || ((hit & rpt_err) != '0);
+          mmio_nxt[r][l] = mmio_r[r][l];
+          for (int m = 0; m < NUM_MEM_PORTS; m++) begin
+            mmio_nxt[r][l] |= mmio_hit[m][r*RENAME_W+l];
+          end
           fflags_nxt[r][l] = ((hit & FFLAGS_RPT) != '0) ? ff : fflags_r[r][l];
           fflags_wr_nxt[r][l] = ((hit & FFLAGS_RPT) != '0) ? ff_wr : fflags_wr_r[r][l];
         end
@@ -502,6 +532,7 @@ module wb_rob
       sta_r[r] <= sta_nxt[r];
       std_r[r] <= std_nxt[r];
       res_err_r[r] <= res_err_nxt[r];
+      mmio_r[r] <= mmio_nxt[r];
       fflags_r[r] <= fflags_nxt[r];
       fflags_wr_r[r] <= fflags_wr_nxt[r];
     end
@@ -559,7 +590,7 @@ module wb_rob
         head_rd[t][l].seq = {head_cnt[t], LANE_W'(l)};
         head_rd[t][l].inst_end = pay_r[row][l].inst_end;
         head_rd[t][l].cls = pay_r[row][l].cls;
-        head_rd[t][l].nonretry = pay_r[row][l].nonretry;
+        head_rd[t][l].nonretry = pay_r[row][l].nonretry || mmio_r[row][l];
         head_rd[t][l].done = sta_r[row][l] && std_r[row][l];
         head_rd[t][l].exc = pay_r[row][l].exc || held;
         head_rd[t][l].cause = held ? exc_hold_cause[t] : pay_r[row][l].cause;

@@ -42,7 +42,7 @@ SystemVerilog for one 2.6 ns clock on ASAP7.
 | APB4 registers, caps, syndrome log | built |
 | Memory and FP schedulers | not built |
 | Load-hit speculation, replay | not built |
-| Post-retire rollback, retry, check-stop, machine check | not built |
+| Post-retire rollback, retry, check-stop, machine check | built, without single-step retry; the walk needs the free list's walk buffer |
 
 ## Builds
 
@@ -82,7 +82,8 @@ Verilator 5.052, slang, Yosys with `read_slang` and rumur are needed.
 | T1, one-thread build | 3.4 retired per cycle | 4.000 | `make test` (`t1_one`, one-thread build) |
 | T2, mispredict with a checkpoint | 2 cycles | 2 cycles for all 70 mispredicts, including after a wrong path at the cap and one that used up the free registers | `make test` (`t2_latency`) |
 | Interrupt latency in a dense ALU loop | bounded | at most 14 cycles | `make test` (`irq_loop`) |
-| T3, T4 | see the requirements | not measured, rollback and the bit-flip campaign are not built | none |
+| T3 | 20 cycles | 15 cycles, the other thread retiring 148 micro-ops meanwhile, measured with the free list's walk buffer of the rollback branch; 4 cycles without it, where no walk runs | `make test` (`rb_single`) |
+| T4 | see the requirements | not measured, the bit-flip campaign is not built | none |
 
 Synthesis figures are in `doc/physical.rst`.
 
@@ -92,8 +93,10 @@ Synthesis figures are in `doc/physical.rst`.
 | --- | --- |
 | Memory scheduler, FP scheduler and replay (`wb_iq_mem`, `wb_iq_fp`, `wb_replay`) | Not built. Issue ports 4 to 7 drive idle values, `o_iss_cancel` is 0, the LSU reports and the ordering-violation report are not used, and a micro-op bound for these schedulers is never taken. |
 | Load-hit speculation | Not built. The poison vectors exist in the ready table and the integer queues but are never set. |
-| Post-retire rollback, result-error retry, map rebuild, check-stop and machine check | Not built. `o_rt_rollback` and `o_rt_ckstop` are 0. A parity error is logged in `SYND` and counted, and freezes hardening, but nothing else reacts. A head micro-op with a result or entry parity error blocks its thread. |
-| T3 and T4 | Not measured, because rollback and the bit-flip campaign are not built. |
+| Post-retire rollback with this free list | The free list here has no walk buffer, so a rollback restores no committed-map entry and its done pulse follows the start (a marked block in `wb_top`). `rb_single`, `rb_older` and `rb_mcheck_walk` fail for that reason and are listed in `dv/tests/known_failures.txt`. |
+| Check-stop during a walk | With the free list's walk buffer, `rb_mcheck_walk` trips the free list's ownership assertion (design review row 30). |
+| Retry without single-step, ordering violations | A retried micro-op is refetched but not issued alone, `i_lsu_ordv` is not handled, and a checkpoint parity error rebuilds from the committed map instead of falling back to the walk. |
+| T4 | Not measured, because the bit-flip campaign is not built. |
 | Design-review rows 2, 5 (poison part), 8 to 11, 13 (error part) and 14 to 23 | Their rules are in the specification, but the units or tests that cover them are not built yet. |
 | Reduced build over 40,000 cells | 223,696 cells against the limit of 40,000 (`make synth`). The ready table's poison vectors, the 4-lane write and payload muxes of the integer queues, the reorder buffer's flop PC array and the shadow queues are too large. Layout (`make pnr`) therefore stops after synthesis. |
 | Setup timing | Worst slack at the slow corner before placement is -556 ps in the reduced build and -1,057 ps in the full build (`make synth`). The failing chains are the retire room loop through the shadow-queue pop and the execute-at-head select, see `doc/physical.rst`. |
