@@ -317,6 +317,7 @@ module wb_rob
   logic [RENAME_W-1:0] mmio_r[ROB_ROWS];
   logic [RENAME_W-1:0] mmio_nxt[ROB_ROWS];
   logic [NUM_MEM_PORTS-1:0][ROB_ENTRIES-1:0] mmio_hit;
+  logic [ROB_ENTRIES-1:0] mmio_set;
 
   always_comb begin
     for (int m = 0; m < NUM_MEM_PORTS; m++) begin
@@ -331,6 +332,10 @@ module wb_rob
           && !kill_hit(i_kill, i_lsu_rpt[m].tid, i_lsu_rpt[m].seq);
       mmio_hit[m] = '0;
       mmio_hit[m][i_lsu_rpt[m].rob] = acc;
+    end
+    mmio_set = '0;
+    for (int m = 0; m < NUM_MEM_PORTS; m++) begin
+      mmio_set |= mmio_hit[m];
     end
   end
 
@@ -438,10 +443,7 @@ module wb_rob
           sta_nxt[r][l] = sta_r[r][l] || ((hit & (rpt_whole | rpt_sta)) != '0);
           std_nxt[r][l] = std_r[r][l] || ((hit & (rpt_whole | rpt_std)) != '0);
           res_err_nxt[r][l] = res_err_r[r][l] || ((hit & rpt_err) != '0);
-          mmio_nxt[r][l] = mmio_r[r][l];
-          for (int m = 0; m < NUM_MEM_PORTS; m++) begin
-            mmio_nxt[r][l] |= mmio_hit[m][r*RENAME_W+l];
-          end
+          mmio_nxt[r][l] = mmio_r[r][l] || mmio_set[r*RENAME_W+l];
           fflags_nxt[r][l] = ((hit & FFLAGS_RPT) != '0) ? ff : fflags_r[r][l];
           fflags_wr_nxt[r][l] = ((hit & FFLAGS_RPT) != '0) ? ff_wr : fflags_wr_r[r][l];
         end
