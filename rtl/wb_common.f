@@ -27,7 +27,10 @@ rtl/wb_iq_mem.sv
 rtl/wb_replay.sv
 rtl/wb_iq_fp_write.sv
 rtl/wb_iq_fp.sv
+rtl/wb_commit_window.sv
 rtl/wb_commit.sv
+rtl/wb_recover_err.sv
 rtl/wb_recover.sv
+rtl/wb_replay_retry.sv
 rtl/wb_ras.sv
 rtl/wb_top.sv
