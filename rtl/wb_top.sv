@@ -468,10 +468,14 @@ module wb_top
     wake[W_ALUBR] = int_wake[1];
     wake[W_ALU1] = int_wake[2];
     wake[W_ALUMD] = int_wake[3];
+    wake[W_MEM0] = mem_wake[0];
+    wake[W_MEM1] = mem_wake[1];
     wake[W_DIV].valid = i_vwake_valid[0];
     wake[W_DIV].tag = i_vwake_tag[0];
     wake[W_FILL].valid = i_lsu_fill_valid && i_lsu_fill.dst_valid;
     wake[W_FILL].tag = i_lsu_fill.dst;
+    wake[W_FP0] = fp_wake[0];
+    wake[W_FP1] = fp_wake[1];
     wake[W_FDIV].valid = FP_EN && i_vwake_valid[1];
     wake[W_FDIV].tag = i_vwake_tag[1];
   end
