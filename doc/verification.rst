@@ -82,7 +82,8 @@ the reference model does not expect.
        done), latches its released bit in the first cycle that H covers it,
        oldest first, and checks that it retired at least 13 cycles earlier.
        Kills drop unreleased stores in their own cycle and never touch a
-       released one. Released stores reach memory in retire order, one every
+       released one. An executed load or store that retire passes without
+       retiring it fails, because it was issued after its kill. Released stores reach memory in retire order, one every
        cycle or two, and the memory is compared with the reference model's
        at the end of the memory tests.
    * - Trap unit

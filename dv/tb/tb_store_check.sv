@@ -48,6 +48,23 @@ module tb_store_check
         env.mem.stq[i].order = env.mem.retire_order[tid]++;
       end
     end
+    // an executed store that retire has passed was issued after its kill
+    for (int i = env.mem.stq.size() - 1; i >= 0; i--) begin
+      if (env.mem.stq[i].tid == tid && !env.mem.stq[i].retired &&
+          seq_older(env.mem.stq[i].seq, seq)) begin
+        env.fail($sformatf("thread %0d store seq %0d executed but retire passed it at seq %0d",
+                           tid, env.mem.stq[i].seq, seq));
+        env.mem.stq.delete(i);
+      end
+    end
+    for (int i = env.mem.ldq.size() - 1; i >= 0; i--) begin
+      if (env.mem.ldq[i].tid == tid && seq_older(env.mem.ldq[i].seq, seq)) begin
+        env.fail($sformatf("thread %0d load seq %0d executed but retire passed it at seq %0d", tid,
+                           env.mem.ldq[i].seq, seq));
+        env.mem.ldq.delete(i);
+      end
+    end
+
     k = {tid, seq};
     if (env.mem.mmio_state.exists(k)) begin
       env.check(env.mem.mmio_performs.exists(k) && env.mem.mmio_performs[k] == 1,
