@@ -63,14 +63,19 @@ Findings against the plan
        broadcasts of the D1 and D2 cycles reach the micro-ops in those
        stages.
      - wakeup part: ``b2b_dep`` and ``tb_rat`` D1 bypass case; poison
-       part not yet covered, load-hit speculation is not built
+       part: ``tb_rat`` ``poison_d1`` case and random sequences,
+       ``tb_iq_int`` ``poison_cancel``, ``poison_backoff`` and
+       ``random_traffic`` (D2 writes under hit reports and poison
+       broadcasts); the top-level poison path waits for the memory
+       scheduler and replay unit
    * - 6
      - A wakeup broadcast while its consumer is written into the scheduler
        in D2 is lost, and the consumer never issues.
      - high
      - D2 applies the cycle's wakeups to the entries it writes.
      - ``b2b_dep`` with 1-cycle, multiply and divide producers and the
-       cycle watchdog
+       cycle watchdog; ``tb_iq_int``, whose reference checks every D2 write
+       against the wakeups of its cycle
    * - 7
      - A thread that keeps retiring never empties its window, so a pending
        interrupt is never taken.
@@ -279,3 +284,21 @@ Findings during integration
      - The row write carries the trap value of the oldest decode exception
        in the row into the reorder buffer's exception register.
      - ``rand_mix`` (reduced build, seed 6)
+   * - 27
+     - A micro-op cancelled twice was to ignore speculative wakeups and wait
+       for a non-speculative one. A load that hits sends only its
+       speculative wakeup, so such a consumer would never wake.
+     - high
+     - A micro-op cancelled twice takes the speculative wakeup but does not
+       request while any of its source poisons is set. The hit reports clear
+       the poison, and it issues with no speculation left.
+     - ``tb_iq_int`` ``poison_backoff``
+   * - 28
+     - A scheduler source woken in the cycle in which the wakeup's own
+       poison was killed was set ready, so the consumer could issue on a
+       cancelled load.
+     - high
+     - A wakeup whose poison meets the cycle's ``poison_kill`` leaves the
+       source not ready, both in the entries and in the D2 write, as the
+       ready table already did.
+     - ``tb_iq_int`` ``poison_cancel``; ``tb_rat`` ``poison_d1``

@@ -115,7 +115,9 @@ cycle, because the engine decides on what is presented in each cycle.
        trap value, sign-extended.
    * - ``src[3]``
      - 3 x 7
-     - Sources, each ``{valid, fp, idx}``.
+     - Sources, each ``{valid, fp, idx}``. An integer register may be named
+       only in ``src[0]`` and ``src[1]``. ``src[2]`` is an FP source or
+       invalid.
    * - ``dst``
      - 7
      - Destination ``{valid, fp, idx}``. An integer destination of ``x0`` is
@@ -324,6 +326,11 @@ micro-op woken speculatively by it executes. A dependent issued in the
 report cycle is cancelled with ``o_iss_cancel`` in the next cycle.
 Because the cluster drops a cancelled packet's completion and branch
 resolution, no branch resolves on a cancelled source.
+
+The integer ports cancel a packet whose source poison meets the poison
+kill of its issue cycle. A micro-op cancelled twice issues only once the
+loads it depends on have reported a hit, so a replayed micro-op cannot be
+cancelled a third time.
 
 An MMIO report marks the load non-retryable. A load that misses must not be
 reported complete on its port.

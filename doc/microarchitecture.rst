@@ -132,8 +132,106 @@ wakeup report wakes its dependents. While a divide is in flight its port
 selects nothing, and the port is freed early when a kill covers the divide,
 because the cluster never reports killed work.
 
-A micro-op flagged execute-at-head is ready only while its sequence number
-is its thread's head sequence number and the thread's window is empty.
+A micro-op flagged execute-at-head may be selected only in the cycle after
+one in which its sequence number was its thread's head sequence number and
+the thread's window was empty. Each entry registers this match, so the head
+sequence number never reaches the select. The registered match cannot go
+stale, because the head does not move past a micro-op that has not issued,
+and a kill of the head removes the entry in the same cycle.
+
+Ready table
+-----------
+
+The ready table in ``wb_rat`` holds one ready bit per physical register and,
+in builds with load-hit speculation, one poison vector per register. Each
+wakeup slot and each allocation lane drives one decoder that all registers
+share. The wakeup decoders form a set vector and the allocation decoders a
+clear vector, and each register takes its next state from its own bits of
+the two vectors. An allocation wins over a wakeup of the same register.
+
+A wakeup replaces the register's poison with the poison of its slot. Only
+the slots in ``WAKE_POISON_EN`` (``wb_pkg``) carry poison. These are the
+integer, memory and FP pipes. The divide reports and the fill carry none. In
+every cycle each register drops the bits of ``poison_clear``. When its held
+or incoming poison meets ``poison_kill`` it loses its ready bit and its
+poison.
+
+Integer registers have read ports only for the first ``INT_SRC_MAX`` (2)
+sources of each lane, because no micro-op names an integer register as its
+third source. FP registers are read for all three. Each read compares its
+tag with the wakeup slots of the same cycle and applies that cycle's
+``poison_clear`` and ``poison_kill`` to the value it returns, so a micro-op
+in D1 sees the wakeups, hit reports and poison broadcasts of its cycle.
+Without load-hit speculation the poison vectors are not built and every
+returned poison is zero.
+
+Integer queues
+--------------
+
+Each integer queue has ``IQ_INT_DEPTH`` entries in ``IQ_INT_BANKS`` (4)
+banks of equal size, and every entry has one write port, driven by its bank.
+In D2 the *n*-th writing lane of a group goes to bank (pointer + *n*) mod 4,
+and the pointer advances by the number of writing lanes. The bank writes its
+lowest free entry through the entry's row clock gate.
+
+Because writes rotate over the banks, the next *n* writes fit while
+*n* <= 4 *f*\ (*b*) + ((*b* - pointer) mod 4) for every bank *b*, where
+*f*\ (*b*) is the number of free entries of bank *b*. The queue reports the
+smallest of these bounds as its free count. A bank that fills ahead of the
+others therefore lowers the count below the number of free entries.
+
+.. list-table:: Integer queue entry
+   :header-rows: 1
+   :widths: 24 18 58
+
+   * - Field
+     - Written
+     - Use
+   * - ``valid``
+     - every cycle
+     - Entry holds a micro-op.
+   * - ``tid``, ``seq``, ``cls``, ``src[2]``, ``dst``, ``fast``,
+       ``at_head``
+     - D2
+     - Kill compare, port request, wakeup compare and the select-cycle
+       wakeup. Kept with the entry because the select cycle reads them.
+   * - ``rob``, ``ctrl``, ``imm``, ``pc``, valid bits, ``parity``
+     - D2
+     - Payload, read through the grant of the previous cycle only.
+   * - ``ready[2]``, ``poison[2]``
+     - every cycle
+     - Source state, set by wakeups and by the write, poison cleared by
+       ``poison_clear``, both cleared by ``poison_kill``.
+   * - ``head_hit``
+     - every cycle
+     - Registered execute-at-head match.
+   * - ``held``
+     - every cycle
+     - Selected with poison, not yet issued clean or cancelled.
+   * - ``cancels``
+     - every cycle
+     - Cancels of this micro-op, saturating at 2.
+
+Integer micro-ops read at most two registers, so the queues hold two source
+tags and issue ``src_valid[2]`` as zero. Parity covers the issue packet and
+the two flags, and is checked on the word read in the cycle after select.
+
+A selected micro-op broadcasts the union of its source poisons. A multiply
+broadcasts that union as it stood at select, less the bits cleared since.
+A micro-op whose poison is clean after the cycle's ``poison_clear`` frees its
+entry at select. One selected with poison is held. The entry stays valid and
+does not request while the micro-op moves through the payload and packet
+stages. When a bit of its poison meets ``poison_kill`` in the select or
+payload cycle, the micro-op stops there. In the issue cycle it still
+issues, and ``o_iss_cancel`` follows in the next cycle. In each case the
+source with the killed bit loses its ready bit and the entry waits for a new
+wakeup. A held micro-op frees its entry in the cycle its poison clears, or
+in its issue cycle when no kill meets it there.
+
+Each entry counts its cancels up to two. An entry cancelled twice does not
+request while any source poison is set, so it issues only after the load
+reports have cleared the poison. A divide that is cancelled in any stage
+frees the ALU/MUL/DIV port, because the cluster never reports it.
 
 Retire and hardening
 --------------------
@@ -242,7 +340,10 @@ ports' function.
      - In each queue the ALU-only port selects first and the shared port
        takes the oldest of the rest, so the oldest ready micro-op always
        issues. A payload parity error is reported in the cycle the packet
-       would have issued, even when a kill covers the entry.
+       would have issued, even when a kill covers the entry. The payload
+       stage takes the selected word from the entry, which is not
+       rewritten before then because a freed entry is written one cycle
+       later at the earliest.
    * - ``wb_commit``
      - A trap is requested one cycle after its thread is ready, because the
        request first takes the PC read port. Kill and trap leave two cycles

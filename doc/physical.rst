@@ -190,6 +190,42 @@ exists.
      - 20,524
      - 21,546 and 22,574
 
+Ready table and integer queues
+------------------------------
+
+The ready table and the integer scheduler were rebuilt with shared
+decoders, banked queue writes and a payload read by index (see the
+Microarchitecture, sections Ready table and Integer queues). Each was
+synthesized alone with Yosys on the RTL before and after the change, with
+the build's defines, the synthesis bodies of ``syn/`` and the ICG as a black
+box (``read_slang``, ``synth -top <unit> -flatten``, ``stat``, with
+``TMPDIR=/tmp``). The figures are Yosys generic cells, before technology
+mapping, so they are higher than the ASAP7 counts of ``make synth`` above.
+
+.. list-table:: Unit cells (Yosys generic)
+   :header-rows: 1
+   :widths: 40 15 15 15 15
+
+   * - Unit
+     - Reduced before
+     - Reduced after
+     - Full before
+     - Full after
+   * - ``wb_rat_ready``
+     - 52,955
+     - @RR@
+     - 227,898
+     - @RF@
+   * - ``wb_iq_int`` (both queues)
+     - 90,080
+     - @IR@
+     - @IFB@
+     - @IF@
+
+The second chain below no longer passes through the execute-at-head compare,
+because each entry registers its head match one cycle ahead. The chain has
+not been timed again.
+
 Worst paths
 -----------
 

@@ -153,7 +153,16 @@ Unit testbenches
      - Four-wide rename with every bypass pattern, checkpoint save at each
        branch lane and restore, checkpoint exhaustion with nested restores,
        committed-map copy, walks with two lanes naming one register, the
-       D1-cycle wakeup, random sequences against a map model.
+       D1-cycle wakeup, poison set, cleared and killed in the D1 cycle and
+       while held, random sequences against a map model.
+   * - ``tb_iq_int``
+     - Both integer queues against a reference of what may issue: age
+       order, port classes, back-to-back 1-cycle chains, the multiply
+       writeback rule, divide busy until its report, execute-at-head, thread
+       kills in every stage, poison kills in the queue, payload stage and
+       issue cycle with the cancel that follows, hit reports, the two-cancel
+       backoff, a payload parity flip, random traffic. Each cycle it checks
+       the issue packets, cancels, wakeups, free and thread counts.
    * - ``tb_freelist``
      - Four allocations a cycle in both domains, checkpoint masks with nested
        releases after walk frees, a mask release reaching the refill, the
@@ -196,9 +205,11 @@ beside each.
 Not yet verified
 ----------------
 
-The memory and FP schedulers, load-hit speculation and replay, post-retire
-rollback, result-error retry, machine checks and the bit-flip campaign
-(T3, T4) are not built, so their tests are not written. Their rules are in
+The memory and FP schedulers, the replay unit, post-retire rollback,
+result-error retry, machine checks and the bit-flip campaign (T3, T4) are
+not built, so their tests are not written. Load-hit speculation is checked
+only in the unit testbenches of the ready table and the integer queues,
+because nothing drives the poison broadcasts at the top level yet. Their rules are in
 ``doc/microarchitecture.rst`` and their cases in ``doc/design_review.rst``.
 The RV64IM programs checked against an instruction-set simulator's commit
 log, coverage collection, formal proofs and the gate-level check are also

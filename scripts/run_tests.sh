@@ -25,6 +25,9 @@ runs=()
 for list in full one_thread no_fp reduced; do
   runs+=("unit_rat $list all 1" "unit_freelist $list all 1" "unit_ras $list all 1")
 done
+for list in full one_thread reduced; do
+  runs+=("unit_iq_int $list all 1")
+done
 if [[ -f dv/tb/tests.txt ]]; then
   while read -r list test seed; do
     [[ -z "${list:-}" || "$list" == \#* ]] && continue
@@ -46,6 +49,7 @@ for image in "${!images[@]}"; do
     unit_rat) build tb_rat "$list" dv/unit/rat/tb.f "$image" & ;;
     unit_freelist) build tb_freelist "$list" dv/unit/freelist/tb.f "$image" & ;;
     unit_ras) build tb_ras "$list" dv/unit/ras/tb.f "$image" & ;;
+    unit_iq_int) build tb_iq_int "$list" dv/unit/iq_int/tb.f "$image" & ;;
     tb) build tb_top "$list" dv/tb/tb.f "$image" & ;;
   esac
   pids+=($!)
@@ -63,6 +67,7 @@ for r in "${runs[@]}"; do
     unit_rat) bin=$out/$image/Vtb_rat ;;
     unit_freelist) bin=$out/$image/Vtb_freelist ;;
     unit_ras) bin=$out/$image/Vtb_ras ;;
+    unit_iq_int) bin=$out/$image/Vtb_iq_int ;;
     tb) bin=$out/$image/Vtb_top ;;
   esac
   name="$kind/$list/$test/$seed"

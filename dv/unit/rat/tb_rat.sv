@@ -243,7 +243,7 @@ module tb_rat;
     for (int k = 0; k < NUM_WAKE; k++) begin
       if (wake[k].valid && (wake[k].tag == tag)) begin
         woken        = 1'b1;
-        woken_poison = woken_poison | wake[k].poison;
+        woken_poison = woken_poison | (WAKE_POISON_EN[k] ? wake[k].poison : '0);
       end
     end
     if (!LOAD_SPEC_EN) begin
@@ -251,11 +251,12 @@ module tb_rat;
     end
     if (woken) begin
       ready  = ((woken_poison & poison_kill) == '0);
-      poison = woken_poison & ~poison_clear;
+      poison = ready ? woken_poison & ~poison_clear : '0;
     end else begin
       ready = model_ready[tag_domain(tag)][tag_index(tag)] &&
           ((model_poison[tag_domain(tag)][tag_index(tag)] & poison_kill) == '0);
-      poison = model_poison[tag_domain(tag)][tag_index(tag)] & ~poison_clear;
+      poison = ((model_poison[tag_domain(tag)][tag_index(tag)] & poison_kill) == '0)
+               ? model_poison[tag_domain(tag)][tag_index(tag)] & ~poison_clear : '0;
     end
   endtask
 
@@ -635,7 +636,10 @@ module tb_rat;
       for (int s = 0; s < NUM_SRC; s++) begin
         if ($urandom_range(3) != 0) begin
           d1_lane[l].uop.src[s] = random_operand(narrow);
-          if ($urandom_range(15) == 0) begin
+          if ((s >= INT_SRC_MAX) && !d1_lane[l].uop.src[s].fp) begin
+            d1_lane[l].uop.src[s].valid = 1'b0;
+          end
+          if ((s < INT_SRC_MAX) && ($urandom_range(15) == 0)) begin
             d1_lane[l].uop.src[s].fp  = 1'b0;
             d1_lane[l].uop.src[s].idx = '0;
           end
@@ -670,7 +674,7 @@ module tb_rat;
         if (!clash) begin
           wake[k].valid = 1'b1;
           wake[k].tag   = tag;
-          if (LOAD_SPEC_EN && ($urandom_range(3) == 0)) begin
+          if (LOAD_SPEC_EN && WAKE_POISON_EN[k] && ($urandom_range(3) == 0)) begin
             wake[k].poison = poison_t'($urandom);
           end
         end
@@ -715,12 +719,16 @@ module tb_rat;
       set_lane(2, CL_ALU);
       set_src(2, 0, 0, 1);
       set_src(2, 1, 0, 2);
-      set_src(2, 2, int'(FP_EN), 1);
+      if (FP_EN) begin
+        set_src(2, 2, 1, 1);
+      end
       set_dst(2, 0, 1);
       set_lane(3, CL_ALU);
       set_src(3, 0, 0, 1);
       set_src(3, 1, 0, 2);
-      set_src(3, 2, 0, 3);
+      if (FP_EN) begin
+        set_src(3, 2, 1, 3);
+      end
       set_dst(3, int'(FP_EN), 1);
       finish_group(t);
       step();
@@ -728,7 +736,7 @@ module tb_rat;
       // x0 in every source
       for (int l = 0; l < RENAME_W; l++) begin
         set_lane(l, CL_ALU);
-        for (int s = 0; s < NUM_SRC; s++) begin
+        for (int s = 0; s < INT_SRC_MAX; s++) begin
           set_src(l, s, 0, 0);
         end
         set_dst(l, 0, 7 + l);
@@ -960,7 +968,7 @@ module tb_rat;
       tag = new_tag[0];
       step();
       set_lane(k % RENAME_W, CL_ALU);
-      set_src(k % RENAME_W, k % NUM_SRC, NUM_DOMAINS - 1, 14);
+      set_src(k % RENAME_W, k % ((NUM_DOMAINS > 1) ? NUM_SRC : INT_SRC_MAX), NUM_DOMAINS - 1, 14);
       finish_group(0);
       wake[k].valid = 1'b1;
       wake[k].tag   = tag;
@@ -1006,6 +1014,73 @@ module tb_rat;
       step();
     end
     end_test("wakeup");
+  endtask
+
+  // wakeup, hit report and poison broadcast in the D1 cycle of the reader
+  task automatic test_poison_d1();
+    ptag_t tag[3];
+    start_test();
+    if (LOAD_SPEC_EN) begin
+      for (int l = 0; l < 3; l++) begin
+        set_lane(l, CL_ALU);
+        set_dst(l, 0, 20 + l);
+      end
+      finish_group(0);
+      for (int l = 0; l < 3; l++) begin
+        tag[l] = new_tag[l];
+      end
+      step();
+
+      set_lane(0, CL_ALU);
+      set_src(0, 0, 0, 20);
+      set_src(0, 1, 0, 21);
+      set_lane(1, CL_ALU);
+      set_src(1, 0, 0, 22);
+      finish_group(0);
+      wake[W_MEM0].valid  = 1'b1;
+      wake[W_MEM0].tag    = tag[0];
+      wake[W_MEM0].poison = poison_t'('h11);
+      wake[W_ALU1].valid  = 1'b1;
+      wake[W_ALU1].tag    = tag[1];
+      wake[W_ALU1].poison = poison_t'('h02);
+      wake[W_ALU0].valid  = 1'b1;
+      wake[W_ALU0].tag    = tag[2];
+      wake[W_ALU0].poison = poison_t'('h40);
+      poison_clear        = poison_t'('h01);
+      poison_kill         = poison_t'('h02);
+      step();
+
+      // held poison killed, then the other held bit cleared
+      for (int c = 0; c < 3; c++) begin
+        set_lane(0, CL_ALU);
+        set_src(0, 0, 0, 20);
+        set_src(0, 1, 0, 22);
+        set_lane(2, CL_ALU);
+        set_src(2, 1, 0, 21);
+        finish_group(0);
+        if (c == 0) begin
+          poison_kill = poison_t'('h10);
+        end else if (c == 1) begin
+          poison_clear = poison_t'('h40);
+          wake[W_MEM1].valid = 1'b1;
+          wake[W_MEM1].tag = tag[1];
+        end
+        step();
+      end
+
+      // a wakeup of a killed tag without poison, and an allocation over a wakeup
+      set_lane(0, CL_ALU);
+      set_src(0, 0, 0, 20);
+      finish_group(0);
+      wake[W_FILL].valid = 1'b1;
+      wake[W_FILL].tag   = tag[0];
+      step();
+      set_lane(0, CL_ALU);
+      set_src(0, 0, 0, 20);
+      finish_group(0);
+      step();
+    end
+    end_test("poison_d1");
   endtask
 
   task automatic test_parity();
@@ -1166,6 +1241,7 @@ module tb_rat;
     test_copy_commit();
     test_walk();
     test_wakeup();
+    test_poison_d1();
     test_parity();
     do_reset();
     test_random(1, 3000);

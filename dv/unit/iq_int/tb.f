@@ -1,0 +1,1 @@
+dv/unit/iq_int/tb_iq_int.sv
