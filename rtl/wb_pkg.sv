@@ -429,6 +429,10 @@ package wb_pkg;
   // ready table and integer scheduler
   localparam int INT_SRC_MAX = 2;
   localparam int IQ_INT_BANKS = 4;
+  localparam logic [NUM_WAKE-1:0] WAKE_FP_EN = (NUM_WAKE'(1) << W_MEM0) | (NUM_WAKE'(1) << W_MEM1)
+                                               | (NUM_WAKE'(1) << W_FILL) | (NUM_WAKE'(1) << W_FP0)
+                                               | (NUM_WAKE'(1) << W_FP1) | (NUM_WAKE'(1) << W_FDIV);
+  localparam logic [NUM_WAKE-1:0] WAKE_INT_EN = ~(NUM_WAKE'(1) << W_FDIV);
   localparam logic [NUM_WAKE-1:0] WAKE_POISON_EN = (NUM_WAKE'(1) << W_ALU0)
                                                    | (NUM_WAKE'(1) << W_ALUBR)
                                                    | (NUM_WAKE'(1) << W_ALU1)

@@ -28,6 +28,7 @@ module wb_rat_ready
 
   for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_dom
     localparam int REGS = (d == DOM_INT) ? INT_PREGS : FP_PREGS;
+    localparam logic [NUM_WAKE-1:0] SLOTS = (d == DOM_INT) ? WAKE_INT_EN : WAKE_FP_EN;
 
     logic    [  NUM_WAKE-1:0][REGS-1:0] wake_dec;
     logic    [      REGS-1:0]           wake_set;
@@ -44,7 +45,7 @@ module wb_rat_ready
       wake_set = '0;
       for (int k = 0; k < NUM_WAKE; k++) begin
         wake_dec[k] = '0;
-        if (i_wake[k].valid && (i_wake[k].tag[PREG_W] == 1'(d))) begin
+        if (SLOTS[k] && i_wake[k].valid && (i_wake[k].tag[PREG_W] == 1'(d))) begin
           wake_dec[k] = REGS'(1) << i_wake[k].tag[PREG_W-1:0];
         end
         wake_set |= wake_dec[k];
@@ -172,6 +173,14 @@ module wb_rat_ready
   end
 
   for (genvar k = 0; k < NUM_WAKE; k++) begin : g_assert_wake
+    // a divide without a destination still reports, with a tag that means nothing
+    if (k != W_DIV) begin : g_domain
+      a_wake_domain :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          i_wake[k].valid |-> (i_wake[k].tag[PREG_W] ? WAKE_FP_EN[k] : WAKE_INT_EN[k]))
+      else $error("wakeup slot %0d names a register of a domain it never writes", k);
+    end
+
     if (!WAKE_POISON_EN[k]) begin : g_clean
       a_wake_clean :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)

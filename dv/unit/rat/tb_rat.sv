@@ -659,11 +659,21 @@ module tb_rat;
         ptag_t tag;
         bit    clash;
         int    thread;
+        int domain;
         thread = rand_range(0, NUM_THREADS - 1);
+        domain = rand_range(0, NUM_DOMAINS - 1);
+        if (!WAKE_INT_EN[k]) begin
+          domain = DOM_FP;
+        end else if (!WAKE_FP_EN[k]) begin
+          domain = DOM_INT;
+        end
+        if ((domain == DOM_FP) && !FP_EN) begin
+          continue;
+        end
         if ($urandom_range(1) == 0) begin
-          tag = model_map[thread][rand_range(0, NUM_DOMAINS-1)][rand_range(1, ARCH_REGS-1)];
+          tag = model_map[thread][domain][rand_range(1, ARCH_REGS-1)];
         end else begin
-          tag = random_new_tag(rand_range(0, NUM_DOMAINS - 1));
+          tag = random_new_tag(domain);
         end
         clash = 1'b0;
         for (int l = 0; l < RENAME_W; l++) begin
@@ -960,15 +970,20 @@ module tb_rat;
     finish_group(0);
     step();
 
-    // every wakeup slot
+    // every wakeup slot, with a register of a domain it writes
     for (int k = 0; k < NUM_WAKE; k++) begin
+      int domain;
+      domain = WAKE_FP_EN[k] ? NUM_DOMAINS - 1 : DOM_INT;
+      if (!WAKE_INT_EN[k] && !FP_EN) begin
+        continue;
+      end
       set_lane(0, CL_ALU);
-      set_dst(0, NUM_DOMAINS - 1, 14);
+      set_dst(0, domain, 14);
       finish_group(0);
       tag = new_tag[0];
       step();
       set_lane(k % RENAME_W, CL_ALU);
-      set_src(k % RENAME_W, k % ((NUM_DOMAINS > 1) ? NUM_SRC : INT_SRC_MAX), NUM_DOMAINS - 1, 14);
+      set_src(k % RENAME_W, k % ((domain != DOM_INT) ? NUM_SRC : INT_SRC_MAX), domain, 14);
       finish_group(0);
       wake[k].valid = 1'b1;
       wake[k].tag   = tag;
