@@ -148,6 +148,10 @@ wakeup slot and each allocation lane drives one decoder that all registers
 share. The wakeup decoders form a set vector and the allocation decoders a
 clear vector, and each register takes its next state from its own bits of
 the two vectors. An allocation wins over a wakeup of the same register.
+The integer half decodes only the slots in ``WAKE_INT_EN`` and the FP half
+only those in ``WAKE_FP_EN`` (``wb_pkg``), because the integer pipes and the
+integer divide write only integer registers and the FP divide only FP
+registers.
 
 A wakeup replaces the register's poison with the poison of its slot. Only
 the slots in ``WAKE_POISON_EN`` (``wb_pkg``) carry poison. These are the

@@ -548,6 +548,14 @@ module tb_rat;
     for (int d = 0; d < NUM_DOMAINS; d++) begin
       for (int a = 0; a < ARCH_REGS; a++) begin
         int lane;
+        // integer registers are read through the first two sources only
+        while ((d == DOM_INT) && ((slot % NUM_SRC) >= INT_SRC_MAX)) begin
+          slot++;
+          if ((slot % (RENAME_W * NUM_SRC)) == 0) begin
+            finish_group(thread);
+            step();
+          end
+        end
         lane = (slot / NUM_SRC) % RENAME_W;
         set_lane(lane, CL_ALU);
         set_src(lane, slot % NUM_SRC, d, a);
