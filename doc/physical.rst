@@ -213,14 +213,14 @@ mapping, so they are higher than the ASAP7 counts of ``make synth`` above.
      - Full after
    * - ``wb_rat_ready``
      - 52,955
-     - @RR@
+     - 35,552
      - 227,898
-     - @RF@
+     - 167,375
    * - ``wb_iq_int`` (both queues)
      - 90,080
-     - @IR@
-     - @IFB@
-     - @IF@
+     - 52,720
+     - 190,592
+     - 105,842
 
 The second chain below no longer passes through the execute-at-head compare,
 because each entry registers its head match one cycle ahead. The chain has
