@@ -108,6 +108,7 @@ module tb_iq_int;
   int      fill_at         [NUM_TAGS];
   int      div_at;
   int      div_tag;
+  bit      div_last;
 
   // knobs of the random traffic
   int      knob_write;
@@ -552,6 +553,7 @@ module tb_iq_int;
     foreach (load_tag[m, c]) load_tag[m][c] = -1;
     next_tag = 64;
     div_at = -1;
+    div_last = 1'b0;
     foreach (thread_seq[t]) thread_seq[t] = '0;
     foreach (recent[t, k]) recent[t][k] = -1;
   endtask
@@ -646,13 +648,16 @@ module tb_iq_int;
 
   // modelled cluster: divide reports, loads with speculative wakeups, fills
   task automatic cluster_inputs();
-    // divide report some cycles after issue
+    // divide report some cycles after issue, none for a cancelled one; the cancel names the
+    // packet of the previous cycle, so it is taken before this cycle's issue
+    if (iss_cancel[P_ALUMD] && (div_at >= 0) && div_last) begin
+      div_at = -1;
+    end
+    div_last = 1'b0;
     if (iss_valid[P_ALUMD] && (iss_pkt[P_ALUMD].cls == CL_DIV)) begin
       div_at = cycle + $urandom_range(3, 8);
       div_tag = int'(iss_pkt[P_ALUMD].dst);
-    end
-    if (iss_cancel[P_ALUMD] && (div_at >= 0) && (div_at > cycle)) begin
-      div_at = -1;
+      div_last = 1'b1;
     end
     if (div_at == cycle) begin
       ext_wake[W_DIV].valid = 1'b1;
@@ -750,8 +755,9 @@ module tb_iq_int;
     for (int q = 0; q < num_iq; q++) begin
       for (int e = 0; e < depth; e++) begin
         if (model_q[q][e].valid && (model_q[q][e].ready == '1) && !model_q[q][e].uop.at_head) begin
-          fail($sformatf("queue %0d micro-op seq %0d ready and never issued", q,
-                         model_q[q][e].uop.seq));
+          fail($sformatf("queue %0d micro-op seq %0d class %0d ready and never issued (held %b, cancels %0d, poison %h, divide busy %b)",
+                         q, model_q[q][e].uop.seq, model_q[q][e].uop.cls, model_q[q][e].held,
+                         model_q[q][e].cancels, entry_poison(model_q[q][e]), model_div_busy));
         end
       end
     end
