@@ -86,13 +86,20 @@ Findings against the plan
        an unavailable source without a cancel, written and failing until
        load-hit speculation is in the build
 
+       part: ``tb_rat`` ``poison_d1`` case and random sequences,
+       ``tb_iq_int`` ``poison_cancel``, ``poison_backoff`` and
+       ``random_traffic`` (D2 writes under hit reports and poison
+       broadcasts); the top-level poison path waits for the memory
+       scheduler and replay unit
+
    * - 6
      - A wakeup broadcast while its consumer is written into the scheduler
        in D2 is lost, and the consumer never issues.
      - high
      - D2 applies the cycle's wakeups to the entries it writes.
      - ``b2b_dep`` with 1-cycle, multiply and divide producers and the
-       cycle watchdog
+       cycle watchdog; ``tb_iq_int``, whose reference checks every D2 write
+       against the wakeups of its cycle
    * - 7
      - A thread that keeps retiring never empties its window, so a pending
        interrupt is never taken.
@@ -491,4 +498,23 @@ states one.
      - high
      - Open, in the free list's check-stop capture.
      - ``rb_mcheck_walk``
+
+   * - 27
+     - A micro-op cancelled twice was to ignore speculative wakeups and wait
+       for a non-speculative one. A load that hits sends only its
+       speculative wakeup, so such a consumer would never wake.
+     - high
+     - A micro-op cancelled twice takes the speculative wakeup but does not
+       request while any of its source poisons is set. The hit reports clear
+       the poison, and it issues with no speculation left.
+     - ``tb_iq_int`` ``poison_backoff``
+   * - 28
+     - A scheduler source woken in the cycle in which the wakeup's own
+       poison was killed was set ready, so the consumer could issue on a
+       cancelled load.
+     - high
+     - A wakeup whose poison meets the cycle's ``poison_kill`` leaves the
+       source not ready, both in the entries and in the D2 write, as the
+       ready table already did.
+     - ``tb_iq_int`` ``poison_cancel``; ``tb_rat`` ``poison_d1``
 

@@ -26,7 +26,7 @@ for list in full one_thread no_fp reduced; do
   runs+=("unit_rat $list all 1" "unit_freelist $list all 1" "unit_ras $list all 1")
 done
 for list in full one_thread reduced; do
-  runs+=("unit_iq_mem $list all 1")
+  runs+=("unit_iq_mem $list all 1" "unit_iq_int $list all 1")
 done
 for list in full one_thread; do
   runs+=("unit_iq_fp $list all 1")
@@ -54,7 +54,7 @@ for image in "${!images[@]}"; do
     unit_ras) build tb_ras "$list" dv/unit/ras/tb.f "$image" & ;;
     unit_iq_mem) build tb_iq_mem "$list" dv/unit/iq_mem/tb.f "$image" & ;;
     unit_iq_fp) build tb_iq_fp "$list" dv/unit/iq_fp/tb.f "$image" & ;;
-
+    unit_iq_int) build tb_iq_int "$list" dv/unit/iq_int/tb.f "$image" & ;;
     tb) build tb_top "$list" dv/tb/tb.f "$image" & ;;
   esac
   pids+=($!)
@@ -74,7 +74,7 @@ for r in "${runs[@]}"; do
     unit_ras) bin=$out/$image/Vtb_ras ;;
     unit_iq_mem) bin=$out/$image/Vtb_iq_mem ;;
     unit_iq_fp) bin=$out/$image/Vtb_iq_fp ;;
-
+    unit_iq_int) bin=$out/$image/Vtb_iq_int ;;
     tb) bin=$out/$image/Vtb_top ;;
   esac
   name="$kind/$list/$test/$seed"
