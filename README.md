@@ -40,7 +40,8 @@ SystemVerilog for one 2.6 ns clock on ASAP7.
 | Integer scheduler, back-to-back wakeup, multiply and divide | built |
 | Retire, hardening point, store release, exceptions, interrupts | built |
 | APB4 registers, caps, syndrome log | built |
-| Memory and FP schedulers | not built |
+| FP scheduler, two pipes, 4-cycle FMA, divide on FP1 | built, unit testbench only |
+| Memory scheduler | not built |
 | Load-hit speculation, replay | not built |
 | Post-retire rollback, retry, check-stop, machine check | not built |
 
@@ -91,7 +92,7 @@ Synthesis figures are in `doc/physical.rst`.
 | Item | Reason |
 | --- | --- |
 | Memory scheduler and replay (`wb_iq_mem`, `wb_replay`) | Not built. Issue ports 4 and 5 drive idle values, the LSU reports and the ordering-violation report are not used, and a micro-op bound for the memory scheduler is never taken. |
-| FP micro-ops at the top level | `wb_iq_fp` issues on ports 6 and 7 and has its unit testbench, but no top-level test issues an FP micro-op yet, and the cluster model accepts only FP classes on those ports. |
+| FP micro-ops at the top level | `wb_iq_fp` issues on ports 6 and 7 and has its unit testbench, but no top-level test issues an FP micro-op yet. The cluster model accepts only FP classes on those ports and sends no `i_vwake_valid[1]` report for an FP divide, so FP1 would stay held after the first one. |
 | Integer consumer of an FP-scheduler result | The integer queues do not compare the `W_FP0` and `W_FP1` wakeup slots, so an integer micro-op reading the integer result of an FP compare or move can wait forever (design-review row 27). |
 | Load-hit speculation | Not built. The poison vectors exist in the ready table and the integer queues but are never set. |
 | Post-retire rollback, result-error retry, map rebuild, check-stop and machine check | Not built. `o_rt_rollback` and `o_rt_ckstop` are 0. A parity error is logged in `SYND` and counted, and freezes hardening, but nothing else reacts. A head micro-op with a result or entry parity error blocks its thread. |
