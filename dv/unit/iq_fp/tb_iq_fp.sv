@@ -1195,6 +1195,7 @@ module tb_iq_fp;
 
   // +FAULT=<name> breaks the scheduler on purpose, to show that the checks catch it
   string fault;
+  int    extra_seeds;
 
   initial begin
     if (!$value$plusargs("FAULT=%s", fault)) fault = "";
@@ -1238,6 +1239,14 @@ module tb_iq_fp;
     test_random(1, 4000);
     do_reset();
     test_random(7, 4000);
+
+    // +SEEDS=<n> adds n longer random runs, seeds 100 and up
+    if ($value$plusargs("SEEDS=%d", extra_seeds)) begin
+      for (int i = 0; i < extra_seeds; i++) begin
+        do_reset();
+        test_random(100 + i, 20000);
+      end
+    end
 
     $display("tb_iq_fp: %0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
