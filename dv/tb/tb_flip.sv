@@ -25,18 +25,13 @@ module tb_flip
       SITE_CKPT: flip_ckpt(e, b);
       SITE_IQ: begin
         if (d == 0)
-          tb_top.u_dut.u_iq_int.g_queue[0].u_queue.entry_r[e][b] =
-              ~tb_top.u_dut.u_iq_int.g_queue[0].u_queue.entry_r[e][b];
+          tb_top.u_dut.u_iq_int.g_queue[0].u_queue.payload_r[e][b] =
+              ~tb_top.u_dut.u_iq_int.g_queue[0].u_queue.payload_r[e][b];
         else
-          tb_top.u_dut.u_iq_int.g_queue[1].u_queue.entry_r[e][b] =
-              ~tb_top.u_dut.u_iq_int.g_queue[1].u_queue.entry_r[e][b];
+          tb_top.u_dut.u_iq_int.g_queue[1].u_queue.payload_r[e][b] =
+              ~tb_top.u_dut.u_iq_int.g_queue[1].u_queue.payload_r[e][b];
       end
-      SITE_ROB:
-      tb_top.u_dut.u_rob.pay_r[e/RENAME_W][e%RENAME_W][b] =
-          ~tb_top.u_dut.u_rob.pay_r[e/RENAME_W][e%RENAME_W][b];
-      SITE_ROB_PAR:
-      tb_top.u_dut.u_rob.par_r[e/RENAME_W][e%RENAME_W] =
-          ~tb_top.u_dut.u_rob.par_r[e/RENAME_W][e%RENAME_W];
+      SITE_ROB, SITE_ROB_PAR, SITE_SHADOW, SITE_SHADOW_PAR: flip_row(s, d, e, b);
       default: begin
         if (d == DOM_INT) flip_domain_int(s, e, b);
         else flip_domain_fp(s, e, b);
@@ -77,12 +72,7 @@ module tb_flip
       SITE_REFILL_PAR:
       tb_top.u_dut.u_freelist.g_domain[0].u_domain.u_pool.queue_par_r[e] =
           ~tb_top.u_dut.u_freelist.g_domain[0].u_domain.u_pool.queue_par_r[e];
-      SITE_SHADOW:
-      tb_top.u_dut.u_freelist.g_domain[0].u_domain.u_shadow.entry_r[e][b] =
-          ~tb_top.u_dut.u_freelist.g_domain[0].u_domain.u_shadow.entry_r[e][b];
-      default:
-      tb_top.u_dut.u_freelist.g_domain[0].u_domain.u_shadow.entry_par_r[e] =
-          ~tb_top.u_dut.u_freelist.g_domain[0].u_domain.u_shadow.entry_par_r[e];
+      default: ;
     endcase
   endtask
 
@@ -111,17 +101,57 @@ module tb_flip
       SITE_REFILL_PAR:
       tb_top.u_dut.u_freelist.g_domain[1].u_domain.u_pool.queue_par_r[e] =
           ~tb_top.u_dut.u_freelist.g_domain[1].u_domain.u_pool.queue_par_r[e];
-      SITE_SHADOW:
-      tb_top.u_dut.u_freelist.g_domain[1].u_domain.u_shadow.entry_r[e][b] =
-          ~tb_top.u_dut.u_freelist.g_domain[1].u_domain.u_shadow.entry_r[e][b];
-      default:
-      tb_top.u_dut.u_freelist.g_domain[1].u_domain.u_shadow.entry_par_r[e] =
-          ~tb_top.u_dut.u_freelist.g_domain[1].u_domain.u_shadow.entry_par_r[e];
+      default: ;
     endcase
 `else
     env.fail($sformatf("no FP domain in this build, site %0d entry %0d bit %0d", s, e, b));
 `endif
   endtask
+
+
+  // row-gated arrays are flipped in their row flops, one generated block per row
+  int   row_site;
+  int   row_dom;
+  int   row_entry;
+  int   row_bit;
+  event row_ev;
+
+  task automatic flip_row(int s, int d, int e, int b);
+    row_site  = s;
+    row_dom   = d;
+    row_entry = e;
+    row_bit   = b;
+    ->row_ev;
+    #0;
+  endtask
+
+  for (genvar r = 0; r < ROB_ROWS; r++) begin : g_rob
+    always @(row_ev) begin
+      if (row_entry / RENAME_W == r) begin
+        if (row_site == SITE_ROB)
+          tb_top.u_dut.u_rob.g_row[r].row_q[row_entry%RENAME_W][row_bit] =
+              ~tb_top.u_dut.u_rob.g_row[r].row_q[row_entry%RENAME_W][row_bit];
+        else if (row_site == SITE_ROB_PAR)
+          tb_top.u_dut.u_rob.g_row[r].par_q[row_entry%RENAME_W] =
+              ~tb_top.u_dut.u_rob.g_row[r].par_q[row_entry%RENAME_W];
+      end
+    end
+  end
+
+  for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_shadow_dom
+    for (genvar e = 0; e < SHADOW_DEPTH; e++) begin : g_shadow
+      always @(row_ev) begin
+        if (row_dom == d && row_entry == e) begin
+          if (row_site == SITE_SHADOW)
+            tb_top.u_dut.u_freelist.g_domain[d].u_domain.u_shadow.g_row[e].data_q[row_bit] =
+                ~tb_top.u_dut.u_freelist.g_domain[d].u_domain.u_shadow.g_row[e].data_q[row_bit];
+          else if (row_site == SITE_SHADOW_PAR)
+            tb_top.u_dut.u_freelist.g_domain[d].u_domain.u_shadow.g_row[e].par_q =
+                ~tb_top.u_dut.u_freelist.g_domain[d].u_domain.u_shadow.g_row[e].par_q;
+        end
+      end
+    end
+  end
 
   // a site row, then a domain, entry and bit of it, each uniformly
   task automatic flip_random(output int s, output int d, output int e, output int b);

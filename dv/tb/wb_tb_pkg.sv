@@ -865,9 +865,9 @@ package wb_tb_pkg;
   localparam bit CKPT_IN_MACRO = 1'b1;
 `endif
   localparam int CKPT_ROW_W = NUM_DOMAINS * ARCH_REGS * (PTAG_W + 1);
-  localparam int SHADOW_ENTRY_W = 1 + THREAD_W + SEQ_W + ARCH_W + 2 * PREG_W;
+  localparam int SHADOW_ENTRY_W = THREAD_W + SEQ_W + ARCH_W + 2 * PREG_W;
   localparam int REFILL_DEPTH = 8;
-  localparam int IQ_ENTRY_W = $bits(iss_pkt_t) + 3 - $bits(uop_part_e);
+  localparam int IQ_ENTRY_W = ROB_IDX_W + CTRL_W + IMM_W + VADDR_W + 4;
 
   function automatic flip_site_t flip_site(int s);
     flip_site_t st;
