@@ -230,7 +230,9 @@ Memory ports MEM0 and MEM1 carry loads, fences and the two parts of each
 store. A store issues once as ``PART_STA`` (address, every valid source
 except ``src[1]``) and once as ``PART_STD`` (data, ``src[1]``), in either
 order and on either port, and ``src_valid`` of each packet names only that
-part's sources. Loads and fences are ``PART_WHOLE``. ``dst_valid`` is set
+part's sources. The address sources of a memory micro-op must be integer
+registers, and only ``src[1]`` may be an FP register (the data of an FP
+store). Loads and fences are ``PART_WHOLE``. ``dst_valid`` is set
 only for a load, and ``pc`` is 0. A load can issue again after a bank
 conflict or a first MMIO report (see Load-store unit). A fence, a
 ``nonretry`` micro-op and an MMIO load issue only while they are the oldest

@@ -191,8 +191,10 @@ the minimum over banks *b* of 4 x free(*b*) + ((*b* - *w*) mod 4). It equals
 the number of free entries when the banks are balanced and is lower when
 one bank is full.
 
-The D2 write applies the cycle's wakeups, poison kills and clears to the
-sources it writes, as the entry update does for entries already held, so
+Each source compares its tag with every wakeup slot, except that the
+address sources skip the three FP slots, because an address is always an
+integer register. The D2 write applies the cycle's wakeups, poison kills
+and clears to the sources it writes, as the entry update does for entries already held, so
 no wakeup or kill is lost between the ready table read and the write.
 Every stage applies the kills of its cycle: a killed entry is freed, a
 killed select or payload stage is dropped, and a killed packet is not

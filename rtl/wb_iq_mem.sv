@@ -120,6 +120,8 @@ module wb_iq_mem
   poison_t      [        DEPTH-1:0]                               req_poison;
   logic         [        DEPTH-1:0]                               cancelled;
 
+  wake_t        [     NUM_WAKE-1:0]                               wake_ok;
+
   // write state
   logic         [       BANK_W-1:0]                               wr_ptr_nxt;
   iq_mem_body_t [    NUM_BANKS-1:0]                               bank_body;
@@ -263,6 +265,8 @@ module wb_iq_mem
   end
 
   // ready bits, every source every cycle
+  assign wake_ok = wake_alive(i_wake, i_poison_kill);
+
   always_comb begin
     for (int e = 0; e < DEPTH; e++) begin
       for (int s = 0; s < NUM_SRC; s++) begin
@@ -270,10 +274,11 @@ module wb_iq_mem
           ready_nxt[e][s]  = bank_ready[e%NUM_BANKS][s];
           poison_nxt[e][s] = bank_poison[e%NUM_BANKS][s];
         end else if (entry_r[e].body.src_valid[s] && wake_live(
-                i_wake, i_poison_kill, entry_r[e].body.src[s]
+                wake_ok, mem_src_wake_en(s), entry_r[e].body.src[s]
             )) begin
-          ready_nxt[e][s]  = 1'b1;
-          poison_nxt[e][s] = wake_poison_of(i_wake, entry_r[e].body.src[s]) & ~i_poison_clear;
+          ready_nxt[e][s] = 1'b1;
+          poison_nxt[e][s] =
+              wake_poison_of(wake_ok, mem_src_wake_en(s), entry_r[e].body.src[s]) & ~i_poison_clear;
         end else if (|(poison_r[e][s] & i_poison_kill)) begin
           ready_nxt[e][s]  = 1'b0;
           poison_nxt[e][s] = '0;

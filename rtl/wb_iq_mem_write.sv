@@ -38,6 +38,7 @@ module wb_iq_mem_write
   logic    [   BANK_W-1:0]             wr_ptr_r;
   logic    [NUM_BANKS-1:0][LANE_W-1:0] bank_lane;
   iq_uop_t [NUM_BANKS-1:0]             bank_uop;
+  wake_t   [ NUM_WAKE-1:0]             wake_ok;
   logic    [NUM_BANKS-1:0]             bank_wr;
   logic    [NUM_BANKS-1:0][ DEPTH-1:0] bank_pick;
 
@@ -88,6 +89,8 @@ module wb_iq_mem_write
   end
 
   // bank images, with the D2 cycle's wakeups and poison applied
+  assign wake_ok = wake_alive(i_wake, i_poison_kill);
+
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     logic parity;
 
@@ -111,9 +114,10 @@ module wb_iq_mem_write
         if (!bank_uop[b].src_valid[s]) begin
           o_bank_ready[b][s]  = 1'b1;
           o_bank_poison[b][s] = '0;
-        end else if (wake_live(i_wake, i_poison_kill, bank_uop[b].src[s])) begin
-          o_bank_ready[b][s]  = 1'b1;
-          o_bank_poison[b][s] = wake_poison_of(i_wake, bank_uop[b].src[s]) & ~i_poison_clear;
+        end else if (wake_live(wake_ok, mem_src_wake_en(s), bank_uop[b].src[s])) begin
+          o_bank_ready[b][s] = 1'b1;
+          o_bank_poison[b][s] =
+              wake_poison_of(wake_ok, mem_src_wake_en(s), bank_uop[b].src[s]) & ~i_poison_clear;
         end else begin
           o_bank_ready[b][s] = bank_uop[b].src_ready[s]
                              && !(|(bank_uop[b].src_poison[s] & i_poison_kill));

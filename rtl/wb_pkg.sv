@@ -451,21 +451,39 @@ package wb_pkg;
     logic                at_head;
   } iq_mem_body_t;
 
+  // address sources are integer registers, so they skip the FP wakeup slots
+  localparam logic [NUM_WAKE-1:0] WAKE_INT_SLOTS = (NUM_WAKE'(1) << (W_FILL + 1)) - NUM_WAKE'(1);
+
+  function automatic logic [NUM_WAKE-1:0] mem_src_wake_en(int src);
+    return (src == SRC_STORE_DATA) ? '1 : WAKE_INT_SLOTS;
+  endfunction
+
   // a wakeup whose poison is killed in its own cycle wakes nothing
-  function automatic logic wake_live(wake_t [NUM_WAKE-1:0] wake, poison_t kill, ptag_t tag);
+  function automatic wake_t [NUM_WAKE-1:0] wake_alive(wake_t [NUM_WAKE-1:0] wake, poison_t kill);
+    wake_t [NUM_WAKE-1:0] alive;
+    alive = wake;
+    for (int k = 0; k < NUM_WAKE; k++) begin
+      alive[k].valid = wake[k].valid && !(|(wake[k].poison & kill));
+    end
+    return alive;
+  endfunction
+
+  function automatic logic wake_live(wake_t [NUM_WAKE-1:0] wake, logic [NUM_WAKE-1:0] en,
+                                     ptag_t tag);
     logic hit;
     hit = 1'b0;
     for (int k = 0; k < NUM_WAKE; k++) begin
-      hit |= wake[k].valid && (wake[k].tag == tag) && !(|(wake[k].poison & kill));
+      hit |= en[k] && wake[k].valid && (wake[k].tag == tag);
     end
     return hit;
   endfunction
 
-  function automatic poison_t wake_poison_of(wake_t [NUM_WAKE-1:0] wake, ptag_t tag);
+  function automatic poison_t wake_poison_of(wake_t [NUM_WAKE-1:0] wake, logic [NUM_WAKE-1:0] en,
+                                             ptag_t tag);
     poison_t poison;
     poison = '0;
     for (int k = 0; k < NUM_WAKE; k++) begin
-      if (wake[k].valid && (wake[k].tag == tag)) begin
+      if (en[k] && wake[k].valid && (wake[k].tag == tag)) begin
         poison |= wake[k].poison;
       end
     end
