@@ -343,6 +343,7 @@ module wb_iq_mem
     assign pkt_poison_r = '0;
     assign cancel_r = '0;
 
+    // without speculation the poison terms have no reader
     // verilator lint_off UNUSEDSIGNAL
     logic unused_poison;
     // verilator lint_on UNUSEDSIGNAL

@@ -113,14 +113,12 @@ module wb_replay
         poison_t   bit_k;
         rec   = rec_r[m][k];
         bit_k = own_bit(m, poison_slot_t'(k));
-        if (!rec.valid) begin
-          // nothing in flight
-        end else if (kill_hit(i_kill, rec.tid, rec.seq)) begin
-          // every holder of the bit is younger and killed too
+        // every holder of a killed load's bit is younger and killed too
+        if (rec.valid && kill_hit(i_kill, rec.tid, rec.seq)) begin
           poison_clear |= rec.spec ? bit_k : '0;
-        end else if ((poison_slot_t'(k) == slot_prev) && i_iss_cancel[m]) begin
+        end else if (rec.valid && (poison_slot_t'(k) == slot_prev) && i_iss_cancel[m]) begin
           poison_kill |= rec.spec ? bit_k : '0;
-        end else if ((poison_slot_t'(k) == slot_r) && i_lsu_rpt_valid[m]) begin
+        end else if (rec.valid && (poison_slot_t'(k) == slot_r) && i_lsu_rpt_valid[m]) begin
           if (rec.spec) begin
             if (i_lsu_rpt[m].kind == LSU_HIT) begin
               poison_clear |= bit_k;
@@ -233,6 +231,7 @@ module wb_replay
     assign o_poison_clear = '0;
     assign o_evt_replay = 1'b0;
 
+    // without speculation the poison and the rate controls have no reader
     // verilator lint_off UNUSEDSIGNAL
     logic unused_spec;
     // verilator lint_on UNUSEDSIGNAL
@@ -248,6 +247,7 @@ module wb_replay
     end
   end
 
+  // only class, tags and destination of a packet or report are read
   // verilator lint_off UNUSEDSIGNAL
   logic unused_pkt;
   // verilator lint_on UNUSEDSIGNAL
