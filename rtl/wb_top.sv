@@ -386,7 +386,11 @@ module wb_top
 
   // inputs of the units that are not built yet
   logic unbuilt_unused;
-  assign unbuilt_unused = ^{iq_wr_valid[Q_FP], load_spec_on};
+  assign unbuilt_unused = ^iq_wr_valid[Q_FP];
+
+  // the speculation state has no status register to read it
+  logic spec_unused;
+  assign spec_unused = load_spec_on;
 
   // wakeup bus
   always_comb begin
