@@ -162,6 +162,7 @@ module wb_dispatch
   logic [NUM_THREADS-1:0][MARGIN_W-1:0] cap_margin;
   logic [NUM_THREADS-1:0][RENAME_W-1:0] cap_fit;
   logic [NUM_THREADS-1:0][   CAP_W-1:0] rows_held;
+  logic [NUM_THREADS-1:0]               rob_cap_ok;
   logic [NUM_THREADS-1:0]               rob_ok;
 
   always_comb begin
@@ -178,8 +179,8 @@ module wb_dispatch
 
       // the cap counts whole rows, including the new one
       rows_held[t] = CAP_W'(i_rob_thread_rows[t]) + CAP_W'(d1_thread_r[t]);
-      rob_ok[t] = (i_rob_free_rows != '0)
-          && (rows_held[t] < CAP_W'(i_caps[t].rob_cap[CAP_W-1:LANE_W]));
+      rob_cap_ok[t] = rows_held[t] < CAP_W'(i_caps[t].rob_cap[CAP_W-1:LANE_W]);
+      rob_ok[t] = (i_rob_free_rows != '0) && rob_cap_ok[t];
     end
   end
 
@@ -188,6 +189,7 @@ module wb_dispatch
   d1_lane_t [NUM_THREADS-1:0][  RENAME_W-1:0]                 group_lane;
   logic     [NUM_THREADS-1:0][NUM_QUEUES-1:0][LANE_CNT_W-1:0] group_queue_cnt;
   logic     [NUM_THREADS-1:0][LANE_CNT_W-1:0]                 group_issue_cnt;
+  logic     [NUM_THREADS-1:0]                                 can_go;
   logic     [NUM_THREADS-1:0]                                 eligible;
 
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_group
@@ -206,37 +208,52 @@ module wb_dispatch
         .o_issue_cnt(group_issue_cnt[t])
     );
 
-    assign eligible[t] = take[t][0] && !i_rename_block[t] && !i_kill[t].valid;
+    assign can_go[t] = take[t][0] && !i_rename_block[t] && !i_kill[t].valid;
+
+    // waiting for rename, whether or not the shared resources have room now
+    assign eligible[t] = i_dec_valid[t][0] && !i_rename_block[t] && !i_kill[t].valid
+        && rob_cap_ok[t] && cap_fit[t][0];
   end
 
   // thread select
   logic pick_valid;
   tid_t pick_tid;
 
-  assign pick_valid = |eligible;
-
   if (NUM_THREADS == 1) begin : g_one_thread
-    assign pick_tid = '0;
+    assign pick_valid = can_go[0];
+    assign pick_tid   = '0;
 
-    // the starvation guard needs a second thread
-    logic unused_starve_limit;
-    assign unused_starve_limit = ^i_starve_limit;
+    // the starvation guard and the redirect priority need a second thread
+    logic unused_select;
+    assign unused_select = ^{i_starve_limit, eligible};
   end else begin : g_select
     logic [NUM_THREADS-1:0][STARVE_W-1:0] starve_r;
     tid_t                                 last_r;
+    logic [NUM_THREADS-1:0]               redirect_r;
     logic [NUM_THREADS-1:0]               forced;
+    logic [NUM_THREADS-1:0]               go;
 
+    // a thread past the limit holds the other one back from every shared resource
+    // until it has renamed, because room freed in the meantime would go to the other thread
     always_comb begin
       for (int t = 0; t < NUM_THREADS; t++) begin
         forced[t] = eligible[t] && (starve_r[t] >= i_starve_limit);
       end
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        go[t] = can_go[t] && !(forced[1-t] && !forced[t]);
+      end
     end
 
+    assign pick_valid = |go;
+
+    // a thread whose correct path arrives after a kill wins that cycle, to keep T2
     always_comb begin
-      if (eligible[0] != eligible[1]) begin
-        pick_tid = tid_t'(eligible[1]);
+      if (go[0] != go[1]) begin
+        pick_tid = tid_t'(go[1]);
       end else if (forced[0] != forced[1]) begin
         pick_tid = tid_t'(forced[1]);
+      end else if (redirect_r[0] != redirect_r[1]) begin
+        pick_tid = tid_t'(redirect_r[1]);
       end else if (occupancy[0] != occupancy[1]) begin
         pick_tid = tid_t'(occupancy[1] < occupancy[0]);
       end else begin
@@ -246,13 +263,15 @@ module wb_dispatch
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
-        starve_r <= '0;
-        last_r   <= tid_t'(1);
+        starve_r   <= '0;
+        last_r     <= tid_t'(1);
+        redirect_r <= '0;
       end else begin
         if (pick_valid) begin
           last_r <= pick_tid;
         end
         for (int t = 0; t < NUM_THREADS; t++) begin
+          redirect_r[t] <= i_kill[t].valid;
           if (pick_valid && (pick_tid == tid_t'(t))) begin
             starve_r[t] <= '0;
           end else if (eligible[t] && (starve_r[t] != '1)) begin
@@ -615,6 +634,19 @@ module wb_dispatch
 
   a_fl_alloc_fp_lane :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_fl_alloc_fp & ~o_fl_alloc) == '0);
+  if (NUM_THREADS > 1) begin : g_assert_guard
+    for (genvar t = 0; t < NUM_THREADS; t++) begin : g_thread
+      a_forced_holds_other :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          g_select.forced[t] && !g_select.forced[1-t]
+          |-> !(pick_valid && (pick_tid != tid_t'(t))));
+
+      a_forced_wins :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          g_select.forced[t] && !g_select.forced[1-t] && can_go[t]
+          |-> pick_valid && (pick_tid == tid_t'(t)));
+    end
+  end
 `endif
 
 endmodule

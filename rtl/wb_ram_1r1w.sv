@@ -30,16 +30,46 @@ module wb_ram_1r1w #(
           .o_rdata(o_rdata)
       );
     end else begin : g_flops
-      logic [WIDTH-1:0] mem_r[DEPTH];
+      logic [WIDTH-1:0] mem_r    [DEPTH];
       logic [WIDTH-1:0] rdata_r;
+      logic [DEPTH-1:0] row_we;
+      logic             read_clk;
 
-      always_ff @(posedge i_clk) begin
-        if (i_we) begin
-          mem_r[i_waddr] <= i_wdata;
+      // write decoder
+      always_comb begin
+        row_we = '0;
+        row_we[i_waddr] = i_we;
+      end
+
+      // a clock gate per row instead of a hold mux per bit, because ASAP7 has no enable flop
+      for (genvar r = 0; r < DEPTH; r++) begin : g_row
+        logic             row_clk;
+        logic [WIDTH-1:0] row_r;
+
+        wb_clk_gate u_gate (
+            .i_clk    (i_clk),
+            .i_en     (row_we[r]),
+            .i_test_en(1'b0),
+            .o_gclk   (row_clk)
+        );
+
+        always_ff @(posedge row_clk) begin
+          row_r <= i_wdata;
         end
-        if (i_re) begin
-          rdata_r <= mem_r[i_raddr];
-        end
+
+        assign mem_r[r] = row_r;
+      end
+
+      // read port
+      wb_clk_gate u_gate (
+          .i_clk    (i_clk),
+          .i_en     (i_re),
+          .i_test_en(1'b0),
+          .o_gclk   (read_clk)
+      );
+
+      always_ff @(posedge read_clk) begin
+        rdata_r <= mem_r[i_raddr];
       end
 
       assign o_rdata = rdata_r;

@@ -105,9 +105,12 @@ module wb_rob
   logic     [   RENAME_W-1:0]                             res_err_r        [ROB_ROWS];
   logic     [   RENAME_W-1:0]                             res_err_nxt      [ROB_ROWS];
   logic     [   RENAME_W-1:0]                             fflags_wr_r      [ROB_ROWS];
-  logic     [   RENAME_W-1:0]                             fflags_wr_nxt    [ROB_ROWS];
   fflags_t  [   RENAME_W-1:0]                             fflags_r         [ROB_ROWS];
+  // the flag updates are unread in a build without FP
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic     [   RENAME_W-1:0]                             fflags_wr_nxt    [ROB_ROWS];
   fflags_t  [   RENAME_W-1:0]                             fflags_nxt       [ROB_ROWS];
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // entry payload, written in D2 only
   // valid and done are kept in the status flops, so these copies are unread and removed
@@ -502,8 +505,23 @@ module wb_rob
       sta_r[r] <= sta_nxt[r];
       std_r[r] <= std_nxt[r];
       res_err_r[r] <= res_err_nxt[r];
-      fflags_r[r] <= fflags_nxt[r];
-      fflags_wr_r[r] <= fflags_wr_nxt[r];
+    end
+  end
+
+  // only the FP pipes report flags, so a build without FP keeps none
+  if (FP_EN) begin : g_fflags
+    always_ff @(posedge i_clk) begin
+      for (int r = 0; r < ROB_ROWS; r++) begin
+        fflags_r[r] <= fflags_nxt[r];
+        fflags_wr_r[r] <= fflags_wr_nxt[r];
+      end
+    end
+  end else begin : g_no_fflags
+    always_comb begin
+      for (int r = 0; r < ROB_ROWS; r++) begin
+        fflags_r[r] = '0;
+        fflags_wr_r[r] = '0;
+      end
     end
   end
 
