@@ -279,3 +279,24 @@ Findings during integration
      - The row write carries the trap value of the oldest decode exception
        in the row into the reorder buffer's exception register.
      - ``rand_mix`` (reduced build, seed 6)
+   * - 27
+     - The starvation count ran only in cycles in which the thread could
+       go. A thread held back by a full reorder buffer or full schedulers
+       counted only the cycles in which room appeared, and the other thread,
+       which held fewer scheduler entries, took that room first. The wait
+       had no bound set by ``STARVE``.
+     - medium
+     - The count runs in every cycle in which the thread has a valid lane
+       and room under its own caps. Past the limit the other thread is held
+       back from rename, and with it from every shared resource, until the
+       starved thread has renamed.
+     - ``starve_hold``, ``starve_idle``, ``starve_guard``
+   * - 28
+     - A thread whose correct path arrived in the cycle after its kill could
+       lose that cycle to the other thread on the occupancy compare, so T2
+       took 3 cycles or more in mixed traffic.
+     - medium
+     - The thread killed in the previous cycle wins thread select unless the
+       other thread is forced by the starvation guard.
+     - T2 cause monitor in every top-level test (``rand_mix``,
+       ``t2_latency``)

@@ -116,6 +116,51 @@ writes in D2 with the wakeups of the D2 cycle. The ready table records a
 wakeup at the end of its cycle and clears a tag's ready bit at the end of
 the D1 cycle that allocates it.
 
+Thread select
+-------------
+
+A thread can go in D0 when its first lane fits every resource check and the
+thread is neither killed nor blocked by recovery. Of two threads that can
+go, D0 picks in this order:
+
+#. the thread forced by the starvation guard;
+#. the thread killed in the previous cycle, whose correct path the front end
+   presents first in this cycle;
+#. the thread with fewer scheduler entries (the sum of its counts over all
+   queues);
+#. the thread not picked last.
+
+The starvation guard counts, per thread, the cycles since its last rename
+in which it has a valid lane and room under its own caps, whether or not
+the shared structures have room. The count holds while the thread has
+nothing to rename and restarts when the thread is picked. A thread whose
+count reaches ``STARVE`` is forced. Its wait is then bounded by the limit
+plus the time for its own first lane to find room, because the other thread
+is held out of rename until the forced thread has renamed. Nothing the other
+thread gives back in that time (scheduler entries, rows, registers) is taken
+again before the forced thread. The held thread does not count. Both threads
+count while the shared structures are full, so both can be forced; the one
+with the higher count (on a tie, the one not picked last) then holds the
+other.
+
+Storage arrays
+--------------
+
+Arrays written a row at a time sit behind ``wb_ram_1r1w``. Below 4,096 bits
+the wrapper keeps them in flops, with a write decoder, one clock gate per
+row (``wb_clk_gate``) and one read mux with its output register, because
+ASAP7 has no enable flop and a hold mux per bit would double the array.
+Larger arrays go to the PDK's regfile macros. The reorder-buffer PC array
+and the checkpoint array use the wrapper. The reorder-buffer payload, which
+is written only at D2, has its own row clock gates.
+
+Per-entry status that several ports update (completion, parity and result
+errors, FP flags) is written through one decoder per completion port,
+shared by all entries. FP flags are kept only in builds with FP. The
+speculative maps are written through one decoder per rename lane and per
+walk lane, qualified once per thread and domain, and the checkpoint image
+is formed through one decoder per lane.
+
 Issue
 -----
 

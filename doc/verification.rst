@@ -136,9 +136,55 @@ Tests
        would lose thread select. With STARVE at 4 and 8 it must get a lane
        within the limit plus two cycles, and with STARVE at 255 the same
        traffic must show a longer wait.
+   * - ``starve_hold``
+     - full
+     - Thread 0 fills the reorder buffer and the divider behind long divides
+       while holding few scheduler entries, so thread 1 waits mostly in
+       cycles with no shared room. Once thread 1 has waited STARVE plus
+       three cycles with a valid lane and room under its own caps, thread 0
+       must not rename until thread 1 has. STARVE is 8 and 24, and the
+       limit must be reached at least three times at each.
+   * - ``starve_idle``
+     - full
+     - Thread 1 leaves its decode queue empty for three times STARVE (16)
+       while its divide dependents keep it the fuller thread. When it comes
+       back and is taken while holding at least six scheduler entries more
+       than thread 0, it must have waited at least STARVE minus four
+       cycles, so the guard does not fire early after an idle stretch.
+   * - ``br_steer``
+     - full
+     - Every group of four holds three independent ALU micro-ops and a
+       branch. The retire rate over 20,000 cycles must meet the T1 target
+       of the build (3.6 with two threads).
    * - ``fp_illegal``
      - no-FP
      - An FP micro-op traps as an illegal instruction.
+
+T2 cause monitor
+----------------
+
+Every top-level test measures, for each mispredict report in cycle *t*, the
+cycle of the first correct-path lane taken on that thread, and prints the
+histogram. A mispredict whose path is not renamed in *t* + 2 gets one cause,
+judged in *t* + 2 in this order: the branch had no checkpoint, another kill
+or trap on the thread, the other thread renamed while the starvation guard
+could force it, the front end presented no lane, or the testbench shows no
+room for the first lane. Any other miss fails the test, and so does a miss
+lost to the other thread while the guard could not force it.
+
+The monitor keeps its own rename model for this. Sequence numbers follow
+the interface rule (a row of four per group, a kill trims the counter to
+the row after its last kept lane), and every issue packet is matched
+against it. A branch holds a checkpoint if fewer than the per-thread number
+were live when it was renamed. A checkpoint, lane or register is counted
+three cycles beyond the event that frees it, a retired register until
+hardening, and a killed lane's row and register for the depth of the
+reorder buffer plus eight cycles, so that a walk can reach them. Room is
+judged against the caps as written over APB, the rows of the reorder
+buffer, one integer queue's depth for all scheduler entries together, and
+the integer registers outside the committed maps and the shadow queue,
+less eight. Every bound is an upper bound of the design's use, so the
+check only errs towards excusing a miss.
 
 Unit testbenches
 ----------------

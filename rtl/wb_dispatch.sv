@@ -190,7 +190,7 @@ module wb_dispatch
   logic     [NUM_THREADS-1:0][NUM_QUEUES-1:0][LANE_CNT_W-1:0] group_queue_cnt;
   logic     [NUM_THREADS-1:0][LANE_CNT_W-1:0]                 group_issue_cnt;
   logic     [NUM_THREADS-1:0]                                 can_go;
-  logic     [NUM_THREADS-1:0]                                 eligible;
+  logic     [NUM_THREADS-1:0]                                 waiting;
 
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_group
     wb_dispatch_group u_group (
@@ -211,7 +211,7 @@ module wb_dispatch
     assign can_go[t] = take[t][0] && !i_rename_block[t] && !i_kill[t].valid;
 
     // waiting for rename, whether or not the shared resources have room now
-    assign eligible[t] = i_dec_valid[t][0] && !i_rename_block[t] && !i_kill[t].valid
+    assign waiting[t] = i_dec_valid[t][0] && !i_rename_block[t] && !i_kill[t].valid
         && rob_cap_ok[t] && cap_fit[t][0];
   end
 
@@ -225,22 +225,35 @@ module wb_dispatch
 
     // the starvation guard and the redirect priority need a second thread
     logic unused_select;
-    assign unused_select = ^{i_starve_limit, eligible};
+    assign unused_select = ^{i_starve_limit, waiting};
   end else begin : g_select
     logic [NUM_THREADS-1:0][STARVE_W-1:0] starve_r;
     tid_t                                 last_r;
     logic [NUM_THREADS-1:0]               redirect_r;
     logic [NUM_THREADS-1:0]               forced;
+    logic [NUM_THREADS-1:0]               held;
+    logic [NUM_THREADS-1:0]               eligible;
     logic [NUM_THREADS-1:0]               go;
 
     // a thread past the limit holds the other one back from every shared resource
-    // until it has renamed, because room freed in the meantime would go to the other thread
+    // until it has renamed, because room freed in the meantime would go to the other thread.
+    // the held thread does not count, and of two forced threads the one that has waited
+    // longer holds the other, because both count while the shared structures are full.
+    tid_t                                 first;
+
     always_comb begin
       for (int t = 0; t < NUM_THREADS; t++) begin
-        forced[t] = eligible[t] && (starve_r[t] >= i_starve_limit);
+        forced[t] = waiting[t] && (starve_r[t] >= i_starve_limit);
+      end
+      if (starve_r[0] != starve_r[1]) begin
+        first = tid_t'(starve_r[1] > starve_r[0]);
+      end else begin
+        first = ~last_r;
       end
       for (int t = 0; t < NUM_THREADS; t++) begin
-        go[t] = can_go[t] && !(forced[1-t] && !forced[t]);
+        held[t] = forced[1-t] && (!forced[t] || (first != tid_t'(t)));
+        eligible[t] = waiting[t] && !held[t];
+        go[t] = can_go[t] && !held[t];
       end
     end
 
@@ -638,14 +651,17 @@ module wb_dispatch
     for (genvar t = 0; t < NUM_THREADS; t++) begin : g_thread
       a_forced_holds_other :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          g_select.forced[t] && !g_select.forced[1-t]
-          |-> !(pick_valid && (pick_tid != tid_t'(t))));
+          g_select.held[1-t] |-> !(pick_valid && (pick_tid != tid_t'(t))));
 
       a_forced_wins :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          g_select.forced[t] && !g_select.forced[1-t] && can_go[t]
+          g_select.forced[t] && !g_select.held[t] && can_go[t]
           |-> pick_valid && (pick_tid == tid_t'(t)));
     end
+
+    a_one_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !(g_select.held[0] && g_select.held[1]));
   end
 `endif
 

@@ -269,14 +269,20 @@ module wb_rat
   assign o_ckpt_valid      = ckpt_valid_r;
   assign o_ckpt_seq        = ckpt_seq_r;
 
-  // map just after the branch lane
+  // map just after the branch lane, through one decoder per lane
+  logic [RENAME_W-1:0][ARCH_REGS-1:0] save_dec;
+
   always_comb begin
+    for (int l = 0; l < RENAME_W; l++) begin
+      save_dec[l] = '0;
+      save_dec[l][lane_arch[l]] = lane_saved[l];
+    end
     for (int d = 0; d < NUM_DOMAINS; d++) begin
       for (int a = 0; a < ARCH_REGS; a++) begin
         save_tag[d][a] = map_tag_r[d1_tid][d][a];
         save_par[d][a] = map_par_r[d1_tid][d][a];
         for (int l = 0; l < RENAME_W; l++) begin
-          if (lane_saved[l] && (lane_domain[l] == 1'(d)) && (lane_arch[l] == areg_t'(a))) begin
+          if (save_dec[l][a] && (lane_domain[l] == 1'(d))) begin
             save_tag[d][a] = i_new_tag[l];
             save_par[d][a] = new_par[l];
           end
@@ -326,6 +332,33 @@ module wb_rat
     end
   end
 
+  // write decoders, one per port, shared by every thread and domain
+  logic [RENAME_W-1:0][ARCH_REGS-1:0] rename_dec;
+  logic [WALK_W-1:0][ARCH_REGS-1:0] walk_dec;
+  logic [NUM_THREADS-1:0][NUM_DOMAINS-1:0][RENAME_W-1:0] rename_to;
+  logic [NUM_THREADS-1:0][NUM_DOMAINS-1:0][WALK_W-1:0] walk_to;
+
+  always_comb begin
+    for (int l = 0; l < RENAME_W; l++) begin
+      rename_dec[l] = '0;
+      rename_dec[l][lane_arch[l]] = lane_we[l];
+    end
+    for (int l = 0; l < WALK_W; l++) begin
+      walk_dec[l] = '0;
+      walk_dec[l][i_walk_lane[l].arch] = walk_we[l];
+    end
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int d = 0; d < NUM_DOMAINS; d++) begin
+        for (int l = 0; l < RENAME_W; l++) begin
+          rename_to[t][d][l] = (d1_tid == tid_t'(t)) && (lane_domain[l] == 1'(d));
+        end
+        for (int l = 0; l < WALK_W; l++) begin
+          walk_to[t][d][l] = (walk_tid == tid_t'(t)) && (walk_domain[l] == 1'(d));
+        end
+      end
+    end
+  end
+
   // map update, later steps win: rename, walk, restore, copy
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
@@ -335,8 +368,7 @@ module wb_rat
           map_par_nxt[t][d][a] = map_par_r[t][d][a];
 
           for (int l = 0; l < RENAME_W; l++) begin
-            if (lane_we[l] && (d1_tid == tid_t'(t)) && (lane_domain[l] == 1'(d))
-                && (lane_arch[l] == areg_t'(a))) begin
+            if (rename_dec[l][a] && rename_to[t][d][l]) begin
               map_tag_nxt[t][d][a] = i_new_tag[l];
               map_par_nxt[t][d][a] = new_par[l];
             end
@@ -344,8 +376,7 @@ module wb_rat
 
           // oldest walk lane written last
           for (int l = WALK_W - 1; l >= 0; l--) begin
-            if (walk_we[l] && (walk_tid == tid_t'(t)) && (walk_domain[l] == 1'(d))
-                && (i_walk_lane[l].arch == areg_t'(a))) begin
+            if (walk_dec[l][a] && walk_to[t][d][l]) begin
               map_tag_nxt[t][d][a] = i_walk_lane[l].prev_tag;
               map_par_nxt[t][d][a] = walk_par[l];
             end

@@ -131,18 +131,19 @@ run() {
       continue
     fi
     one "$out" "$id" "$unit" "$file" "$old" "$new" "$test" &
-    while (($(jobs -rp | wc -l) >= ${JOBS:-4})); do wait -n; done
+    while (($(jobs -rp | wc -l) >= ${JOBS:-$((($(nproc) + 1) / 2))})); do wait -n; done
   done <"$table"
   wait
   cat "$out"/*.result 2>/dev/null
-  local killed survived nobuild
+  local killed survived timedout nobuild
   killed=$(cat "$out"/*.result 2>/dev/null | grep -c 'killed by')
-  survived=$(cat "$out"/*.result 2>/dev/null | grep -c 'survived\|time-out')
+  survived=$(cat "$out"/*.result 2>/dev/null | grep -c 'survived')
+  timedout=$(cat "$out"/*.result 2>/dev/null | grep -c 'time-out')
   nobuild=$(cat "$out"/*.result 2>/dev/null | grep -c 'does not build\|line gone')
   # waivers.txt holds at most two equivalent survivors, open.txt the survivors
   # still waiting for a test, each listed with its reason in the README
   local waived=0 open=0 unlisted=0
-  for id in $(cat "$out"/*.result 2>/dev/null | grep 'survived\|time-out' | cut -d: -f1); do
+  for id in $(cat "$out"/*.result 2>/dev/null | grep 'survived' | cut -d: -f1); do
     if grep -q "^$id	" "$root/dv/mutants/waivers.txt" 2>/dev/null; then
       waived=$((waived + 1))
     elif grep -q "^$id	" "$root/dv/mutants/open.txt" 2>/dev/null; then
@@ -152,8 +153,9 @@ run() {
       echo "$id: survivor not listed in waivers.txt or open.txt"
     fi
   done
-  echo "mutants: $killed killed, $survived survived ($waived waived, $open open), $nobuild not built, $skipped not enabled"
-  ((unlisted == 0 && waived <= 2 && nobuild == 0))
+  # a time-out decides nothing, so it fails the run like a mutant that does not build
+  echo "mutants: $killed killed, $survived survived ($waived waived, $open open), $timedout timed out, $nobuild not built, $skipped not enabled"
+  ((unlisted == 0 && waived <= 2 && nobuild == 0 && timedout == 0))
 }
 
 case ${1:-} in

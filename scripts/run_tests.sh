@@ -4,7 +4,10 @@
 set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
 out=${1:-$root/build/test}
-jobs=${JOBS:-4}
+cores=$(nproc)
+# each build runs two compiler jobs, each test one
+jobs=${JOBS:-$(((cores + 1) / 2))}
+run_jobs=${RUN_JOBS:-$cores}
 mkdir -p "$out"
 cd "$root"
 
@@ -13,6 +16,7 @@ known="dv/tests/known_failures.txt"
 
 build() {
   local top=$1 list=$2 extra=$3 dir=$out/$4
+  rm -f "$dir/V$top"
   if ! verilator "${vflags[@]}" -f "rtl/wb_${list}.f" -f "$extra" \
       --top-module "$top" -Mdir "$dir" >"$dir.build.log" 2>&1; then
     echo "BUILD FAILED $4 (see $dir.build.log)"
@@ -53,9 +57,23 @@ for image in "${!images[@]}"; do
 done
 wait
 
-passed=0
-failed=0
-expected=0
+# one run, its status in a file beside its log
+run_one() {
+  local kind=$1 list=$2 test=$3 seed=$4 bin=$5 log=$6
+  local status
+  if [[ ! -x $bin ]]; then
+    echo "no image for $kind/$list/$test/$seed" >"$log"
+    status=1
+  else
+    timeout 600 "$bin" +TEST="$test" +verilator+rand+reset+2 \
+      +verilator+seed+"$seed" >"$log" 2>&1
+    status=$?
+    grep -qE '[0-9]+ passed, 0 failed' "$log" || status=1
+  fi
+  echo "$status" >"$log.status"
+}
+
+logs=()
 for r in "${runs[@]}"; do
   read -r kind list test seed <<<"$r"
   image="$kind.$list"
@@ -67,16 +85,23 @@ for r in "${runs[@]}"; do
   esac
   name="$kind/$list/$test/$seed"
   log=$out/${name//\//_}.log
-  if [[ ! -x $bin ]]; then
-    status=1
-    echo "no image for $name" >"$log"
-  else
-    timeout 600 "$bin" +TEST="$test" +verilator+rand+reset+2 \
-      +verilator+seed+"$seed" >"$log" 2>&1
-    status=$?
-    grep -qE '[0-9]+ passed, 0 failed' "$log" || status=1
-  fi
-  if ((status == 0)); then
+  rm -f "$log.status"
+  logs+=("$log")
+  run_one "$kind" "$list" "$test" "$seed" "$bin" "$log" &
+  while (($(jobs -rp | wc -l) >= run_jobs)); do wait -n; done
+done
+wait
+
+# results in list order; a run that left no status crashed the shell and fails
+passed=0
+failed=0
+expected=0
+for i in "${!runs[@]}"; do
+  read -r kind list test seed <<<"${runs[$i]}"
+  name="$kind/$list/$test/$seed"
+  log=${logs[$i]}
+  status=$(cat "$log.status" 2>/dev/null || echo 1)
+  if [[ $status == 0 ]]; then
     passed=$((passed + 1))
     echo "PASS $name"
     grep -h -E '^(T1|T2|MEASURE)' "$log" || true

@@ -484,6 +484,321 @@ module tb_top;
     end
   end
 
+  longint port_issued[NUM_PORTS];
+
+  always @(posedge i_clk)
+    for (int p = 0; p < NUM_PORTS; p++) if (i_rst_n && o_iss_valid[p]) port_issued[p]++;
+
+  // guard monitor on the last thread: its wait counts every cycle in which it has a
+  // lane and room under its own caps, whether or not the shared resources have room
+  localparam int GUARD_EARLY_SLACK = 4;
+  localparam int GUARD_MARGIN = 6;
+  bit guard_watch;
+  bit guard_hold_check;
+  bit guard_early_check;
+  int guard_limit;
+  int guard_wait;
+  int guard_wait_max;
+  int guard_past_limit;
+  int guard_early_checked;
+  int guard_takes;
+
+  task automatic guard_restart(int limit, bit hold_check, bit early_check);
+    guard_limit = limit;
+    guard_hold_check = hold_check;
+    guard_early_check = early_check;
+    guard_wait = 0;
+    guard_wait_max = 0;
+    guard_past_limit = 0;
+    guard_early_checked = 0;
+    guard_takes = 0;
+    guard_watch = 1'b1;
+  endtask
+
+  always @(posedge i_clk) begin
+    logic wants;
+    logic taken;
+    logic other_taken;
+    if (!i_rst_n) guard_wait = 0;
+    else if (guard_watch && NUM_THREADS > 1) begin
+      wants = i_dec_valid[STARVED][0] && !o_kill[STARVED].valid &&
+          cyc - last_kill[STARVED] > 40 && iq_used[STARVED] + 1 <= starve_iq_cap &&
+          (rows_bound(STARVED) + 1) * 4 <= starve_rob_cap;
+      taken = (o_dec_ready[STARVED] & i_dec_valid[STARVED]) != '0;
+      other_taken = (o_dec_ready[0] & i_dec_valid[0]) != '0;
+      if (guard_hold_check && other_taken && guard_wait >= guard_limit + STARVE_SLACK)
+        env.fail($sformatf("thread 0 renamed while thread %0d had waited %0d cycles, STARVE %0d",
+                           STARVED, guard_wait, guard_limit));
+      if (taken) begin
+        // holding clearly more scheduler entries, the thread can only win by the guard
+        if (env.verbose)
+          env.note($sformatf("guard: thread %0d taken after %0d cycles, scheduler use %0d against %0d",
+                             STARVED, guard_wait, iq_used[STARVED], iq_used[0]));
+        if (guard_early_check && iq_used[STARVED] >= iq_used[0] + GUARD_MARGIN &&
+            i_dec_valid[0][0]) begin
+          guard_early_checked++;
+          env.check(guard_wait >= guard_limit - GUARD_EARLY_SLACK,
+                    $sformatf("thread %0d taken after a wait of %0d cycles while holding %0d scheduler entries against %0d, STARVE %0d",
+                              STARVED, guard_wait, iq_used[STARVED], iq_used[0], guard_limit));
+        end
+        guard_takes++;
+        guard_wait = 0;
+      end else if (wants) begin
+        guard_wait++;
+        if (guard_wait == guard_limit + STARVE_SLACK) guard_past_limit++;
+        if (guard_wait > guard_wait_max) guard_wait_max = guard_wait;
+      end
+    end
+  end
+
+  // T2 cause monitor. It keeps its own rename model: sequence numbers as the interface
+  // gives them (a row of four per group, a kill trims the counter to the row after its
+  // last kept lane), the checkpoints held by live branches, and each thread's use of
+  // the shared structures. Every mispredict not renamed in t + 2 gets one cause.
+  typedef enum int {
+    T2C_NO_CKPT,
+    T2C_KILL,
+    T2C_OTHER,
+    T2C_FRONT_END,
+    T2C_ROOM,
+    T2C_NONE,
+    T2C_NUM
+  } t2_cause_e;
+
+  typedef struct {
+    logic branch;
+    logic sched;
+    logic dst;
+    vaddr_t pc;
+    longint killed_at;
+    longint retired_at;
+  } t2_uop_t;
+
+  // a killed lane can hold its row and register until a walk reaches it
+  localparam int T2_LAG = 3;
+  localparam int KILL_HOLD = ROB_ROWS + 8;
+  localparam int FREE_INT_REGS = INT_PREGS - ARCH_REGS * NUM_THREADS - SHADOW_DEPTH;
+  int t2_cause_hist[T2C_NUM] = '{default: 0};
+  logic [7:0] m_tail_row[NUM_THREADS];
+  t2_uop_t m_live[NUM_THREADS][int];
+  longint m_ckpt_free_at[NUM_THREADS][int];
+  logic m_ckpt_of[NUM_THREADS][int];
+  logic [RENAME_W-1:0] m_d1_take[NUM_THREADS];
+  dec_uop_t m_d1_uop[NUM_THREADS][RENAME_W];
+  longint m_seq_miss;
+  logic [7:0] m_rob_cap[NUM_THREADS];
+  logic [7:0] m_iq_cap[NUM_THREADS];
+  logic [7:0] m_starve_limit;
+  int m_wait[NUM_THREADS];
+  logic t2_has_ckpt[NUM_THREADS];
+  logic t2_judged[NUM_THREADS];
+
+  function automatic logic uop_sched(dec_uop_t u);
+    return u.cls != CL_NOP && !u.exc;
+  endfunction
+
+  function automatic logic uop_dst(dec_uop_t u);
+    return u.dst.valid && !u.dst.fp && u.dst.idx != '0 && uop_sched(u);
+  endfunction
+
+  function automatic logic m_held(longint at, int hold);
+    return at < 0 || cyc - at < hold;
+  endfunction
+
+  // upper bounds of the rows, scheduler entries and registers thread t holds,
+  // counting the group in D1
+  function automatic void m_use(int t, output int rows, output int sched, output int regs);
+    bit row_seen[int];
+    sched = 0;
+    regs = 0;
+    foreach (m_live[t][k]) begin
+      automatic t2_uop_t m = m_live[t][k];
+      if (m.killed_at >= 0) begin
+        if (m_held(m.killed_at, KILL_HOLD)) begin
+          row_seen[k >> LANE_W] = 1'b1;
+          regs += m.dst;
+        end
+        if (m_held(m.killed_at, T2_LAG)) sched += m.sched;
+      end else begin
+        if (m_held(m.retired_at, T2_LAG)) row_seen[k >> LANE_W] = 1'b1;
+        if (m_held(m.retired_at, HARDEN_DELAY + T2_LAG)) regs += m.dst;
+        sched += m.sched;
+      end
+    end
+    rows = row_seen.num() + int'(m_d1_take[t] != '0);
+    for (int l = 0; l < RENAME_W; l++) begin
+      if (m_d1_take[t][l]) begin
+        sched += uop_sched(m_d1_uop[t][l]);
+        regs += uop_dst(m_d1_uop[t][l]);
+      end
+    end
+  endfunction
+
+  // room for the first presented lane of thread t
+  function automatic logic m_room(int t);
+    int rows[NUM_THREADS];
+    int sched[NUM_THREADS];
+    int regs[NUM_THREADS];
+    int all_rows;
+    int all_sched;
+    int all_regs;
+    dec_uop_t u;
+    all_rows = 0;
+    all_sched = 0;
+    all_regs = 0;
+    for (int i = 0; i < NUM_THREADS; i++) begin
+      m_use(i, rows[i], sched[i], regs[i]);
+      all_rows += rows[i];
+      all_sched += sched[i];
+      all_regs += regs[i];
+    end
+    u = i_dec_uop[t][0];
+    return (rows[t] + 1) * RENAME_W <= int'(m_rob_cap[t]) && all_rows + 1 <= ROB_ROWS &&
+        (!uop_sched(u) || (sched[t] + 1 <= int'(m_iq_cap[t]) &&
+                           all_sched + 1 <= IQ_INT_DEPTH)) &&
+        (!uop_dst(u) || all_regs + 2 * RENAME_W <= FREE_INT_REGS);
+  endfunction
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        m_tail_row[t] = '0;
+        m_live[t].delete();
+        m_ckpt_free_at[t].delete();
+        m_ckpt_of[t].delete();
+        m_d1_take[t] = '0;
+        m_rob_cap[t] = (NUM_THREADS > 1) ? 8'd160 : 8'(ROB_ENTRIES);
+        m_iq_cap[t] = (NUM_THREADS > 1) ? 8'd96 :
+            8'(2 * IQ_INT_DEPTH + IQ_MEM_DEPTH + (FP_EN ? IQ_FP_DEPTH : 0));
+        t2_judged[t] = 1'b0;
+        m_wait[t] = 0;
+      end
+      m_starve_limit = 8'h10;
+    end else begin
+      // caps as written over APB
+      if (i_psel && i_penable && i_pwrite && o_pready && !o_pslverr)
+        for (int t = 0; t < NUM_THREADS; t++)
+          if (i_paddr == 12'h010 + 12'(4 * t)) begin
+            if (i_pstrb[0]) m_rob_cap[t] = i_pwdata[7:0];
+            if (i_pstrb[1]) m_iq_cap[t] = i_pwdata[15:8];
+          end
+      if (i_psel && i_penable && i_pwrite && o_pready && !o_pslverr && i_paddr == 12'h020 &&
+          i_pstrb[0])
+        m_starve_limit = i_pwdata[7:0];
+
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        // forget lanes and checkpoints gone long enough
+        begin
+          automatic int done[$];
+          foreach (m_live[t][k])
+            if (!m_held(m_live[t][k].killed_at, KILL_HOLD) ||
+                !m_held(m_live[t][k].retired_at, HARDEN_DELAY + T2_LAG))
+              done.push_back(k);
+          foreach (done[i]) m_live[t].delete(done[i]);
+          done.delete();
+          foreach (m_ckpt_free_at[t][k])
+            if (!m_held(m_ckpt_free_at[t][k], T2_LAG)) done.push_back(k);
+          foreach (done[i]) m_ckpt_free_at[t].delete(done[i]);
+        end
+
+        // the group taken last cycle gets its row unless a kill drops it in D1
+        if (m_d1_take[t] != '0 && !o_kill[t].valid) begin
+          for (int l = 0; l < RENAME_W; l++) begin
+            if (m_d1_take[t][l]) begin
+              automatic int k = int'({m_tail_row[t], LANE_W'(l)});
+              automatic t2_uop_t m;
+              m.branch = m_d1_uop[t][l].cls == CL_BR;
+              m.sched = uop_sched(m_d1_uop[t][l]);
+              m.dst = uop_dst(m_d1_uop[t][l]);
+              m.pc = m_d1_uop[t][l].pc;
+              m.killed_at = -1;
+              m.retired_at = -1;
+              m_live[t][k] = m;
+              if (m.branch) begin
+                m_ckpt_of[t][k] = m_ckpt_free_at[t].size() < NUM_CKPT;
+                if (m_ckpt_of[t][k]) m_ckpt_free_at[t][k] = -1;
+              end
+            end
+          end
+          m_tail_row[t]++;
+        end
+        m_d1_take[t] = o_dec_ready[t] & i_dec_valid[t];
+        for (int l = 0; l < RENAME_W; l++) m_d1_uop[t][l] = i_dec_uop[t][l];
+
+        // a kill trims the tail and releases the killed lanes and checkpoints
+        if (o_kill[t].valid) begin
+          automatic logic [7:0] kill_tail =
+              o_kill[t].seq[SEQ_W-1:LANE_W] + 8'(o_kill[t].seq[LANE_W-1:0] != '0);
+          automatic logic [7:0] diff = m_tail_row[t] - kill_tail;
+          if (diff != '0 && !diff[7]) m_tail_row[t] = kill_tail;
+          foreach (m_live[t][k])
+            if (m_live[t][k].killed_at < 0 && m_live[t][k].retired_at < 0 &&
+                seq_killed(seq_t'(k), o_kill[t].seq))
+              m_live[t][k].killed_at = cyc;
+          foreach (m_ckpt_free_at[t][k])
+            if (m_ckpt_free_at[t][k] < 0 && seq_killed(seq_t'(k), o_kill[t].seq))
+              m_ckpt_free_at[t][k] = cyc;
+        end
+      end
+
+      // issue, resolution and retire
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (o_iss_valid[p] && int'(o_iss_pkt[p].tid) < NUM_THREADS) begin
+          automatic int t = int'(o_iss_pkt[p].tid);
+          automatic int k = int'(o_iss_pkt[p].seq);
+          if (m_live[t].exists(k) && m_live[t][k].pc == o_iss_pkt[p].pc) m_live[t][k].sched = 1'b0;
+          else m_seq_miss++;
+        end
+      end
+      if (i_br_valid && int'(i_br.tid) < NUM_THREADS &&
+          m_ckpt_free_at[i_br.tid].exists(int'(i_br.seq)) &&
+          m_ckpt_free_at[i_br.tid][int'(i_br.seq)] < 0)
+        m_ckpt_free_at[i_br.tid][int'(i_br.seq)] = cyc;
+      if (o_rt_valid != '0 && int'(o_rt_tid) < NUM_THREADS)
+        for (int l = 0; l < RETIRE_W; l++)
+          if (o_rt_valid[l] && m_live[o_rt_tid].exists(int'(o_rt_lane[l].seq)))
+            m_live[o_rt_tid][int'(o_rt_lane[l].seq)].retired_at = cyc;
+
+      // cause of a mispredict that misses t + 2, judged in t + 2
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (t2_pending[t] && !t2_judged[t] && cyc == t2_start[t] + 2 &&
+            (o_dec_ready[t] & i_dec_valid[t]) == '0) begin
+          automatic t2_cause_e cause;
+          automatic int other = (t + 1) % NUM_THREADS;
+          // the other thread may take the cycle only when the starvation guard forces it,
+          // and its wait counted here is an upper bound of the guard's count
+          if (!t2_has_ckpt[t]) cause = T2C_NO_CKPT;
+          else if (o_kill[t].valid || o_trap_valid[t]) cause = T2C_KILL;
+          else if (NUM_THREADS > 1 && (o_dec_ready[other] & i_dec_valid[other]) != '0)
+            cause = (m_wait[other] >= int'(m_starve_limit)) ? T2C_OTHER : T2C_NONE;
+          else if (!i_dec_valid[t][0]) cause = T2C_FRONT_END;
+          else if (!m_room(t)) cause = T2C_ROOM;
+          else cause = T2C_NONE;
+          t2_cause_hist[cause]++;
+          t2_judged[t] = 1'b1;
+          if (cause == T2C_NONE)
+            env.fail($sformatf("T2 thread %0d mispredict of seq %0d has a checkpoint, its path presented and room, and is not renamed in t + 2",
+                               t, br_pending[t].seq));
+        end
+      end
+
+      // cycles each thread has waited with a lane presented since its last take
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if ((o_dec_ready[t] & i_dec_valid[t]) != '0) m_wait[t] = 0;
+        else if (i_dec_valid[t][0]) m_wait[t]++;
+      end
+    end
+  end
+
+  // checkpoint of the branch in the cycle of its mispredict report
+  always @(posedge i_clk) begin
+    if (i_rst_n && i_br_valid && i_br.mispredict && int'(i_br.tid) < NUM_THREADS) begin
+      t2_has_ckpt[i_br.tid] = m_ckpt_of[i_br.tid].exists(int'(i_br.seq)) &&
+          m_ckpt_of[i_br.tid][int'(i_br.seq)];
+      t2_judged[i_br.tid] = 1'b0;
+    end
+  end
+
   // test helpers
   task automatic reset_dut(int cycles);
     if ($test$plusargs("dump")) dump_programs();
@@ -542,6 +857,12 @@ module tb_top;
     if (env.t2_count > 0)
       $display("T2 histogram (cycles 0..7+): %0d %0d %0d %0d %0d %0d %0d %0d", t2_hist[0],
                t2_hist[1], t2_hist[2], t2_hist[3], t2_hist[4], t2_hist[5], t2_hist[6], t2_hist[7]);
+    if (env.t2_count > 0) begin
+      $display("T2 misses of t + 2 by cause: no checkpoint %0d, another kill %0d, other thread forced %0d, front end %0d, cap or full resource %0d, unexplained %0d",
+               t2_cause_hist[T2C_NO_CKPT], t2_cause_hist[T2C_KILL], t2_cause_hist[T2C_OTHER],
+               t2_cause_hist[T2C_FRONT_END], t2_cause_hist[T2C_ROOM], t2_cause_hist[T2C_NONE]);
+      $display("T2 rename model: %0d issue packets with no matching renamed micro-op", m_seq_miss);
+    end
   endtask
 
   task automatic dump_programs();
@@ -1119,6 +1440,146 @@ module tb_top;
     for (int t = 0; t < NUM_THREADS; t++) expect_retired(t, 300);
   endtask
 
+  // every group of four holds a branch, so its ALU lanes must start on the other
+  // integer queue for both queues to issue two a cycle
+  task automatic test_br_steer();
+    wb_prog_gen gen;
+    int start;
+    longint retired_start;
+    longint port_start[NUM_PORTS];
+    real ipc;
+    real target;
+    target = (NUM_THREADS > 1) ? 3.6 : 3.4;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      gen = new(env.prog[t]);
+      start = gen.here();
+      for (int i = 0; i < 1024; i++) begin
+        for (int k = 0; k < 3; k++) gen.alu(OP_ADDI, 1 + (3 * i + k) % 29, 0, -1, 3 * i + k);
+        gen.br(OP_BNE, 0, 0, 1, HINT_NOT_TAKEN);
+      end
+      gen.jump_to(start);
+      env.fe_bubble_pct[t] = 0;
+    end
+    reset_dut(8);
+    run(300);
+    retired_start = total_retired();
+    for (int p = 0; p < NUM_PORTS; p++) port_start[p] = port_issued[p];
+    run(20000);
+    ipc = real'(total_retired() - retired_start) / 20000.0;
+    $display("branch groups, %0d threads: %.3f micro-ops retired per cycle over 20000 cycles (target %.1f)",
+             NUM_THREADS, ipc, target);
+    $display("issued per port: ALU0 %0d, ALU/BR %0d, ALU1 %0d, ALU/MD %0d",
+             port_issued[P_ALU0] - port_start[P_ALU0], port_issued[P_ALUBR] - port_start[P_ALUBR],
+             port_issued[P_ALU1] - port_start[P_ALU1], port_issued[P_ALUMD] - port_start[P_ALUMD]);
+    env.check(ipc >= target, $sformatf("branch groups %.3f below %.1f", ipc, target));
+  endtask
+
+  task automatic guard_programs(int dependents);
+    wb_prog_gen gen;
+    int top;
+    clear_programs();
+    gen = new(env.prog[0]);
+    top = gen.here();
+    for (int i = 0; i < 64; i++) begin
+      gen.li(gen.rand_reg(), $urandom());
+      gen.li(gen.rand_reg(), $urandom());
+      gen.nop();
+      gen.nop();
+    end
+    gen.jump_to(top);
+    gen = new(env.prog[STARVED]);
+    gen.li(10, 100000);
+    gen.li(11, 7);
+    top = gen.here();
+    gen.div(12, 10, 11);
+    for (int i = 0; i < dependents; i++) gen.alu(OP_ADD, 13 + i % 8, 12, 12);
+    for (int i = 0; i < 60; i++) gen.li(21 + i % 8, i);
+    gen.jump_to(top);
+    for (int t = 0; t < NUM_THREADS; t++) env.fe_bubble_pct[t] = 0;
+    env.div_min = 100;
+    env.div_max = 110;
+  endtask
+
+  task automatic guard_setup(int limit, int iq_cap, int rob_cap);
+    logic err;
+    starve_iq_cap = iq_cap;
+    starve_rob_cap = rob_cap;
+    reset_dut(8);
+    u_apb.write(12'h010, {16'd0, 8'd96, 8'(ROB_ENTRIES)}, 4'b0011, err);
+    env.check(!err, "CAP_T0 write raised PSLVERR");
+    u_apb.write(12'h014, {16'd0, 8'(iq_cap), 8'(rob_cap)}, 4'b0011, err);
+    env.check(!err, "CAP_T1 write raised PSLVERR");
+    u_apb.write(12'h020, 32'(limit), 4'b0001, err);
+    env.check(!err, "STARVE write raised PSLVERR");
+  endtask
+
+  // thread 1 leaves decode idle for longer than the limit while its divide dependents
+  // keep it the fuller thread, so on its return it must wait the whole limit again
+  task automatic test_starve_idle();
+    int takes;
+    int limit = 16;
+    if (NUM_THREADS < 2) begin
+      env.note("starve_idle needs two threads, nothing to check in this build");
+      env.pass();
+      return;
+    end
+    guard_programs(24);
+    guard_setup(limit, 96, 160);
+    guard_restart(limit, 1'b1, 1'b1);
+    run(300);
+    for (int i = 0; i < 10; i++) begin
+      takes = guard_takes;
+      for (int c = 0; c < 400 && guard_takes == takes; c++) run(1);
+      env.fe_enable[STARVED] = 1'b0;
+      run(3 * limit);
+      env.fe_enable[STARVED] = 1'b1;
+    end
+    guard_watch = 1'b0;
+    $display("STARVE %0d after idle stretches: %0d takes judged, longest wait %0d cycles",
+             limit, guard_early_checked, guard_wait_max);
+    env.check(guard_early_checked >= 5,
+              $sformatf("only %0d takes of thread %0d came while it held more scheduler entries",
+                        guard_early_checked, STARVED));
+    expect_retired(0, 300);
+    expect_retired(STARVED, 100);
+  endtask
+
+  // thread 0 fills the reorder buffer and the divider behind a long divide with
+  // low scheduler use, so thread 1 waits mostly in cycles with no shared room
+  task automatic test_starve_hold();
+    wb_prog_gen gen;
+    int top;
+    int limits[2] = '{8, 24};
+    if (NUM_THREADS < 2) begin
+      env.note("starve_hold needs two threads, nothing to check in this build");
+      env.pass();
+      return;
+    end
+    guard_programs(12);
+    env.prog[0].insts.delete();
+    gen = new(env.prog[0]);
+    gen.li(10, 90000);
+    gen.li(11, 3);
+    top = gen.here();
+    gen.div(12, 10, 11);
+    for (int i = 0; i < 2; i++) gen.alu(OP_ADD, 13 + i, 12, 12);
+    for (int i = 0; i < 200; i++) gen.nop();
+    gen.jump_to(top);
+    for (int i = 0; i < 2; i++) begin
+      guard_watch = 1'b0;
+      guard_setup(limits[i], 40, 64);
+      guard_restart(limits[i], 1'b1, 1'b0);
+      run(2500);
+      $display("STARVE %0d with shared rows and entries held: wait reached the limit %0d times, longest wait %0d cycles, %0d takes",
+               limits[i], guard_past_limit, guard_wait_max, guard_takes);
+      env.check(guard_past_limit >= 3,
+                $sformatf("STARVE %0d: the wait of thread %0d reached the limit only %0d times",
+                          limits[i], STARVED, guard_past_limit));
+    end
+    guard_watch = 1'b0;
+    for (int t = 0; t < NUM_THREADS; t++) expect_retired(t, 300);
+  endtask
+
   initial begin
     string name;
     i_rst_n = 1'b0;
@@ -1150,6 +1611,9 @@ module tb_top;
       "cap_stress": test_cap_stress();
       "fp_illegal": test_fp_illegal();
       "starve_guard": test_starve_guard();
+      "starve_idle": test_starve_idle();
+      "br_steer": test_br_steer();
+      "starve_hold": test_starve_hold();
       default: env.fail($sformatf("unknown test %s", name));
     endcase
     end_test();
