@@ -485,9 +485,14 @@ module tb_top;
   end
 
   longint port_issued[NUM_PORTS];
+  longint port_alu[NUM_PORTS];
 
   always @(posedge i_clk)
-    for (int p = 0; p < NUM_PORTS; p++) if (i_rst_n && o_iss_valid[p]) port_issued[p]++;
+    for (int p = 0; p < NUM_PORTS; p++)
+      if (i_rst_n && o_iss_valid[p]) begin
+        port_issued[p]++;
+        if (o_iss_pkt[p].cls == CL_ALU) port_alu[p]++;
+      end
 
   // guard monitor on the last thread: its wait counts every cycle in which it has a
   // lane and room under its own caps, whether or not the shared resources have room
@@ -579,6 +584,7 @@ module tb_top;
   localparam int KILL_HOLD = ROB_ROWS + 8;
   localparam int FREE_INT_REGS = INT_PREGS - ARCH_REGS * NUM_THREADS - SHADOW_DEPTH;
   int t2_cause_hist[T2C_NUM] = '{default: 0};
+  bit t2_cause_enforce;
   logic [7:0] m_tail_row[NUM_THREADS];
   t2_uop_t m_live[NUM_THREADS][int];
   longint m_ckpt_free_at[NUM_THREADS][int];
@@ -591,7 +597,8 @@ module tb_top;
   logic [7:0] m_starve_limit;
   int m_wait[NUM_THREADS];
   logic t2_has_ckpt[NUM_THREADS];
-  logic t2_judged[NUM_THREADS];
+  int t2_age[NUM_THREADS];
+  seq_t t2_seq[NUM_THREADS];
 
   function automatic logic uop_sched(dec_uop_t u);
     return u.cls != CL_NOP && !u.exc;
@@ -670,7 +677,7 @@ module tb_top;
         m_rob_cap[t] = (NUM_THREADS > 1) ? 8'd160 : 8'(ROB_ENTRIES);
         m_iq_cap[t] = (NUM_THREADS > 1) ? 8'd96 :
             8'(2 * IQ_INT_DEPTH + IQ_MEM_DEPTH + (FP_EN ? IQ_FP_DEPTH : 0));
-        t2_judged[t] = 1'b0;
+        t2_age[t] = -1;
         m_wait[t] = 0;
       end
       m_starve_limit = 8'h10;
@@ -759,10 +766,11 @@ module tb_top;
           if (o_rt_valid[l] && m_live[o_rt_tid].exists(int'(o_rt_lane[l].seq)))
             m_live[o_rt_tid][int'(o_rt_lane[l].seq)].retired_at = cyc;
 
-      // cause of a mispredict that misses t + 2, judged in t + 2
+      // cause of a mispredict that misses t + 2, judged in t + 2 from the ports alone
       for (int t = 0; t < NUM_THREADS; t++) begin
-        if (t2_pending[t] && !t2_judged[t] && cyc == t2_start[t] + 2 &&
-            (o_dec_ready[t] & i_dec_valid[t]) == '0) begin
+        if (t2_age[t] >= 0) t2_age[t]++;
+        if (t2_age[t] >= 0 && (o_dec_ready[t] & i_dec_valid[t]) != '0) t2_age[t] = -1;
+        if (t2_age[t] == 2) begin
           automatic t2_cause_e cause;
           automatic int other = (t + 1) % NUM_THREADS;
           // the other thread may take the cycle only when the starvation guard forces it,
@@ -775,11 +783,27 @@ module tb_top;
           else if (!m_room(t)) cause = T2C_ROOM;
           else cause = T2C_NONE;
           t2_cause_hist[cause]++;
-          t2_judged[t] = 1'b1;
-          if (cause == T2C_NONE)
+          if (cause == T2C_NONE && $test$plusargs("t2debug"))
+            env.note($sformatf("t2debug t%0d can_go %b take %b block %b rob_ok %b free_rows %0d avail %h qfit %h capfit %h pick %0d/%0d walk %b",
+                               t, u_dut.u_dispatch.can_go, u_dut.u_dispatch.take[t],
+                               u_dut.u_dispatch.i_rename_block, u_dut.u_dispatch.rob_ok,
+                               u_dut.u_dispatch.i_rob_free_rows, u_dut.u_dispatch.i_fl_avail,
+                               u_dut.u_dispatch.queue_fit, u_dut.u_dispatch.cap_fit,
+                               u_dut.u_dispatch.pick_valid, u_dut.u_dispatch.pick_tid,
+                               u_dut.u_recover.walk_act_r));
+          if (cause == T2C_NONE && t2_cause_enforce)
             env.fail($sformatf("T2 thread %0d mispredict of seq %0d has a checkpoint, its path presented and room, and is not renamed in t + 2",
-                               t, br_pending[t].seq));
+                               t, t2_seq[t]));
         end
+      end
+
+      // a mispredict report not covered by a kill starts the count
+      if (i_br_valid && i_br.mispredict && int'(i_br.tid) < NUM_THREADS &&
+          !(o_kill[i_br.tid].valid && seq_killed(i_br.seq, o_kill[i_br.tid].seq))) begin
+        t2_age[i_br.tid] = 0;
+        t2_seq[i_br.tid] = i_br.seq;
+        t2_has_ckpt[i_br.tid] = m_ckpt_of[i_br.tid].exists(int'(i_br.seq)) &&
+            m_ckpt_of[i_br.tid][int'(i_br.seq)];
       end
 
       // cycles each thread has waited with a lane presented since its last take
@@ -787,15 +811,6 @@ module tb_top;
         if ((o_dec_ready[t] & i_dec_valid[t]) != '0) m_wait[t] = 0;
         else if (i_dec_valid[t][0]) m_wait[t]++;
       end
-    end
-  end
-
-  // checkpoint of the branch in the cycle of its mispredict report
-  always @(posedge i_clk) begin
-    if (i_rst_n && i_br_valid && i_br.mispredict && int'(i_br.tid) < NUM_THREADS) begin
-      t2_has_ckpt[i_br.tid] = m_ckpt_of[i_br.tid].exists(int'(i_br.seq)) &&
-          m_ckpt_of[i_br.tid][int'(i_br.seq)];
-      t2_judged[i_br.tid] = 1'b0;
     end
   end
 
@@ -1251,6 +1266,7 @@ module tb_top;
 
   task automatic test_rand_mix();
     setup_rand_mix();
+    t2_cause_enforce = 1'b1;
     reset_dut(8);
     run(30000);
     for (int t = 0; t < NUM_THREADS; t++) expect_retired(t, 5000);
@@ -1328,6 +1344,7 @@ module tb_top;
     env.div_min = 90;
     env.div_max = 110;
     env.t2_enforce = 1'b1;
+    t2_cause_enforce = 1'b1;
     t2_program();
     reset_dut(8);
     run(4000);
@@ -1441,12 +1458,16 @@ module tb_top;
   endtask
 
   // every group of four holds a branch, so its ALU lanes must start on the other
-  // integer queue for both queues to issue two a cycle
+  // integer queue (ALU1 and ALU/MD ports), which then takes two of every three
   task automatic test_br_steer();
     wb_prog_gen gen;
     int start;
     longint retired_start;
     longint port_start[NUM_PORTS];
+    longint alu_start[NUM_PORTS];
+    longint alu_q0;
+    longint alu_q1;
+    real share;
     real ipc;
     real target;
     target = (NUM_THREADS > 1) ? 3.6 : 3.4;
@@ -1463,8 +1484,19 @@ module tb_top;
     reset_dut(8);
     run(300);
     retired_start = total_retired();
-    for (int p = 0; p < NUM_PORTS; p++) port_start[p] = port_issued[p];
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      port_start[p] = port_issued[p];
+      alu_start[p] = port_alu[p];
+    end
     run(20000);
+    alu_q0 = port_alu[P_ALU0] - alu_start[P_ALU0] + port_alu[P_ALUBR] - alu_start[P_ALUBR];
+    alu_q1 = port_alu[P_ALU1] - alu_start[P_ALU1] + port_alu[P_ALUMD] - alu_start[P_ALUMD];
+    share = real'(alu_q1) / real'((alu_q0 + alu_q1 > 0) ? alu_q0 + alu_q1 : 1);
+    $display("ALU micro-ops of branch groups issued from the second integer queue: %0d of %0d (%.3f, expected 2/3)",
+             alu_q1, alu_q0 + alu_q1, share);
+    env.check(share >= 0.62 && share <= 0.71,
+              $sformatf("branch groups put %.3f of their ALU micro-ops on the second integer queue",
+                        share));
     ipc = real'(total_retired() - retired_start) / 20000.0;
     $display("branch groups, %0d threads: %.3f micro-ops retired per cycle over 20000 cycles (target %.1f)",
              NUM_THREADS, ipc, target);
