@@ -1577,7 +1577,10 @@ module tb_top;
   endtask
 
   // thread 0 fills the reorder buffer and the divider behind a long divide with
-  // low scheduler use, so thread 1 waits mostly in cycles with no shared room
+  // low scheduler use, and thread 1's divide dependents fill the integer queues, so
+  // thread 1 waits mostly in cycles with no shared room. thread 1's scheduler cap is
+  // left high, because a divide's entry counts against it for longer than the
+  // testbench can see.
   task automatic test_starve_hold();
     wb_prog_gen gen;
     int top;
@@ -1599,7 +1602,7 @@ module tb_top;
     gen.jump_to(top);
     for (int i = 0; i < 2; i++) begin
       guard_watch = 1'b0;
-      guard_setup(limits[i], 40, 64);
+      guard_setup(limits[i], 96, 64);
       guard_restart(limits[i], 1'b1, 1'b0);
       run(2500);
       $display("STARVE %0d with shared rows and entries held: wait reached the limit %0d times, longest wait %0d cycles, %0d takes",
