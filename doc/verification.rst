@@ -139,8 +139,9 @@ Tests
    * - ``starve_hold``
      - full
      - Thread 0 fills the reorder buffer and the divider behind long divides
-       while holding few scheduler entries, so thread 1 waits mostly in
-       cycles with no shared room. Once thread 1 has waited STARVE plus
+       while holding few scheduler entries, and the divide dependents of
+       thread 1 fill the integer queues, so thread 1 waits mostly in cycles
+       with no shared room. Once thread 1 has waited STARVE plus
        three cycles with a valid lane and room under its own caps, thread 0
        must not rename until thread 1 has. STARVE is 8 and 24, and the
        limit must be reached at least three times at each.

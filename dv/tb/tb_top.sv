@@ -1579,8 +1579,7 @@ module tb_top;
   // thread 0 fills the reorder buffer and the divider behind a long divide with
   // low scheduler use, and thread 1's divide dependents fill the integer queues, so
   // thread 1 waits mostly in cycles with no shared room. thread 1's scheduler cap is
-  // left high, because a divide's entry counts against it for longer than the
-  // testbench can see.
+  // left high, so that only the shared structures hold it back.
   task automatic test_starve_hold();
     wb_prog_gen gen;
     int top;
