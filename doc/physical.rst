@@ -223,9 +223,9 @@ without its ready table (``wb_rat_ready``).
      - 106,280
    * - ``wb_dispatch``
      - 3,264
-     - DISPATCH_RED
+     - 3,280
      - 5,428
-     - DISPATCH_FULL
+     - 5,570
 
 In the reduced build the PC array (16 x 156) and the checkpoint array
 (4 x 288) stay in flops, and their row clock gates remove the hold muxes

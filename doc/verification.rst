@@ -168,10 +168,12 @@ Every top-level test measures, for each mispredict report in cycle *t*, the
 cycle of the first correct-path lane taken on that thread, and prints the
 histogram. A mispredict whose path is not renamed in *t* + 2 gets one cause,
 judged in *t* + 2 in this order: the branch had no checkpoint, another kill
-or trap on the thread, the other thread renamed while the starvation guard
-could force it, the front end presented no lane, or the testbench shows no
-room for the first lane. Any other miss fails the test, and so does a miss
-lost to the other thread while the guard could not force it.
+or trap on the thread, the other thread's turn (it was killed in *t* + 1
+too, or the starvation guard could force it), the front end presented no
+lane, or the testbench shows no room for the first lane. In ``rand_mix``
+and ``t2_latency`` any other miss fails the test, including a miss lost to
+the other thread when neither of those applies. The other tests print the
+causes only.
 
 The monitor keeps its own rename model for this. Sequence numbers follow
 the interface rule (a row of four per group, a kill trims the counter to

@@ -599,6 +599,7 @@ module tb_top;
   logic t2_has_ckpt[NUM_THREADS];
   int t2_age[NUM_THREADS];
   seq_t t2_seq[NUM_THREADS];
+  logic t2_other_kill[NUM_THREADS];
 
   function automatic logic uop_sched(dec_uop_t u);
     return u.cls != CL_NOP && !u.exc;
@@ -770,15 +771,17 @@ module tb_top;
       for (int t = 0; t < NUM_THREADS; t++) begin
         if (t2_age[t] >= 0) t2_age[t]++;
         if (t2_age[t] >= 0 && (o_dec_ready[t] & i_dec_valid[t]) != '0) t2_age[t] = -1;
+        if (t2_age[t] == 1) t2_other_kill[t] = NUM_THREADS > 1 && o_kill[(t + 1) % NUM_THREADS].valid;
         if (t2_age[t] == 2) begin
           automatic t2_cause_e cause;
           automatic int other = (t + 1) % NUM_THREADS;
-          // the other thread may take the cycle only when the starvation guard forces it,
-          // and its wait counted here is an upper bound of the guard's count
+          // the other thread may take the cycle only when it was killed in t + 1 too or the
+          // starvation guard can force it; the wait counted here bounds the guard's count
           if (!t2_has_ckpt[t]) cause = T2C_NO_CKPT;
           else if (o_kill[t].valid || o_trap_valid[t]) cause = T2C_KILL;
           else if (NUM_THREADS > 1 && (o_dec_ready[other] & i_dec_valid[other]) != '0)
-            cause = (m_wait[other] >= int'(m_starve_limit)) ? T2C_OTHER : T2C_NONE;
+            cause = (t2_other_kill[t] || m_wait[other] >= int'(m_starve_limit)) ? T2C_OTHER :
+                T2C_NONE;
           else if (!i_dec_valid[t][0]) cause = T2C_FRONT_END;
           else if (!m_room(t)) cause = T2C_ROOM;
           else cause = T2C_NONE;
@@ -873,7 +876,7 @@ module tb_top;
       $display("T2 histogram (cycles 0..7+): %0d %0d %0d %0d %0d %0d %0d %0d", t2_hist[0],
                t2_hist[1], t2_hist[2], t2_hist[3], t2_hist[4], t2_hist[5], t2_hist[6], t2_hist[7]);
     if (env.t2_count > 0) begin
-      $display("T2 misses of t + 2 by cause: no checkpoint %0d, another kill %0d, other thread forced %0d, front end %0d, cap or full resource %0d, unexplained %0d",
+      $display("T2 misses of t + 2 by cause: no checkpoint %0d, another kill %0d, other thread's turn %0d, front end %0d, cap or full resource %0d, unexplained %0d",
                t2_cause_hist[T2C_NO_CKPT], t2_cause_hist[T2C_KILL], t2_cause_hist[T2C_OTHER],
                t2_cause_hist[T2C_FRONT_END], t2_cause_hist[T2C_ROOM], t2_cause_hist[T2C_NONE]);
       $display("T2 rename model: %0d issue packets with no matching renamed micro-op", m_seq_miss);
