@@ -297,6 +297,7 @@ Findings during integration
        took 3 cycles or more in mixed traffic.
      - medium
      - The thread killed in the previous cycle wins thread select unless the
-       other thread is forced by the starvation guard.
+       other thread is forced by the starvation guard or was killed in the
+       same cycle, in which case the occupancy compare decides.
      - T2 cause monitor in every top-level test (``rand_mix``,
        ``t2_latency``)

@@ -125,7 +125,8 @@ go, D0 picks in this order:
 
 #. the thread forced by the starvation guard;
 #. the thread killed in the previous cycle, whose correct path the front end
-   presents first in this cycle;
+   presents first in this cycle (two threads killed in the same cycle go on
+   to the next rule);
 #. the thread with fewer scheduler entries (the sum of its counts over all
    queues);
 #. the thread not picked last.
@@ -139,7 +140,7 @@ plus the time for its own first lane to find room, because the other thread
 is held out of rename until the forced thread has renamed. Nothing the other
 thread gives back in that time (scheduler entries, rows, registers) is taken
 again before the forced thread. The held thread does not count. Both threads
-count while the shared structures are full, so both can be forced; the one
+count while the shared structures are full, so both can be forced. The one
 with the higher count (on a tie, the one not picked last) then holds the
 other.
 
