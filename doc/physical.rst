@@ -330,7 +330,11 @@ group from a longer OpenSTA report on the same netlists.
 Not run
 -------
 
-Layout of the reduced build was not run, because the reduced build is over
+The figures under Measured results predate the array rework, and
+``make synth`` was not run again after it. The ready table, the integer
+queues and the free list, which hold most of the reduced build's cells, had
+not shrunk in the same tree, so the run would still have been far over the
+limit. Layout of the reduced build was not run, because the reduced build is over
 the cell limit. With it the routing, DRC and two-corner slack checks of
 ``make pnr``, the gate-level test and the start from X are missing, and
 ``syn/pnr_check.tcl`` has not yet run on a routed database. Hold was not
