@@ -42,8 +42,10 @@ for r in "${runs[@]}"; do
   read -r kind list _ _ <<<"$r"
   images["$kind.$list"]=1
 done
+# the top-level builds take longest, so they start first
+order=$(printf '%s\n' "${!images[@]}" | grep '^tb\.' | sort; printf '%s\n' "${!images[@]}" | grep -v '^tb\.' | sort)
 pids=()
-for image in "${!images[@]}"; do
+for image in $order; do
   kind=${image%%.*}
   list=${image#*.}
   case $kind in
