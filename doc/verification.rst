@@ -155,8 +155,11 @@ Tests
    * - ``br_steer``
      - full
      - Every group of four holds three independent ALU micro-ops and a
-       branch. The retire rate over 20,000 cycles must meet the T1 target
-       of the build (3.6 with two threads).
+       branch. Between 0.62 and 0.71 of the ALU micro-ops must issue from
+       the second integer queue (ports ALU1 and ALU/MD), because the ALU
+       lanes of a group with a branch start there and alternate. The retire
+       rate over 20,000 cycles must meet the T1 target of the build (3.6
+       with two threads).
    * - ``fp_illegal``
      - no-FP
      - An FP micro-op traps as an illegal instruction.
