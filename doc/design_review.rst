@@ -290,7 +290,8 @@ Findings during integration
        and room under its own caps. Past the limit the other thread is held
        back from rename, and with it from every shared resource, until the
        starved thread has renamed.
-     - ``starve_hold``, ``starve_idle``, ``starve_guard``
+     - ``starve_idle``, ``starve_guard``. ``starve_hold`` still fails and
+       is listed as a known failure.
    * - 28
      - A thread whose correct path arrived in the cycle after its kill could
        lose that cycle to the other thread on the occupancy compare, so T2
@@ -299,5 +300,7 @@ Findings during integration
      - The thread killed in the previous cycle wins thread select unless the
        other thread is forced by the starvation guard or was killed in the
        same cycle, in which case the occupancy compare decides.
-     - T2 cause monitor in every top-level test (``rand_mix``,
-       ``t2_latency``)
+     - T2 cause monitor (enforced in ``rand_mix`` and ``t2_latency``).
+       ``rand_mix`` seeds 1 to 3 each keep one miss with a full second
+       integer queue that the monitor cannot explain, listed as known
+       failures.
