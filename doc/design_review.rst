@@ -289,9 +289,9 @@ Findings during integration
      - The count runs in every cycle in which the thread has a valid lane
        and room under its own caps. Past the limit the other thread is held
        back from rename, and with it from every shared resource, until the
-       starved thread has renamed.
-     - ``starve_idle``, ``starve_guard``. ``starve_hold`` still fails and
-       is listed as a known failure.
+       starved thread has renamed. Of two threads past the limit the one
+       that has waited longer goes first.
+     - ``starve_hold``, ``starve_idle``, ``starve_guard``
    * - 28
      - A thread whose correct path arrived in the cycle after its kill could
        lose that cycle to the other thread on the occupancy compare, so T2

@@ -139,10 +139,10 @@ count reaches ``STARVE`` is forced. Its wait is then bounded by the limit
 plus the time for its own first lane to find room, because the other thread
 is held out of rename until the forced thread has renamed. Nothing the other
 thread gives back in that time (scheduler entries, rows, registers) is taken
-again before the forced thread. The held thread does not count. Both threads
-count while the shared structures are full, so both can be forced. The one
-with the higher count (on a tie, the one not picked last) then holds the
-other.
+again before the forced thread. Both threads count while the shared
+structures are full, and a held thread keeps counting, so both can be
+forced. The one with the higher count (on a tie, the one not picked last)
+then goes first and holds the other, which goes next.
 
 Storage arrays
 --------------

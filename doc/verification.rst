@@ -143,7 +143,8 @@ Tests
        thread 1 fill the integer queues, so thread 1 waits mostly in cycles
        with no shared room. Once thread 1 has waited STARVE plus
        three cycles with a valid lane and room under its own caps, thread 0
-       must not rename until thread 1 has. STARVE is 8 and 24, and the
+       must not rename until thread 1 has, unless thread 0 has itself
+       waited as long (within three cycles). STARVE is 8 and 24, and the
        limit must be reached at least three times at each.
    * - ``starve_idle``
      - full

@@ -190,7 +190,7 @@ module wb_dispatch
   logic     [NUM_THREADS-1:0][NUM_QUEUES-1:0][LANE_CNT_W-1:0] group_queue_cnt;
   logic     [NUM_THREADS-1:0][LANE_CNT_W-1:0]                 group_issue_cnt;
   logic     [NUM_THREADS-1:0]                                 can_go;
-  logic     [NUM_THREADS-1:0]                                 waiting;
+  logic     [NUM_THREADS-1:0]                                 eligible;
 
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_group
     wb_dispatch_group u_group (
@@ -211,7 +211,7 @@ module wb_dispatch
     assign can_go[t] = take[t][0] && !i_rename_block[t] && !i_kill[t].valid;
 
     // waiting for rename, whether or not the shared resources have room now
-    assign waiting[t] = i_dec_valid[t][0] && !i_rename_block[t] && !i_kill[t].valid
+    assign eligible[t] = i_dec_valid[t][0] && !i_rename_block[t] && !i_kill[t].valid
         && rob_cap_ok[t] && cap_fit[t][0];
   end
 
@@ -225,25 +225,24 @@ module wb_dispatch
 
     // the starvation guard and the redirect priority need a second thread
     logic unused_select;
-    assign unused_select = ^{i_starve_limit, waiting};
+    assign unused_select = ^{i_starve_limit, eligible};
   end else begin : g_select
     logic [NUM_THREADS-1:0][STARVE_W-1:0] starve_r;
     tid_t                                 last_r;
     logic [NUM_THREADS-1:0]               redirect_r;
     logic [NUM_THREADS-1:0]               forced;
     logic [NUM_THREADS-1:0]               held;
-    logic [NUM_THREADS-1:0]               eligible;
     logic [NUM_THREADS-1:0]               go;
 
     // a thread past the limit holds the other one back from every shared resource
     // until it has renamed, because room freed in the meantime would go to the other thread.
-    // the held thread does not count, and of two forced threads the one that has waited
-    // longer holds the other, because both count while the shared structures are full.
+    // both count while the shared structures are full, so of two forced threads the one
+    // that has waited longer goes first, and the held one keeps counting to go next.
     tid_t                                 first;
 
     always_comb begin
       for (int t = 0; t < NUM_THREADS; t++) begin
-        forced[t] = waiting[t] && (starve_r[t] >= i_starve_limit);
+        forced[t] = eligible[t] && (starve_r[t] >= i_starve_limit);
       end
       if (starve_r[0] != starve_r[1]) begin
         first = tid_t'(starve_r[1] > starve_r[0]);
@@ -252,8 +251,7 @@ module wb_dispatch
       end
       for (int t = 0; t < NUM_THREADS; t++) begin
         held[t] = forced[1-t] && (!forced[t] || (first != tid_t'(t)));
-        eligible[t] = waiting[t] && !held[t];
-        go[t] = can_go[t] && !held[t];
+        go[t]   = can_go[t] && !held[t];
       end
     end
 

@@ -503,6 +503,7 @@ module tb_top;
   bit guard_early_check;
   int guard_limit;
   int guard_wait;
+  int guard_wait_other;
   int guard_wait_max;
   int guard_past_limit;
   int guard_early_checked;
@@ -513,6 +514,7 @@ module tb_top;
     guard_hold_check = hold_check;
     guard_early_check = early_check;
     guard_wait = 0;
+    guard_wait_other = 0;
     guard_wait_max = 0;
     guard_past_limit = 0;
     guard_early_checked = 0;
@@ -524,16 +526,22 @@ module tb_top;
     logic wants;
     logic taken;
     logic other_taken;
-    if (!i_rst_n) guard_wait = 0;
-    else if (guard_watch && NUM_THREADS > 1) begin
+    if (!i_rst_n) begin
+      guard_wait = 0;
+      guard_wait_other = 0;
+    end else if (guard_watch && NUM_THREADS > 1) begin
       wants = i_dec_valid[STARVED][0] && !o_kill[STARVED].valid &&
           cyc - last_kill[STARVED] > 40 && iq_used[STARVED] + 1 <= starve_iq_cap &&
           (rows_bound(STARVED) + 1) * 4 <= starve_rob_cap;
       taken = (o_dec_ready[STARVED] & i_dec_valid[STARVED]) != '0;
       other_taken = (o_dec_ready[0] & i_dec_valid[0]) != '0;
-      if (guard_hold_check && other_taken && guard_wait >= guard_limit + STARVE_SLACK)
-        env.fail($sformatf("thread 0 renamed while thread %0d had waited %0d cycles, STARVE %0d",
-                           STARVED, guard_wait, guard_limit));
+      // thread 0 may go first only if it has waited at least as long itself
+      if (guard_hold_check && other_taken && guard_wait >= guard_limit + STARVE_SLACK &&
+          guard_wait > guard_wait_other + STARVE_SLACK)
+        env.fail($sformatf("thread 0 renamed after a wait of %0d cycles while thread %0d had waited %0d cycles, STARVE %0d",
+                           guard_wait_other, STARVED, guard_wait, guard_limit));
+      if (other_taken) guard_wait_other = 0;
+      else if (i_dec_valid[0][0] && !o_kill[0].valid) guard_wait_other++;
       if (taken) begin
         // holding clearly more scheduler entries, the thread can only win by the guard
         if (env.verbose)
