@@ -518,3 +518,29 @@ states one.
        ready table already did.
      - ``tb_iq_int`` ``poison_cancel``; ``tb_rat`` ``poison_d1``
 
+   * - 27
+     - The starvation count ran only in cycles in which the thread could
+       go. A thread held back by a full reorder buffer or full schedulers
+       counted only the cycles in which room appeared, and the other thread,
+       which held fewer scheduler entries, took that room first. The wait
+       had no bound set by ``STARVE``.
+     - medium
+     - The count runs in every cycle in which the thread has a valid lane
+       and room under its own caps. Past the limit the other thread is held
+       back from rename, and with it from every shared resource, until the
+       starved thread has renamed. Of two threads past the limit the one
+       that has waited longer goes first.
+     - ``starve_hold``, ``starve_idle``, ``starve_guard``
+   * - 28
+     - A thread whose correct path arrived in the cycle after its kill could
+       lose that cycle to the other thread on the occupancy compare, so T2
+       took 3 cycles or more in mixed traffic.
+     - medium
+     - The thread killed in the previous cycle wins thread select unless the
+       other thread is forced by the starvation guard or was killed in the
+       same cycle, in which case the occupancy compare decides.
+     - T2 cause monitor (enforced in ``rand_mix`` and ``t2_latency``).
+       ``rand_mix`` seeds 1 to 3 each keep one miss with a full second
+       integer queue that the monitor cannot explain, listed as known
+       failures.
+

@@ -225,6 +225,52 @@ mapping, so they are higher than the ASAP7 counts of ``make synth`` above.
 The second chain below no longer passes through the execute-at-head compare,
 because each entry registers its head match one cycle ahead. The chain has
 not been timed again.
+Unit figures
+------------
+
+``syn/unit.sh <module> <build> [black box]`` synthesizes one unit alone
+with Yosys's generic gates (``read_slang`` with the file list's defines,
+``synth -flatten``, then ``dfflegalize`` to plain D flops, ``stat``). Enable
+and reset flops are legalized first because ASAP7 has neither, so a hold
+mux costs what it costs in the flow. Latches stand for the PDK clock gates
+and the regfile macros are black boxes. The figures are generic cells, not
+ASAP7 cells, and compare only with each other. ``wb_rat`` is counted
+without its ready table (``wb_rat_ready``).
+
+.. list-table:: Generic cells before and after the array rework
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Unit
+     - Reduced, before
+     - Reduced, after
+     - Full, before
+     - Full, after
+   * - ``wb_rob``
+     - 33,515
+     - 31,218
+     - 146,665
+     - 146,806
+   * - ``wb_rat`` without ``wb_rat_ready``
+     - 22,929
+     - 20,457
+     - 110,891
+     - 106,280
+   * - ``wb_dispatch``
+     - 3,264
+     - 3,280
+     - 5,428
+     - 5,570
+
+In the reduced build the PC array (16 x 156) and the checkpoint array
+(4 x 288) stay in flops, and their row clock gates remove the hold muxes
+(2,496 and 1,152 bits). In the full build both arrays are macros, so the
+reorder buffer does not change, and the map write decoders take about
+4,600 cells off ``wb_rat``. Most of what is left in both units is read
+muxes: the head and walk reads of the reorder-buffer payload, and the
+twelve source and four previous-mapping reads of the speculative maps,
+each a mux over every thread, domain and register.
+
 
 Worst paths
 -----------
@@ -320,7 +366,11 @@ group from a longer OpenSTA report on the same netlists.
 Not run
 -------
 
-Layout of the reduced build was not run, because the reduced build is over
+The figures under Measured results predate the array rework, and
+``make synth`` was not run again after it. The ready table, the integer
+queues and the free list, which hold most of the reduced build's cells, had
+not shrunk in the same tree, so the run would still have been far over the
+limit. Layout of the reduced build was not run, because the reduced build is over
 the cell limit. With it the routing, DRC and two-corner slack checks of
 ``make pnr``, the gate-level test and the start from X are missing, and
 ``syn/pnr_check.tcl`` has not yet run on a routed database. Hold was not
