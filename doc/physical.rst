@@ -225,7 +225,7 @@ without its ready table (``wb_rat_ready``).
      - 3,264
      - 3,280
      - 5,428
-     - 5,570
+     - 5,550
 
 In the reduced build the PC array (16 x 156) and the checkpoint array
 (4 x 288) stay in flops, and their row clock gates remove the hold muxes
