@@ -197,9 +197,11 @@ Unit figures
 with Yosys's generic gates (``read_slang`` with the file list's defines,
 ``synth -flatten``, then ``dfflegalize`` to plain D flops, ``stat``). Enable
 and reset flops are legalized first because ASAP7 has neither, so a hold
-mux costs what it costs in the flow. Latches stand for the PDK clock gates
-and the regfile macros are black boxes. The figures are generic cells, not
-ASAP7 cells, and compare only with each other. ``wb_rat`` is counted
+mux costs what it costs in the flow. Latches stand for the PDK clock gates.
+The file lists bring the simulation model of the regfile macro, so in the
+full build the PC and checkpoint arrays are counted as flops with hold and
+read muxes in both columns. The figures are generic cells, not ASAP7
+cells, and compare only with each other. ``wb_rat`` is counted
 without its ready table (``wb_rat_ready``).
 
 .. list-table:: Generic cells before and after the array rework
@@ -229,9 +231,9 @@ without its ready table (``wb_rat_ready``).
 
 In the reduced build the PC array (16 x 156) and the checkpoint array
 (4 x 288) stay in flops, and their row clock gates remove the hold muxes
-(2,496 and 1,152 bits). In the full build both arrays are macros, so the
-reorder buffer does not change, and the map write decoders take about
-4,600 cells off ``wb_rat``. Most of what is left in both units is read
+(2,496 and 1,152 bits). In the full build both arrays go to the regfile
+macro, so the reorder buffer does not change, and the map write decoders
+take about 4,600 cells off ``wb_rat``. Most of what is left in both units is read
 muxes: the head and walk reads of the reorder-buffer payload, and the
 twelve source and four previous-mapping reads of the speculative maps,
 each a mux over every thread, domain and register.
