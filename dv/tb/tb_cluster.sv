@@ -224,6 +224,11 @@ module tb_cluster
       ready_at[cmap[t][ev.arch]] = NEVER;
       cmap[t][ev.arch] = ev.prev;
     end
+    while (fharden_q[t].size() > 0 && !seq_older(fharden_q[t][$].seq, seq)) begin
+      ev = fharden_q[t].pop_back();
+      ready_at[fcmap[t][ev.arch]] = NEVER;
+      fcmap[t][ev.arch] = ev.prev;
+    end
     while (errs.history[t].size() > 0 && !seq_older(errs.history[t][$].seq, seq))
       void'(errs.history[t].pop_back());
     drop_uop(t, seq, 1'b1);
@@ -553,7 +558,8 @@ module tb_cluster
             cmap[t][lane.dst_arch] = lane.dst_tag;
           end
           if (lane.dst_valid && lane.dst_fp) begin
-            fharden_q[t].push_back('{seq: lane.seq, prev: fcmap[t][lane.dst_arch]});
+            fharden_q[t].push_back('{seq: lane.seq, arch: lane.dst_arch,
+                                     prev: fcmap[t][lane.dst_arch]});
             fcmap[t][lane.dst_arch] = lane.dst_tag;
           end
           note_retire(t, lane, l == 0);
