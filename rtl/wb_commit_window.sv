@@ -73,9 +73,13 @@ module wb_commit_window
     hardened_cnt = '0;
     dropped_cnt  = '0;
     for (int g = 0; g < WIN_GROUPS; g++) begin
+      seq_t ahead;
+      logic all_cut;
+      ahead   = i_trim_seq - group_r[g].seq;
+      all_cut = seq_killed(group_r[g].seq, i_trim_seq);
       for (int l = 0; l < RETIRE_W; l++) begin
-        lane_kept[g][l] = group_r[g].valid[l] &&
-            !(i_trim && seq_killed(group_r[g].seq + seq_t'(l), i_trim_seq));
+        lane_kept[g][l] = group_r[g].valid[l] && !(i_trim && (all_cut ||
+            ((ahead < seq_t'(RETIRE_W)) && (LANE_W'(l) >= ahead[LANE_W-1:0]))));
       end
       hardened[g] = live_r[g] && !seq_older(i_harden, last_seq(group_r[g].seq, group_r[g].valid));
       group_dropped[g] = live_r[g] && !hardened[g] && (lane_kept[g] == '0);
@@ -85,45 +89,56 @@ module wb_commit_window
   end
 
 
-  // oldest group with a lane at or after X
+  // per group: a lane at or after X, the first such lane, and the flags
+  // that a rollback to that lane restores
+  logic    [WIN_GROUPS-1:0]             cut;
+  logic    [WIN_GROUPS-1:0][LANE_W-1:0] cut_lane;
+  fflags_t [WIN_GROUPS-1:0]             cut_fflags;
+  logic    [     WIN_W-1:0]             found_idx;
+
   always_comb begin
-    logic [WIN_W-1:0] idx;
-    logic             seen;
-    o_found = 1'b0;
-    o_found_pc = '0;
-    o_found_fflags = '0;
     o_found_nonretry = 1'b0;
-    for (int k = 0; k < WIN_GROUPS; k++) begin
-      idx  = head_r + WIN_W'(k);
-      seen = 1'b0;
-      if (live_r[idx] && !hardened[idx]) begin
-        for (int l = RETIRE_W - 1; l >= 0; l--) begin
-          if (group_r[idx].valid[l] && !lane_kept[idx][l]) begin
-            seen = 1'b1;
-            if (!o_found) begin
-              o_found_pc = pc_r[idx][l];
-            end
-          end
-        end
-        if (seen && !o_found) begin
-          o_found = 1'b1;
-          o_found_fflags = group_r[idx].fflags_before;
-          for (int l = 0; l < RETIRE_W; l++) begin
-            if (lane_kept[idx][l]) begin
-              if (group_r[idx].fflags_wr[l]) begin
-                o_found_fflags = group_r[idx].fflags[l];
-              end else begin
-                o_found_fflags = o_found_fflags | group_r[idx].fflags[l];
-              end
-            end
-          end
-        end
-        for (int l = 0; l < RETIRE_W; l++) begin
-          o_found_nonretry |= group_r[idx].valid[l] && !lane_kept[idx][l] &&
-              group_r[idx].nonretry[l];
+    for (int g = 0; g < WIN_GROUPS; g++) begin
+      cut[g] = 1'b0;
+      cut_lane[g] = '0;
+      cut_fflags[g] = group_r[g].fflags_before;
+      for (int l = RETIRE_W - 1; l >= 0; l--) begin
+        if (group_r[g].valid[l] && !lane_kept[g][l]) begin
+          cut[g] = 1'b1;
+          cut_lane[g] = LANE_W'(l);
         end
       end
+      for (int l = 0; l < RETIRE_W; l++) begin
+        if (lane_kept[g][l]) begin
+          if (group_r[g].fflags_wr[l]) begin
+            cut_fflags[g] = group_r[g].fflags[l];
+          end else begin
+            cut_fflags[g] = cut_fflags[g] | group_r[g].fflags[l];
+          end
+        end
+        o_found_nonretry |= live_r[g] && !hardened[g] && group_r[g].valid[l] &&
+            !lane_kept[g][l] && group_r[g].nonretry[l];
+      end
+      cut[g] = cut[g] && live_r[g] && !hardened[g];
     end
+  end
+
+  // oldest cut group, found on the match vector rotated to the head, so
+  // only one group is muxed out
+  always_comb begin
+    logic [WIN_GROUPS-1:0] rotated;
+    logic [     WIN_W-1:0] offset;
+    rotated = WIN_GROUPS'({cut, cut} >> head_r);
+    offset  = '0;
+    for (int k = WIN_GROUPS - 1; k >= 0; k--) begin
+      if (rotated[k]) begin
+        offset = WIN_W'(k);
+      end
+    end
+    found_idx = head_r + offset;
+    o_found = |cut;
+    o_found_pc = pc_r[found_idx][cut_lane[found_idx]];
+    o_found_fflags = cut_fflags[found_idx];
   end
 
   always_comb begin
