@@ -311,5 +311,6 @@ Findings during integration
        register, so it has two owners (ownership assertion in the free
        list, seen with the free list's walk buffer).
      - high
-     - Open, in the free list's check-stop capture.
+     - Open. In the cycle after check-stop the register is both in the
+       free vector and in the free list's set of stopped registers.
      - ``rb_mcheck_walk``
