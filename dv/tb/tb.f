@@ -1,5 +1,6 @@
 +incdir+dv/tb
 dv/tb/wb_tb_pkg.sv
+dv/tb/wb_rv_pkg.sv
 dv/tb/tb_frontend.sv
 dv/tb/tb_cluster.sv
 dv/tb/tb_lsu.sv

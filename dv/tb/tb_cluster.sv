@@ -287,6 +287,7 @@ module tb_cluster
       case (pkt.cls)
         CL_LOAD: begin
           env.mem.issue_load(port, pkt, addr, cyc, kind, mmio, fills, res.value, fill_due);
+          res.value = rv_load(pkt.ctrl, res.value, val[0] + sext_imm(pkt.imm));
           port_cmpl = (kind == LSU_HIT) && !mmio;
           if (mmio && fills) check_at_head(port, pkt, "MMIO load");
         end
@@ -294,7 +295,9 @@ module tb_cluster
           if (pkt.part == PART_WHOLE)
             env.fail($sformatf("store issued whole, not as address and data, %s",
                                pkt_str(port, pkt)));
-          env.mem.issue_store_half(port, pkt, (pkt.part == PART_STD) ? val[1] : addr, cyc);
+          env.mem.issue_store_half(port, pkt,
+                                   (pkt.part == PART_STD) ? val[1] : val[0] + sext_imm(pkt.imm),
+                                   cyc);
         end
         default: begin
           env.mem.fences++;

@@ -96,7 +96,7 @@ module tb_store_check
               $sformatf("thread %0d store seq %0d, retired as store %0d, reached memory after store %0d",
                         e.tid, e.seq, e.order, env.mem.last_drained[e.tid]));
     env.mem.last_drained[e.tid] = e.order;
-    env.mem.mem[{e.tid, e.addr}] = e.data;
+    env.mem.mem[{e.tid, e.addr}] = merge_bytes(env.mem.mem_read(e.tid, e.addr), e.data, e.mask);
     env.mem.drained++;
   endfunction
 

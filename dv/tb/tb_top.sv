@@ -3,6 +3,7 @@
 module tb_top;
   import wb_pkg::*;
   import wb_tb_pkg::*;
+  import wb_rv_pkg::*;
 
   import "DPI-C" function void exit(int code);
   import "DPI-C" function void tb_error_limit(int limit);
@@ -297,6 +298,10 @@ module tb_top;
               if (env.lost_sync[t]) continue;
               msg = env.refm[t].check_retire(o_rt_lane[l], got, lost);
               env.check(msg == "", $sformatf("thread %0d %s", t, msg));
+              if (rv_on) begin
+                msg = rv_check[t].retire(o_rt_lane[l], got);
+                env.check(msg == "", $sformatf("spike log: %s", msg));
+              end
               if (lost) begin
                 env.lost_sync[t] = 1'b1;
                 env.note($sformatf("thread %0d left program order, its later retires are not checked",
@@ -1202,6 +1207,7 @@ module tb_top;
 
   `include "tests_mem.svh"
   `include "tests_fp.svh"
+  `include "tests_rv.svh"
 
   initial begin
     string name;
@@ -1252,7 +1258,9 @@ module tb_top;
       "fp_exhaust": test_fp_exhaust();
       "fp_rand": test_fp_rand();
       "fp_cross_wake": test_fp_cross_wake();
-      default: env.fail($sformatf("unknown test %s", name));
+      default:
+      if (name.len() > 3 && name.substr(0, 2) == "rv_") test_rv_prog(name.substr(3, name.len() - 1));
+      else env.fail($sformatf("unknown test %s", name));
     endcase
     end_test();
   end

@@ -61,6 +61,47 @@ package wb_tb_pkg;
   localparam int CTRL_CAUSE_LSB = 4;
   localparam int CTRL_PRED = 11;
 
+  // RV64IM micro-ops
+  // ctrl[8] selects this block for the ALU, MUL, DIV, BR, LOAD and STORE classes. ctrl[3:0] is the
+  // operation, ctrl[4] takes the immediate as operand b and ctrl[5] is a W form (32-bit operation,
+  // sign-extended result). Loads and stores put the log2 size in ctrl[1:0] and zero extension in
+  // ctrl[2], and a store merges its bytes into the doubleword.
+  localparam int CTRL_RV = 8;
+  localparam int CTRL_RV_IMM = 4;
+  localparam int CTRL_RV_WORD = 5;
+  localparam int CTRL_RV_UNSIGNED = 2;
+
+  localparam logic [3:0] RV_ADD = 4'd0;
+  localparam logic [3:0] RV_SUB = 4'd1;
+  localparam logic [3:0] RV_SLL = 4'd2;
+  localparam logic [3:0] RV_SLT = 4'd3;
+  localparam logic [3:0] RV_SLTU = 4'd4;
+  localparam logic [3:0] RV_XOR = 4'd5;
+  localparam logic [3:0] RV_SRL = 4'd6;
+  localparam logic [3:0] RV_SRA = 4'd7;
+  localparam logic [3:0] RV_OR = 4'd8;
+  localparam logic [3:0] RV_AND = 4'd9;
+  localparam logic [3:0] RV_AUIPC = 4'd10;
+
+  localparam logic [3:0] RV_MUL = 4'd0;
+  localparam logic [3:0] RV_MULH = 4'd1;
+  localparam logic [3:0] RV_MULHSU = 4'd2;
+  localparam logic [3:0] RV_MULHU = 4'd3;
+
+  localparam logic [3:0] RV_DIV = 4'd0;
+  localparam logic [3:0] RV_DIVU = 4'd1;
+  localparam logic [3:0] RV_REM = 4'd2;
+  localparam logic [3:0] RV_REMU = 4'd3;
+
+  localparam logic [3:0] RV_BEQ = 4'd0;
+  localparam logic [3:0] RV_BNE = 4'd1;
+  localparam logic [3:0] RV_BLT = 4'd2;
+  localparam logic [3:0] RV_BGE = 4'd3;
+  localparam logic [3:0] RV_BLTU = 4'd4;
+  localparam logic [3:0] RV_BGEU = 4'd5;
+  localparam logic [3:0] RV_JAL = 4'd6;
+  localparam logic [3:0] RV_JALR = 4'd7;
+
   // front-end prediction hints
   localparam int HINT_RANDOM = 0;
   localparam int HINT_TAKEN = 1;
@@ -108,6 +149,158 @@ package wb_tb_pkg;
     return u.dst.valid && (u.dst.fp || (u.dst.idx != '0));
   endfunction
 
+  // RV64IM results
+  function automatic logic [XLEN-1:0] sext_word(logic [XLEN-1:0] v);
+    return {{(XLEN - 32) {v[31]}}, v[31:0]};
+  endfunction
+
+  function automatic logic [XLEN-1:0] rv_div(logic [3:0] op, logic [XLEN-1:0] a,
+                                             logic [XLEN-1:0] b);
+    logic [XLEN-1:0] min_int;
+    min_int = {1'b1, {(XLEN - 1) {1'b0}}};
+    case (op)
+      RV_DIV: begin
+        if (b == '0) return '1;
+        if (a == min_int && b == '1) return a;
+        return $signed(a) / $signed(b);
+      end
+      RV_DIVU: return (b == '0) ? '1 : a / b;
+      RV_REM: begin
+        if (b == '0) return a;
+        if (a == min_int && b == '1) return '0;
+        return $signed(a) % $signed(b);
+      end
+      default: return (b == '0) ? a : a % b;
+    endcase
+  endfunction
+
+  // W forms of divide work on the low words, extended by the signedness of the operation
+  function automatic logic [XLEN-1:0] rv_div_word(logic [3:0] op, logic [XLEN-1:0] a,
+                                                  logic [XLEN-1:0] b);
+    logic [31:0] a32;
+    logic [31:0] b32;
+    logic [31:0] q;
+    a32 = a[31:0];
+    b32 = b[31:0];
+    case (op)
+      RV_DIV: begin
+        if (b32 == '0) q = '1;
+        else if (a32 == 32'h8000_0000 && b32 == '1) q = a32;
+        else q = $signed(a32) / $signed(b32);
+      end
+      RV_DIVU: q = (b32 == '0) ? '1 : a32 / b32;
+      RV_REM: begin
+        if (b32 == '0) q = a32;
+        else if (a32 == 32'h8000_0000 && b32 == '1) q = '0;
+        else q = $signed(a32) % $signed(b32);
+      end
+      default: q = (b32 == '0) ? a32 : a32 % b32;
+    endcase
+    return sext_word({32'd0, q});
+  endfunction
+
+  function automatic tb_result_t exec_rv(uop_class_e cls, logic [CTRL_W-1:0] ctrl,
+                                         logic [IMM_W-1:0] imm, vaddr_t pc, logic [XLEN-1:0] a,
+                                         logic [XLEN-1:0] b, logic [XLEN-1:0] csr_old);
+    tb_result_t r;
+    logic [3:0] op;
+    logic word;
+    logic [XLEN-1:0] simm;
+    logic [XLEN-1:0] bb;
+    logic [5:0] shamt;
+    logic [2*XLEN-1:0] wide_a;
+    logic [2*XLEN-1:0] wide_b;
+    logic [2*XLEN-1:0] prod;
+    r = '0;
+    op = ctrl[3:0];
+    word = ctrl[CTRL_RV_WORD];
+    simm = sext_imm(imm);
+    bb = ctrl[CTRL_RV_IMM] ? simm : b;
+    shamt = word ? {1'b0, bb[4:0]} : bb[5:0];
+    r.next_pc = pc + 39'd4;
+    r.csr_new = csr_old;
+    case (cls)
+      CL_ALU: begin
+        case (op)
+          RV_ADD: r.value = a + bb;
+          RV_SUB: r.value = a - bb;
+          RV_SLL: r.value = a << shamt;
+          RV_SLT: r.value = {63'd0, $signed(a) < $signed(bb)};
+          RV_SLTU: r.value = {63'd0, a < bb};
+          RV_XOR: r.value = a ^ bb;
+          RV_SRL: r.value = word ? {32'd0, a[31:0]} >> shamt : a >> shamt;
+          RV_SRA: r.value = word ? sext_word(a) >>> shamt : $signed(a) >>> shamt;
+          RV_OR: r.value = a | bb;
+          RV_AND: r.value = a & bb;
+          RV_AUIPC: r.value = {{(XLEN - VADDR_W) {1'b0}}, pc} + simm;
+          default: r.value = '0;
+        endcase
+        if (word) r.value = sext_word(r.value);
+      end
+      CL_MUL: begin
+        wide_a = {{XLEN{a[XLEN-1] && op inside {RV_MULH, RV_MULHSU}}}, a};
+        wide_b = {{XLEN{b[XLEN-1] && op == RV_MULH}}, b};
+        prod = wide_a * wide_b;
+        r.value = (op == RV_MUL) ? prod[XLEN-1:0] : prod[2*XLEN-1:XLEN];
+        if (word) r.value = sext_word(r.value);
+      end
+      CL_DIV: r.value = word ? rv_div_word(op, a, b) : rv_div(op, a, b);
+      CL_BR: begin
+        case (op)
+          RV_BEQ: r.taken = (a == b);
+          RV_BNE: r.taken = (a != b);
+          RV_BLT: r.taken = $signed(a) < $signed(b);
+          RV_BGE: r.taken = $signed(a) >= $signed(b);
+          RV_BLTU: r.taken = a < b;
+          RV_BGEU: r.taken = a >= b;
+          default: r.taken = 1'b1;
+        endcase
+        if (r.taken) r.next_pc = pc + simm[VADDR_W-1:0];
+        if (op == RV_JALR) r.next_pc = vaddr_t'((a + simm) & ~64'd1);
+        r.value = {{(XLEN - VADDR_W) {1'b0}}, pc + 39'd4};
+      end
+      default: r.value = '0;
+    endcase
+    return r;
+  endfunction
+
+  // a load takes its bytes out of the doubleword at mem_addr
+  function automatic logic [XLEN-1:0] rv_load(logic [CTRL_W-1:0] ctrl, logic [XLEN-1:0] dword,
+                                              logic [XLEN-1:0] byte_addr);
+    logic [XLEN-1:0] v;
+    logic zero_ext;
+    if (!ctrl[CTRL_RV] || ctrl[1:0] == 2'd3) return dword;
+    v = dword >> (8 * byte_addr[2:0]);
+    zero_ext = ctrl[CTRL_RV_UNSIGNED];
+    case (ctrl[1:0])
+      2'd0: return {{(XLEN - 8) {v[7] && !zero_ext}}, v[7:0]};
+      2'd1: return {{(XLEN - 16) {v[15] && !zero_ext}}, v[15:0]};
+      default: return {{(XLEN - 32) {v[31] && !zero_ext}}, v[31:0]};
+    endcase
+  endfunction
+
+  function automatic logic [XLEN-1:0] rv_store_mask(logic [CTRL_W-1:0] ctrl,
+                                                    logic [XLEN-1:0] byte_addr);
+    if (!ctrl[CTRL_RV] || ctrl[1:0] == 2'd3) return '1;
+    case (ctrl[1:0])
+      2'd0: return 64'hff << (8 * byte_addr[2:0]);
+      2'd1: return 64'hffff << (8 * byte_addr[2:0]);
+      default: return 64'hffff_ffff << (8 * byte_addr[2:0]);
+    endcase
+  endfunction
+
+  function automatic logic [XLEN-1:0] rv_store_data(logic [CTRL_W-1:0] ctrl,
+                                                    logic [XLEN-1:0] data,
+                                                    logic [XLEN-1:0] byte_addr);
+    if (!ctrl[CTRL_RV] || ctrl[1:0] == 2'd3) return data;
+    return (data << (8 * byte_addr[2:0])) & rv_store_mask(ctrl, byte_addr);
+  endfunction
+
+  function automatic logic [XLEN-1:0] merge_bytes(logic [XLEN-1:0] old, logic [XLEN-1:0] data,
+                                                  logic [XLEN-1:0] mask);
+    return (old & ~mask) | (data & mask);
+  endfunction
+
   // architectural result of one micro-op, shared by the cluster and the reference model
   function automatic tb_result_t exec_uop(uop_class_e cls, logic [CTRL_W-1:0] ctrl,
                                           logic [IMM_W-1:0] imm, vaddr_t pc,
@@ -123,6 +316,8 @@ package wb_tb_pkg;
     simm = sext_imm(imm);
     r.next_pc = pc + 39'd4;
     r.csr_new = csr_old;
+    if (ctrl[CTRL_RV] && cls inside {CL_ALU, CL_MUL, CL_DIV, CL_BR})
+      return exec_rv(cls, ctrl, imm, pc, a, b, csr_old);
     case (cls)
       CL_ALU: begin
         case (op)
@@ -814,10 +1009,12 @@ package wb_tb_pkg;
           res[k] = '0;
           res[k].next_pc = pc + 39'd4;
           res_addr[k] = mem_addr(a, u.imm);
-          res_data[k] = b;
+          res_data[k] = merge_bytes(mem_read(res_addr[k]),
+                                    rv_store_data(u.ctrl, b, a + sext_imm(u.imm)),
+                                    rv_store_mask(u.ctrl, a + sext_imm(u.imm)));
           if (u.cls == CL_LOAD) begin
             if (is_mmio(res_addr[k])) res[k].value = mmio_value(tid, mmio_next++);
-            else res[k].value = mem_read(res_addr[k]);
+            else res[k].value = rv_load(u.ctrl, mem_read(res_addr[k]), a + sext_imm(u.imm));
           end
         end else if (uop_on_fp_port(u.cls)) begin
           res[k] = '0;
@@ -1017,6 +1214,9 @@ package wb_tb_pkg;
     seq_t seq;
     logic [XLEN-1:0] addr;
     logic [XLEN-1:0] data;
+    logic [XLEN-1:0] mask;
+    logic [XLEN-1:0] byte_addr;
+    logic [XLEN-1:0] raw_data;
     bit sta;
     bit std;
     bit retired;
@@ -1125,26 +1325,34 @@ package wb_tb_pkg;
       return mem.exists({tid, addr}) ? mem[{tid, addr}] : mem_init(int'(tid), addr);
     endfunction
 
-    // youngest older store with both halves done, then released stores, then memory
+    // memory, then released stores oldest first, then older stores with both halves done
+    // oldest first, each merged under its byte mask
     function logic [XLEN-1:0] load_value(tid_t tid, seq_t seq, logic [XLEN-1:0] addr);
+      logic [XLEN-1:0] v;
+      int older[$];
       int pick;
-      pick = -1;
-      for (int i = 0; i < stq.size(); i++) begin
-        if (stq[i].tid == tid && stq[i].sta && stq[i].std && stq[i].addr == addr &&
-            seq_older(stq[i].seq, seq) && (pick < 0 || seq_older(stq[pick].seq, stq[i].seq)))
-          pick = i;
-      end
-      if (pick >= 0) begin
-        forwards++;
-        return stq[pick].data;
-      end
-      for (int i = drain_q.size() - 1; i >= 0; i--) begin
+      bit hit;
+      v = mem_read(tid, addr);
+      hit = 1'b0;
+      foreach (drain_q[i]) begin
         if (drain_q[i].tid == tid && drain_q[i].addr == addr) begin
-          forwards++;
-          return drain_q[i].data;
+          v = merge_bytes(v, drain_q[i].data, drain_q[i].mask);
+          hit = 1'b1;
         end
       end
-      return mem_read(tid, addr);
+      foreach (stq[i])
+        if (stq[i].tid == tid && stq[i].sta && stq[i].std && stq[i].addr == addr &&
+            seq_older(stq[i].seq, seq))
+          older.push_back(i);
+      while (older.size() > 0) begin
+        pick = 0;
+        foreach (older[j]) if (seq_older(stq[older[j]].seq, stq[older[pick]].seq)) pick = j;
+        v = merge_bytes(v, stq[older[pick]].data, stq[older[pick]].mask);
+        hit = 1'b1;
+        older.delete(pick);
+      end
+      if (hit) forwards++;
+      return v;
     endfunction
 
     // decide the outcome of a load at its issue
@@ -1235,18 +1443,23 @@ package wb_tb_pkg;
         idx = -1;
         foreach (stq[i]) if (stq[i].tid == ev.pkt.tid && stq[i].seq == ev.pkt.seq) idx = i;
         if (idx < 0) begin
-          stq.push_back('{tid: ev.pkt.tid, seq: ev.pkt.seq, addr: '0, data: '0, sta: 1'b0,
+          stq.push_back('{tid: ev.pkt.tid, seq: ev.pkt.seq, addr: '0, data: '0, mask: '1,
+                          byte_addr: '0, raw_data: '0, sta: 1'b0,
                           std: 1'b0, retired: 1'b0, retire_cycle: 0, order: -1});
           idx = stq.size() - 1;
         end
+        // the address half brings the byte address, the data half the unshifted register
         if (ev.pkt.part == PART_STD) begin
-          stq[idx].data = ev.value;
+          stq[idx].raw_data = ev.value;
           stq[idx].std = 1'b1;
         end else begin
-          stq[idx].addr = ev.value;
+          stq[idx].byte_addr = ev.value;
+          stq[idx].addr = ev.value & ~64'h7;
           stq[idx].sta = 1'b1;
         end
         if (!(stq[idx].sta && stq[idx].std)) continue;
+        stq[idx].mask = rv_store_mask(ev.pkt.ctrl, stq[idx].byte_addr);
+        stq[idx].data = rv_store_data(ev.pkt.ctrl, stq[idx].raw_data, stq[idx].byte_addr);
         victim = -1;
         foreach (ldq[i]) begin
           if (ldq[i].tid == stq[idx].tid && ldq[i].addr == stq[idx].addr &&
