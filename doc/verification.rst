@@ -18,7 +18,7 @@ The testbench in ``dv/tb`` is module-based SystemVerilog. Its micro-op set
 the prediction in ``ctrl``, a read-modify-write counter as the
 non-retryable CSR access, an excepting CSR access, NOPs, multi-micro-op
 instructions, doubleword loads and stores with a base register and
-immediate, fences, FP multiply-add, add, multiply, conversions and moves
+immediate, the RV64IM block described under RV64IM programs, fences, FP multiply-add, add, multiply, conversions and moves
 between the files, a flag write, and FP divide and square root) is defined
 in ``wb_tb_pkg``, together with the result functions that the cluster model
 and the reference model share. FP results are the testbench's own 64-bit
@@ -67,9 +67,9 @@ the reference model does not expect.
        The report goes out exactly four cycles after the issue, a hit
        completes on its port from then on, a miss completes through
        ``i_lsu_fill`` 4 to 40 cycles after its report, and a bank conflict
-       is not performed. A load reads the youngest older store of its
-       thread whose halves have both executed, then released stores, then
-       memory. When a store's second half executes, the oldest younger load
+       is not performed. A load reads memory, merged with the released stores of its
+       thread and then with its older stores whose halves have both
+       executed, oldest first, each under its byte mask. When a store's second half executes, the oldest younger load
        of the same address that already executed is named in
        ``i_lsu_ordv`` two cycles later, one cycle before the store half
        completes. The first issue of an MMIO load reports a miss with MMIO
@@ -262,6 +262,96 @@ Tests
    * - ``fp_rand``
      - full, one-thread
      - Random FP, integer, load and store mix on both threads.
+   * - ``rv_sort``, ``rv_checksum``, ``rv_muldiv``, ``rv_branchy``,
+       ``rv_calls``
+     - full, one-thread
+     - One RV64IM program on every thread, each thread with its own copy of
+       the program and its data, checked against the spike commit log (see
+       below).
+
+RV64IM programs
+---------------
+
+Five small C programs in ``dv/tests/cases`` (an insertion and a bubble
+sort, CRC-32, Adler-32 and Fletcher-16 checksums, multiply and divide on
+corner values, a data-dependent branchy loop, and calls through a function
+table with recursion) are built with ``gcc-riscv64-unknown-elf`` for
+``-march=rv64im -mabi=lp64`` without a C library. The start file
+``crt0.S`` clears every integer register, sets the stack pointer, calls
+``main``, writes 1 to ``tohost`` and ends with the exit call
+(``li a7, 93`` and ``ecall``). The link script places the text at
+0x8000_0000, followed by ``tohost``, the data and a 2 KiB stack in the bss.
+Each program retires between about 2,000 and 8,000 instructions.
+
+``scripts/rv_progs.sh`` builds the programs into ``build/rv`` each time
+``make test`` runs, and runs each ELF on spike with ``--isa=rv64im -l
+--log-commits``. Spike is the PyPI package ``spike`` (version
+0.0.5.dev20), installed by ``.ci/run`` into a virtual environment under
+``build``. It needs ``dtc`` (Debian package ``device-tree-compiler``) to
+build its device tree. ``scripts/rv_convert.py`` turns the ``objcopy -O
+verilog`` dump, with the bss dumped as zeros, into a doubleword image with
+the text range, and the commit log into one line per retired instruction
+with its PC and the integer register it wrote and the value. The log is cut
+at the first ``ecall``, and instructions outside the text (the boot ROM) are
+left out. A missing tool or an empty log fails the script, and the
+``rv_*`` tests then fail because their files are missing.
+
+The decode model in ``dv/tb/wb_rv_pkg.sv`` turns every word of the text
+into one micro-op. RV64IM operations that the original micro-op set lacks
+are a separate block of ``wb_tb_pkg`` selected by ``ctrl[8]``.
+
+.. list-table:: RV64IM micro-op block (``ctrl[8]`` set)
+   :header-rows: 1
+   :widths: 16 24 60
+
+   * - Class
+     - ``ctrl`` fields
+     - Operations
+   * - ``CL_ALU``
+     - ``[3:0]`` op, ``[4]`` immediate, ``[5]`` W form
+     - add, sub, sll, slt, sltu, xor, srl, sra, or, and, auipc. A W form
+       works on the low word and sign-extends the result.
+   * - ``CL_MUL``
+     - ``[3:0]`` op, ``[5]`` W form
+     - mul, mulh, mulhsu, mulhu, mulw.
+   * - ``CL_DIV``
+     - ``[3:0]`` op, ``[5]`` W form
+     - div, divu, rem, remu and their W forms, with the RISC-V results for a
+       zero divisor and for overflow.
+   * - ``CL_BR``
+     - ``[3:0]`` op
+     - beq, bne, blt, bge, bltu, bgeu, jal, jalr. The link value is PC + 4.
+   * - ``CL_LOAD``, ``CL_STORE``
+     - ``[1:0]`` log2 size, ``[2]`` zero extension
+     - Byte, half, word and doubleword accesses. A load extracts and extends
+       its bytes from the doubleword, and a store carries a byte mask.
+
+``lui`` uses ``OP_LI``, a fence becomes the non-retryable fence micro-op,
+``ecall`` ends the program (the front end stops fetching there), and any
+other word decodes to an illegal-instruction decode exception. ``jal`` is
+fetched as predicted taken. ``jalr`` is fetched as predicted not taken,
+because the front-end model follows only PC-relative targets, so each
+``jalr`` resolves as a mispredict and redirects fetch. Conditional branches
+are predicted taken at random with a probability of one half.
+
+Sub-doubleword stores are merged under their byte mask when they reach the
+reference model's memory, when they drain to the LSU model's memory, and
+when a load reads released and older executed stores, oldest first. The
+ordering-violation check of the LSU model still compares doubleword
+addresses, so a load that overlaps only another part of the doubleword can
+be flushed without need.
+
+The test loads the image into the reference model's memory and the LSU
+model's memory of each thread after reset, runs until every thread reaches
+the ``ecall``, drains the store buffer and compares the memories as the
+memory tests do. Besides the reference model's checks, every retired
+instruction is compared with the next line of the log: the PC, and the
+integer register written with the value read through the committed tag,
+or no write. A write to ``x0`` counts as no write. At the end each thread
+must have retired exactly as many instructions as the log holds. The FP
+state, CSRs and the memory addresses and store data of the log are not
+compared with spike (memory is compared with the reference model instead),
+and no trap, interrupt or compressed instruction is exercised.
 
 Unit testbenches
 ----------------
@@ -379,6 +469,5 @@ result-error retry, machine checks and the bit-flip campaign (T3, T4) are
 not built, so their tests are not written, except ``mem_store_rollback``. Their rules are in
 
 ``doc/microarchitecture.rst`` and their cases in ``doc/design_review.rst``.
-The RV64IM programs checked against an instruction-set simulator's commit
-log, coverage collection, formal proofs and the gate-level check are also
-not done yet.
+Coverage collection, formal proofs and the gate-level check are also not
+done yet.

@@ -20,6 +20,11 @@ build() {
   fi
 }
 
+# RV64IM programs and their spike logs, which the rv_* tests read from build/rv
+if ! scripts/rv_progs.sh "$root/build/rv" >"$out/rv_progs.log" 2>&1; then
+  echo "RV PROGRAMS FAILED (see $out/rv_progs.log), every rv_* test will fail"
+fi
+
 # unit and top-level runs: "<kind> <filelist> <test> <seed>"
 runs=()
 for list in full one_thread no_fp reduced; do

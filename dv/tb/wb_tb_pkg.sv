@@ -229,7 +229,11 @@ package wb_tb_pkg;
           RV_SLTU: r.value = {63'd0, a < bb};
           RV_XOR: r.value = a ^ bb;
           RV_SRL: r.value = word ? {32'd0, a[31:0]} >> shamt : a >> shamt;
-          RV_SRA: r.value = word ? sext_word(a) >>> shamt : $signed(a) >>> shamt;
+          // kept out of a conditional, whose unsigned arm would make the shift logical
+          RV_SRA: begin
+            if (word) r.value = $signed(sext_word(a)) >>> shamt;
+            else r.value = $signed(a) >>> shamt;
+          end
           RV_OR: r.value = a | bb;
           RV_AND: r.value = a & bb;
           RV_AUIPC: r.value = {{(XLEN - VADDR_W) {1'b0}}, pc} + simm;
