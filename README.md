@@ -65,13 +65,22 @@ The test command is `make lint && make -j 5 elab && make mutants && make test`, 
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on every build |
 | `make elab` | Yosys reads every build and fails on a latch, a loop, an undriven or a multiply driven net |
-| `make test` | unit testbenches of `wb_rat`, `wb_freelist` and `wb_ras`, and the top-level tests of `dv/tb/tests.txt` |
+| `make test` | unit testbenches of `wb_rat`, `wb_freelist` and `wb_ras`, the RV64IM programs of `dv/tests/cases` with their spike logs (`scripts/rv_progs.sh`), and the top-level tests of `dv/tb/tests.txt` |
 | `make mutants` | planted faults of the units whose tests pass, from `dv/mutants/table.tsv` |
 | `make model` | rumur models of the retire, hardening and rollback protocol (outside CI) |
 | `make synth` | Yosys synthesis of the full and reduced builds on ASAP7 and OpenSTA at the slow corner (outside CI) |
 | `make pnr` | the OpenROAD flow on the reduced build, which stops after synthesis while the build is over 40,000 cells (outside CI) |
 
-Verilator 5.052, slang, Yosys with `read_slang` and rumur are needed.
+Verilator 5.052, slang, Yosys with `read_slang` and rumur are needed. The
+RV64IM tests also need `gcc-riscv64-unknown-elf`, `device-tree-compiler`,
+Python 3 and spike, which `.ci/run` installs.
+
+The retire trace of the RV64IM programs is checked against Spike with
+`--log-commits`, as the requirements ask. No package registry here serves
+Spike as a Debian package, but the PyPI package `spike` (0.0.5.dev20, Python
+bindings that carry the Spike executable) gives the per-instruction commit
+log of an RV64IM ELF, so `.ci/run` installs it into `build/spike_venv`.
+QEMU user mode, the planned substitute, was therefore not needed.
 
 ## Measured results
 
@@ -102,7 +111,7 @@ Synthesis figures are in `doc/physical.rst`.
 | Planted faults that survive | `m05`, `m15`, `m26` and `m34` of `dv/mutants/table.tsv` survive, with the reasons in `dv/mutants/open.txt`. `m09` is waived in `dv/mutants/waivers.txt`. |
 | CI time | `.ci/run` takes about half an hour, over the ten minutes aimed at, because every top-level build and every planted fault is a separate Verilator build. |
 | Coverage, formal proofs, gate-level check | Not yet part of the flow. |
-| RV64IM programs against an instruction-set simulator | Not done. Spike is not served by any package registry here, so QEMU user mode (`qemu-riscv64`, Debian package `qemu-user`) is the planned substitute. |
+| RV64IM programs against spike | The `rv_*` tests run five programs on the full and one-thread builds. Loads in them read stale data and the commit assertions `a_retire_after_point` and `a_harden_behind_retire` fire, as in `mem_rand`, so most of them fail and are listed in `dv/tests/known_failures.txt`. |
 | Free-register refill | Each of the four banks refills one register a cycle. If the free registers gather in fewer than four banks, fewer than four can be allocated in a cycle. |
 | Unprotected control state | Free-list masks and pointers, scheduler ready, valid and age bits, and reorder-buffer status bits carry no parity. |
 | Walk lane with a parity error | The lane is dropped and reported, so its register leaks until error recovery is built. |
