@@ -375,4 +375,16 @@ Findings of the memory scheduler design
        the other direction (a conversion from an integer register).
      - Not yet. A top-level test with an integer consumer of an FP compare
        two cycles behind it is needed.
+   * - 33
+     - A load issues before an older store of its thread to the same
+       doubleword has both halves done (the loop counter that
+       ``rv_muldiv`` keeps at ``0(sp)``). The LSU model reports the
+       ordering violation on ``i_lsu_ordv``, but the engine takes no
+       ``KR_ORDER`` kill (26 reports, no kill, full build), so the stale
+       load value retires.
+     - high
+     - Open. The named load and everything after it must be executed
+       again, as ``doc/interface.rst`` requires.
+     - ``mem_ordv``, ``rv_muldiv``, ``rv_sort`` (full and one-thread
+       builds), listed as known failures
 
