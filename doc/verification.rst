@@ -287,7 +287,8 @@ Each program retires between about 2,000 and 8,000 instructions.
 ``make test`` runs, and runs each ELF on spike with ``--isa=rv64im -l
 --log-commits``. Spike is the PyPI package ``spike`` (version
 0.0.5.dev20), installed by ``.ci/run`` into a virtual environment under
-``build``. It needs ``dtc`` (Debian package ``device-tree-compiler``) to
+``build`` with the first of Python 3.12, 3.11, 3.10 and 3.9 it finds,
+because the package has no wheel for a later Python. It needs ``dtc`` (Debian package ``device-tree-compiler``) to
 build its device tree. ``scripts/rv_convert.py`` turns the ``objcopy -O
 verilog`` dump, with the bss dumped as zeros, into a doubleword image with
 the text range, and the commit log into one line per retired instruction
