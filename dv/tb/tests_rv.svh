@@ -1,5 +1,12 @@
   // RV64IM programs against the spike commit log, included in tb_top
 
+  // a thread that left program order never reaches the ecall in the reference model
+  function automatic bit rv_done();
+    for (int t = 0; t < NUM_THREADS; t++)
+      if (!env.refm[t].halted() && !env.lost_sync[t]) return 1'b0;
+    return 1'b1;
+  endfunction
+
   task automatic test_rv_prog(string prog);
     wb_rv_prog image;
     string dir;
@@ -36,7 +43,7 @@
     end
 
     limit = 200 * longint'(image.expect_q.size());
-    for (longint c = 0; c < limit && !all_halted() && !hang_reported; c += 100) run(100);
+    for (longint c = 0; c < limit && !rv_done() && !hang_reported; c += 100) run(100);
     for (int t = 0; t < NUM_THREADS; t++)
       env.check(env.refm[t].halted(), $sformatf("thread %0d did not reach the exit ecall (pc %h)",
                                                 t, env.refm[t].pc));

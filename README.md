@@ -111,7 +111,7 @@ Synthesis figures are in `doc/physical.rst`.
 | Planted faults that survive | `m05`, `m15`, `m26` and `m34` of `dv/mutants/table.tsv` survive, with the reasons in `dv/mutants/open.txt`. `m09` is waived in `dv/mutants/waivers.txt`. |
 | CI time | `.ci/run` takes about half an hour, over the ten minutes aimed at, because every top-level build and every planted fault is a separate Verilator build. |
 | Coverage, formal proofs, gate-level check | Not yet part of the flow. |
-| RV64IM programs against spike | The `rv_*` tests run five programs on the full and one-thread builds. Loads in them read stale data and the commit assertions `a_retire_after_point` and `a_harden_behind_retire` fire, as in `mem_rand`, so most of them fail and are listed in `dv/tests/known_failures.txt`. |
+| RV64IM programs against spike | The `rv_*` tests run five programs on the full and one-thread builds, and 7 of the 10 runs fail because of the engine. No ordering-violation report leads to a kill, so a load that ran ahead of an older store retires stale data (design-review row 33), and in other runs the commit assertions `a_retire_after_point` and `a_harden_behind_retire` fire, as in `mem_rand`. They are listed in `dv/tests/known_failures.txt`. |
 | Free-register refill | Each of the four banks refills one register a cycle. If the free registers gather in fewer than four banks, fewer than four can be allocated in a cycle. |
 | Unprotected control state | Free-list masks and pointers, scheduler ready, valid and age bits, and reorder-buffer status bits carry no parity. |
 | Walk lane with a parity error | The lane is dropped and reported, so its register leaks until error recovery is built. |
