@@ -9,6 +9,9 @@ cases=$root/dv/tests/cases
 cross=riscv64-unknown-elf
 mkdir -p "$out"
 
+# no test may read the files of an earlier run
+rm -f "$out"/*.img "$out"/*.trace
+
 for tool in "$cross-gcc" "$cross-objcopy" "$cross-nm" dtc python3 "$spike"; do
   if ! command -v "$tool" >/dev/null; then
     echo "missing tool: $tool" >&2
