@@ -380,8 +380,9 @@ Findings of the memory scheduler design
        doubleword has both halves done (the loop counter that
        ``rv_muldiv`` keeps at ``0(sp)``). The LSU model reports the
        ordering violation on ``i_lsu_ordv``, but the engine takes no
-       ``KR_ORDER`` kill (26 reports, no kill, full build), so the stale
-       load value retires.
+       ``KR_ORDER`` kill (26 reports and no kill on thread 0 in the full
+       build, 21 reports and no kill in the one-thread build), so the
+       stale load value retires.
      - high
      - Open. The named load and everything after it must be executed
        again, as ``doc/interface.rst`` requires.
