@@ -3,6 +3,7 @@
 module tb_top;
   import wb_pkg::*;
   import wb_tb_pkg::*;
+  import wb_rv_pkg::*;
 
   import "DPI-C" function void exit(int code);
   import "DPI-C" function void tb_error_limit(int limit);
@@ -306,6 +307,10 @@ module tb_top;
               if (env.lost_sync[t]) continue;
               msg = env.refm[t].check_retire(o_rt_lane[l], got, lost);
               env.check(msg == "", $sformatf("thread %0d %s", t, msg));
+              if (rv_on) begin
+                msg = rv_check[t].retire(o_rt_lane[l], got);
+                env.check(msg == "", $sformatf("spike log: %s", msg));
+              end
               if (lost) begin
                 env.lost_sync[t] = 1'b1;
                 env.note($sformatf("thread %0d left program order, its later retires are not checked",
@@ -1724,6 +1729,8 @@ module tb_top;
     for (int t = 0; t < NUM_THREADS; t++) expect_retired(t, 300);
   endtask
 
+  `include "tests_rv.svh"
+
 
   initial begin
     string name;
@@ -1801,6 +1808,10 @@ module tb_top;
       "starve_hold": test_starve_hold();
 
       default: env.fail($sformatf("unknown test %s", name));
+      default:
+      if (name.len() > 3 && name.substr(0, 2) == "rv_") test_rv_prog(name.substr(3, name.len() - 1));
+      else env.fail($sformatf("unknown test %s", name));
+
     endcase
     end_test();
   end
