@@ -49,10 +49,12 @@ Units
        divide tracking on FP1.
    * - ``wb_replay``
      - Load shadows, speculative and hit wakeups of loads, poison broadcast,
-       replay rate backoff. Single-micro-op retry is a separate instance.
+       replay rate backoff. The single-micro-op retry state is in
+       ``wb_replay_retry``.
    * - ``wb_recover``
      - Sequencing of branch repair, flushes, exceptions, interrupts and
-       rollback, the kill bundles and the walk arbitration.
+       rollback, the kill bundles and the walk arbitration. Error reports
+       are classified in ``wb_recover_err``.
    * - ``wb_commit``
      - Retire, hardening point, execute-at-head state, trap hand-off, store
        release, retire trace, committed FP flags.
@@ -350,6 +352,56 @@ killed select or payload stage is dropped, and a killed packet is not
 issued. An entry that is selected, in its payload stage or in its packet
 stage is not written by a new micro-op, even if a parity drop freed it.
 
+FP scheduler
+------------
+
+``wb_iq_fp`` holds 32 entries in four banks of eight. Each bank has one
+write bus, so an entry is written from one source and no entry carries a
+multiplexer over the four rename lanes. In D2 the *n*-th valid lane goes to
+the bank of rank *n*, and each bank writes its lowest free entry. Banks are
+ranked by free entries, most first and the lower index on a tie. The ranks,
+the entry picks and the free count are flops computed in the previous cycle
+from the entries held after that cycle's writes. That cycle's frees are
+left out to keep the select path away from them, so the count can read low
+for one cycle.
+
+With *m* the free entries of the fullest bank, the free count given to
+dispatch is the sum over the banks of min(free, *m* + 1). Because lanes
+always go to the banks with the most room, any sequence of groups whose
+lanes add up to no more than this count can be written, so dispatch uses
+it as it uses the integer queues' counts. It is below the number of free
+entries only while the banks are uneven, and it reaches every entry.
+
+FP0 selects the oldest ready micro-op of any class but ``CL_FDIV``, then
+FP1 the oldest of the rest, so the oldest ready micro-op always issues. The
+payload is read and checked one cycle after select, and the packet leaves
+from a register in the next. A micro-op of fixed latency broadcasts its
+destination on ``W_FP0`` or ``W_FP1`` one cycle after its packet, three
+after its select, so a dependent issues four cycles after it. The broadcast
+carries the OR of the entry's source poison, and it is dropped when the
+packet is cancelled or a kill covers the micro-op. Sources are compared
+against all eleven wakeup slots, because an FP micro-op can read either
+register file. Unused source fields take no wakeup and no poison, since
+they may hold any tag.
+
+A divide holds FP1 from its select. The hold ends in the cycle of its
+``W_FDIV`` report, so FP1 can select in that cycle, and it ends early when
+the divide is dropped at payload read, when its packet is cancelled, or
+when a kill covers it.
+
+A selected entry stays in the queue until the poison of all its sources is
+clear. A poison broadcast that meets it at select or payload read drops it
+there, and one that meets its packet cancels the packet in the next cycle.
+Each such drop or cancel re-arms the entry and counts in its 2-bit cancel
+count. From a count of two, a source counts as ready only once its poison
+is clear, so the micro-op waits for the load's hit report or its refill.
+With ``LOAD_SPEC_EN`` = 0 the poison flops, cancel counts and issued bits
+are generated out and an entry is freed at select.
+
+A payload word that fails its parity check is not issued and its entry is
+freed. ``ES_IQ_PAYLOAD`` is reported in the cycle the packet would have
+left, with index ``{2'd3, port, entry}``.
+
 Load-hit speculation
 --------------------
 
@@ -412,55 +464,6 @@ In the build without load-hit speculation (``LOAD_SPEC_EN`` = 0) every load
 is non-speculative, and the poison registers, cancel counts, cancels and
 rate counter of both units are not generated. The poison signals stay at
 their full width and are 0.
-FP scheduler
-~~~~~~~~~~~~
-
-``wb_iq_fp`` holds 32 entries in four banks of eight. Each bank has one
-write bus, so an entry is written from one source and no entry carries a
-multiplexer over the four rename lanes. In D2 the *n*-th valid lane goes to
-the bank of rank *n*, and each bank writes its lowest free entry. Banks are
-ranked by free entries, most first and the lower index on a tie. The ranks,
-the entry picks and the free count are flops computed in the previous cycle
-from the entries held after that cycle's writes. That cycle's frees are
-left out to keep the select path away from them, so the count can read low
-for one cycle.
-
-With *m* the free entries of the fullest bank, the free count given to
-dispatch is the sum over the banks of min(free, *m* + 1). Because lanes
-always go to the banks with the most room, any sequence of groups whose
-lanes add up to no more than this count can be written, so dispatch uses
-it as it uses the integer queues' counts. It is below the number of free
-entries only while the banks are uneven, and it reaches every entry.
-
-FP0 selects the oldest ready micro-op of any class but ``CL_FDIV``, then
-FP1 the oldest of the rest, so the oldest ready micro-op always issues. The
-payload is read and checked one cycle after select, and the packet leaves
-from a register in the next. A micro-op of fixed latency broadcasts its
-destination on ``W_FP0`` or ``W_FP1`` one cycle after its packet, three
-after its select, so a dependent issues four cycles after it. The broadcast
-carries the OR of the entry's source poison, and it is dropped when the
-packet is cancelled or a kill covers the micro-op. Sources are compared
-against all eleven wakeup slots, because an FP micro-op can read either
-register file. Unused source fields take no wakeup and no poison, since
-they may hold any tag.
-
-A divide holds FP1 from its select. The hold ends in the cycle of its
-``W_FDIV`` report, so FP1 can select in that cycle, and it ends early when
-the divide is dropped at payload read, when its packet is cancelled, or
-when a kill covers it.
-
-A selected entry stays in the queue until the poison of all its sources is
-clear. A poison broadcast that meets it at select or payload read drops it
-there, and one that meets its packet cancels the packet in the next cycle.
-Each such drop or cancel re-arms the entry and counts in its 2-bit cancel
-count. From a count of two, a source counts as ready only once its poison
-is clear, so the micro-op waits for the load's hit report or its refill.
-With ``LOAD_SPEC_EN`` = 0 the poison flops, cancel counts and issued bits
-are generated out and an entry is freed at select.
-
-A payload word that fails its parity check is not issued and its entry is
-freed. ``ES_IQ_PAYLOAD`` is reported in the cycle the packet would have
-left, with index ``{2'd3, port, entry}``.
 
 
 Retire and hardening
@@ -556,64 +559,82 @@ that the unwalked rows hold. An older walk continues from where the running
 walk is. A younger event is dropped, because its micro-op is already
 killed.
 
-Unit details
-------------
+Ordering-violation recovery is not built. ``wb_recover`` ignores
+``i_lsu_ordv``, so a reported violation kills nothing and the load keeps
+its stale value.
 
-These choices are visible in timing or in error reports, though not at the
-ports' function.
+Errors, retry and rollback
+--------------------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 22 78
+Error reports are registered in ``wb_recover_err`` and classified in the
+next cycle against the registered H and R and the thread's next allocation
+sequence number. The classifier asks ``wb_recover`` for a rollback, a flush
+at the head or a machine check per thread. ``wb_recover`` registers the
+command, so the kill and ``i_rb_start`` of the free list come two cycles
+after the report. No thread retires in the classification cycle, so a
+report for a micro-op that retires in the report cycle finds it in the
+window. A report that names a micro-op at or after the running rollback's
+target, or one that is not retired, starts no rollback.
 
-   * - Unit
-     - Detail
-   * - ``wb_dispatch``
-     - ALU lanes of a group alternate between the integer queues, starting
-       on the emptier one, and go all to one queue when the other has fewer
-       than two free entries. The D1 and D2 lane counts used by D0 read high
-       in a kill cycle, when the killed thread cannot be picked anyway. The
-       D2 row write goes ahead in the kill cycle (see Recovery).
-   * - ``wb_rat``
-     - Within a cycle the map writes apply in the order rename, walk,
-       checkpoint landing, committed-map copy, so the later one wins. A
-       copy requested in the same cycle as a restore request cancels the
-       restore. An allocation wins over a wakeup of the same register.
-   * - ``wb_freelist``
-     - The four refill banks are interleaved by index (bank *b* holds index
-       4\ *j* + *b*). Released masks reach the refill in their own cycle.
-       A shadow pop or walk free is allocatable two cycles later. The
-       post-retire walk runs oldest first (see Shadow queue and walk
-       buffer). A checkpoint mask that is not live keeps stale bits.
-   * - ``wb_rob``
-     - Each thread keeps its oldest reported exception (sequence number,
-       cause, trap value) in one register rather than in the entries. Rows
-       are written through a per-row clock gate. A row emptied by retire
-       returns to the pool one cycle later.
-   * - ``wb_iq_mem``
-     - A parity error in the payload read drops the micro-op and frees its
-       entry, and the report is sent in the cycle the packet would have
-       issued. A store entry offers its address part before its data part.
-   * - ``wb_iq_int``
-     - In each queue the ALU-only port selects first and the shared port
-       takes the oldest of the rest, so the oldest ready micro-op always
-       issues. A payload parity error is reported in the cycle the packet
-       would have issued, even when a kill covers the entry.
-   * - ``wb_iq_fp``
-     - A kill is applied in every stage: entry, select, payload read,
-       packet and the wakeup one cycle after it. The cancel count
-       saturates at two and is cleared when the entry is written.
-       would have issued, even when a kill covers the entry. The payload
-       stage takes the selected word from the entry, which is not
-       rewritten before then because a freed entry is written one cycle
-       later at the earliest.
+A report holds the hardening point of the threads it names from the report
+cycle until the rollback start has trimmed the delay line, so a report in
+the last cycle of a window still catches its micro-op. H of a thread in
+check-stop is never held, because such a thread has no store left to
+release and its shadow entries are holes. An error that persists after its
+thread stopped therefore does not hold the other thread's hardening.
 
-   * - ``wb_commit``
-     - A trap is requested one cycle after its thread is ready, because the
-       request first takes the PC read port. Kill and trap leave two cycles
-       after the thread became ready. An exception is taken from any micro-op
-       of the head instruction once the micro-ops before it are clean. An
-       interrupt waits while a non-retryable micro-op is at the head.
+A result error in the head instruction is handled by ``wb_replay_retry``.
+The first failure flushes the instruction at the head and refetches it. The
+retry state ends at the thread's next retire, because the retried
+instruction is the oldest. A second failure before that rolls the thread
+back to H + 1, and the state then lasts until the failing instruction's PC
+retires again, since the rolled-back window retires first. Any result error
+at the head of that thread before then is a machine check. A result error on
+a non-retryable micro-op is a machine check.
+
+A speculative-map, checkpoint or reorder-buffer entry parity error sets a
+rebuild request. The thread retires nothing more, and the next micro-op at
+the head is flushed with reason rebuild and refetched, which copies the
+committed map into the speculative map and releases the in-flight mask. A
+non-retryable micro-op at the head retires first, because it may have
+issued. An entry parity error on a non-retryable micro-op is a machine
+check.
+
+A committed-map error is a machine check of its thread, and a free-list or
+shadow-queue error one of both threads. The kill of a machine check starts
+at H + 1, so the store buffer drops the thread's unreleased stores, and
+``i_ckstop`` goes to the free list in the same cycle. On entry to
+check-stop the thread's in-flight registers return to the free list, an
+unfinished walk is abandoned and the thread's shadow entries become holes.
+Only its committed and shadow registers stay allocated until reset, so the
+other thread never runs out of registers. A register freed by a walk step
+in the cycle before the check-stop is also kept as a stopped register,
+which the design review lists as open.
+
+A rollback to micro-op X stops the thread's rename and retire and kills its
+in-flight micro-ops. In the start cycle ``wb_commit`` trims the retire
+point and every delay-line stage to X - 1, so H advances no further than
+X - 1 while the walk runs, and ``wb_freelist`` marks the thread's shadow
+entries at and after X as held and turns them into holes (see Shadow queue
+and walk buffer). In the same cycle the window ring looks X up for the
+refetch PC, the FP flags to restore and the non-retryable check, and drops
+the lanes at and after X. A retired non-retryable micro-op at or after X
+turns the rollback into a machine check (``ES_ROLLBACK_NR``). When
+``o_rb_done`` arrives, ``wb_recover`` copies the committed map into the
+speculative map and sends the refetch kill in the next cycle. A shared
+error on a thread with an empty window rolls back nothing retired, so it
+becomes a flush at the head with reason rollback.
+
+An older rollback of a thread whose walk is still running extends that
+walk. Its start cycle trims the delay line again, the entries not yet
+walked stay held, the older entries join them, and ``o_rt_rollback`` rises
+again with the older micro-op. A walk ends only when no held entry is left
+and no extension came in that cycle, and the refetch waits for that end.
+
+The window keeps each retired micro-op's own FP flags beside the flags
+saved before its retire group. A rollback into the middle of a group
+restores the saved value ORed with the flags of the group's older,
+surviving micro-ops.
 
 .. list-table:: Error report index
    :header-rows: 1
@@ -644,99 +665,19 @@ ports' function.
    * - Scheduler payload
      - ``ES_IQ_PAYLOAD``
      - ``{queue, port, entry}``, thread unknown
+   * - Late result error
+     - ``ES_RESULT``
+     - completion port, thread known
+   * - Report naming a hardened or unknown micro-op
+     - ``ES_UNKNOWN_TAG``
+     - completion port, thread known
+   * - ``i_cluster_err``
+     - ``ES_CLUSTER``
+     - 0, thread unknown
+   * - Rollback reaching a retired non-retryable micro-op
+     - ``ES_ROLLBACK_NR``
+     - low eight bits of the rollback target, thread known
 
-Rules for post-retire rollback
-------------------------------
-
-Post-retire rollback, result-error retry and check-stop are specified here
-and are not built yet.
-Result-error retry and load-hit speculation are specified here and are not
-built yet. Of post-retire rollback and check-stop, the shadow-queue side in
-``wb_freelist`` is built (see Shadow queue and walk buffer). The control in
-``wb_commit`` and ``wb_recover`` is not built yet.
-
-Load-hit speculation is specified here and is not built yet.
-
-Error reports are registered in ``wb_recover_err`` and classified in the
-next cycle against the registered H and R and the thread's next allocation
-sequence number. The classifier asks ``wb_recover`` for a rollback, a flush
-at the head or a machine check per thread. ``wb_recover`` registers the
-command, so the kill and ``i_rb_start`` of the free list come two cycles
-after the report. In the classification cycle no thread retires, so a
-report for a micro-op that retires in its own cycle finds it in the window.
-
-``wb_commit`` trims the retire point and every delay-line stage to X - 1 in
-the start cycle, so H needs a hold only in the report cycle, the
-classification cycle and the start cycle, and then advances no further than
-X - 1 while the walk runs. The ring looks X up in the start cycle for the
-refetch PC, the FP flags to restore and the non-retryable check, and drops
-the lanes at and after X. When ``o_rb_done`` arrives, ``wb_recover`` copies
-the committed map and sends the refetch kill in the next cycle. A shared
-error on a thread with an empty window rolls back nothing retired, so it
-becomes a flush at the head with reason rollback.
-
-A result error in the head instruction is handled by ``wb_replay_retry``.
-The first failure flushes the instruction at the head and refetches it. The
-retry state ends at the thread's next retire, because the retried
-instruction is the oldest. A second failure before that rolls the thread
-back to H + 1, and the state then lasts until the failing instruction's PC
-retires again, since the rolled-back window retires first. Any result error
-at the head of that thread before then is a machine check. A result error on
-a non-retryable micro-op is a machine check.
-
-A speculative-map, checkpoint or reorder-buffer entry parity error sets a
-rebuild request. The thread retires nothing more, and the next micro-op at
-the head is flushed with reason rebuild and refetched, which copies the
-committed map into the speculative map and releases the in-flight mask. A
-non-retryable micro-op at the head retires first, because it may have
-issued. An entry parity error on a non-retryable micro-op is a machine
-check.
-
-A committed-map error is a machine check of its thread, and a free-list or
-shadow-queue error one of both threads. The kill of a machine check starts
-at H + 1 so that the store buffer drops the thread's unreleased stores, and
-``i_ckstop`` goes to the free list in the same cycle. H of a check-stopped
-thread is not held, because it has no store left to release and its shadow
-entries are holes. An error that persists after its thread stopped no
-longer holds the other thread's hardening.
-
-
-A rollback to micro-op X stops the thread's rename and retire, kills its
-in-flight micro-ops, holds its hardening point below X, copies its shadow
-entries at and after X into a walk buffer in one cycle and turns them into
-holes, and then walks the buffer in reverse, four entries a cycle per
-domain, restoring each previous mapping into the committed map and freeing
-each new mapping. The walk also trims the hardening delay line to X - 1,
-restores the FP flags, and ends with a committed-map copy into the
-speculative map.
-
-A report is registered, so a rollback takes effect two cycles after the
-report. Hardening of every thread holds from the report cycle until the
-rollback has trimmed the delay line, so a report in the last cycle of a
-window still catches its micro-op. A report that names a micro-op at or
-after the running rollback's target, or one that is not retired, starts no
-rollback. A walk ends only when no walk-buffer entry is left and no
-extension arrived in that cycle, and the refetch waits for that end.
-
-The shadow queue and the walk buffer share one capacity. Holes leave
-through the pop lanes, at most four a cycle, and the walk reads at least as
-many entries a cycle.
-
-An older rollback of a thread whose walk is still running extends that
-walk. The entries not yet walked stay in the walk buffer, the older shadow
-entries are placed behind them, and the walk continues in reverse order, so
-no retired mapping younger than the new X is left unrestored.
-
-The window keeps each retired micro-op's own FP flags beside the flags
-saved before its retire group. A rollback into the middle of a group
-restores the saved value ORed with the flags of the group's older,
-surviving micro-ops.
-
-On entry to check-stop, a thread's in-flight registers return to the free
-list, its unreleased stores are killed, an unfinished walk is abandoned and
-its shadow entries become holes. Only its committed and shadow registers
-stay allocated until reset, so the other thread never runs out of
-registers.
 
 Shadow queue and walk buffer
 ----------------------------
@@ -842,6 +783,65 @@ whose parity fails at the head does not retire, and the thread is flushed at
 its head and its committed map copied, so a flipped mapping never reaches
 the committed map.
 
+Unit details
+------------
+
+These choices are visible in timing or in error reports, though not at the
+ports' function.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Unit
+     - Detail
+   * - ``wb_dispatch``
+     - ALU lanes of a group alternate between the integer queues, starting
+       on the emptier one, and go all to one queue when the other has fewer
+       than two free entries. The D1 and D2 lane counts used by D0 read high
+       in a kill cycle, when the killed thread cannot be picked anyway. The
+       D2 row write goes ahead in the kill cycle (see Recovery).
+   * - ``wb_rat``
+     - Within a cycle the map writes apply in the order rename, walk,
+       checkpoint landing, committed-map copy, so the later one wins. A
+       copy requested in the same cycle as a restore request cancels the
+       restore. An allocation wins over a wakeup of the same register.
+   * - ``wb_freelist``
+     - The four refill banks are interleaved by index (bank *b* holds index
+       4\ *j* + *b*). Released masks reach the refill in their own cycle.
+       A shadow pop or walk free is allocatable two cycles later. The
+       post-retire walk runs oldest first (see Shadow queue and walk
+       buffer). A checkpoint mask that is not live keeps stale bits.
+   * - ``wb_rob``
+     - Each thread keeps its oldest reported exception (sequence number,
+       cause, trap value) in one register rather than in the entries. Rows
+       are written through a per-row clock gate. A row emptied by retire
+       returns to the pool one cycle later.
+   * - ``wb_iq_mem``
+     - A parity error in the payload read drops the micro-op and frees its
+       entry, and the report is sent in the cycle the packet would have
+       issued. A store entry offers its address part before its data part.
+   * - ``wb_iq_int``
+     - In each queue the ALU-only port selects first and the shared port
+       takes the oldest of the rest, so the oldest ready micro-op always
+       issues. A payload parity error is reported in the cycle the packet
+       would have issued, even when a kill covers the entry.
+   * - ``wb_iq_fp``
+     - A kill is applied in every stage: entry, select, payload read,
+       packet and the wakeup one cycle after it. The cancel count
+       saturates at two and is cleared when the entry is written. A payload
+       parity error is reported in the cycle the packet would have issued,
+       even when a kill covers the entry. The payload stage takes the
+       selected word from the entry, which is not rewritten before then
+       because a freed entry is written one cycle later at the earliest.
+   * - ``wb_commit``
+     - A trap is requested one cycle after its thread is ready, because the
+       request first takes the PC read port. Kill and trap leave two cycles
+       after the thread became ready. An exception is taken from any micro-op
+       of the head instruction once the micro-ops before it are clean. An
+       interrupt waits while a non-retryable micro-op is at the head.
+
+
 Internal interfaces
 -------------------
 
@@ -923,17 +923,20 @@ of the cycle in which they are seen.
    * - ``harden_cur[t]``, ``harden_nxt[t]``, ``harden_hold[t]``
      - commit, freelist
      - The hardening point as registered, the value it takes at the end
-       of this cycle if not held, and the hold of this cycle. The shadow
+       of this cycle if not held, and the hold of this cycle. Both values
+       are flops, and the hold only selects between them. The shadow
        queues pop the entries that the point at the end of the cycle
        covers, so a previous mapping is allocatable from the cycle after
        its micro-op hardens.
    * - ``rb_start[t]``, ``rb_seq[t]``
-     - recover, freelist
-     - Move thread *t*'s shadow entries at and after ``rb_seq`` into the
-       walk buffer, or extend the running walk with them.
+     - recover, commit and freelist
+     - Start a rollback of thread *t* to X (``rb_seq``), or extend the
+       running one. The shadow entries at and after X join the walk
+       buffer, and the delay line is trimmed to X - 1.
    * - ``ckstop[t]``
      - recover, freelist
-     - Thread *t* enters check-stop in this cycle.
+     - Thread *t* enters check-stop in this cycle, a one-cycle pulse with
+       its kill.
    * - ``rb_busy[t]``, ``rb_done[t]``
      - freelist, recover
      - Thread *t* has walk-buffer entries left, and its walk ended (one
@@ -947,8 +950,8 @@ of the cycle in which they are seen.
      - Flush thread *t* from ``flush_seq`` for an exception or interrupt.
    * - ``wake[11]`` (``wake_t``)
      - schedulers and cluster, rat and schedulers
-     - A wakeup in cycle *w* lets a dependent be selected in *w*+1 and so
-       execute in *w*+3. Slots are named ``W_*`` in ``wb_pkg``.
+     - A wakeup in cycle *w* lets a dependent be selected in *w* + 1 and so
+       execute in *w* + 3. Slots are named ``W_*`` in ``wb_pkg``.
    * - ``err[n]`` (``err_rpt_t``)
      - units, ras and recover
      - Parity error found in an array this cycle.
@@ -965,19 +968,6 @@ of the cycle in which they are seen.
    * - ``evt_replay``
      - replay, ras
      - A replay in this cycle, counted in ``CNT_REPLAY``.
-   * - ``harden_cur[t]``, ``harden_nxt[t]``, ``harden_hold[t]``
-     - commit, freelist
-     - H now, the last delay-line stage, and whether H holds this cycle.
-       Both values are flops, and the hold only selects between them.
-   * - ``rb_start[t]``, ``rb_seq[t]``
-     - recover, commit and freelist
-     - Start or extend a rollback of thread *t* to X, registered.
-   * - ``rb_done[t]``
-     - freelist, recover
-     - The walk of thread *t* has ended, one-cycle pulse.
-   * - ``ckstop_entry[t]``
-     - recover, freelist
-     - Thread *t* enters check-stop, one-cycle pulse with its kill.
    * - ``err_act[t]`` (``err_act_t``)
      - recover_err, recover and commit
      - Classified error of thread *t*: rollback to ``seq``, flush at the
