@@ -18,8 +18,10 @@ The block has one clock, ``i_clk``, and one synchronous active-low reset,
 a reset of that domain resets the whole block. While ``i_rst_n`` is low,
 every valid and ready output (``o_dec_ready``, ``o_iss_valid``,
 ``o_iss_cancel``, ``o_kill[t].valid``, ``o_trap_valid``, ``o_rt_valid``,
-``o_rt_rollback``, ``o_st_rel_valid``, ``o_pready``) is low, and no input is
-accepted. In the first cycle with ``i_rst_n`` high every port accepts a
+``o_rt_rollback``, ``o_st_rel_valid``, ``o_pready``, ``o_pslverr``) is low,
+and no input is accepted. Registered outputs (``o_rt_ckstop``,
+``o_fflags``, ``o_rt_harden``) take their reset values at the first clock
+edge with ``i_rst_n`` low. In the first cycle with ``i_rst_n`` high every port accepts a
 transfer: the decode queues can be taken, an APB access completes, and
 reports are accepted.
 
@@ -349,8 +351,9 @@ both threads back to their hardening points.
    * - First failure of the head instruction
      - Kill with reason retry at the instruction, then a refetch at its PC.
    * - Second failure of the same instruction, before it retires
-     - Rollback to the hardening point (a flush at the head with reason
-       rollback when the window is empty).
+     - Rollback to H + 1, the oldest micro-op of the window, which
+       ``o_rt_rollback_seq`` names (a flush at the head with reason rollback
+       when the window is empty).
    * - A failure after that escalation, before the failing instruction
        retires again
      - Machine check.
@@ -408,7 +411,9 @@ Load-store unit
 
 A load's hit report arrives no later than the cycle in which the first
 micro-op woken speculatively by it executes. A dependent issued in the
-report cycle is cancelled with ``o_iss_cancel`` in the next cycle.
+report cycle is cancelled with ``o_iss_cancel`` in the next cycle. A
+micro-op cancelled twice issues again only once the loads it depends on
+have reported a hit, so it is never cancelled a third time.
 Because the cluster drops a cancelled packet's completion and branch
 resolution, no branch resolves on a cancelled source.
 
@@ -437,29 +442,18 @@ on. Stores and fences get no report. The engine reacts as follows.
    * - ``LSU_MISS`` with ``mmio``, issue at the head
      - The LSU performs the access, and the load completes through
        ``i_lsu_fill``.
-The integer ports cancel a packet whose source poison meets the poison
-kill of its issue cycle. A micro-op cancelled twice issues only once the
-loads it depends on have reported a hit, so a replayed micro-op cannot be
-cancelled a third time.
 
+The MMIO report of the first issue marks the load non-retryable. Its
+second issue is reported again as a miss with ``mmio`` set, in the usual
+cycle. A load that misses must not be reported complete on its port. A
+fence issues at the head with the window empty and completes on its port.
 
-An MMIO report marks the load non-retryable. A load that misses must not be
-reported complete on its port. A report in the cycle of a kill that covers
-its load is dropped.
-
-The first issue of a load whose address is MMIO is not performed. The LSU
-reports it as a miss with ``mmio`` set, in the usual cycle. The engine
-issues the load again only at the head of its thread with the window empty.
-That issue is performed, is again reported as a miss with ``mmio`` set, and
-completes through ``i_lsu_fill``. A fence also issues at the head with the
-window empty and completes on its port.
-
-A store issues as two packets, the address half (part ``PART_STA``, base in
-source 0) and the data half (part ``PART_STD``, data in source 1), in either
-order. The LSU reports an ordering violation when the later half of a store
+The LSU reports an ordering violation when the later half of a store
 executes and a younger load of the same thread and doubleword has already
 executed. The report names the oldest such load and comes no later than the
-completion of that store half, so the load has not retired.
+completion of that store half, so the load has not retired. Recovery from
+an ordering violation is not built. The engine ignores ``i_lsu_ordv`` and
+never sends a kill with reason ordering violation.
 
 Store release
 -------------
@@ -497,8 +491,9 @@ Kill and refetch
        not older than it is killed.
    * - ``reason``
      - 3
-     - Mispredict, ordering violation, exception, interrupt, retry,
-       rebuild, rollback or machine check.
+     - ``KR_MISPREDICT`` (0), ``KR_ORDER`` (1), ``KR_EXCEPTION`` (2),
+       ``KR_INTERRUPT`` (3), ``KR_RETRY`` (4), ``KR_REBUILD`` (5),
+       ``KR_ROLLBACK`` (6) or ``KR_MCHECK`` (7).
    * - ``refetch``, ``pc``
      - 1, 39
      - Fetch restarts at ``pc``. Clear for a trap, where the trap unit
@@ -608,7 +603,9 @@ APB4 slave
 
 A 32-bit APB4 slave with a 12-bit byte address. Every access completes with
 no wait state. ``PSTRB`` selects the bytes written, ``PPROT`` is ignored,
-and an access to an unmapped offset returns zero and ``PSLVERR``. A write
+and an access to an unmapped offset, or to an offset that is not a multiple
+of four, returns zero and ``PSLVERR``. No register has a writable bit above
+bit 15. A write
 takes effect at the end of its access cycle, so the rename stage uses a new
 cap from the following cycle.
 
@@ -637,13 +634,13 @@ cap from the following cycle.
      - RW
      - see text
      - [7:0] reorder-buffer entries, [15:8] scheduler entries the thread
-       may hold.
+       may hold. ``CAP_T1`` is unmapped in a one-thread build.
    * - 0x020
      - ``STARVE``
      - RW
      - 0x10
-     - [7:0] cycles a thread with valid micro-ops may go unpicked before it
-       is forced.
+     - [7:0] cycles in which a thread has a valid lane and room under its
+       own caps but is not picked, before it is forced.
    * - 0x024
      - ``REPLAY``
      - RW
@@ -666,7 +663,9 @@ cap from the following cycle.
      - ``CNT_CE``
      - RO
      - 0
-     - Corrected errors (parity and result errors that were recovered).
+     - Error reports, one for each report of a unit in a cycle, whatever
+       its outcome. A report that ends in a machine check is counted here
+       and in ``CNT_MCHECK``.
    * - 0x054
      - ``CNT_ROLLBACK``
      - RO
@@ -692,8 +691,11 @@ The cap reset values let each thread use most but not all of each shared
 structure: a reorder-buffer cap of 160 entries and a scheduler cap of 96
 entries in a two-thread build, and the whole structure in a one-thread
 build. A cap is compared in rows of four, so a thread may hold a new row
-only while its rows times four plus four stay within its cap. Counters
-saturate.
+only while its rows times four plus four stay within its cap. The reset
+values are 0x60A0 in a two-thread build, 0x70C0 in the one-thread build and
+0x2840 in the reduced build. The counters are 32 bits wide and saturate at
+all ones. Reports and events are registered on entry to ``wb_ras``, so
+``SYND`` and the counters are written one cycle after they reach it.
 
 A replay is a cycle in which a speculative load reports a miss or a bank
 conflict or has its own packet cancelled, however many micro-ops it
