@@ -2,11 +2,11 @@ Verification plan
 =================
 
 The engine is verified at its ports against a transaction-level reference
-model, with unit testbenches for the units whose state is hardest to
-reach from the ports (``wb_rat``, ``wb_freelist`` and the memory scheduler
-with ``wb_replay``), rumur models of the
-retire, hardening and rollback protocol, and planted faults that measure
-whether the tests notice a broken line. The reference model, the neighbor
+model, with unit testbenches for the units whose state is hardest to reach
+from the ports (``wb_rat``, ``wb_freelist``, the three schedulers, with
+``wb_replay`` beside the memory scheduler, and ``wb_ras``), rumur models of
+the retire, hardening and rollback protocol, and planted faults that
+measure whether the tests notice a broken line. The reference model, the neighbor
 models and the tests are written from ``doc/interface.rst`` alone. Expected
 values come from the models, never from the design.
 
@@ -84,8 +84,8 @@ the reference model does not expect.
        oldest first, and checks that it retired at least 13 cycles earlier.
        Kills drop unreleased stores in their own cycle and never touch a
        released one. An executed load or store that retire passes without
-       retiring it fails, because it was issued after its kill. Released stores reach memory in retire order, one every
-       cycle or two, and the memory is compared with the reference model's
+       retiring it fails, because it was issued after its kill. Released
+       stores reach memory in retire order, one every cycle or two, and the memory is compared with the reference model's
        at the end of the memory tests.
    * - Trap unit
      - Raises interrupts, lowers them after the hand-off, and checks every
@@ -114,8 +114,12 @@ name and ends with the line ``<name>: N passed, N failed``.
 Tests
 -----
 
-``dv/tb/tests.txt`` lists every run as file list, test and seed.
-``make test`` builds each file list once and runs the list.
+``dv/tb/tests.txt`` lists every top-level run as file list, test and seed.
+The builds are the file lists ``rtl/wb_full.f`` (full), ``wb_one_thread.f``,
+``wb_no_fp.f``, ``wb_no_load_spec.f`` and ``wb_reduced.f``. ``make test``
+builds each file list once, runs the list and the unit testbenches, and
+fails on any run that is not listed in ``dv/tests/known_failures.txt``.
+That file names every run that is known to fail, with its reason.
 
 .. list-table::
    :header-rows: 1
@@ -288,30 +292,6 @@ Tests
    * - ``fp_rand``
      - full, one-thread
      - Random FP, integer, load and store mix on both threads.
-   * - ``rb_single``
-     - full, one-thread
-     - T3: with the shadow queue full, a late error names its oldest entry,
-       which belongs to thread 0. The refetch at that micro-op's PC must
-       follow within 20 cycles (printed as ``MEASURE T3``), thread 1 must
-       retire during it, and the reference model rewinds and checks the
-       re-executed micro-ops, whose accumulating chains read the restored
-       committed map.
-   * - ``rb_older``
-     - full
-     - A late error, an older one three cycles later and a younger one
-       after that. Two rollback starts, the second to the older micro-op,
-       and one refetch at its PC.
-   * - ``rb_retry``
-     - full
-     - One result error on a micro-op is retried once. Two on another are
-       retried and then escalated to a rollback. No check-stop.
-   * - ``rb_mcheck_walk``
-     - full
-     - A committed-map parity flip in the start cycle of a rollback of
-       thread 0 ends in a machine-check trap and check-stop of thread 0,
-       thread 1 retires 2,000 micro-ops after it, the syndrome is valid and
-       the machine-check counter reads 1.
-
 
 T2 cause monitor
 ----------------
@@ -368,7 +348,20 @@ Unit testbenches
      - Four allocations a cycle in both domains, checkpoint masks with nested
        releases after walk frees, a mask release reaching the refill, the
        shadow queue at four pushes and pops a cycle, in-flight release,
-       random traffic with the ownership check.
+       random traffic with the ownership check. Post-retire rollback: a full
+       48-entry window walked while the other thread retires
+       (``rollback_full``), a rollback into the middle of a window with both
+       domains, extension by an older target, also in the cycle of the last
+       walk step (``rollback_extend``), a start that finds nothing, both
+       threads walking at once (``rollback_both_threads``), check-stop
+       during a walk with the other thread popping and allocating
+       (``ckstop_walk``), held and advanced hardening points, and random
+       rollbacks with extensions and held points. Parity flips in the free
+       vector, refill queue, committed map (also during a walk) and shadow
+       queue. The model keeps one owner per register and compares the free
+       and in-flight registers with the design every cycle. A register that
+       a walk frees may be free in the design before the walk ends, and the
+       committed map of a walking thread is compared at the walk end.
    * - ``tb_iq_mem``
      - ``wb_iq_mem`` and ``wb_replay`` together, with an LSU model that
        reports every load four cycles after its packet, a fill model, a
@@ -400,28 +393,25 @@ Unit testbenches
        and external producers on every slot. ``+FAULT=<name>`` breaks the
        scheduler on purpose (``fdiv_busy``, ``no_cancel``, ``no_wake``,
        ``no_kill_read``, ``no_parity``) to show that the checks catch it.
+   * - ``tb_ras``
+     - Every register offset, unmapped and unaligned offsets with
+       ``PSLVERR``, byte strobes, ``PREADY`` low in reset and an access in
+       the first cycle after reset, syndrome logging of one and several
+       reports in a cycle with overflow and clear, and counter increments,
+       each against its own register model.
 
-       random traffic with the ownership check. Post-retire rollback: a full
-       48-entry window walked while the other thread retires, a rollback
-       into the middle of a window with both domains, extension by an older
-       target (also in the cycle of the last walk step), a start that finds
-       nothing, both threads walking at once, check-stop during a walk with
-       the other thread popping and allocating, held and advanced
-       hardening points, random rollbacks with extensions and held points.
-       Parity flips in the free vector, refill queue, committed map (also
-       during a walk), shadow queue and walk buffer. The model keeps one
-       owner per register and compares the free and in-flight registers with
-       the design every cycle. A register that a walk frees may be free in
-       the design before the walk ends, and the committed map of a walking
-       thread is compared at the walk end.
-
+The unit testbenches are built for the full, one-thread, no-FP and reduced
+builds (``tb_rat``, ``tb_freelist``, ``tb_ras``), the full, one-thread and
+reduced builds (``tb_iq_int``, ``tb_iq_mem``) and the full and one-thread
+builds (``tb_iq_fp``).
 
 Cover points
 ------------
 
-Each of these must be reached by the tests. Coverage collection is not yet
-part of ``make test``, so they are checked today by the directed test named
-beside each.
+Each of these must be reached by the tests. Coverage collection is not
+part of ``make test``, so each is checked by the directed test named beside
+it. A test listed in ``dv/tests/known_failures.txt`` does not reach its
+point.
 
 .. list-table::
    :header-rows: 1
@@ -563,7 +553,8 @@ segments, so 2,000 flips take several seeds.
      - ``ES_IQ_PAYLOAD``
      - rollback of both threads, correct state
 
-The walk buffer is not in the RTL yet and has no site.
+The walk buffer is made of shadow-queue rows, so the shadow-queue site
+covers it. The memory and FP scheduler payloads have no site.
 
 .. list-table:: Error tests
    :header-rows: 1
@@ -646,8 +637,7 @@ The walk buffer is not in the RTL yet and has no site.
    * - ``err_fflags_group``
      - full
      - A rollback into the middle of a retire group restores the flags of
-       the surviving micro-ops (model case C3). The testbench has no FP
-       micro-ops, so the test fails until it has.
+       the surviving micro-ops (model case C3).
    * - ``err_rand_mix``
      - full, one-thread, reduced
      - Random result errors, late reports and cluster errors with
@@ -657,55 +647,38 @@ The walk buffer is not in the RTL yet and has no site.
      - full
      - T4 campaign of 20 flips.
 
-Not yet verified
-----------------
+Protocol models
+---------------
 
-The FP scheduler, single-micro-op retry, post-retire rollback, result-error
-retry, machine checks and the bit-flip campaign (T3, T4) are not built, so
-their tests are not written. Memory micro-ops are not yet run at the top
-level, because the LSU and store-buffer models are not written. Their rules are in
-The FP scheduler has its unit testbench, but no top-level test issues an
-FP micro-op yet. The memory scheduler, load-hit speculation and replay, post-retire
-rollback, result-error retry, machine checks and the bit-flip campaign
-(T3, T4) are not built, so their tests are not written. Their rules are in
+``make model`` runs the two rumur models of the retire, hardening and
+rollback protocol (``model/README.rst``), which is outside CI. Each
+counterexample the models found (cases C1 to C7) is a directed error test
+named in the table above and a row of the design review.
 
-The memory and FP schedulers and load-hit speculation are not in this
-build, so no memory or FP micro-op issues and the memory and FP tests fail.
-They are listed in ``dv/tests/known_failures.txt``. Post-retire rollback,
-result-error retry, machine checks and the bit-flip campaign (T3, T4) are
-not built, so their tests are not written, except ``mem_store_rollback``. Their rules are in
+Planted faults
+--------------
 
-The memory and FP schedulers, load-hit speculation and replay, the control
-of post-retire rollback, result-error retry, machine checks and the bit-flip
-campaign (T3, T4) are not built, so their top-level tests are not written.
-The shadow-queue side of rollback and check-stop is tested in
-``tb_freelist`` only. Their rules are in
+``dv/mutants/table.tsv`` holds 30 one-line RTL faults drawn by
+``scripts/mutants.sh`` over ``wb_dispatch`` (12), ``wb_rat`` (5),
+``wb_rob`` (4), ``wb_freelist`` (3), the integer queues (3), ``wb_commit``
+(2) and ``wb_ras`` (1), each with the test expected to catch it.
+``make mutants`` applies each to a copy of the repository and runs that
+test. A mutant is caught only when its test fails. A build error or a
+time-out fails the run. ``dv/mutants/enabled.txt`` lists the units whose
+rows run, ``open.txt`` the survivors without a catching test, and
+``waivers.txt`` the waived survivor with its reason. The procedure is
+described in ``dv/mutants/README.rst``.
 
-The memory and FP schedulers, load-hit speculation and replay, and the
-bit-flip campaign (T4) are not built, so their tests are not written. The
-rollback tests need the free list's walk buffer and fail without it. They
-were run against that free list outside this repository, where
-``rb_single``, ``rb_older`` and ``rb_retry`` passed and ``rb_mcheck_walk``
-failed on the free list's ownership assertion. Single-step issue of a
-retried micro-op, ordering-violation recovery and the MMIO non-retryable
-marking are not built. Their rules are in
+Not verified
+------------
 
-The memory and FP schedulers, the replay unit, post-retire rollback,
-result-error retry, machine checks and the bit-flip campaign (T3, T4) are
-not built, so their tests are not written. Load-hit speculation is checked
-only in the unit testbenches of the ready table and the integer queues,
-because nothing drives the poison broadcasts at the top level yet. Their rules are in
-
-``doc/microarchitecture.rst`` and their cases in ``doc/design_review.rst``.
-The RV64IM programs checked against an instruction-set simulator's commit
-log, coverage collection, formal proofs and the gate-level check are also
-not done yet.
-The memory and FP schedulers and load-hit speculation and replay are not
-built, so their tests are not written. Post-retire rollback, result-error
-retry and check-stop are not built either. Their tests are written and are
-listed in ``dv/tests/known_failures.txt`` until the RTL arrives. The
-store-buffer side of model case C6 needs stores, which the testbench does
-not generate yet. The RV64IM programs checked against an instruction-set
-simulator's commit log, coverage collection, formal proofs and the
-gate-level check are also not done yet.
-
+The runs listed in ``dv/tests/known_failures.txt`` fail, and what they
+check is not verified. This includes every memory and FP top-level test,
+every error test except ``err_baseline``, the T3 and T4 measurements
+(``err_t3``, ``flip_campaign``) and three seeds of ``rand_mix`` in the full
+build. Recovery from an ordering violation is not built, so ``mem_ordv``
+cannot pass. No test rolls back through a retired MMIO load or holds a
+released store across a sequence-number wrap. The RV64IM programs checked
+against an instruction-set simulator's commit log, coverage collection,
+formal proofs and the gate-level check of the synthesized netlist are not
+done.
