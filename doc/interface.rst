@@ -446,7 +446,7 @@ on. Stores and fences get no report. The engine reacts as follows.
 The MMIO report of the first issue marks the load non-retryable. Its
 second issue is reported again as a miss with ``mmio`` set, in the usual
 cycle. A load that misses must not be reported complete on its port. A
-fence issues at the head with the window empty and completes on its port.
+fence completes on its port.
 
 The LSU reports an ordering violation when the later half of a store
 executes and a younger load of the same thread and doubleword has already
@@ -556,8 +556,7 @@ empty, so no trap can later be undone by a rollback. An exception trap names
 the excepting micro-op's PC and the trap value from its report. A pending
 interrupt stops retire at the next instruction boundary and is taken before
 the instruction at the head, whose PC it names. It waits for a micro-op to
-reach the head. When an interrupt and an exception are both ready at the
-head, the interrupt is taken. The trap unit lowers ``i_irq[t]`` no later
+reach the head. The trap unit lowers ``i_irq[t]`` no later
 than the cycle after the interrupt's trap.
 
 A machine check trap has kind machine check, cause 63 and trap value 0. Its

@@ -479,9 +479,9 @@ cycle's pops, and retires nothing of a thread with a pending interrupt.
 Each thread keeps a retire point R and a hardening point H. R is the
 sequence number of the youngest retired micro-op. A 12-stage delay line
 carries R, and H takes its last stage, so a micro-op retired in cycle *r*
-hardens at the end of *r* + 12. H holds in any cycle with an error report,
-so a report in the last cycle of the window still finds the micro-op
-unhardened. The window of a thread is every micro-op with H < seq <= R, and
+hardens at the end of *r* + 12. An error report holds H (see Errors, retry
+and rollback), so a report in the last cycle of the window still finds the
+micro-op unhardened. The window of a thread is every micro-op with H < seq <= R, and
 it is empty when H equals R.
 
 The shadow queue of each domain pops from its head while the head entry is
@@ -547,6 +547,10 @@ A checkpoint copy reads the checkpoint array in the cycle of the kill and
 writes the maps at its end, so the thread's next D1 group, which cannot come
 before *t* + 3, reads the repaired map. The released mask reaches the free
 register queue in *t* + 1, so D0 sees the registers in *t* + 2.
+
+A group that reaches D2 in a kill cycle still writes its row, because its
+map writes in D1 are already done. Under a kill that keeps rows its lanes
+are marked for the walk, and the walk starts at that row.
 
 A walk keeps the killed rows with the thread. The single walk engine reads
 one row a cycle, youngest first, alternating between threads that have rows

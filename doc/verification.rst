@@ -118,8 +118,9 @@ Tests
 The builds are the file lists ``rtl/wb_full.f`` (full), ``wb_one_thread.f``,
 ``wb_no_fp.f``, ``wb_no_load_spec.f`` and ``wb_reduced.f``. ``make test``
 builds each file list once, runs the list and the unit testbenches, and
-fails on any run that is not listed in ``dv/tests/known_failures.txt``.
-That file names every run that is known to fail, with its reason.
+fails on any failing run whose test and file list are not named in
+``dv/tests/known_failures.txt``, which lists every run known to fail with
+its reason.
 
 .. list-table::
    :header-rows: 1
