@@ -381,8 +381,9 @@ interface specification.
      - The free count given to D0 is the room of the bank fill order, not
        the number of free entries. This applies to the integer, memory and
        FP queues.
-     - assertion ``a_write_room``; ``tb_iq_mem`` and ``tb_iq_fp`` random
-       runs, which write up to the free count every cycle
+     - assertion ``a_write_room`` in the memory and FP queues;
+       ``tb_iq_mem`` random runs, which write up to the free count every
+       cycle; the full-queue case of ``tb_iq_fp``
    * - 37
      - An FP compare or a move from an FP register writes an integer
        register from the FP scheduler, and its wakeup goes out on
