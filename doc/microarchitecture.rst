@@ -778,9 +778,9 @@ table for a rollback that starts in cycle *s*.
 
 Every start of another thread during the walk can add one cycle, and a
 start with the scan pointer moved back to the head can add up to 12. For
-T3, a report in cycle *r* starts the rollback in *r* + 1, so the walk of a
-full window ends by *r* + 14 and leaves six cycles for the map copy and
-the refetch.
+T3, a report in cycle *r* starts the rollback in *r* + 2 (see Errors, retry
+and rollback), so the walk of a full window ends by *r* + 15 and leaves
+five cycles for the map copy and the refetch.
 
 A mapping held in the reorder buffer carries parity from rename. An entry
 whose parity fails at the head does not retire, and the thread is flushed at
