@@ -93,7 +93,9 @@ Plan review
      - high
      - The rollback marks the thread's entries at and after X as held
        walk-buffer entries and holes in its first cycle (see row 27).
-     - ``tb_freelist`` ``rollback_full``; ``err_t3`` (known failure)
+     - ``tb_freelist`` ``rollback_full``; ``err_t3``, which is listed as a
+       known failure but passed in the full build on seed 1 with T3 at 16
+       cycles
    * - 9
      - A machine check during a rollback walk leaves the thread's entries in
        the shared shadow queue, and the healthy thread stops retiring.
@@ -465,3 +467,13 @@ interface specification.
      - It names the micro-op after the hardening point, so no retired,
        unhardened micro-op is left.
      - ``err_retry_twice``, ``err_cluster_both`` (known failures)
+   * - 45
+     - The interface did not give the cycle in which a rollback starts after
+       its report. ``err_window_last`` expects ``o_rt_rollback`` in the
+       cycle after the report, and the engine, which registers the report
+       and classifies it a cycle later (row 28), raises it two cycles after
+       the report.
+     - low
+     - Open. The interface specification now gives two cycles, as built,
+       and the test's expectation is one cycle earlier.
+     - ``err_window_last`` (known failure)

@@ -522,8 +522,8 @@ Some recoveries send two kills of the same ``seq``. The first has
      - Reason retry or rebuild at the head instruction, then one cycle
        later the same ``seq`` with the refetch at the head PC.
    * - Rollback to X
-     - Reason rollback at X, with ``o_rt_rollback[t]``. An older X within
-       the walk sends another such kill. When the walk has ended, reason
+     - Reason rollback at X, with ``o_rt_rollback[t]``, two cycles after
+       the report. An older X within the walk sends another such kill. When the walk has ended, reason
        rollback at X with the refetch at X's PC. At most 20 cycles pass
        from the report to the refetch with a full shadow queue.
    * - Machine check

@@ -582,7 +582,9 @@ covers it. The memory and FP scheduler payloads have no site.
    * - ``err_window_last``
      - full, one-thread, reduced
      - A report exactly 12 cycles after retire rolls back to the named
-       micro-op in the next cycle (model case C1).
+       micro-op (model case C1). The test expects ``o_rt_rollback`` in the
+       cycle after the report, one cycle earlier than the interface
+       specification gives.
    * - ``err_window_late``
      - full, one-thread
      - The same report one cycle later is a machine check with source
@@ -675,8 +677,8 @@ Not verified
 
 The runs listed in ``dv/tests/known_failures.txt`` fail, and what they
 check is not verified. This includes every memory and FP top-level test,
-every error test except ``err_baseline``, the T3 and T4 measurements
-(``err_t3``, ``flip_campaign``) and three seeds of ``rand_mix`` in the full
+every error test except ``err_baseline`` and ``err_t3``, the T4
+measurement (``flip_campaign``) and three seeds of ``rand_mix`` in the full
 build. Recovery from an ordering violation is not built, so ``mem_ordv``
 cannot pass. No test rolls back through a retired MMIO load or holds a
 released store across a sequence-number wrap. The RV64IM programs checked
