@@ -675,8 +675,8 @@ described in ``dv/mutants/README.rst``.
 Not verified
 ------------
 
-The runs listed in ``dv/tests/known_failures.txt`` fail, and what they
-check is not verified. This includes every memory and FP top-level test,
+The runs listed in ``dv/tests/known_failures.txt`` are known to fail, and
+what they check is not verified. This includes every memory and FP top-level test,
 every error test except ``err_baseline`` and ``err_t3``, the T4
 measurement (``flip_campaign``) and three seeds of ``rand_mix`` in the full
 build. Recovery from an ordering violation is not built, so ``mem_ordv``
