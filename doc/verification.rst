@@ -418,7 +418,7 @@ passes on the one-thread build. The other runs fail because of the engine
 and are listed in ``dv/tests/known_failures.txt``. In ``rv_muldiv``, and in
 ``rv_sort`` on the one-thread build, a load that ran ahead of an older store
 retires its stale value, because no ordering-violation kill follows the
-reports (design-review row 33). In ``rv_sort`` on the full build retire
+reports (design-review row 46). In ``rv_sort`` on the full build retire
 leaves program order. In ``rv_calls`` and ``rv_checksum`` on the full build
 the commit assertion ``a_retire_after_point`` fires, and both pass with
 ``+miss_pct=0 +bank_pct=0``.
