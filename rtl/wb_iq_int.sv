@@ -45,11 +45,9 @@ module wb_iq_int
   // one-cycle classes wake their dependents in the select cycle
   localparam logic [NUM_CLS-1:0] FAST_CLS = CLS_ALU | CLS_BR | CLS_CSR;
 
-  // integer sources only, so the FP wakeup slots are not compared
-  localparam logic [NUM_WAKE-1:0] WAKE_EN = (NUM_WAKE'(1) << W_ALU0) | (NUM_WAKE'(1) << W_ALUBR)
-                                            | (NUM_WAKE'(1) << W_ALU1) | (NUM_WAKE'(1) << W_ALUMD)
-                                            | (NUM_WAKE'(1) << W_DIV) | (NUM_WAKE'(1) << W_MEM0)
-                                            | (NUM_WAKE'(1) << W_MEM1) | (NUM_WAKE'(1) << W_FILL);
+  // an FP compare, move or conversion returns an integer result on its FP port, so every slot
+  // that can name an integer register is compared
+  localparam logic [NUM_WAKE-1:0] WAKE_EN = WAKE_INT_EN;
 
   // the alu-only port of each queue selects first and the shared port takes the oldest of what
   // is left, so the oldest ready entry always issues and a branch, multiply or divide waits only

@@ -366,6 +366,8 @@ module wb_iq_queue
         woken = wake_poison(i_wake, sched_r[e].src[s]);
         if (wr_any[e]) begin
           ready_nxt[e][s] = bank_data[BANK].ready[s];
+        end else if (!payload_r[e].src_valid[s]) begin
+          ready_nxt[e][s] = 1'b1;
         end else if (wake_hit(i_wake, sched_r[e].src[s])) begin
           ready_nxt[e][s] = !(|(woken & i_poison_kill));
         end else begin
@@ -385,7 +387,7 @@ module wb_iq_queue
         for (int s = 0; s < SRCS; s++) begin
           if (wr_any[e]) begin
             poison_q[s] <= bank_data[BANK].poison[s];
-          end else if (!ready_nxt[e][s]) begin
+          end else if (!ready_nxt[e][s] || !payload_r[e].src_valid[s]) begin
             poison_q[s] <= '0;
           end else if (wake_hit(i_wake, sched_r[e].src[s])) begin
             poison_q[s] <= wake_poison(i_wake, sched_r[e].src[s]) & ~i_poison_clear;

@@ -451,8 +451,8 @@ package wb_pkg;
     logic                at_head;
   } iq_mem_body_t;
 
-  // address sources are integer registers, so they skip the FP wakeup slots
-  localparam logic [NUM_WAKE-1:0] WAKE_INT_SLOTS = (NUM_WAKE'(1) << (W_FILL + 1)) - NUM_WAKE'(1);
+  // address sources are integer registers, which the FP ports also write
+  localparam logic [NUM_WAKE-1:0] WAKE_INT_SLOTS = ~(NUM_WAKE'(1) << W_FDIV);
 
   function automatic logic [NUM_WAKE-1:0] mem_src_wake_en(int src);
     return (src == SRC_STORE_DATA) ? '1 : WAKE_INT_SLOTS;
