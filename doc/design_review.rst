@@ -332,6 +332,24 @@ Findings during integration
      - The row write carries the trap value of the oldest decode exception
        in the row into the reorder buffer's exception register.
      - ``rand_mix`` (reduced build, seed 6)
+   * - 27
+     - An FP compare, move or conversion returns an integer result on
+       ``W_FP0`` or ``W_FP1``. The integer queues and the address sources of
+       the memory scheduler did not compare those slots, so a consumer that
+       was written after the ready-table read never woke and its thread
+       hung.
+     - high
+     - Integer sources compare every slot of ``WAKE_INT_EN``, which is
+       every slot but ``W_FDIV``.
+     - ``fp_cross_wake``, ``fp_mixed_groups``, ``fp_mispredict``
+   * - 28
+     - An integer queue entry with an unused source still compared that
+       field with the wakeup bus. A poisoned wakeup matching the stale tag
+       and killed in its cycle cleared the ready bit, and the entry never
+       issued. A matching clean wakeup could also leave a stale poison bit.
+     - medium
+     - A source whose ``src_valid`` is 0 stays ready with no poison.
+     - top-level ``mem_*`` and ``fp_*`` runs; no directed unit case
 
 Findings of the memory scheduler design
 ---------------------------------------

@@ -268,6 +268,10 @@ others therefore lowers the count below the number of free entries.
 Integer micro-ops read at most two registers, so the queues hold two source
 tags and issue ``src_valid[2]`` as zero. Parity covers the issue packet and
 the two flags, and is checked on the word read in the cycle after select.
+A source compares its tag with every slot of ``WAKE_INT_EN``, including
+``W_FP0`` and ``W_FP1``, which carry the integer results of FP compares,
+moves and conversions. A source whose ``src_valid`` is 0 stays ready and
+holds no poison.
 
 A selected micro-op broadcasts the union of its source poisons. A multiply
 broadcasts that union as it stood at select, less the bits cleared since.
@@ -341,8 +345,8 @@ the number of free entries when the banks are balanced and is lower when
 one bank is full.
 
 Each source compares its tag with every wakeup slot, except that the
-address sources skip the three FP slots, because an address is always an
-integer register. The D2 write applies the cycle's wakeups, poison kills
+address sources skip ``W_FDIV``, because an address is always an integer
+register and the FP divider writes only FP registers. The D2 write applies the cycle's wakeups, poison kills
 and clears to the sources it writes, as the entry update does for entries already held, so
 no wakeup or kill is lost between the ready table read and the write.
 Every stage applies the kills of its cycle: a killed entry is freed, a
