@@ -173,7 +173,7 @@ module tb_iq_int;
     hit = 1'b0;
     poison = '0;
     for (int k = 0; k < num_wake; k++) begin
-      if (!class_is_fp_slot(k) && bus[k].valid && (bus[k].tag == tag)) begin
+      if ((k != W_FDIV) && bus[k].valid && (bus[k].tag == tag)) begin
         hit = 1'b1;
         if (LOAD_SPEC_EN && WAKE_POISON_EN[k]) begin
           poison |= bus[k].poison;
@@ -181,10 +181,6 @@ module tb_iq_int;
       end
     end
   endtask
-
-  function automatic bit class_is_fp_slot(int k);
-    return (k == W_FP0) || (k == W_FP1) || (k == W_FDIV);
-  endfunction
 
   function automatic iss_pkt_t pkt_of(iq_uop_t uop);
     iss_pkt_t pkt;
