@@ -387,17 +387,15 @@ interface specification.
        ``tb_iq_mem`` random runs, which write up to the free count every
        cycle; the full-queue case of ``tb_iq_fp``
    * - 37
-     - An FP compare or a move from an FP register writes an integer
-       register from the FP scheduler, and its wakeup goes out on
-       ``W_FP0`` or ``W_FP1``. The integer queues compare only the integer
-       slots, so an integer consumer of that register is never woken unless
-       the ready table already shows it ready at rename.
+     - An FP compare, move or conversion returns an integer result on
+       ``W_FP0`` or ``W_FP1``. The integer queues and the address sources of
+       the memory scheduler did not compare those slots, so a consumer that
+       was written after the ready-table read never woke and its thread
+       hung.
      - high
-     - Open. The integer queues must also compare ``W_FP0`` and ``W_FP1``.
-       The FP scheduler and the ready table already take every slot that
-       can write their domain.
-     - ``fp_cross_wake``, ``fp_mixed_groups``, ``fp_mispredict`` (known
-       failures)
+     - Integer sources compare every slot of ``WAKE_INT_EN``, which is
+       every slot but ``W_FDIV``.
+     - ``fp_cross_wake``, ``fp_mixed_groups``, ``fp_mispredict``
    * - 38
      - A micro-op cancelled twice was to ignore speculative wakeups and wait
        for a non-speculative one. A load that hits sends only its
@@ -487,3 +485,11 @@ interface specification.
      - Open. The named load and everything after it must be executed
        again, as the interface specification requires.
      - ``mem_ordv``, ``rv_muldiv``, ``rv_sort`` (known failures)
+   * - 47
+     - An integer queue entry with an unused source still compared that
+       field with the wakeup bus. A poisoned wakeup matching the stale tag
+       and killed in its cycle cleared the ready bit, and the entry never
+       issued. A matching clean wakeup could also leave a stale poison bit.
+     - medium
+     - A source whose ``src_valid`` is 0 stays ready with no poison.
+     - top-level ``mem_*`` and ``fp_*`` runs; no directed unit case
