@@ -1310,9 +1310,9 @@ module tb_top;
     env.div_max = 30;
   endtask
 
-  task automatic test_rand_mix();
+  task automatic test_rand_mix(bit t2_strict);
     setup_rand_mix();
-    t2_cause_enforce = 1'b1;
+    t2_cause_enforce = t2_strict;
     reset_dut(8);
     run(30000);
     for (int t = 0; t < NUM_THREADS; t++) expect_retired(t, 5000);
@@ -1757,7 +1757,8 @@ module tb_top;
       "irq_loop": test_irq_loop();
       "exc_both": test_exc_both();
       "csr_nonretry": test_csr_nonretry();
-      "rand_mix": test_rand_mix();
+      "rand_mix": test_rand_mix(1'b0);
+      "t2_mix": test_rand_mix(1'b1);
       "reset_mid": test_reset_mid();
       "t2_latency": test_t2_latency();
       "cap_stress": test_cap_stress();
