@@ -138,242 +138,303 @@ macro timing is used at WC and BC.
 Measured results
 ----------------
 
+Every figure below comes from one run of the ``make synth`` recipe on the
+tree of this commit, with the Yosys cell count of
+``reports/asap7/wb_top_<build>/base/synth_stat.txt`` and the OpenSTA report
+``sta.rpt`` of each build. Slack is setup slack at the WC corner with an
+ideal clock and no wire load, with the reset false path described under
+Constraints.
+
 .. list-table::
    :header-rows: 1
-   :widths: 36 20 20 24
+   :widths: 40 18 18 24
 
    * - Figure
      - Reduced
      - Full
      - Make target
-   * - cells (Yosys)
-     - 223,696
-     - 658,978
+   * - cells (Yosys, ASAP7)
+     - 251,021
+     - not finished
      - ``make synth``
-   * - worst setup slack, WC, ideal clock
-     - −556 ps
-     - −1,057 ps
+   * - flops (``DFFHQx4``)
+     - 24,789
+     - not finished
+     - ``make synth``
+   * - clock gates (``ICGx1``)
+     - 126
+     - not finished
+     - ``make synth``
+   * - cell area
+     - 32,046 um²
+     - not finished
+     - ``make synth``
+   * - worst setup slack, WC
+     - −1,564 ps
+     - not finished
      - ``make synth``
    * - total negative slack, WC
-     - −909,439 ps
-     - −13,874,937 ps
+     - −1,454,061 ps
+     - not finished
      - ``make synth``
 
-The full build contains the 17 regfile macros of the table above and 96
-clock gates. The reduced build is more than five times over the limit of
-40,000 cells, so ``make pnr`` stops after synthesis and no layout figure
-exists.
+The reduced build is 6.3 times the limit of 40,000 cells. ``make pnr``
+therefore stops after synthesis, and no layout figure exists. The Yosys check of the reduced build (``synth_check.txt``) reports no problem, so it found no combinational loop, undriven or multiply driven net.
 
-.. list-table:: Largest units (cells, with their submodules)
+Cells by unit
+-------------
+
+The table takes the module hierarchy that ``make synth`` keeps
+(``SYNTH_HIERARCHICAL``) from the same ``synth_stat.txt``. Every figure
+counts ASAP7 cells of the unit with all its submodules. Modules under the
+flow's keep size are flattened into their parent, so ``wb_rob_list`` is
+counted in ``wb_rob``, and ``wb_iq_int``, ``wb_freelist`` and the glue of
+``wb_top`` are counted under ``wb_top`` itself.
+
+.. list-table:: ASAP7 cells per unit (``make synth``)
    :header-rows: 1
-   :widths: 52 24 24
+   :widths: 46 18 18 18
 
-   * - Unit
+   * - Unit (instance)
      - Reduced
      - Full
-   * - register ready table (``wb_rat_ready``)
-     - 46,869
-     - 188,402
-   * - ``wb_rob`` with its PC array, exception and list modules
-     - 37,975
-     - 80,354
-   * - each integer queue with its age matrix and payload reads
-     - about 34,000
-     - about 65,000
-   * - in-flight and checkpoint masks (``wb_freelist_masks``), per domain
-     - 3,903
-     - 56,853 and 42,665
-   * - ``wb_rat`` with its checkpoint array
-     - 24,643
-     - 50,457
-   * - shadow queue (``wb_freelist_shadow``), per domain
-     - 20,524
-     - 21,546 and 22,574
+     - Reduced share
+   * - ``wb_rat`` (``u_rat``)
+     - 52,494
+     - not finished
+     - 20.9%
+   * - of which ``wb_rat_ready`` (``u_ready``)
+     - 31,328
+     - not finished
+     - 12.5%
+   * - of which checkpoint array (``u_ckpt_ram``)
+     - 4,236
+     - not finished
+     - 1.7%
+   * - free list, per domain (``g_domain[*].u_domain``)
+     - 36,232
+     - not finished
+     - 14.4%
+   * - of which shadow queue (``u_shadow``)
+     - 13,706
+     - not finished
+     - 5.5%
+   * - of which committed map (``u_cmap``)
+     - 11,514
+     - not finished
+     - 4.6%
+   * - of which masks (``u_masks``) and pool (``u_pool``)
+     - 6,016
+     - not finished
+     - 2.4%
+   * - memory queue ``wb_iq_mem`` (``u_iq_mem``)
+     - 34,860
+     - not finished
+     - 13.9%
+   * - ``wb_rob`` (``u_rob``)
+     - 33,113
+     - not finished
+     - 13.2%
+   * - of which PC array (``u_pc_ram``)
+     - 8,281
+     - not finished
+     - 3.3%
+   * - of which exception record (``u_exc``)
+     - 6,419
+     - not finished
+     - 2.6%
+   * - ``wb_commit`` (``u_commit``)
+     - 29,092
+     - not finished
+     - 11.6%
+   * - of which rollback window (``g_window[*].u_window``)
+     - 23,854
+     - not finished
+     - 9.5%
+   * - integer queue 0 (``u_iq_int.g_queue[0].u_queue``)
+     - 24,724
+     - not finished
+     - 9.8%
+   * - integer queue 1 (``u_iq_int.g_queue[1].u_queue``)
+     - 24,472
+     - not finished
+     - 9.7%
+   * - ``wb_dispatch`` (``u_dispatch``)
+     - 4,934
+     - not finished
+     - 2.0%
+   * - ``wb_recover_err`` (``u_recover_err``)
+     - 3,491
+     - not finished
+     - 1.4%
+   * - ``wb_replay`` (``u_replay``)
+     - 2,179
+     - not finished
+     - 0.9%
+   * - ``wb_ras`` (``u_ras``)
+     - 2,039
+     - not finished
+     - 0.8%
+   * - ``wb_recover`` (``u_recover``)
+     - 1,900
+     - not finished
+     - 0.8%
+   * - ``wb_top`` with the flattened modules
+     - 1,491
+     - not finished
+     - 0.6%
+No unit fits the limit together with the ready table or either integer
+queue, and the three largest units of the reduced build each hold more
+cells than the limit by themselves. The cells sit in four kinds of
+structure:
 
-Ready table and integer queues
-------------------------------
+* The ready table of ``wb_rat_ready`` keeps a ready and a poison bit per
+  physical register and compares every wakeup tag against every register.
+* Each integer queue holds its payload, ready and poison bits in flops and
+  compares every wakeup tag against every source of every entry.
+* The rollback window of ``wb_commit_window`` holds the PCs and flag records
+  of 16 retire groups in flops and compares the trim sequence number with
+  every group.
+* The free list keeps the committed map, the shadow queue (1,440 data flops
+  with a parity bit per row) and the in-flight and checkpoint masks in
+  flops, because none of them reaches the 4,096-bit macro threshold.
 
-The ready table and the integer scheduler were rebuilt with shared
-decoders, banked queue writes and a payload read by index (see the
-Microarchitecture, sections Ready table and Integer queues). Each was
-synthesized alone with Yosys on the RTL before and after the change, with
-the build's defines, the synthesis bodies of ``syn/`` and the ICG as a black
-box (``read_slang``, ``synth -top <unit> -flatten``, ``stat``, with
-``TMPDIR=/tmp``). The figures are Yosys generic cells, before technology
-mapping, so they are higher than the ASAP7 counts of ``make synth`` above.
-
-.. list-table:: Unit cells (Yosys generic)
-   :header-rows: 1
-   :widths: 40 15 15 15 15
-
-   * - Unit
-     - Reduced before
-     - Reduced after
-     - Full before
-     - Full after
-   * - ``wb_rat_ready``
-     - 52,955
-     - 35,552
-     - 227,898
-     - 167,375
-   * - ``wb_iq_int`` (both queues)
-     - 90,080
-     - 52,720
-     - 190,592
-     - 105,842
-
-The second chain below no longer passes through the execute-at-head compare,
-because each entry registers its head match one cycle ahead. The chain has
-not been timed again.
-Unit figures
-------------
-
-``syn/unit.sh <module> <build> [black box]`` synthesizes one unit alone
-with Yosys's generic gates (``read_slang`` with the file list's defines,
-``synth -flatten``, then ``dfflegalize`` to plain D flops, ``stat``). Enable
-and reset flops are legalized first because ASAP7 has neither, so a hold
-mux costs what it costs in the flow. Latches stand for the PDK clock gates.
-The file lists bring the simulation model of the regfile macro, so in the
-full build the PC and checkpoint arrays are counted as flops with hold and
-read muxes in both columns. The figures are generic cells, not ASAP7
-cells, and compare only with each other. ``wb_rat`` is counted
-without its ready table (``wb_rat_ready``).
-
-.. list-table:: Generic cells before and after the array rework
-   :header-rows: 1
-   :widths: 28 18 18 18 18
-
-   * - Unit
-     - Reduced, before
-     - Reduced, after
-     - Full, before
-     - Full, after
-   * - ``wb_rob``
-     - 33,515
-     - 31,218
-     - 146,665
-     - 146,806
-   * - ``wb_rat`` without ``wb_rat_ready``
-     - 22,929
-     - 20,457
-     - 110,891
-     - 106,280
-   * - ``wb_dispatch``
-     - 3,264
-     - 3,280
-     - 5,428
-     - 5,550
-
-In the reduced build the PC array (16 x 156) and the checkpoint array
-(4 x 288) stay in flops, and their row clock gates remove the hold muxes
-(2,496 and 1,152 bits). In the full build both arrays go to the regfile
-macro, so the reorder buffer does not change, and the map write decoders
-take about 4,600 cells off ``wb_rat``. Most of what is left in both units is read
-muxes: the head and walk reads of the reorder-buffer payload, and the
-twelve source and four previous-mapping reads of the speculative maps,
-each a mux over every thread, domain and register.
-
+``syn/unit.sh`` (one unit alone, Yosys generic cells, flops legalized to
+plain D flops) was not run for this table. Its counts are a different
+measure and do not compare with the ASAP7 counts above.
 
 Worst paths
 -----------
 
-Two chains hold every failing path of both builds. The first starts at the
-shadow queue head pointer and ends at every register that retire writes.
+In the reduced build 2,717 of the first 4,000 endpoints that OpenSTA
+reports fail setup (a longer ``report_checks -format end`` run on the
+``make synth`` netlist). They fall into two chains.
 
-#. ``wb_freelist_shadow``: ``head_r`` sets the per-entry offsets and live
-   bits, which qualify the parity check of all 48 entries (``o_perr``).
-#. ``wb_freelist_domain`` and ``wb_top``: the parity error is an error
-   report (``err``) and freezes this cycle's hardening (``err_freeze``).
-#. ``wb_commit``: the frozen or advanced hardening point (``harden_nxt``)
-   goes back to the shadow queues as ``i_harden_seq``.
-#. ``wb_freelist_shadow``: the head entries are compared with it, the pop
-   run is counted and the room (``o_room``) is formed.
-#. ``wb_commit``: the room check limits the retire count (``retire_mask``,
-   ``retire_valid``, ``retire_tid``).
-#. the retire writes: shadow push (``entry_r``, ``count_r``), committed map
-   (``wb_freelist_cmap``), in-flight and checkpoint masks
-   (``wb_freelist_masks``) and the reorder-buffer head (``wb_rob_list``,
-   ``seen_r``, ``live_r``).
+The first chain holds the 14 worst register groups, between −1,564 and
+−1,406 ps. It starts at the hardening point of ``wb_commit``
+(``o_harden_cur``) and ends in the rollback walk of ``wb_recover``.
 
-The second starts at the reorder-buffer head (``o_head_cnt`` in the reduced
-build, the kill bundle ``o_kill_ext`` of ``wb_recover`` in the full build)
-and ends in the schedulers and the rename stage.
+#. ``wb_recover_err``: every report of the last cycle is placed in or out of
+   the hardening window by ``seq_older`` against ``i_harden``,
+   ``i_retire_seq`` and ``i_alloc_seq``.
+#. ``wb_recover_err``: the oldest late report is chosen by a serial chain of
+   ``seq_older`` compares and muxes over the completion ports, one link per
+   port (``late_any``, ``late_seq``), and gives ``o_act.seq``.
+#. ``wb_recover``: the action is arbitrated against the other kill sources
+   and forms the kill bundle (``o_kill_ext``, ``o_kill``), the walk start
+   (``walk_seq_r``, ``o_rb_seq``), the checkpoint free and restore, and the
+   walk and rollback state (``walk_act_r``, ``rb_act_r``, ``rb_fin_r``).
 
-#. ``wb_rob``: the head row is read and qualified by the kill.
-#. ``wb_commit``: the first live lane gives the head sequence number
-   (``o_head_seq``).
-#. ``wb_iq_queue``: an execute-at-head entry compares it with its own
-   sequence number to form its request.
-#. ``wb_iq_age``: the age matrix grants the oldest request.
-#. ``wb_iq_int`` and ``wb_top``: the grant selects the wakeup tag
-   (``sel_wake``, ``int_wake``).
-#. the wakeup compares: ``ready_r`` and ``poison_r`` of both integer queues,
-   the ready table of ``wb_rat_ready``, its same-cycle bypass and the D1/D2
-   register of ``wb_dispatch`` (``o_iq_wr_uop``), and the free counts of the
-   queues.
+The worst path has 127 cell stages, 99 of them in ``wb_recover_err`` and 28 in ``wb_recover``. The port chain has eight links (``NUM_PORTS``), each a 10-bit subtract for ``seq_older`` and a 10-bit mux.
+The ten worst paths of ``sta.rpt`` are all of this chain, from
+``u_commit/o_harden_cur[3]`` to ``u_recover/o_kill_ext[28]`` through
+``o_kill_ext[37]``, each with −1,564 ps.
 
-.. list-table::
+The second chain holds the free-list and retire endpoints, from −791 ps
+down to about −130 ps. It starts at the kill bundle of
+``wb_recover`` (``o_kill``) and ends in the registers that retire writes.
+The worst path into a shadow row parity bit crosses the units in this order.
+
+#. ``wb_rob``: the head rows are qualified by the kill.
+#. ``wb_commit``: the retire candidates and the next hardening point
+   (``o_harden_nxt``) are formed.
+#. ``wb_freelist_shadow``: the head entries are compared with the hardening
+   point and the room (``o_room``) is formed.
+#. ``wb_commit``: the room limits the retire group.
+#. ``wb_top`` and ``wb_freelist_shadow``: the retire group is pushed into the
+   shadow rows (``data_r``, ``par_q``, the row clock gate enables), and the
+   committed map, the masks, the reorder-buffer head and ``delay_r`` of
+   ``wb_commit`` are written.
+
+Every second-chain endpoint of the table below was timed with its own
+``report_checks -to``, and each worst path starts at
+``u_recover/o_kill[3]``.
+
+.. list-table:: Worst slack per register group, reduced build (``make synth``)
    :header-rows: 1
-   :widths: 44 14 14 28
+   :widths: 52 12 12 24
 
    * - Endpoint
-     - Reduced (ps)
-     - Full (ps)
+     - Bits
+     - Slack (ps)
      - Chain
-   * - shadow entries ``entry_r``, ``entry_par_r``
-     - −556
-     - −1,057
+   * - ``u_recover/o_kill_ext``
+     - 43
+     - −1,564
      - first
+   * - ``u_recover/walk_seq_r``
+     - 10
+     - −1,546
+     - first
+   * - ``u_recover/o_ckpt_free``
+     - 4
+     - −1,544
+     - first
+   * - ``u_recover/o_kill``
+     - 11
+     - −1,526
+     - first
+   * - ``u_recover/o_rb_seq``
+     - 10
+     - −1,521
+     - first
+   * - ``u_recover`` walk and rollback state
+     - 6
+     - −1,524 to −1,406
+     - first
+   * - shadow row parity ``u_shadow/g_row[*].par_q``
+     - 48
+     - −791
+     - second
    * - reorder-buffer head count ``o_head_cnt``
-     - −484
-     - −936
-     - first
-   * - reorder-buffer ``seen_r``, ``head_row``, ``live_r``
-     - −307
-     - −841
-     - first
-   * - checkpoint and in-flight masks
-     - −245
-     - −701
-     - first
-   * - committed map ``o_map``, ``par_r``
-     - −282
-     - −677
-     - first
-   * - shadow count ``count_r``
-     - −305
-     - −667
-     - first
-   * - integer queue ``poison_r``, ``ready_r``
-     - −100
-     - −688
+     - 8
+     - −725
      - second
-   * - ready table ``ready_r``, ``poison_r``
-     - met
-     - −468
+   * - shadow ``count_r``, ``hole_r``, ``tail_r``, ``live_r``
+     - 109
+     - −713 to −620
      - second
-   * - queue free and thread counts
-     - met
-     - −455
+   * - committed map ``u_cmap/par_r``, ``o_map``
+     - 256
+     - −647 and −605
      - second
-   * - D1/D2 register ``o_iq_wr_uop``
-     - met
-     - −419
+   * - shadow row clock gates (``u_gate.u_icg/ENA``)
+     - 48
+     - −626
+     - second
+   * - shadow ``data_r``
+     - 1,440
+     - −578
+     - second
+   * - reorder-buffer ``seen_r``, ``o_head_row``, ``live_r``
+     - 72
+     - −582 to −310
+     - second
+   * - ``u_commit/delay_r``
+     - 10
+     - −471
+     - second
+   * - in-flight and checkpoint masks
+     - 480
+     - −464 and −462
+     - second
+   * - ``u_iq_mem/o_free_cnt``
+     - 5
+     - −364
+     - second
+   * - ``u_commit`` retire lane and group registers
+     - 151
+     - −225 to −133
      - second
 
-The ten worst paths that ``make synth`` lists are all shadow entry bits of
-the first chain. The table above takes the worst path into each register
-group from a longer OpenSTA report on the same netlists.
+The integer queues, the ready table, the memory queue's ready and poison
+bits and ``o_dec_ready`` meet timing in the reduced build (at least +29 ps).
 
 Not run
 -------
 
-The figures under Measured results predate the array rework, and
-``make synth`` was not run again after it. The ready table, the integer
-queues and the free list, which hold most of the reduced build's cells, had
-not shrunk in the same tree, so the run would still have been far over the
-limit. Layout of the reduced build was not run, because the reduced build is over
-the cell limit. With it the routing, DRC and two-corner slack checks of
-``make pnr``, the gate-level test and the start from X are missing, and
-``syn/pnr_check.tcl`` has not yet run on a routed database. Hold was not
-checked at any stage, because it needs the clock tree.
+The full build's synthesis did not finish before this document was written, so its column is empty. Layout of the reduced build was not started, because the build
+is over the cell limit. With it the routing, DRC and two-corner slack
+checks of ``make pnr``, the gate-level test and the start from X are
+missing, and ``syn/pnr_check.tcl`` has not yet run on a routed database.
+Hold was not checked at any stage, because it needs the clock tree.
