@@ -146,7 +146,7 @@ Findings against the plan
      - high
      - The reduced build also shrinks scheduler depths and checkpoints and
        must count under 40,000 cells.
-     - ``make synth`` counts the reduced build at 223,696 cells, so the
+     - ``make synth`` counts the reduced build at 251,021 cells, so the
        limit is missed and listed in the README's known issues
    * - 12
      - After a long wrong path the free-register queue and the thread's
