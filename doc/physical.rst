@@ -155,31 +155,33 @@ Constraints.
      - Make target
    * - cells (Yosys, ASAP7)
      - 251,021
-     - not finished
+     - not measured
      - ``make synth``
    * - flops (``DFFHQx4``)
      - 24,789
-     - not finished
+     - not measured
      - ``make synth``
    * - clock gates (``ICGx1``)
      - 126
-     - not finished
+     - not measured
      - ``make synth``
    * - cell area
      - 32,046 um²
-     - not finished
+     - not measured
      - ``make synth``
    * - worst setup slack, WC
      - −1,564 ps
-     - not finished
+     - not measured
      - ``make synth``
    * - total negative slack, WC
      - −1,454,061 ps
-     - not finished
+     - not measured
      - ``make synth``
 
 The reduced build is 6.3 times the limit of 40,000 cells. ``make pnr``
-therefore stops after synthesis, and no layout figure exists. The Yosys check of the reduced build (``synth_check.txt``) reports no problem, so it found no combinational loop, undriven or multiply driven net.
+therefore stops after synthesis, and no layout figure exists. The Yosys
+check of the reduced build (``synth_check.txt``) reports no problem, so it
+found no combinational loop, undriven or multiply driven net.
 
 Cells by unit
 -------------
@@ -201,87 +203,87 @@ counted in ``wb_rob``, and ``wb_iq_int``, ``wb_freelist`` and the glue of
      - Reduced share
    * - ``wb_rat`` (``u_rat``)
      - 52,494
-     - not finished
+     - not measured
      - 20.9%
    * - of which ``wb_rat_ready`` (``u_ready``)
      - 31,328
-     - not finished
+     - not measured
      - 12.5%
    * - of which checkpoint array (``u_ckpt_ram``)
      - 4,236
-     - not finished
+     - not measured
      - 1.7%
    * - free list, per domain (``g_domain[*].u_domain``)
      - 36,232
-     - not finished
+     - not measured
      - 14.4%
    * - of which shadow queue (``u_shadow``)
      - 13,706
-     - not finished
+     - not measured
      - 5.5%
    * - of which committed map (``u_cmap``)
      - 11,514
-     - not finished
+     - not measured
      - 4.6%
    * - of which masks (``u_masks``) and pool (``u_pool``)
      - 6,016
-     - not finished
+     - not measured
      - 2.4%
    * - memory queue ``wb_iq_mem`` (``u_iq_mem``)
      - 34,860
-     - not finished
+     - not measured
      - 13.9%
    * - ``wb_rob`` (``u_rob``)
      - 33,113
-     - not finished
+     - not measured
      - 13.2%
    * - of which PC array (``u_pc_ram``)
      - 8,281
-     - not finished
+     - not measured
      - 3.3%
    * - of which exception record (``u_exc``)
      - 6,419
-     - not finished
+     - not measured
      - 2.6%
    * - ``wb_commit`` (``u_commit``)
      - 29,092
-     - not finished
+     - not measured
      - 11.6%
    * - of which rollback window (``g_window[*].u_window``)
      - 23,854
-     - not finished
+     - not measured
      - 9.5%
    * - integer queue 0 (``u_iq_int.g_queue[0].u_queue``)
      - 24,724
-     - not finished
+     - not measured
      - 9.8%
    * - integer queue 1 (``u_iq_int.g_queue[1].u_queue``)
      - 24,472
-     - not finished
+     - not measured
      - 9.7%
    * - ``wb_dispatch`` (``u_dispatch``)
      - 4,934
-     - not finished
+     - not measured
      - 2.0%
    * - ``wb_recover_err`` (``u_recover_err``)
      - 3,491
-     - not finished
+     - not measured
      - 1.4%
    * - ``wb_replay`` (``u_replay``)
      - 2,179
-     - not finished
+     - not measured
      - 0.9%
    * - ``wb_ras`` (``u_ras``)
      - 2,039
-     - not finished
+     - not measured
      - 0.8%
    * - ``wb_recover`` (``u_recover``)
      - 1,900
-     - not finished
+     - not measured
      - 0.8%
    * - ``wb_top`` with the flattened modules
      - 1,491
-     - not finished
+     - not measured
      - 0.6%
 No unit fits the limit together with the ready table or either integer
 queue, and the three largest units of the reduced build each hold more
@@ -325,10 +327,12 @@ The first chain holds the 14 worst register groups, between −1,564 and
    (``walk_seq_r``, ``o_rb_seq``), the checkpoint free and restore, and the
    walk and rollback state (``walk_act_r``, ``rb_act_r``, ``rb_fin_r``).
 
-The worst path has 127 cell stages, 99 of them in ``wb_recover_err`` and 28 in ``wb_recover``. The port chain has eight links (``NUM_PORTS``), each a 10-bit subtract for ``seq_older`` and a 10-bit mux.
-The ten worst paths of ``sta.rpt`` are all of this chain, from
-``u_commit/o_harden_cur[3]`` to ``u_recover/o_kill_ext[28]`` through
-``o_kill_ext[37]``, each with −1,564 ps.
+The worst path has 127 cell stages, 99 of them in ``wb_recover_err`` and 28
+in ``wb_recover``. The port chain has eight links (``NUM_PORTS``), each a
+10-bit subtract for ``seq_older`` and a 10-bit mux. The ten worst paths of
+``sta.rpt`` are all of this chain, from ``u_commit/o_harden_cur[3]`` to
+``u_recover/o_kill_ext[28]`` through ``o_kill_ext[37]``, each with −1,564
+ps.
 
 The second chain holds the free-list and retire endpoints, from −791 ps
 down to about −130 ps. It starts at the kill bundle of
@@ -433,8 +437,10 @@ bits and ``o_dec_ready`` meet timing in the reduced build (at least +29 ps).
 Not run
 -------
 
-The full build's synthesis did not finish before this document was written, so its column is empty. Layout of the reduced build was not started, because the build
-is over the cell limit. With it the routing, DRC and two-corner slack
+The full build's ``make synth`` run was still in technology mapping when
+this document was written, so its columns are empty and its failing paths
+are not listed. Layout of the reduced build was not started, because the
+build is over the cell limit. With it the routing, DRC and two-corner slack
 checks of ``make pnr``, the gate-level test and the start from X are
 missing, and ``syn/pnr_check.tcl`` has not yet run on a routed database.
 Hold was not checked at any stage, because it needs the clock tree.
