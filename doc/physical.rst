@@ -285,10 +285,10 @@ counted in ``wb_rob``, and ``wb_iq_int``, ``wb_freelist`` and the glue of
      - 1,491
      - not measured
      - 0.6%
-No unit fits the limit together with the ready table or either integer
-queue, and the three largest units of the reduced build each hold more
-cells than the limit by themselves. The cells sit in four kinds of
-structure:
+
+In the reduced build ``wb_rat`` alone holds more cells than the limit of
+40,000, and the free list, the memory queue and the reorder buffer each
+hold more than 80% of it. Most cells sit in four structures:
 
 * The ready table of ``wb_rat_ready`` keeps a ready and a poison bit per
   physical register and compares every wakeup tag against every register.
