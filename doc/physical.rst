@@ -290,13 +290,14 @@ In the reduced build ``wb_rat`` alone holds more cells than the limit of
 40,000, and the free list, the memory queue and the reorder buffer each
 hold more than 80% of it. Most cells sit in four structures:
 
-* The ready table of ``wb_rat_ready`` keeps a ready and a poison bit per
-  physical register and compares every wakeup tag against every register.
+* The ready table of ``wb_rat_ready`` keeps a ready bit and a poison
+  vector per physical register, decodes every wakeup slot and allocation
+  lane, and reads every source with a same-cycle wakeup bypass.
 * Each integer queue holds its payload, ready and poison bits in flops and
   compares every wakeup tag against every source of every entry.
 * The rollback window of ``wb_commit_window`` holds the PCs and flag records
-  of 16 retire groups in flops and compares the trim sequence number with
-  every group.
+  of 16 retire groups in flops and compares the trim sequence number and
+  the hardening point with every group.
 * The free list keeps the committed map, the shadow queue (1,440 data flops
   with a parity bit per row) and the in-flight and checkpoint masks in
   flops, because none of them reaches the 4,096-bit macro threshold.
