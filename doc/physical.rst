@@ -178,10 +178,12 @@ Constraints.
      - not measured
      - ``make synth``
 
-The reduced build is 6.3 times the limit of 40,000 cells. ``make pnr``
-therefore stops after synthesis, and no layout figure exists. The Yosys
-check of the reduced build (``synth_check.txt``) reports no problem, so it
-found no combinational loop, undriven or multiply driven net.
+The reduced build is 6.3 times the limit of 40,000 cells. ``make pnr`` was
+run on the same tree. Its own synthesis counted the same 251,021 cells, and
+``syn/cells.sh`` stopped the target with "cells: at or over the limit of
+40000" before floorplanning, so no layout figure exists. The Yosys check of
+the reduced build (``synth_check.txt``) reports no problem, so it found no
+combinational loop, undriven or multiply driven net.
 
 Cells by unit
 -------------
