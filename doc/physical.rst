@@ -325,8 +325,7 @@ The first chain holds the 14 worst register groups, between −1,564 and
 #. ``wb_recover_err``: the oldest late report is chosen by a serial chain of
    ``seq_older`` compares and muxes over the completion ports, one link per
    port (``late_any``, ``late_seq``), and gives ``o_act.seq``.
-#. ``wb_recover``: the action is arbitrated against the other kill sources
-   and forms the kill bundle (``o_kill_ext``, ``o_kill``), the walk start
+#. ``wb_recover``: the action forms the kill bundle (``o_kill_ext``, ``o_kill``), the walk start
    (``walk_seq_r``, ``o_rb_seq``), the checkpoint free and restore, and the
    walk and rollback state (``walk_act_r``, ``rb_act_r``, ``rb_fin_r``).
 
@@ -344,7 +343,7 @@ The worst path into a shadow row parity bit crosses the units in this order.
 
 #. ``wb_rob``: the head rows are qualified by the kill.
 #. ``wb_commit``: the retire candidates and the next hardening point
-   (``o_harden_nxt``) are formed.
+   (``o_harden_nxt``, ``o_harden_hold``) are formed.
 #. ``wb_freelist_shadow``: the head entries are compared with the hardening
    point and the room (``o_room``) is formed.
 #. ``wb_commit``: the room limits the retire group.
@@ -353,9 +352,11 @@ The worst path into a shadow row parity bit crosses the units in this order.
    committed map, the masks, the reorder-buffer head and ``delay_r`` of
    ``wb_commit`` are written.
 
-Every second-chain endpoint of the table below was timed with its own
-``report_checks -to``, and each worst path starts at
-``u_recover/o_kill[3]``.
+One endpoint of eight groups in the table below (``par_q``,
+``o_head_cnt``, ``count_r``, ``o_map``, ``delay_r``, ``ckpt_r``,
+``o_free_cnt``, ``o_rt_lane``) was timed with its own ``report_checks -to``,
+and every one of those worst paths starts at ``u_recover/o_kill[3]``. The
+other groups are put in a chain by their unit only.
 
 .. list-table:: Worst slack per register group, reduced build (``make synth``)
    :header-rows: 1
