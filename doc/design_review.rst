@@ -118,7 +118,7 @@ Plan review
      - high
      - The reduced build also shrinks scheduler depths and checkpoints and
        must count under 40,000 cells.
-     - ``make synth`` counted the reduced build at 223,696 cells, so the
+     - ``make synth`` counted the reduced build at 251,021 cells, so the
        limit is missed. The README lists it as a known issue.
    * - 12
      - After a long wrong path the free-register queue and the thread's
