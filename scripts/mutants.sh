@@ -1,8 +1,10 @@
 #!/usr/bin/env bash
 # Planted faults for mutation testing. These are deliberate test bugs, each
 # applied to a copy of the repository, never to the product.
-#   draw N UNIT...  add N rows drawn with shuf from the units' RTL lines
-#   run [DIR]       apply each row of an enabled unit to a copy and run its test
+#   draw N UNIT...  add N rows drawn with shuf from the units' RTL lines,
+#                   CONTROL=<n> of them control rows (half by default)
+#   run [DIR [ID...]]  apply each row of an enabled unit (or only the listed
+#                   rows) to a copy and run its test
 set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
 table=$root/dv/mutants/table.tsv
@@ -17,8 +19,24 @@ default_test() {
     rat) echo "unit_rat full all 1" ;;
     freelist) echo "unit_freelist full all 1" ;;
     ras) echo "unit_ras full all 1" ;;
+    iq | iq_int) echo "unit_iq_int full all 1" ;;
+    iq_mem | replay) echo "unit_iq_mem full all 1" ;;
+    iq_fp) echo "unit_iq_fp full all 1" ;;
     *) echo "tb full smoke 1" ;;
   esac
+}
+
+# rtl files of a unit; the integer queue leaves the memory and FP schedulers to
+# their own units, and the retry sequencer is not part of the replay unit
+unit_files() {
+  local unit=$1 f
+  for f in "$root"/rtl/wb_"$unit".sv "$root"/rtl/wb_"$unit"_*.sv; do
+    [[ -f $f ]] || continue
+    case $unit:${f##*/} in
+      iq:wb_iq_mem*.sv | iq:wb_iq_fp*.sv | replay:wb_replay_retry.sv) continue ;;
+    esac
+    echo "$f"
+  done
 }
 
 draw() {
@@ -28,8 +46,7 @@ draw() {
   candidates=$(mktemp)
   shuffled=$(mktemp)
   for unit in "$@"; do
-    for f in "$root"/rtl/wb_"$unit".sv "$root"/rtl/wb_"$unit"_*.sv; do
-      [[ -f $f ]] || continue
+    for f in $(unit_files "$unit"); do
       awk -v file="${f#"$root"/}" -v unit="$unit" '
         /`ifndef SYNTHESIS/ { skip = 1 }
         /`endif/ { skip = 0 }
@@ -44,7 +61,9 @@ draw() {
   local id
   id=$(cut -f1 "$table" 2>/dev/null | grep '^m' | tr -d m | sort -n | tail -1)
   id=$((10#${id:-0}))
-  local want_control=$(((count + 1) / 2)) want_data=$((count / 2))
+  # CONTROL sets how many of the N rows are control rows, to keep the table at half
+  local want_control=${CONTROL:-$(((count + 1) / 2))}
+  local want_data=$((count - want_control))
   while IFS=$'\t' read -r kind unit file text; do
     if [[ $kind == control ]]; then
       ((want_control > 0)) || continue
@@ -88,6 +107,9 @@ one() {
     unit_rat) top=tb_rat tbf=dv/unit/rat/tb.f ;;
     unit_freelist) top=tb_freelist tbf=dv/unit/freelist/tb.f ;;
     unit_ras) top=tb_ras tbf=dv/unit/ras/tb.f ;;
+    unit_iq_int) top=tb_iq_int tbf=dv/unit/iq_int/tb.f ;;
+    unit_iq_mem) top=tb_iq_mem tbf=dv/unit/iq_mem/tb.f ;;
+    unit_iq_fp) top=tb_iq_fp tbf=dv/unit/iq_fp/tb.f ;;
     *) top=tb_top tbf=dv/tb/tb.f ;;
   esac
   # a mutant must elaborate in the project's own flow before it is run
@@ -119,7 +141,12 @@ run() {
   shift
   local only=" $* "
   mkdir -p "$out"
-  rm -f "$out"/*.result
+  # a run of listed rows keeps the other rows' results, so the summary covers the table
+  if [[ $only == "  " ]]; then
+    rm -f "$out"/*.result
+  else
+    for id in "$@"; do rm -f "$out/$id.result"; done
+  fi
   local skipped=0
   while IFS=$'\t' read -r id unit kind file old new test; do
     [[ $id == m* ]] || continue
