@@ -9,6 +9,8 @@ module wb_recover
     input br_rsl_t                        i_br,
     input logic                           i_ordv_valid,
     input uop_ref_t                       i_ordv,
+    input logic         [   RENAME_W-1:0] i_ordv_end,
+    input vaddr_t       [   RENAME_W-1:0] i_ordv_pc,
     input logic         [NUM_THREADS-1:0] i_flush_req,
     input seq_t         [NUM_THREADS-1:0] i_flush_seq,
     input kill_reason_e [NUM_THREADS-1:0] i_flush_reason,
@@ -139,11 +141,17 @@ module wb_recover
   logic       [NUM_THREADS-1:0] release_r;
   err_rpt_t                     err_r;
 
-  // ordering violations are not handled yet, and the branch's rob index is
-  // not needed
+  // ordering violations
+  logic       [NUM_THREADS-1:0] ordv_live;
+  logic       [     LANE_W-1:0] ordv_first;
+  rec_event_t [NUM_THREADS-1:0] ev_ordv;
+  logic       [NUM_THREADS-1:0] ordv_pc_r;
+  logic       [     LANE_W-1:0] ordv_lane_r;
+
+  // the rob indices are not needed, the sequence numbers carry the lane
   // verilator lint_off UNUSEDSIGNAL
   logic                         unread_inputs;
-  assign unread_inputs = i_ordv_valid ^ (^i_ordv) ^ (^i_br.rob);
+  assign unread_inputs = (^i_ordv.rob) ^ (^i_br.rob);
   // verilator lint_on UNUSEDSIGNAL
 
   // current kill point of each thread
@@ -213,10 +221,38 @@ module wb_recover
     end
   end
 
+  // first micro-op of the load's instruction, which never spans rows
+  always_comb begin
+    ordv_first = i_ordv.seq[LANE_W-1:0];
+    for (int l = 0; l < RENAME_W - 1; l++) begin
+      if ((LANE_W'(l) < i_ordv.seq[LANE_W-1:0]) && i_ordv_end[l]) begin
+        ordv_first = LANE_W'(l + 1);
+      end
+    end
+  end
+
+  // ordering violation, repaired by the walk and refetched at the load
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      ordv_live[t] = i_ordv_valid && (i_ordv.tid == tid_t'(t)) &&
+          !(cur_act[t] && seq_killed(i_ordv.seq, cur_seq[t]));
+      ev_ordv[t].valid = ordv_live[t];
+      ev_ordv[t].seq = {i_ordv.seq[SEQ_W-1:LANE_W], ordv_first};
+      ev_ordv[t].kind = RK_ROB_WALK;
+      ev_ordv[t].reason = KR_ORDER;
+      ev_ordv[t].refetch = 1'b1;
+      ev_ordv[t].pc = '0;
+      for (int c = 0; c < NUM_CKPT; c++) begin
+        ev_ordv[t].free[c] = i_ckpt_valid[t][c] &&
+            seq_killed(i_ckpt_seq[t][c], {i_ordv.seq[SEQ_W-1:LANE_W], ordv_first});
+      end
+    end
+  end
+
   // oldest event per thread; it replaces the current recovery only when older
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      ev_win[t] = pick_older(ev_flush[t], ev_branch[t]);
+      ev_win[t] = pick_older(pick_older(ev_flush[t], ev_branch[t]), ev_ordv[t]);
       ev_accept[t] = ev_win[t].valid && (!cur_act[t] || seq_older(ev_win[t].seq, cur_seq[t])) &&
           !rb_accept[t] && !mc_req[t] && !rb_finish[t] && !refetch_take[t] && !ckstop_r[t];
     end
@@ -253,8 +289,11 @@ module wb_recover
       walk_act_r <= '0;
       walk_seq_r <= '0;
       release_r <= '0;
+      ordv_pc_r <= '0;
+      ordv_lane_r <= '0;
     end else begin
       for (int t = 0; t < NUM_THREADS; t++) begin
+        ordv_pc_r[t] <= ev_accept[t] && (ev_win[t].reason == KR_ORDER);
         kill_r[t].valid <= ev_accept[t] || mc_accept[t] || rb_accept[t] || rb_finish[t] ||
             refetch_take[t];
         kill_ext_r[t].valid <= ev_accept[t] || mc_accept[t] || rb_accept[t] || rb_finish[t] ||
@@ -303,6 +342,9 @@ module wb_recover
         end else if (walk_done[t]) begin
           walk_act_r[t] <= 1'b0;
         end
+      end
+      if (i_ordv_valid) begin
+        ordv_lane_r <= ordv_first;
       end
       if (i_br_valid) begin
         restore_tid_r <= i_br.tid;
@@ -391,11 +433,15 @@ module wb_recover
   assign o_rename_block = walk_act_r | rb_act_r | rb_fin_r | ckstop_r;
   assign o_retire_block = rb_act_r | rb_fin_r | ckstop_r | {NUM_THREADS{i_err_pending}};
 
-  // valid stays low in the reset cycle, as the port contract requires
+  // valid stays low in the reset cycle, as the port contract requires; the
+  // pc of an ordering-violation kill comes straight from the pc array read
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       o_kill_ext[t] = kill_ext_r[t];
       o_kill_ext[t].valid = i_rst_n && kill_ext_r[t].valid;
+      if (ordv_pc_r[t]) begin
+        o_kill_ext[t].pc = i_ordv_pc[ordv_lane_r];
+      end
     end
   end
 

@@ -48,6 +48,11 @@ module wb_rob
     input  rob_row_t                i_pc_rd_row,
     output vaddr_t   [RENAME_W-1:0] o_pc_rd,
 
+    // ordering-violation lookup, instruction ends now and pcs a cycle later
+    input  rob_row_t                i_ordv_row,
+    output logic     [RENAME_W-1:0] o_ordv_end,
+    output vaddr_t   [RENAME_W-1:0] o_ordv_pc,
+
     // reverse walk
     input  logic                         i_walk_req,
     input  tid_t                         i_walk_tid,
@@ -594,6 +599,27 @@ module wb_rob
       .i_raddr(i_pc_rd_row),
       .o_rdata(o_pc_rd)
   );
+
+  // the retire read port is taken every cycle, so the ordering-violation
+  // lookup has its own copy of the pc array
+  wb_ram_1r1w #(
+      .DEPTH(ROB_ROWS),
+      .WIDTH(RENAME_W * VADDR_W)
+  ) u_pc_ordv_ram (
+      .i_clk  (i_clk),
+      .i_we   (i_wr_valid),
+      .i_waddr(i_wr_row),
+      .i_wdata(i_wr_pc),
+      .i_re   (1'b1),
+      .i_raddr(i_ordv_row),
+      .o_rdata(o_ordv_pc)
+  );
+
+  always_comb begin
+    for (int l = 0; l < RENAME_W; l++) begin
+      o_ordv_end[l] = pay_r[i_ordv_row][l].inst_end;
+    end
+  end
 
   // head read
   // a reported exception stays out of its entry, because the per-thread register holds the

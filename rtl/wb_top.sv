@@ -152,6 +152,8 @@ module wb_top
   logic         [   RETIRE_W-1:0]                                 retire_mask;
   rob_row_t                                                       pc_rd_row;
   vaddr_t       [   RENAME_W-1:0]                                 pc_rd;
+  logic         [   RENAME_W-1:0]                                 ordv_end;
+  vaddr_t       [   RENAME_W-1:0]                                 ordv_pc;
   retire_map_t  [   RETIRE_W-1:0]                                 retire_map;
   logic         [NUM_DOMAINS-1:0][     SHADOW_W:0]                shadow_room;
   seq_t         [NUM_THREADS-1:0]                                 harden_cur;
@@ -342,6 +344,9 @@ module wb_top
       .i_retire_mask (retire_mask),
       .i_pc_rd_row   (pc_rd_row),
       .o_pc_rd       (pc_rd),
+      .i_ordv_row    (i_lsu_ordv.rob[ROB_IDX_W-1:LANE_W]),
+      .o_ordv_end    (ordv_end),
+      .o_ordv_pc     (ordv_pc),
       .i_walk_req    (walk_req),
       .i_walk_tid    (walk_req_tid),
       .o_walk_valid  (walk_valid),
@@ -615,6 +620,8 @@ module wb_top
       .i_br              (i_br),
       .i_ordv_valid      (i_lsu_ordv_valid),
       .i_ordv            (i_lsu_ordv),
+      .i_ordv_end        (ordv_end),
+      .i_ordv_pc         (ordv_pc),
       .i_flush_req       (flush_req),
       .i_flush_seq       (flush_seq),
       .i_flush_reason    (flush_reason),
