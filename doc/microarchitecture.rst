@@ -523,6 +523,10 @@ registered, so a report in cycle *t* kills in *t* + 1.
      - after the branch
      - reverse reorder-buffer walk
      - each walked new mapping
+   * - Ordering violation
+     - first micro-op of the load's instruction
+     - reverse reorder-buffer walk, refetch at the load's PC
+     - each walked new mapping
    * - Exception, interrupt
      - head
      - committed-map copy
@@ -544,6 +548,12 @@ A checkpoint copy reads the checkpoint array in the cycle of the kill and
 writes the maps at its end, so the thread's next D1 group, which cannot come
 before *t* + 3, reads the repaired map. The released mask reaches the free
 register queue in *t* + 1, so D0 sees the registers in *t* + 2.
+
+An ordering violation finds the first micro-op of the load's instruction
+from the ``inst_end`` flags of the load's row, which the reorder buffer reads
+in the report cycle. The retire port of the PC array is busy in every cycle,
+so the reorder buffer keeps a second copy of the PC array for this lookup,
+and its read data gives the refetch PC in the kill cycle.
 
 A walk keeps the killed rows with the thread. The single walk engine reads
 one row a cycle, youngest first, alternating between threads that have rows
