@@ -268,7 +268,8 @@ module wb_freelist_domain
       if (i_ckstop[u_shadow.data_r[e].tid]) begin
         if (u_shadow.held_r[e]) begin
           stopped_nxt |= decode(held_owned[e]);
-        end else if (u_shadow.live_r[e] && !u_shadow.hole_r[e]) begin
+        end else if (u_shadow.live_r[e] && !u_shadow.hole_r[e] && !u_shadow.pop_clear[e]) begin
+          // a row that pops in the entry cycle has freed its register already
           stopped_nxt |= decode(u_shadow.data_r[e].prev_tag);
         end
       end

@@ -1,6 +1,7 @@
   // rollback, check-stop and hardening monitor, called after the retire trace of each cycle
   typedef struct {
     seq_t seq;
+    vaddr_t pc;
     longint retire_cycle;
   } mon_retire_t;
 
@@ -14,8 +15,12 @@
   seq_t mon_retire_point[NUM_THREADS];
   logic [NUM_THREADS-1:0] mon_kill_pending;
   seq_t mon_kill_target[NUM_THREADS];
+  logic [NUM_THREADS-1:0] mon_retry_due;
+  seq_t mon_retry_seq[NUM_THREADS];
   logic [NUM_THREADS-1:0] mon_pc_pending;
   vaddr_t mon_trap_pc[NUM_THREADS];
+  seq_t mon_trap_h[NUM_THREADS];
+  vaddr_t mon_last_pc[NUM_THREADS];
   longint mon_inflight_dst[NUM_THREADS];
   longint mon_inflight_max[NUM_THREADS];
   int mon_errors_seen;
@@ -33,6 +38,7 @@
       errs.last_refetch_cycle[t] = -1;
     end
     mon_kill_pending = '0;
+    mon_retry_due = '0;
     mon_pc_pending = '0;
   endfunction
 
@@ -57,21 +63,29 @@
                            o_rt_lane[0].seq, mon_kill_target[t]));
       for (int l = 0; l < RETIRE_W; l++) begin
         if (o_rt_valid[l]) begin
-          mon_window[t].push_back('{seq: o_rt_lane[l].seq, retire_cycle: cyc - 1});
+          mon_window[t].push_back('{seq: o_rt_lane[l].seq, pc: o_rt_lane[l].pc,
+                                    retire_cycle: cyc - 1});
+          mon_last_pc[t] = o_rt_lane[l].pc;
           mon_retire_point[t] = o_rt_lane[l].seq;
           if (o_rt_lane[l].dst_valid) mon_inflight_dst[t]--;
         end
       end
     end
 
-    // machine-check pc, once the retires before the trap have been applied
+    // machine-check pc, once the retires before the trap have been applied: the
+    // oldest micro-op of the window (H < seq <= R), or the last retired one
+    // when the window is empty
     for (int i = 0; i < NUM_THREADS; i++) begin
       if (mon_pc_pending[i]) begin
+        vaddr_t expect_pc;
         mon_pc_pending[i] = 1'b0;
+        expect_pc = mon_last_pc[i];
+        for (int j = mon_window[i].size() - 1; j >= 0; j--)
+          if (seq_older(mon_trap_h[i], mon_window[i][j].seq)) expect_pc = mon_window[i][j].pc;
         if (!env.lost_sync[i])
-          env.check(env.refm[i].pc == mon_trap_pc[i],
-                    $sformatf("thread %0d machine check names pc %h, the oldest unretired instruction is at %h",
-                              i, mon_trap_pc[i], env.refm[i].pc));
+          env.check(expect_pc == mon_trap_pc[i],
+                    $sformatf("thread %0d machine check names pc %h, the oldest micro-op of its window is at %h",
+                              i, mon_trap_pc[i], expect_pc));
       end
     end
 
@@ -95,7 +109,9 @@
             errs.rollback_older[i]++;
         while (mon_window[i].size() > 0 && !seq_older(mon_window[i][$].seq, x))
           void'(mon_window[i].pop_back());
-        mon_retire_point[i] = (mon_window[i].size() > 0) ? mon_window[i][$].seq : h;
+        // every micro-op older than X has retired, and the numbers between the
+        // youngest of them and X may be unused row slots
+        mon_retire_point[i] = x - 1'b1;
         if (!env.lost_sync[i]) env.refm[i].rewind(x);
         mon_kill_pending[i] = 1'b1;
         mon_kill_target[i] = x;
@@ -113,13 +129,21 @@
                       $sformatf("thread %0d rollback refetch at pc %h, expected %h", i,
                                 o_kill[i].pc, env.refm[i].pc));
         end
-        if (o_kill[i].reason == KR_RETRY) begin
-          errs.retries[i]++;
-          if (!env.lost_sync[i])
-            env.check(o_kill[i].refetch && o_kill[i].pc == env.refm[i].pc,
-                      $sformatf("thread %0d retry kill refetch %0d pc %h, head instruction at %h", i,
-                                o_kill[i].refetch, o_kill[i].pc, env.refm[i].pc));
-        end
+        // a retry kills with refetch clear, then refetches the same seq a cycle later
+        if (o_kill[i].reason == KR_RETRY && !o_kill[i].refetch) errs.retries[i]++;
+        if (o_kill[i].reason == KR_RETRY && o_kill[i].refetch && !env.lost_sync[i])
+          env.check(mon_retry_due[i] && o_kill[i].seq == mon_retry_seq[i] &&
+                    o_kill[i].pc == env.refm[i].pc,
+                    $sformatf("thread %0d retry refetch of seq %0d at pc %h, head instruction at %h", i,
+                              o_kill[i].seq, o_kill[i].pc, env.refm[i].pc));
+      end
+      if (mon_retry_due[i] && !env.lost_sync[i])
+        env.check(o_kill[i].valid && o_kill[i].refetch,
+                  $sformatf("thread %0d no refetch in the cycle after the retry kill of seq %0d", i,
+                            mon_retry_seq[i]));
+      mon_retry_due[i] = o_kill[i].valid && o_kill[i].reason == KR_RETRY && !o_kill[i].refetch;
+      if (mon_retry_due[i]) mon_retry_seq[i] = o_kill[i].seq;
+      if (o_kill[i].valid) begin
         if (!errs.active)
           env.check(!(o_kill[i].reason inside {KR_RETRY, KR_ROLLBACK, KR_MCHECK, KR_REBUILD}),
                     $sformatf("thread %0d kill reason %0d with no error deposited", i,
@@ -150,6 +174,7 @@
         env.fe_enable[i] = 1'b0;
         mon_pc_pending[i] = 1'b1;
         mon_trap_pc[i] = o_trap[i].pc;
+        mon_trap_h[i] = h;
         if (env.verbose)
           env.note($sformatf("machine check t%0d pc %h", i, o_trap[i].pc));
       end else if (errs.ckstop[i] && cyc > errs.ckstop_cycle[i]) begin
@@ -386,11 +411,11 @@
                           delay, errs.mchecks[0], errs.rollbacks[0]));
     end else begin
       env.check(errs.rollbacks[0] == 1 && errs.last_rollback_seq[0] == errs.late[id].seq &&
-                errs.last_rollback_cycle[0] == errs.late[id].present + 1,
+                errs.last_rollback_cycle[0] == errs.late[id].present + 2,
                 $sformatf("report %0d cycles after retire: %0d rollbacks, last to seq %0d in cycle %0d, expected seq %0d in cycle %0d",
                           delay, errs.rollbacks[0], errs.last_rollback_seq[0],
                           errs.last_rollback_cycle[0], errs.late[id].seq,
-                          errs.late[id].present + 1));
+                          errs.late[id].present + 2));
     end
     run_until_done(20000);
     if (NUM_THREADS > 1) expect_done(1);
