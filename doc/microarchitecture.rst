@@ -923,6 +923,10 @@ of the cycle in which they are seen.
    * - ``pc_rd_row``, ``pc_rd``
      - commit, rob
      - The PCs of a row, one cycle after the address.
+   * - ``ordv_end``, ``ordv_pc``
+     - rob, recover
+     - For the row of ``i_lsu_ordv``, the ``inst_end`` flags in the same
+       cycle and the PCs one cycle later, from the second PC array.
    * - ``retire_map[4]``
      - commit, freelist
      - One lane per retired micro-op with a destination: committed map
