@@ -496,9 +496,32 @@ states one.
        register, so it has two owners (ownership assertion in the free
        list, seen with the free list's walk buffer).
      - high
-     - Open. In the cycle after check-stop the register is both in the
-       free vector and in the free list's set of stopped registers.
-     - ``rb_mcheck_walk``
+     - A shadow row of the stopped thread that hardens in the entry cycle
+       pops and frees its previous mapping in that cycle, as it must. The
+       ownership model in ``wb_freelist_domain`` also put that register in
+       the stopped set. The model now skips rows that pop in the entry
+       cycle. The free list itself was right.
+     - ``rb_mcheck_walk``, ``err_window_late``, ``err_ckstop_regs``
+   * - 31
+     - A machine check named lane 0 of the oldest window group, which is
+       already hardened when H lies inside that group.
+     - medium
+     - ``wb_commit_window`` names the lane after H, and the next group when
+       the head group hardens in that cycle.
+     - ``err_rollback_nonretry``, ``flip_campaign``
+   * - 32
+     - The error testbench required a refetch on every retry kill, the PC
+       of the oldest unretired instruction in a machine check and a
+       rollback one cycle after a late report. The interface specification
+       gives two kills for a retry and the window's oldest micro-op for the
+       machine-check PC, and the microarchitecture starts a rollback two
+       cycles after the report.
+     - low
+     - The testbench follows the specification. After a rollback to X it
+       also takes X - 1 as the retire point, because the numbers between
+       the youngest retired micro-op and X can be unused row slots that H
+       may pass.
+     - ``err_retry_mcheck``, ``err_window_last``, ``err_rand_mix``
 
    * - 27
      - A micro-op cancelled twice was to ignore speculative wakeups and wait
