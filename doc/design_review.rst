@@ -335,9 +335,14 @@ interface specification.
        list fired in a rollback test with a committed-map flip during the
        walk.
      - high
-     - Open. In the cycle after check-stop the register is both in the free
-       vector and in the free list's set of stopped registers.
-     - ``err_map_walk`` (known failure)
+     - A shadow row of the stopped thread that hardens in the entry cycle
+       pops and frees its previous mapping in that cycle, as it must. The
+       ownership model in ``wb_freelist_domain`` also put that register in
+       the stopped set. The model now skips rows that pop in the entry
+       cycle, and the free list itself was right. The assertion still
+       counts a flipped committed-map entry as an owner of the register it
+       now names (``err_map_walk``, known failure).
+     - ``err_window_late``, ``err_ckstop_regs``
    * - 32
      - A 1-cycle micro-op that inherited a load's poison is selected in the
        cycle of that load's miss report. It is dropped, but its wakeup goes
@@ -479,12 +484,16 @@ interface specification.
      - A load issues before an older store of its thread to the same
        doubleword has both halves done (the loop counter that
        ``rv_muldiv`` keeps at ``0(sp)``). The LSU model reports the
-       ordering violation on ``i_lsu_ordv``, but the engine takes no
-       ``KR_ORDER`` kill, so the stale load value retires.
+       ordering violation on ``i_lsu_ordv``, but the engine took no
+       ``KR_ORDER`` kill, so the stale load value retired.
      - high
-     - Open. The named load and everything after it must be executed
-       again, as the interface specification requires.
-     - ``mem_ordv``, ``rv_muldiv``, ``rv_sort`` (known failures)
+     - ``wb_recover`` handles the report as a reorder-buffer walk event of
+       its thread. It kills from the first micro-op of the load's
+       instruction and refetches at that instruction's PC, which a second
+       copy of the PC array gives because the retire port of the first is
+       busy in every cycle.
+     - ``mem_ordv`` (9 kills with no mismatch, but the test's count of
+       violations is not met, known failure); the ``rv_*`` runs
    * - 47
      - An integer queue entry with an unused source still compared that
        field with the wakeup bus. A poisoned wakeup matching the stale tag
@@ -493,3 +502,24 @@ interface specification.
      - medium
      - A source whose ``src_valid`` is 0 stays ready with no poison.
      - top-level ``mem_*`` and ``fp_*`` runs; no directed unit case
+   * - 48
+     - A machine check named lane 0 of the oldest window group, which is
+       already hardened when H lies inside that group.
+     - medium
+     - ``wb_commit_window`` names the lane after H, and the next group when
+       the head group hardens in that cycle.
+     - ``err_rollback_nonretry`` (known failure for its syndrome),
+       ``flip_campaign``
+   * - 49
+     - The error testbench required a refetch on every retry kill, the PC
+       of the oldest unretired instruction in a machine check and a
+       rollback one cycle after a late report. The interface specification
+       gives two kills for a retry and the window's oldest micro-op for the
+       machine-check PC, and the microarchitecture starts a rollback two
+       cycles after the report.
+     - low
+     - The testbench follows the specification. After a rollback to X it
+       also takes X - 1 as the retire point, because the numbers between
+       the youngest retired micro-op and X can be unused row slots that H
+       may pass.
+     - ``err_retry_mcheck``, ``err_window_last``, ``err_rand_mix``

@@ -451,9 +451,10 @@ fence completes on its port.
 The LSU reports an ordering violation when the later half of a store
 executes and a younger load of the same thread and doubleword has already
 executed. The report names the oldest such load and comes no later than the
-completion of that store half, so the load has not retired. Recovery from
-an ordering violation is not built. The engine ignores ``i_lsu_ordv`` and
-never sends a kill with reason ordering violation.
+completion of that store half, so the load has not retired. The engine
+kills the thread from the first micro-op of the load's instruction with
+reason ordering violation and refetches at that instruction's PC, while the
+other thread keeps renaming.
 
 Store release
 -------------

@@ -546,6 +546,10 @@ registered, so a report in cycle *t* kills in *t* + 1.
      - H + 1
      - none, check-stop
      - in-flight mask
+   * - Ordering violation
+     - first micro-op of the load's instruction
+     - reverse reorder-buffer walk, refetch at the load's PC
+     - each walked new mapping
 
 A checkpoint copy reads the checkpoint array in the cycle of the kill and
 writes the maps at its end, so the thread's next D1 group, which cannot come
@@ -567,9 +571,11 @@ that the unwalked rows hold. An older walk continues from where the running
 walk is. A younger event is dropped, because its micro-op is already
 killed.
 
-Ordering-violation recovery is not built. ``wb_recover`` ignores
-``i_lsu_ordv``, so a reported violation kills nothing and the load keeps
-its stale value.
+An ordering violation finds the first micro-op of the load's instruction
+from the ``inst_end`` flags of the load's row, which the reorder buffer reads
+in the report cycle. The retire port of the PC array is busy in every cycle,
+so the reorder buffer keeps a second copy of the PC array for this lookup,
+and its read data gives the refetch PC in the kill cycle.
 
 Errors, retry and rollback
 --------------------------

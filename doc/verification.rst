@@ -417,8 +417,8 @@ On the full and one-thread builds ``rv_branchy`` passes, and ``rv_checksum``
 passes on the one-thread build. The other runs fail because of the engine
 and are listed in ``dv/tests/known_failures.txt``. In ``rv_muldiv``, and in
 ``rv_sort`` on the one-thread build, a load that ran ahead of an older store
-retires its stale value, because no ordering-violation kill follows the
-reports (design-review row 46). In ``rv_sort`` on the full build retire
+retired its stale value while no ordering-violation kill followed the
+reports (design-review row 46, since fixed, not rerun). In ``rv_sort`` on the full build retire
 leaves program order. In ``rv_calls`` and ``rv_checksum`` on the full build
 the commit assertion ``a_retire_after_point`` fires, and both pass with
 ``+miss_pct=0 +bank_pct=0``.
@@ -777,10 +777,7 @@ Not verified
 ------------
 
 The runs listed in ``dv/tests/known_failures.txt`` are known to fail, and
-what they check is not verified. This includes every memory and FP top-level test,
-every error test except ``err_baseline`` and ``err_t3``, the T4
-measurement (``flip_campaign``) and three seeds of ``rand_mix`` in the full
-build. Recovery from an ordering violation is not built, so ``mem_ordv``
-cannot pass. No test rolls back through a retired MMIO load or holds a
+what they check is not verified. Most of them are memory tests, error tests
+and RV64IM programs, each listed with its first error. No test rolls back through a retired MMIO load or holds a
 released store across a sequence-number wrap. Coverage collection, formal
 proofs and the gate-level check of the synthesized netlist are not done.
