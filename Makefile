@@ -2,7 +2,7 @@ BUILDS   := full reduced one_thread no_fp no_load_spec
 OUT      := build
 LINT_OUT := $(OUT)/lint
 
-.PHONY: all lint test elab model mutants synth clean $(addprefix elab-,$(BUILDS))
+.PHONY: all lint test elab model mutants synth t4 clean $(addprefix elab-,$(BUILDS))
 all: lint test elab
 
 lint:
@@ -57,6 +57,22 @@ pnr:
 	@syn/cells.sh $(PNR_OUT)/reports/asap7/wb_top_reduced/base/synth_stat.txt $(CELL_LIMIT)
 	@$(PNR_ORFS) route >> $(PNR_OUT)/pnr.log 2>&1
 	@$(PNR_ORFS) run RUN_SCRIPT=$(CURDIR)/syn/pnr_check.tcl RUN_LOG_NAME_STEM=pnr_check
+
+# T4 bit-flip campaign on the full build, 200 flips per seed
+T4_SEEDS := 1 2 3 4 5 6 7 8 9 10
+T4_OUT   := $(OUT)/t4
+
+t4:
+	@mkdir -p $(T4_OUT)
+	verilator --binary --timing --assert -Wno-fatal --x-initial unique -j 4 -f rtl/wb_full.f \
+	  -f dv/tb/tb.f --top-module tb_top -Mdir $(T4_OUT)/full > $(T4_OUT)/build.log 2>&1
+	@for s in $(T4_SEEDS); do \
+	  $(T4_OUT)/full/Vtb_top +TEST=flip_campaign +FLIPS=200 +verilator+rand+reset+2 \
+	    +verilator+seed+$$s > $(T4_OUT)/seed$$s.log 2>&1; \
+	  grep -h "^MEASURE T4" $(T4_OUT)/seed$$s.log || echo "seed $$s: no T4 line"; \
+	done | awk '/^MEASURE T4/ { ok += $$3 * $$5 / 100; n += $$5; print } !/^MEASURE/ { bad = 1; print } \
+	  END { if (n > 0) printf "T4: %.0f of %d flips correct or machine-checked (%.1f%%)\n", ok, n, 100 * ok / n; \
+	        exit (bad || n == 0) }'
 
 clean:
 	rm -rf $(OUT)
