@@ -6,44 +6,52 @@ micro-ops a cycle from one of two decode queues onto shared integer and FP
 register files, tracks them in a shared 192-entry reorder buffer, issues up
 to eight a cycle from 112 scheduler entries, and retires four a cycle. Retire
 and hardening are separate commit points, so an error reported up to twelve
-cycles after retire can still roll a thread back. The RTL is synthesizable
-SystemVerilog for one 2.6 ns clock on ASAP7.
+cycles after retire can still roll a thread back through the shadow queue.
+The RTL is synthesizable SystemVerilog for one 2.6 ns clock on ASAP7.
 
 ```
               decode queue T0        decode queue T1
                      \                   /
                   +-------------------------+
                   |  wb_dispatch  D0 D1 D2  |<---- caps ---- wb_ras <-- APB4
-                  +-------------------------+
-                    |        |         |    \
-               wb_rat   wb_freelist  wb_rob  \------------------+
-           maps, ckpts  free lists,  192 rows |                 |
-           ready table  committed,   x 4      v                 v
-                        shadow queue     wb_iq_int (2 x 24)  wb_iq_mem, wb_iq_fp
-                                            |  4 ports          |  4 ports
-                                            v                   v
-                                     issue packets to the execution cluster
+                  +-------------------------+                 ^
+                    |        |         |    \                 | syndrome,
+               wb_rat   wb_freelist  wb_rob  \                | counters
+           maps, ckpts  free lists,  48 rows  +--------------------------+
+           ready table  committed,   x 4      |           |              |
+                        shadow queue,     wb_iq_int    wb_iq_mem     wb_iq_fp
+                        walk buffer       2 x 24        32            32
+                                          4 ports       2 ports       2 ports
+                                            \            |            /
+                                   issue packets to the execution cluster
+                                            |            ^
+              completion, residue errors,   |            | poison, cancel
+              branch, LSU reports           v            |
+                                          wb_replay (load shadows, backoff)
                                             |
-              completion, branch, LSU reports, errors
+              wb_recover, wb_recover_err (kill, checkpoint copy, walks,
+                                          rollback, machine check)
+                                            ^
                                             v
-              wb_recover (kill, checkpoint copy, walks) <-> wb_commit
-                                                (retire, hardening point,
-                                                 store release, traps)
+              wb_commit (retire, hardening point, window, store release,
+                         traps), wb_replay_retry (single-micro-op retry)
 ```
 
 ## Features
 
 | Feature | State |
 | --- | --- |
-| Four-wide rename, intra-group bypass, two threads | built |
-| Checkpoints (12 per thread) and reorder-buffer walk repair | built |
-| Integer scheduler, back-to-back wakeup, multiply and divide | built |
-| Retire, hardening point, store release, exceptions, interrupts | built |
-| APB4 registers, caps, syndrome log | built |
-| FP scheduler, two pipes, 4-cycle FMA, divide on FP1 | built, unit testbench only |
-| Memory scheduler | not built |
-| Load-hit speculation, replay | not built |
-| Post-retire rollback, retry, check-stop, machine check | built, without single-step retry; the walk needs the free list's walk buffer |
+| Four-wide rename with intra-group bypass, two threads, occupancy-count thread select, caps and starvation guard | built |
+| Twelve checkpoints per thread, reorder-buffer walk repair when they run out | built |
+| Integer scheduler, two 24-entry queues, four ports, back-to-back wakeup, multiply and divide | built |
+| Memory scheduler, 32 entries, split store-address and store-data issue, MMIO loads and fences at the head | built, most top-level memory tests fail (known issues) |
+| FP scheduler, 32 entries, two pipes, 4-cycle FMA, divide and square root on FP1 | built |
+| Load-hit speculation with poison vectors, cancel, replay and rate backoff | built |
+| Retire, hardening point twelve cycles later, store release at the hardening point, precise exceptions and interrupts | built |
+| Post-retire rollback through the shadow queue, both-thread rollback, result-error retry, machine check and check-stop | built, retry without single-step issue |
+| Ordering-violation flush per thread | built |
+| Parity on maps, checkpoints, free lists, shadow queue, reorder-buffer mappings and scheduler payload | built |
+| APB4 registers, caps, syndrome log, event counters | built |
 
 ## Builds
 
@@ -56,32 +64,38 @@ SystemVerilog for one 2.6 ns clock on ASAP7.
 | `rtl/wb_reduced.f` | 1 | no | yes | 16 | 96 | 4 | 2 x 12 | 16 |
 
 The full engine exceeds 40,000 cells, so `make pnr` takes the reduced build
-through layout whole.
+(one thread, 64-entry reorder buffer, 96 integer registers, no FP) through
+layout whole. The requirements leave the reduced build's scheduler depths
+and checkpoint count free. They are halved and cut to four, which the
+reduced build's tests need. The shadow queue stays 48 entries.
 
 ## Use
 
-The test command is `make lint && make -j 5 elab && make mutants && make test`, which `.ci/run` calls after it installs its packages.
+The test command is `make lint; make -j 5 elab; make mutants; make test`.
+`.ci/run` installs its packages, runs all four and fails if any of them
+failed.
 
 | Target | What it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on every build |
 | `make elab` | Yosys reads every build and fails on a latch, a loop, an undriven or a multiply driven net |
-| `make test` | unit testbenches of `wb_rat`, `wb_freelist` and `wb_ras`, the RV64IM programs of `dv/tests/cases` with their spike logs (`scripts/rv_progs.sh`), and the top-level tests of `dv/tb/tests.txt` |
+| `make test` | unit testbenches of `wb_rat`, `wb_freelist`, `wb_ras`, `wb_iq_int`, `wb_iq_mem` and `wb_iq_fp`, the RV64IM programs of `dv/tests/cases` with their Spike logs (`scripts/rv_progs.sh`), and the top-level tests of `dv/tb/tests.txt`; the runs of `dv/tests/known_failures.txt` may fail |
 | `make mutants` | planted faults of the units whose tests pass, from `dv/mutants/table.tsv` |
+| `make t4` | the bit-flip campaign on the full build, 200 flips per seed (outside CI) |
 | `make model` | rumur models of the retire, hardening and rollback protocol (outside CI) |
 | `make synth` | Yosys synthesis of the full and reduced builds on ASAP7 and OpenSTA at the slow corner (outside CI) |
 | `make pnr` | the OpenROAD flow on the reduced build, which stops after synthesis while the build is over 40,000 cells (outside CI) |
 
 Verilator 5.052, slang, Yosys with `read_slang` and rumur are needed. The
 RV64IM tests also need `gcc-riscv64-unknown-elf`, `device-tree-compiler`,
-Python 3 and spike, which `.ci/run` installs.
+Python 3.9 to 3.12 and Spike, which `.ci/run` installs.
 
 The retire trace of the RV64IM programs is checked against Spike with
-`--log-commits`, as the requirements ask. No package registry here serves
-Spike as a Debian package, but the PyPI package `spike` (0.0.5.dev20, Python
-bindings that carry the Spike executable) gives the per-instruction commit
-log of an RV64IM ELF, so `.ci/run` installs it into `build/spike_venv`.
-QEMU user mode, the planned substitute, was therefore not needed.
+`--log-commits`, as the requirements ask. No Debian package of Spike is
+served here, but the PyPI package `spike` (0.0.5.dev20, Python bindings
+that carry the Spike executable) gives the per-instruction commit log of an
+RV64IM ELF, so `.ci/run` installs it into `build/spike_venv`. QEMU user
+mode, the nearest served substitute, was not needed.
 
 ## Measured results
 
@@ -90,35 +104,36 @@ QEMU user mode, the planned substitute, was therefore not needed.
 | T1, two threads, full build | 3.6 retired per cycle | 4.000 | `make test` (`t1_two`) |
 | T1, one thread, full build | 3.4 retired per cycle | 4.000 | `make test` (`t1_one`) |
 | T1, one-thread build | 3.4 retired per cycle | 4.000 | `make test` (`t1_one`, one-thread build) |
-| T2, mispredict with a checkpoint | 2 cycles | 2 cycles for all 70 mispredicts, including after a wrong path at the cap and one that used up the free registers | `make test` (`t2_latency`) |
-| Interrupt latency in a dense ALU loop | bounded | at most 14 cycles | `make test` (`irq_loop`) |
-| T3 | 20 cycles | 15 cycles, the other thread retiring 148 micro-ops meanwhile, measured with the free list's walk buffer of the rollback branch; 4 cycles without it, where no walk runs | `make test` (`rb_single`) |
-| T4 | see the requirements | not measured, the bit-flip campaign is not built | none |
+| T2, mispredict with a checkpoint | 2 cycles | 2 cycles for all 69 mispredicts, after a wrong path at the cap and one that used up the free registers | `make test` (`t2_latency`) |
+| T3, error report to refetch, 48-entry shadow queue, other thread retiring | 20 cycles | 16 cycles | `make test` (`err_t3`) |
+| T4, single-bit flips under traffic ending correct or in a logged machine check | 99% of 2,000 | T4_RESULT | T4_TARGET |
+| Reduced build cells | under 40,000 | 251,021 | `make synth` |
+| Worst setup slack at 2.6 ns, slow corner, before placement | 0 or more | -1,564 ps (reduced); full build not finished | `make synth` |
+| CI time from a clean clone | 10 minutes aimed at | CI_TIME | `.ci/run` |
 
-Synthesis figures are in `doc/physical.rst`.
+Synthesis figures per unit are in `doc/physical.rst`.
 
 ## Known issues
 
 | Item | Reason |
 | --- | --- |
-| Memory scheduler and replay (`wb_iq_mem`, `wb_replay`) | Not built. Issue ports 4 and 5 drive idle values, the LSU reports and the ordering-violation report are not used, and a micro-op bound for the memory scheduler is never taken. |
-| FP micro-ops at the top level | `wb_iq_fp` issues on ports 6 and 7 and has its unit testbench, but no top-level test issues an FP micro-op yet. The cluster model accepts only FP classes on those ports and sends no `i_vwake_valid[1]` report for an FP divide, so FP1 would stay held after the first one. |
-| Integer consumer of an FP-scheduler result | The integer queues do not compare the `W_FP0` and `W_FP1` wakeup slots, so an integer micro-op reading the integer result of an FP compare or move can wait forever (design-review row 27). |
-| Load-hit speculation | Not built. The poison vectors exist in the ready table and the integer queues but are never set. |
-| Post-retire rollback with this free list | The free list here has no walk buffer, so a rollback restores no committed-map entry and its done pulse follows the start (a marked block in `wb_top`). `rb_single`, `rb_older` and `rb_mcheck_walk` fail for that reason and are listed in `dv/tests/known_failures.txt`. |
-| Check-stop during a walk | With the free list's walk buffer, `rb_mcheck_walk` trips the free list's ownership assertion (design review row 30). |
-| Retry without single-step, ordering violations | A retried micro-op is refetched but not issued alone, `i_lsu_ordv` is not handled, and a checkpoint parity error rebuilds from the committed map instead of falling back to the walk. |
-| T4 | Not measured, because the bit-flip campaign is not built. |
-| Design-review rows 2, 5 (poison part), 8 to 11, 13 (error part) and 14 to 23 | Their rules are in the specification, but the units or tests that cover them are not built yet. |
-| Reduced build over 40,000 cells | 223,696 cells against the limit of 40,000 (`make synth`). The ready table's poison vectors, the 4-lane write and payload muxes of the integer queues, the reorder buffer's flop PC array and the shadow queues are too large. Layout (`make pnr`) therefore stops after synthesis. |
-| Setup timing | Worst slack at the slow corner before placement is -556 ps in the reduced build and -1,057 ps in the full build (`make synth`). The failing chains are the retire room loop through the shadow-queue pop and the execute-at-head select, see `doc/physical.rst`. |
-| Planted faults that survive | `m05`, `m15`, `m26` and `m34` of `dv/mutants/table.tsv` survive, with the reasons in `dv/mutants/open.txt`. `m09` is waived in `dv/mutants/waivers.txt`. |
-| CI time | `.ci/run` takes about half an hour, over the ten minutes aimed at, because every top-level build and every planted fault is a separate Verilator build. |
+| Failing tests | Every run listed in `dv/tests/known_failures.txt` fails, with its first error given there. Most are memory tests (`mem_*`, `fp_ldst`, `fp_rand`), error tests and RV64IM programs. The memory rows were not rerun after ordering-violation recovery was added. |
+| Completion of a cancelled packet | The cluster model can report the completion of a 1-cycle packet in the cycle of its cancel, against the interface rule, so a cancelled ALU micro-op can be marked done and retire before its reissue (`mem_mmio_head`, one-thread build). The testbench is at fault. |
+| Retire-order assertions | `a_retire_after_point` and `a_harden_behind_retire` of `wb_commit` fire in some memory, FP and RV64IM runs (`mem_miss_branch`, `fp_rand`, `rv_calls`). The cause is not found. |
+| Result-error logging | A retried result error is not logged in `SYND` and not counted in `CNT_CE` (`err_retry_pass`), and `SYND` keeps an earlier error instead of `ES_ROLLBACK_NR` (`err_rollback_nonretry`). |
+| Error recovery cases not triaged | An unexpected machine check in `err_ckpt_flush`, a wrong source value after a recovery in `err_rand_mix` seed 2, and the free list's ownership assertion counting a flipped committed-map entry as an owner (`err_map_walk`). |
+| T4 misses | Three of 200 flips missed: a speculative-map parity flip that stops retire (flip 23 of seed 1), and two refill-queue flips whose machine check names a PC older than the window's oldest micro-op. 2,000 flips were not run. |
+| Retry | A retried micro-op is refetched and re-executed but not issued alone (no single-step). A bad checkpoint is rebuilt from the committed map instead of falling back to the walk. The syndrome has no kind field. |
+| FP flags of a rollback into a retire group | Built in `wb_commit_window`, but `err_fflags_group` cannot run, because the error testbench has no FP micro-ops with flags. |
+| Strict T2 check in random mixes | `t2_mix` fails on one unexplained miss per seed, where the second integer queue reports no room while the testbench counts fewer entries. Whether the testbench model or the queue count is wrong is not settled. |
+| Reduced build over 40,000 cells | 251,021 cells by `make synth`, the second synthesis attempt. The ready table (31,328), the free list (36,232), the memory queue (34,860), the reorder buffer (33,113), the rollback window of `wb_commit` (23,854) and each integer queue (about 24,600) are each near or over the limit alone. Layout (`make pnr`) therefore stops after synthesis, and no routing, DRC, two-corner, gate-level or start-from-X figure exists. |
+| Setup timing | Worst slack -1,564 ps in the reduced build. The worst chain is the serial oldest-report pick over the eight completion ports in `wb_recover_err` into the `wb_recover` registers. The retire-room chain through the shadow queue is at -791 ps. The full build's synthesis did not finish in the session. |
+| Area of the new units | `wb_iq_fp` is 107,555 generic cells alone (full build), mostly wakeup compares. The reorder buffer keeps a second PC array for ordering-violation lookups. The rollback window holds 16 retire groups of PCs in flops. |
+| Planted faults | `m15`, `m34` and `m38` of `dv/mutants/table.tsv` survive, with the test each needs in `dv/mutants/open.txt`. `m09` and `m35` are waived in `dv/mutants/waivers.txt`, `m35` by argument, because eqy did not finish. |
+| Reset tests | A reset in mid-rollback, mid-walk and mid-replay storm, followed by a decode transfer and an APB access in the first cycle, is not tested in every build. |
 | Coverage, formal proofs, gate-level check | Not yet part of the flow. |
-| RV64IM programs against spike | The `rv_*` tests run five programs on the full and one-thread builds, and 7 of the 10 runs fail because of the engine. No ordering-violation report leads to a kill, so a load that ran ahead of an older store retires stale data (design-review row 33), and in other runs the commit assertions `a_retire_after_point` and `a_harden_behind_retire` fire, as in `mem_rand`. They are listed in `dv/tests/known_failures.txt`. |
 | Free-register refill | Each of the four banks refills one register a cycle. If the free registers gather in fewer than four banks, fewer than four can be allocated in a cycle. |
+| Scheduler free counts | The integer, memory and FP queues write through four banks and report the room of their fill order, which can be lower than the number of free entries when one bank fills first. |
 | Unprotected control state | Free-list masks and pointers, scheduler ready, valid and age bits, and reorder-buffer status bits carry no parity. |
-| Walk lane with a parity error | The lane is dropped and reported, so its register leaks until error recovery is built. |
-| Starvation guard | It counts only cycles in which the thread could go, so a thread held back by full shared queues can wait longer than the limit. |
 | Interrupt behind a non-retryable micro-op | The interrupt waits for that micro-op to issue and retire, about two window drains. |
 | A group of no-issue lanes only | It still takes a reorder-buffer row, and a no-issue branch still takes a checkpoint. |
