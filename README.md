@@ -106,10 +106,10 @@ mode, the nearest served substitute, was not needed.
 | T1, one-thread build | 3.4 retired per cycle | 4.000 | `make test` (`t1_one`, one-thread build) |
 | T2, mispredict with a checkpoint | 2 cycles | 2 cycles for all 69 mispredicts, after a wrong path at the cap and one that used up the free registers | `make test` (`t2_latency`) |
 | T3, error report to refetch, 48-entry shadow queue, other thread retiring | 20 cycles | 16 cycles | `make test` (`err_t3`) |
-| T4, single-bit flips under traffic ending correct or in a logged machine check | 99% of 2,000 | T4_RESULT | T4_TARGET |
+| T4, single-bit flips under traffic ending correct or in a logged machine check | 99% of 2,000 | 197 of 200 (98.5%), seed 1; the three misses are listed below | `flip_campaign` with `+FLIPS=200`, the run that `make t4` makes for each seed |
 | Reduced build cells | under 40,000 | 251,021 | `make synth` |
 | Worst setup slack at 2.6 ns, slow corner, before placement | 0 or more | -1,564 ps (reduced); full build not finished | `make synth` |
-| CI time from a clean clone | 10 minutes aimed at | CI_TIME | `.ci/run` |
+| CI time from a clean clone | 10 minutes aimed at, 30 once every unit runs at the top level | not measured on this tree; the last complete run took 25.5 minutes, before 60 top-level runs and three unit testbenches were added | `.ci/run` |
 
 Synthesis figures per unit are in `doc/physical.rst`.
 
