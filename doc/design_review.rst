@@ -437,13 +437,12 @@ interface specification.
      - A machine-check trap reports a PC, but the interface did not say
        which one, so the trap unit cannot tell where the thread stopped.
      - medium
-     - Open. The interface specification names the oldest micro-op in the
-       window, or the last retired one when the window is empty, which is
-       what ``wb_commit`` sends. The error tests expect the PC of the oldest
-       unretired instruction. The two differ, and the specification
-       decides which side is changed.
+     - The interface specification names the oldest unhardened micro-op in
+       the window, or the last retired one when the window is empty, which
+       is what ``wb_commit`` sends (row 48). The error tests follow it
+       (row 49).
      - ``err_window_late``, ``err_retry_mcheck``,
-       ``err_rollback_nonretry``, ``err_map_walk`` (known failures)
+       ``err_rollback_nonretry``, ``err_map_walk``
    * - 42
      - An older report extends a running rollback, but the retire trace did
        not say whether ``o_rt_rollback`` rises again, so a trace observer
@@ -477,9 +476,9 @@ interface specification.
        and classifies it a cycle later (row 28), raises it two cycles after
        the report.
      - low
-     - Open. The interface specification now gives two cycles, as built,
-       and the test's expectation is one cycle earlier.
-     - ``err_window_last`` (known failure)
+     - The interface specification gives two cycles, as built, and the
+       test expects two (row 49).
+     - ``err_window_last``
    * - 46
      - A load issues before an older store of its thread to the same
        doubleword has both halves done (the loop counter that
