@@ -763,14 +763,16 @@ Planted faults
 --------------
 
 ``dv/mutants/table.tsv`` holds 30 one-line RTL faults drawn by
-``scripts/mutants.sh`` over ``wb_dispatch`` (12), ``wb_rat`` (5),
-``wb_rob`` (4), ``wb_freelist`` (3), the integer queues (3), ``wb_commit``
-(2) and ``wb_ras`` (1), each with the test expected to catch it.
+``scripts/mutants.sh`` over ``wb_dispatch`` (12), ``wb_rob`` (4),
+``wb_rat`` (3), the integer queues (3), ``wb_freelist`` (2), ``wb_commit``
+(2), and one each in ``wb_ras``, ``wb_iq_mem``, ``wb_iq_fp`` and
+``wb_replay``, each with the test expected to catch it. Half are in control
+logic.
 ``make mutants`` applies each to a copy of the repository and runs that
 test. A mutant is caught only when its test fails. A build error or a
 time-out fails the run. ``dv/mutants/enabled.txt`` lists the units whose
 rows run, ``open.txt`` the survivors without a catching test, and
-``waivers.txt`` the waived survivor with its reason. The procedure is
+``waivers.txt`` the two waived survivors with their reasons. The procedure is
 described in ``dv/mutants/README.rst``.
 
 Not verified
