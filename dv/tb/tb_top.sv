@@ -1803,16 +1803,12 @@ module tb_top;
       "err_fflags_group": test_err_fflags_group();
       "err_rand_mix": test_err_rand_mix();
       "flip_campaign": test_flip_campaign();
-
       "starve_idle": test_starve_idle();
       "br_steer": test_br_steer();
       "starve_hold": test_starve_hold();
-
-      default: env.fail($sformatf("unknown test %s", name));
       default:
       if (name.len() > 3 && name.substr(0, 2) == "rv_") test_rv_prog(name.substr(3, name.len() - 1));
       else env.fail($sformatf("unknown test %s", name));
-
     endcase
     end_test();
   end
