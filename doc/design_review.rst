@@ -6,7 +6,7 @@ and had only the requirements and the plan. Later changes to the
 architecture were reviewed the same way. Each row is a fault shown with a
 concrete case, its severity, the fix or the reason for none, and the test or
 run that covers it. Test names refer to ``dv/tb/tests.txt`` or to the unit
-testbenches in ``dv/unit``. A test marked *(known failure)* is listed in
+testbenches in ``dv/unit``. A test marked ** is listed in
 ``dv/tests/known_failures.txt`` with its reason, so the row is not covered
 by a passing run.
 
@@ -72,7 +72,7 @@ Plan review
        those stages.
      - ``b2b_dep``; ``tb_rat`` ``poison_d1`` and random sequences;
        ``tb_iq_int`` ``poison_cancel`` and ``random_traffic``; ``tb_iq_mem``
-       random runs; ``mem_cancel`` (known failure)
+       random runs; ``mem_cancel`` (``mem_cancel`` is a known failure)
    * - 6
      - A wakeup broadcast while its consumer is written into the scheduler
        in D2 is lost, and the consumer never issues.
@@ -93,9 +93,7 @@ Plan review
      - high
      - The rollback marks the thread's entries at and after X as held
        walk-buffer entries and holes in its first cycle (see row 27).
-     - ``tb_freelist`` ``rollback_full``; ``err_t3``, which is listed as a
-       known failure but passed in the full build on seed 1 with T3 at 16
-       cycles
+     - ``tb_freelist`` ``rollback_full``; ``err_t3`` (T3 of 16 cycles in the full build)
    * - 9
      - A machine check during a rollback walk leaves the thread's entries in
        the shared shadow queue, and the healthy thread stops retiring.
@@ -137,7 +135,7 @@ Plan review
        an error report holds that cycle's hardening (see row 19).
      - ``t1_two`` and the ``tb_freelist`` full-rate case for the stall; the
        store-release checker of every top-level test; ``err_window_last``
-       and ``err_window_late`` (known failures)
+       and ``err_window_late``
 
 Second review
 -------------
@@ -161,7 +159,6 @@ Second review
        entries not yet walked are kept and the older entries join them.
      - protocol model ``wb_commit_pipe``; ``tb_freelist``
        ``rollback_extend`` and random rollback runs; ``err_older_walk``
-       (known failure)
    * - 15
      - A hardened store waits in the store buffer while the thread's
        sequence numbers wrap, and a later kill or release compare treats it
@@ -179,7 +176,7 @@ Second review
      - high
      - On entry to check-stop the thread's in-flight registers return to the
        free list. Only its committed and shadow registers stay allocated.
-     - ``err_ckstop_regs`` (known failure)
+     - ``err_ckstop_regs``
    * - 17
      - A bit flip in a register mapping held in the reorder buffer is
        written into the committed map and shadow queue with fresh parity.
@@ -223,7 +220,7 @@ interface specification.
      - high
      - Hardening holds from the report cycle until the rollback start has
        trimmed the delay line (see row 29).
-     - model case C1; ``err_window_last`` (known failure)
+     - model case C1; ``err_window_last``
    * - 20
      - An older report extends a rollback in the cycle the walk reads its
        last entry, and the thread refetched before the extension was walked.
@@ -231,14 +228,14 @@ interface specification.
      - A walk ends only with no walk-buffer entry left and no extension in
        that cycle, and the refetch waits for that end.
      - model case C4; ``tb_freelist`` ``rollback_extend`` (extension in the
-       cycle of the last walk step); ``err_extend_end`` (known failure)
+       cycle of the last walk step); ``err_extend_end``
    * - 21
      - A second report naming an already rolled-back micro-op started a new
        rollback to a micro-op that was no longer retired.
      - medium
      - A report at or after the running rollback's target, or naming a
        micro-op that is not retired, never starts a rollback.
-     - model case C5; ``err_same_twice`` (known failure)
+     - model case C5; ``err_same_twice``
    * - 22
      - A rollback kill reached the store buffer after the refetched copy of
        a store, with the same sequence number, had been released.
@@ -247,7 +244,7 @@ interface specification.
        can retire again. This is a port rule of the interface
        specification.
      - model case C6; ``err_kill_first`` for the engine side,
-       ``mem_store_rollback`` for the store buffer (known failures)
+       ``mem_store_rollback`` for the store buffer (``mem_store_rollback`` is a known failure)
    * - 23
      - Holes popped at once let the other thread refill the shadow queue,
        and a second rollback then overflowed the walk buffer.
@@ -256,7 +253,7 @@ interface specification.
        through the pop lanes, at most four a cycle, and the walk reads at
        least as many.
      - model case C7; ``tb_freelist`` ``rollback_full`` and the ownership
-       assertion; ``err_shared_room`` (known failure)
+       assertion; ``err_shared_room``
    * - 24
      - The shadow queues popped an entry one cycle after its micro-op
        hardened, so at four retires a cycle they needed 52 entries. Retire
@@ -308,7 +305,7 @@ interface specification.
      - Reports are registered and classified one cycle later against the
        registered retire point, and no thread retires in that cycle, so the
        micro-op is found in the window and rolled back.
-     - ``err_rand_mix`` (known failure) with random late reports. No
+     - ``err_rand_mix`` with random late reports (seed 2 is a known failure). No
        directed test places a report in the retire cycle.
    * - 29
      - Holding H for the whole walk delays the release of every older
@@ -319,7 +316,7 @@ interface specification.
      - The start cycle of a rollback or of an extension trims the retire
        point and every delay-line stage to X - 1 and holds H in that cycle
        only. H then advances no further than X - 1.
-     - ``err_older_walk``, ``err_extend_end`` (known failures)
+     - ``err_older_walk``, ``err_extend_end``
    * - 30
      - A committed-map parity error persists after its thread check-stops.
        If every error report held hardening on both threads, the other
@@ -468,7 +465,7 @@ interface specification.
      - low
      - It names the micro-op after the hardening point, so no retired,
        unhardened micro-op is left.
-     - ``err_retry_twice``, ``err_cluster_both`` (known failures)
+     - ``err_retry_twice``, ``err_cluster_both`` (``err_retry_twice`` is a known failure)
    * - 45
      - The interface did not give the cycle in which a rollback starts after
        its report. ``err_window_last`` expects ``o_rt_rollback`` in the
