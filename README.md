@@ -109,7 +109,7 @@ mode, the nearest served substitute, was not needed.
 | T4, single-bit flips under traffic ending correct or in a logged machine check | 99% of 2,000 | 197 of 200 (98.5%), seed 1; the three misses are listed below | `flip_campaign` with `+FLIPS=200`, the run that `make t4` makes for each seed |
 | Reduced build cells | under 40,000 | 251,021 | `make synth` |
 | Worst setup slack at 2.6 ns, slow corner, before placement | 0 or more | -1,564 ps (reduced); full build not finished | `make synth` |
-| CI time from a clean clone | 10 minutes aimed at, 30 once every unit runs at the top level | not measured on this tree; the last complete run took 25.5 minutes, before 60 top-level runs and three unit testbenches were added | `.ci/run` |
+| CI time from a clean clone | 10 minutes aimed at, 30 once every unit runs at the top level | `make test` alone took 21 minutes on 8 cores; the whole `.ci/run` with the planted faults was not timed on this tree | `.ci/run` |
 
 Synthesis figures per unit are in `doc/physical.rst`.
 
@@ -117,7 +117,8 @@ Synthesis figures per unit are in `doc/physical.rst`.
 
 | Item | Reason |
 | --- | --- |
-| Failing tests | Every run listed in `dv/tests/known_failures.txt` fails, with its first error given there. Most are memory tests (`mem_*`, `fp_ldst`, `fp_rand`), error tests and RV64IM programs. The memory rows were not rerun after ordering-violation recovery was added. |
+| Failing tests | 35 runs listed in `dv/tests/known_failures.txt` fail, each with its first error there. In the `make test` run before landing, 103 runs passed and these 35 failed: memory tests on every build, `fp_rand`, `t2_mix`, seven error tests and five RV64IM runs. |
+| Store released before retire | In `mem_rand` seed 2 the store-buffer model saw thread 0's hardening point pass a store that had not retired (`store seq 504 released by H 506 before it retired`). This breaks the rule that no store token is released before hardening, and its cause is not found. |
 | Completion of a cancelled packet | The cluster model can report the completion of a 1-cycle packet in the cycle of its cancel, against the interface rule, so a cancelled ALU micro-op can be marked done and retire before its reissue (`mem_mmio_head`, one-thread build). The testbench is at fault. |
 | Retire-order assertions | `a_retire_after_point` and `a_harden_behind_retire` of `wb_commit` fire in some memory, FP and RV64IM runs (`mem_miss_branch`, `fp_rand`, `rv_calls`). The cause is not found. |
 | Result-error logging | A retried result error is not logged in `SYND` and not counted in `CNT_CE` (`err_retry_pass`), and `SYND` keeps an earlier error instead of `ES_ROLLBACK_NR` (`err_rollback_nonretry`). |
