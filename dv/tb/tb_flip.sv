@@ -31,11 +31,7 @@ module tb_flip
           tb_top.u_dut.u_iq_int.g_queue[1].u_queue.payload_r[e][b] =
               ~tb_top.u_dut.u_iq_int.g_queue[1].u_queue.payload_r[e][b];
       end
-      SITE_ROB, SITE_ROB_PAR, SITE_SHADOW, SITE_SHADOW_PAR: flip_row(s, d, e, b);
-      default: begin
-        if (d == DOM_INT) flip_domain_int(s, e, b);
-        else flip_domain_fp(s, e, b);
-      end
+      default: flip_row(s, d, e, b);
     endcase
   endtask
 
@@ -48,68 +44,8 @@ module tb_flip
 `endif
   endtask
 
-  task automatic flip_domain_int(int s, int e, int b);
-    int t;
-    int a;
-    t = e / ARCH_REGS;
-    a = e % ARCH_REGS;
-    case (s)
-      SITE_CMAP:
-      tb_top.u_dut.u_freelist.g_domain[0].u_domain.u_cmap.map_r[t][a][b] =
-          ~tb_top.u_dut.u_freelist.g_domain[0].u_domain.u_cmap.map_r[t][a][b];
-      SITE_CMAP_PAR:
-      tb_top.u_dut.u_freelist.g_domain[0].u_domain.u_cmap.par_r[t][a] =
-          ~tb_top.u_dut.u_freelist.g_domain[0].u_domain.u_cmap.par_r[t][a];
-      SITE_FREE:
-      tb_top.u_dut.u_freelist.g_domain[0].u_domain.u_pool.free_r[b] =
-          ~tb_top.u_dut.u_freelist.g_domain[0].u_domain.u_pool.free_r[b];
-      SITE_FREE_PAR:
-      tb_top.u_dut.u_freelist.g_domain[0].u_domain.u_pool.free_par_r[b] =
-          ~tb_top.u_dut.u_freelist.g_domain[0].u_domain.u_pool.free_par_r[b];
-      SITE_REFILL:
-      tb_top.u_dut.u_freelist.g_domain[0].u_domain.u_pool.queue_r[e][b] =
-          ~tb_top.u_dut.u_freelist.g_domain[0].u_domain.u_pool.queue_r[e][b];
-      SITE_REFILL_PAR:
-      tb_top.u_dut.u_freelist.g_domain[0].u_domain.u_pool.queue_par_r[e] =
-          ~tb_top.u_dut.u_freelist.g_domain[0].u_domain.u_pool.queue_par_r[e];
-      default: ;
-    endcase
-  endtask
-
-  task automatic flip_domain_fp(int s, int e, int b);
-`ifndef WB_NO_FP
-    int t;
-    int a;
-    t = e / ARCH_REGS;
-    a = e % ARCH_REGS;
-    case (s)
-      SITE_CMAP:
-      tb_top.u_dut.u_freelist.g_domain[1].u_domain.u_cmap.map_r[t][a][b] =
-          ~tb_top.u_dut.u_freelist.g_domain[1].u_domain.u_cmap.map_r[t][a][b];
-      SITE_CMAP_PAR:
-      tb_top.u_dut.u_freelist.g_domain[1].u_domain.u_cmap.par_r[t][a] =
-          ~tb_top.u_dut.u_freelist.g_domain[1].u_domain.u_cmap.par_r[t][a];
-      SITE_FREE:
-      tb_top.u_dut.u_freelist.g_domain[1].u_domain.u_pool.free_r[b] =
-          ~tb_top.u_dut.u_freelist.g_domain[1].u_domain.u_pool.free_r[b];
-      SITE_FREE_PAR:
-      tb_top.u_dut.u_freelist.g_domain[1].u_domain.u_pool.free_par_r[b] =
-          ~tb_top.u_dut.u_freelist.g_domain[1].u_domain.u_pool.free_par_r[b];
-      SITE_REFILL:
-      tb_top.u_dut.u_freelist.g_domain[1].u_domain.u_pool.queue_r[e][b] =
-          ~tb_top.u_dut.u_freelist.g_domain[1].u_domain.u_pool.queue_r[e][b];
-      SITE_REFILL_PAR:
-      tb_top.u_dut.u_freelist.g_domain[1].u_domain.u_pool.queue_par_r[e] =
-          ~tb_top.u_dut.u_freelist.g_domain[1].u_domain.u_pool.queue_par_r[e];
-      default: ;
-    endcase
-`else
-    env.fail($sformatf("no FP domain in this build, site %0d entry %0d bit %0d", s, e, b));
-`endif
-  endtask
-
-
-  // row-gated arrays are flipped in their row flops, one generated block per row
+  // row-gated and per-domain arrays are flipped from generated blocks, which name them
+  // with constant indices
   int   row_site;
   int   row_dom;
   int   row_entry;
@@ -117,6 +53,8 @@ module tb_flip
   event row_ev;
 
   task automatic flip_row(int s, int d, int e, int b);
+    if (d >= NUM_DOMAINS)
+      env.fail($sformatf("no domain %0d in this build, site %0d entry %0d bit %0d", d, s, e, b));
     row_site  = s;
     row_dom   = d;
     row_entry = e;
@@ -138,7 +76,36 @@ module tb_flip
     end
   end
 
-  for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_shadow_dom
+  // free-list arrays of each domain, the committed map indexed by thread and register
+  for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_domain
+    always @(row_ev) begin
+      automatic int t = row_entry / ARCH_REGS;
+      automatic int a = row_entry % ARCH_REGS;
+      if (row_dom == d) begin
+        case (row_site)
+          SITE_CMAP:
+          tb_top.u_dut.u_freelist.g_domain[d].u_domain.u_cmap.map_r[t][a][row_bit] =
+              ~tb_top.u_dut.u_freelist.g_domain[d].u_domain.u_cmap.map_r[t][a][row_bit];
+          SITE_CMAP_PAR:
+          tb_top.u_dut.u_freelist.g_domain[d].u_domain.u_cmap.par_r[t][a] =
+              ~tb_top.u_dut.u_freelist.g_domain[d].u_domain.u_cmap.par_r[t][a];
+          SITE_FREE:
+          tb_top.u_dut.u_freelist.g_domain[d].u_domain.u_pool.free_r[row_bit] =
+              ~tb_top.u_dut.u_freelist.g_domain[d].u_domain.u_pool.free_r[row_bit];
+          SITE_FREE_PAR:
+          tb_top.u_dut.u_freelist.g_domain[d].u_domain.u_pool.free_par_r[row_bit] =
+              ~tb_top.u_dut.u_freelist.g_domain[d].u_domain.u_pool.free_par_r[row_bit];
+          SITE_REFILL:
+          tb_top.u_dut.u_freelist.g_domain[d].u_domain.u_pool.queue_r[row_entry][row_bit] =
+              ~tb_top.u_dut.u_freelist.g_domain[d].u_domain.u_pool.queue_r[row_entry][row_bit];
+          SITE_REFILL_PAR:
+          tb_top.u_dut.u_freelist.g_domain[d].u_domain.u_pool.queue_par_r[row_entry] =
+              ~tb_top.u_dut.u_freelist.g_domain[d].u_domain.u_pool.queue_par_r[row_entry];
+          default: ;
+        endcase
+      end
+    end
+
     for (genvar e = 0; e < SHADOW_DEPTH; e++) begin : g_shadow
       always @(row_ev) begin
         if (row_dom == d && row_entry == e) begin
