@@ -87,6 +87,23 @@ module tb_cluster
   harden_ev_t fharden_q[NUM_THREADS][$];
   longint ld_hit_cyc[NUM_PTAGS];
 
+  // report registers behind the cancel gate
+  logic [NUM_PORTS-1:0] cmpl_valid_r;
+  cmpl_t [NUM_PORTS-1:0] cmpl_r;
+  logic [NUM_PORTS-1:0] cmpl_fresh_r;
+  logic br_valid_r;
+  br_rsl_t br_r;
+
+  // A 1-cycle packet completes in the cycle of its cancel, so that completion and its
+  // branch resolution are withdrawn there, as the cancel reaches a real cluster in time.
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++)
+      o_cmpl_valid[p] = cmpl_valid_r[p] && !(cmpl_fresh_r[p] && i_iss_cancel[p]);
+    o_cmpl = cmpl_r;
+    o_br_valid = br_valid_r && !(cmpl_fresh_r[P_ALUBR] && i_iss_cancel[P_ALUBR]);
+    o_br = br_r;
+  end
+
 
   function automatic string pkt_str(int port, iss_pkt_t pkt);
     return $sformatf("port %0d t%0d seq %0d rob %0d pc %h cls %0d ctrl %h", port, pkt.tid,
@@ -289,12 +306,13 @@ module tb_cluster
       fharden_q[t].delete();
       for (int i = 0; i < 32; i++) fcmap[t][i] = ptag_t'((1 << PREG_W) + 32 * t + i);
     end
-    o_cmpl_valid <= '0;
-    o_cmpl <= '0;
+    cmpl_valid_r <= '0;
+    cmpl_r <= '0;
+    cmpl_fresh_r <= '0;
+    br_valid_r <= 1'b0;
+    br_r <= '0;
     o_vwake_valid <= '0;
     o_vwake_tag <= '0;
-    o_br_valid <= 1'b0;
-    o_br <= '0;
     o_cluster_err <= 1'b0;
   endtask
 
@@ -640,22 +658,26 @@ module tb_cluster
             pick = i;
         if (pick >= 0) begin
           busy[p] = 1'b1;
-          o_cmpl_valid[p] <= 1'b1;
-          o_cmpl[p] <= pending[p][pick].cmpl;
+          cmpl_valid_r[p] <= 1'b1;
+          cmpl_r[p] <= pending[p][pick].cmpl;
+          cmpl_fresh_r[p] <= last_valid[p] && pending[p][pick].cmpl.tid == last_pkt[p].tid &&
+              pending[p][pick].cmpl.seq == last_pkt[p].seq &&
+              pending[p][pick].cmpl.part == last_pkt[p].part;
           if (errs.sync_mispredict && pending[p][pick].is_br && pending[p][pick].br.mispredict &&
               int'(pending[p][pick].cmpl.tid) != errs.sync_tid)
             sync_late = 1'b1;
           if (p == P_ALUBR) begin
-            o_br_valid <= pending[p][pick].is_br;
-            o_br <= pending[p][pick].br;
+            br_valid_r <= pending[p][pick].is_br;
+            br_r <= pending[p][pick].br;
           end
           pending[p].delete(pick);
         end else begin
-          o_cmpl_valid[p] <= 1'b0;
-          o_cmpl[p] <= '0;
+          cmpl_valid_r[p] <= 1'b0;
+          cmpl_r[p] <= '0;
+          cmpl_fresh_r[p] <= 1'b0;
           if (p == P_ALUBR) begin
-            o_br_valid <= 1'b0;
-            o_br <= '0;
+            br_valid_r <= 1'b0;
+            br_r <= '0;
           end
         end
       end
@@ -687,9 +709,10 @@ module tb_cluster
               c.seq = errs.late[i].seq;
               c.res_err = 1'b1;
               busy[p] = 1'b1;
-              o_cmpl_valid[p] <= 1'b1;
-              o_cmpl[p] <= c;
-              if (p == P_ALUBR) o_br_valid <= 1'b0;
+              cmpl_valid_r[p] <= 1'b1;
+              cmpl_r[p] <= c;
+              cmpl_fresh_r[p] <= 1'b0;
+              if (p == P_ALUBR) br_valid_r <= 1'b0;
               errs.late[i].state = LATE_SENT;
               errs.late[i].present = cyc + 1;
               errs.late[i].window = 0;
