@@ -314,6 +314,11 @@ module tb_cluster
     o_vwake_valid <= '0;
     o_vwake_tag <= '0;
     o_cluster_err <= 1'b0;
+
+    // reports armed or sent before the reset name micro-ops that no longer exist
+    foreach (errs.late[i])
+      if (errs.late[i].state != LATE_JUDGED) errs.late[i].state = LATE_JUDGED;
+    errs.cluster_err_at.delete();
   endtask
 
   // first use of a load hit's value, and the wakeup rule without load-hit speculation
