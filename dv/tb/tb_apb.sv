@@ -28,11 +28,17 @@ module tb_apb
     o_pprot = '0;
   end
 
+  // set when the last transfer met a reset and was dropped
+  bit aborted;
+
   // drive at the falling edge so a call made in the same time step as a
   // rising edge never races that edge; setup in one cycle, access in the next
   task automatic access(input logic write, input logic [APB_ADDR_W-1:0] addr,
                         input logic [APB_DATA_W-1:0] wdata, input logic [APB_DATA_W/8-1:0] strb,
                         output logic [APB_DATA_W-1:0] rdata, output logic err);
+    aborted = 1'b0;
+    rdata = '0;
+    err = 1'b0;
     @(negedge i_clk);
     o_psel = 1'b1;
     o_penable = 1'b0;
@@ -41,12 +47,28 @@ module tb_apb
     o_pwdata = write ? wdata : APB_DATA_W'($urandom());
     o_pstrb = write ? strb : '0;
     o_pprot = 3'($urandom());
+
+    // the master shares the reset, so a reset at the end of setup returns it to idle
+    @(posedge i_clk);
+    if (!i_rst_n) begin
+      aborted = 1'b1;
+      #1;
+      o_psel = 1'b0;
+      return;
+    end
     @(negedge i_clk);
     o_penable = 1'b1;
     #1;
-    env.check(i_pready, $sformatf("APB access to %h has a wait state", addr));
-    rdata = i_prdata;
-    err = i_pslverr;
+    if (!i_rst_n) begin
+      aborted = 1'b1;
+      env.check(!i_pready && !i_pslverr,
+                $sformatf("APB access to %h in reset: PREADY %0d PSLVERR %0d", addr, i_pready,
+                          i_pslverr));
+    end else begin
+      env.check(i_pready, $sformatf("APB access to %h has a wait state", addr));
+      rdata = i_prdata;
+      err = i_pslverr;
+    end
     @(posedge i_clk);
     #1;
     o_psel = 1'b0;
@@ -94,19 +116,20 @@ module tb_apb
     return {16'd0, 8'(iq_total), 8'(ROB_ENTRIES)};
   endfunction
 
+  // the log and counters go first, before new traffic can move them
   task automatic check_reset_values();
+    expect_read(12'h058, 32'h0, 1'b0, "CNT_REPLAY");
+    expect_read(12'h040, 32'h0, 1'b0, "SYND");
+    expect_read(12'h050, 32'h0, 1'b0, "CNT_CE");
+    expect_read(12'h054, 32'h0, 1'b0, "CNT_ROLLBACK");
+    expect_read(12'h05C, 32'h0, 1'b0, "CNT_MCHECK");
+    expect_read(12'h060, 32'h0, 1'b0, "CNT_RETRY");
     expect_read(12'h000, 32'h5742_0100, 1'b0, "ID");
     expect_read(12'h004, build_word(), 1'b0, "BUILD");
     expect_read(12'h010, cap_reset(), 1'b0, "CAP_T0");
     if (NUM_THREADS == 2) expect_read(12'h014, cap_reset(), 1'b0, "CAP_T1");
     expect_read(12'h020, 32'h10, 1'b0, "STARVE");
     expect_read(12'h024, 32'h4008, 1'b0, "REPLAY");
-    expect_read(12'h040, 32'h0, 1'b0, "SYND");
-    expect_read(12'h050, 32'h0, 1'b0, "CNT_CE");
-    expect_read(12'h054, 32'h0, 1'b0, "CNT_ROLLBACK");
-    expect_read(12'h058, 32'h0, 1'b0, "CNT_REPLAY");
-    expect_read(12'h05C, 32'h0, 1'b0, "CNT_MCHECK");
-    expect_read(12'h060, 32'h0, 1'b0, "CNT_RETRY");
   endtask
 
   always @(posedge i_clk) begin
