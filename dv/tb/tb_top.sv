@@ -234,7 +234,7 @@ module tb_top;
   function automatic logic any_valid_out();
     logic any;
     any = |o_dec_ready || |o_iss_valid || |o_iss_cancel || |o_trap_valid || |o_rt_valid ||
-        |o_rt_rollback || |o_st_rel_valid || o_pready;
+        |o_rt_rollback || |o_st_rel_valid || o_pready || o_pslverr;
     for (int t = 0; t < NUM_THREADS; t++) any |= o_kill[t].valid;
     return any;
   endfunction
@@ -1571,6 +1571,7 @@ module tb_top;
   `include "tests_fp.svh"
   // error, rollback and bit-flip tests
   `include "tests_err.svh"
+  `include "tests_reset.svh"
 
   // every group of four holds a branch, so its ALU lanes must start on the other
   // integer queue (ALU1 and ALU/MD ports), which then takes two of every three
@@ -1760,6 +1761,12 @@ module tb_top;
       "rand_mix": test_rand_mix(1'b0);
       "t2_mix": test_rand_mix(1'b1);
       "reset_mid": test_reset_mid();
+      "reset_walk": test_reset_walk();
+      "reset_rob_walk": test_reset_rob_walk();
+      "reset_storm": test_reset_storm();
+      "reset_mcheck": test_reset_mcheck();
+      "reset_apb": test_reset_apb();
+      "reset_one_edge": test_reset_one_edge();
       "t2_latency": test_t2_latency();
       "cap_stress": test_cap_stress();
       "fp_illegal": test_fp_illegal();
