@@ -14,22 +14,114 @@ Clock and reset
 ---------------
 
 The block has one clock, ``i_clk``, and one synchronous active-low reset,
-``i_rst_n``, which also resets the APB slave. There is one clock domain, so
-a reset of that domain resets the whole block. While ``i_rst_n`` is low,
-every valid and ready output (``o_dec_ready``, ``o_iss_valid``,
-``o_iss_cancel``, ``o_kill[t].valid``, ``o_trap_valid``, ``o_rt_valid``,
-``o_rt_rollback``, ``o_st_rel_valid``, ``o_pready``, ``o_pslverr``) is low,
-and no input is accepted. Registered outputs (``o_rt_ckstop``,
-``o_fflags``, ``o_rt_harden``) take their reset values at the first clock
-edge with ``i_rst_n`` low. In the first cycle with ``i_rst_n`` high every port accepts a
-transfer: the decode queues can be taken, an APB access completes, and
-reports are accepted.
+``i_rst_n``, which is also the APB ``PRESETn``. There is one clock domain,
+so a reset of that domain resets the whole block, the APB slave included.
+Every register is reset at the first rising edge of ``i_clk`` with
+``i_rst_n`` low, so a reset of one edge is enough. There is no minimum
+length beyond that.
 
-Reset leaves each thread with an empty pipeline, its committed and
-speculative maps holding architectural register *i* at index ``32*t + i``
-of each domain, its sequence counter at 0 and its hardening point and retire
-point at 1023 (the sequence number before 0). Caps and limits take their
-reset values from the register map.
+While ``i_rst_n`` is low, from the first cycle on, every output that starts
+a transfer is low and no input is accepted: no decode lane is taken, and
+reports, resolutions and APB transfers are ignored. Registered outputs take
+their reset values at the first edge. In the first cycle with ``i_rst_n``
+high, every port accepts a transfer: decode lanes can be taken, an APB
+access completes without a wait state, and reports are accepted.
+
+Reset leaves each thread with an empty pipeline and no recovery, walk,
+retry or check-stop in progress. Its committed and speculative maps hold
+architectural register *i* of each domain at index ``32*t + i``, its
+sequence counter is 0, so the first group taken gets sequence numbers 0 to
+3, and its hardening point and retire point are 1023 (the sequence number
+before 0). Every other register is free, the shadow queues and walk buffers
+are empty, every checkpoint is free, the committed FP flags are 0,
+load-hit speculation is on and the replay interval starts again.
+
+Anything in progress when reset is asserted is abandoned without a kill:
+a rollback or reorder-buffer walk, a replay, a machine check that has not
+reached the trap port, and an APB transfer. The neighbors share
+``i_rst_n``. A neighbor that is reset by another signal must still drop,
+at the first edge with ``i_rst_n`` low, every operation that the block
+issued before it, and must not report one afterwards. This applies to
+issued packets, loads, fills, ordering violations, unreleased stores and
+pending interrupts.
+
+.. list-table:: Ports in and after reset
+   :header-rows: 1
+   :widths: 26 37 37
+
+   * - Port group
+     - While ``i_rst_n`` is low
+     - First cycle with ``i_rst_n`` high
+   * - Decode queues
+     - ``o_dec_ready`` low. ``i_dec_valid`` and ``i_dec_uop`` are ignored.
+     - Lanes can be taken. The first group of each thread reads the reset
+       maps and gets sequence numbers from 0.
+   * - Issue
+     - ``o_iss_valid`` and ``o_iss_cancel`` low. ``o_iss_pkt`` is
+       undefined.
+     - ``o_iss_valid`` and ``o_iss_cancel`` low, because nothing has been
+       renamed.
+   * - Completion, wakeup, cluster error, branch resolution
+     - Ignored.
+     - Accepted. Reports for micro-ops issued before the reset must not
+       be sent.
+   * - Load-store unit
+     - Ignored.
+     - Accepted, with the same rule.
+   * - Store release
+     - ``o_st_rel_valid`` low. ``o_st_rel_seq`` is undefined.
+     - ``o_st_rel_valid`` high, ``o_st_rel_seq`` 1023. The store buffer
+       has dropped every unreleased store.
+   * - Kill and refetch
+     - ``o_kill[t].valid`` low.
+     - ``o_kill[t].valid`` low.
+   * - Trap unit
+     - ``o_trap_valid`` low. ``i_irq`` is ignored. ``o_fflags`` is 0 from
+       the first edge.
+     - ``o_trap_valid`` low, ``o_fflags`` 0. ``i_irq`` is sampled.
+   * - Retire trace
+     - ``o_rt_valid`` and ``o_rt_rollback`` low. ``o_rt_harden`` is 1023
+       and ``o_rt_ckstop`` low from the first edge. The lanes,
+       ``o_rt_tid`` and ``o_rt_rollback_seq`` are undefined.
+     - ``o_rt_valid`` and ``o_rt_rollback`` low, ``o_rt_harden`` 1023,
+       ``o_rt_ckstop`` low.
+   * - APB4 slave
+     - ``o_pready`` and ``o_pslverr`` low, also in an access phase.
+       ``PSEL`` and ``PENABLE`` are ignored. ``o_prdata`` is undefined.
+     - A setup phase is accepted, and the access completes in the next
+       cycle.
+
+An APB transfer that meets the reset is dropped. A write whose access
+phase has ``i_rst_n`` low does not take effect, and a master reset with the
+block returns to its idle state at that edge. The earliest access after
+reset therefore has its setup phase in the first cycle with ``i_rst_n``
+high and completes in the second.
+
+.. list-table:: Registers after reset
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Register
+     - After reset
+   * - ``ID``, ``BUILD``
+     - Constant, 0x5742_0100 and the build word.
+   * - ``CAP_T0``, ``CAP_T1``
+     - 0x60A0 in a two-thread build, 0x70C0 in the one-thread build and
+       0x2840 in the reduced build. A value written before the reset is
+       lost.
+   * - ``STARVE``
+     - 0x10.
+   * - ``REPLAY``
+     - 0x4008. Speculation is on and the 256-cycle interval count starts
+       from 0.
+   * - ``SYND``
+     - 0, valid and overflow clear. An error report in the last cycle
+       before the reset is not logged.
+   * - ``SYND_CLR``
+     - Write-only, no state.
+   * - ``CNT_CE``, ``CNT_ROLLBACK``, ``CNT_REPLAY``, ``CNT_MCHECK``,
+       ``CNT_RETRY``
+     - 0. An event in the last cycle before the reset is not counted.
 
 Identifiers
 -----------

@@ -60,7 +60,9 @@ the reference model does not expect.
        dependence. It also checks that ALU/MUL/DIV never writes back twice
        in one cycle, that FP1 holds one FP divide at a time, and that a
        fence and the performed issue of an MMIO load come at the head with
-       the window empty.
+       the window empty. A 1-cycle packet completes in the cycle after its
+       issue, which is its cancel cycle, so that completion and its branch
+       resolution are gated by ``o_iss_cancel`` of the port in that cycle.
    * - Load-store unit
      - Computes each load address from the cluster's register value and
        decides hit, miss or bank conflict at random with settable rates.
@@ -95,7 +97,9 @@ the reference model does not expect.
        twelve cycles after its retire, and does cover it soon after.
    * - APB master
      - Reads and writes the registers, checks reset values, byte strobes and
-       PSLVERR on unmapped offsets.
+       PSLVERR on unmapped offsets. It shares the reset, so a transfer whose
+       setup phase meets a reset edge is dropped, and one whose access
+       phase has the reset low must see PREADY and PSLVERR low.
 
 The reference model is a per-thread architectural executor of the micro-op
 stream with integer and FP registers, the CSR counter, a sparse memory, the
@@ -179,9 +183,32 @@ its reason.
      - Random mix of all integer classes, branches, exceptions and
        interrupts on several seeds.
    * - ``reset_mid``
-     - full, one-thread, reduced
+     - all
      - Reset in mid-traffic and a decode lane taken in the first cycle after
        reset.
+   * - ``reset_walk``
+     - all
+     - Eight resets 1 to 12 cycles after a rollback starts, while the
+       shadow walk runs (with two threads every fourth one a cluster error
+       that rolls both back).
+   * - ``reset_rob_walk``
+     - all
+     - Eight resets 2 to 19 cycles after a mispredict whose branch found
+       every checkpoint taken, while the reorder-buffer walk runs.
+   * - ``reset_storm``
+     - all
+     - Six resets in a replay storm (60% misses and 10% bank conflicts
+       behind load-use pairs), right after a cancel, with speculation kept
+       on or backing off. Without load-hit speculation, with misses pending.
+   * - ``reset_mcheck``
+     - all
+     - Eight resets from the cycle of a report naming a hardened micro-op
+       to 40 cycles into the check-stop that follows, on each thread.
+   * - ``reset_apb``
+     - all
+     - Resets in the setup and in the access phase of APB reads, writes and
+       an unmapped access. After every other one the first access is a
+       write read back.
    * - ``cap_stress``
      - full, one-thread, reduced
      - Caps and the starvation limit rewritten over APB under random
@@ -327,6 +354,48 @@ buffer, one integer queue's depth for all scheduler entries together, and
 the integer registers outside the committed maps and the shadow queue,
 less eight. Every bound is an upper bound of the design's use, so the
 check only errs towards excusing a miss.
+
+Reset checks
+------------
+
+The ``reset_*`` tests other than ``reset_mid`` reach their moment in a
+program of their own, assert ``i_rst_n`` for one to three edges, load
+new programs while it is held and run them to their end under the
+reference model. Before the moment they write ``STARVE``, ``CAP_T0`` and
+``REPLAY`` away from their reset values. A monitor then checks the items
+below against the clock and reset section of ``doc/interface.rst``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - When
+     - Check
+   * - Every cycle with ``i_rst_n`` low, the first included
+     - No decode ready, issue, cancel, kill, trap, retire, rollback or
+       store release output, and neither PREADY nor PSLVERR.
+   * - From the second reset cycle
+     - ``o_rt_harden`` 1023, ``o_rt_ckstop`` and ``o_fflags`` 0.
+   * - First cycle after reset
+     - A decode lane is taken. Store release valid with H at 1023, no
+       retire, issue, cancel, kill, trap or rollback. An APB access has its
+       setup phase here.
+   * - First group after reset
+     - Each of its packets carries sequence number 0 to 3 for its lane, its
+       class and PC, and every source that no earlier lane of the group
+       writes carries the reset mapping ``32*t + i``.
+   * - First APB accesses
+     - ``CNT_REPLAY``, ``SYND`` and the other counters first, then ``ID``,
+       ``BUILD``, the caps, ``STARVE`` and ``REPLAY`` at their reset
+       values.
+   * - After the reset
+     - Every thread finishes its new program under the reference model,
+       also one that was in check-stop.
+
+Each test also counts the resets that met their moment (the walk still
+running, no lane renamed since the mispredict, fills pending, the machine
+check before or after its trap, the APB transfer dropped) and fails when
+fewer than half did.
 
 RV64IM programs
 ---------------
