@@ -209,6 +209,9 @@ its reason.
      - Resets in the setup and in the access phase of APB reads, writes and
        an unmapped access. After every other one the first access is a
        write read back.
+   * - ``reset_one_edge``
+     - all
+     - The five tests above, three resets each, every reset one edge long.
    * - ``cap_stress``
      - full, one-thread, reduced
      - Caps and the starvation limit rewritten over APB under random
@@ -359,7 +362,7 @@ Reset checks
 ------------
 
 The ``reset_*`` tests other than ``reset_mid`` reach their moment in a
-program of their own, assert ``i_rst_n`` for one to three edges, load
+program of their own, assert ``i_rst_n`` for two or three edges, load
 new programs while it is held and run them to their end under the
 reference model. Before the moment they write ``STARVE``, ``CAP_T0`` and
 ``REPLAY`` away from their reset values. A monitor then checks the items
