@@ -362,9 +362,9 @@ Reset checks
 ------------
 
 The ``reset_*`` tests other than ``reset_mid`` reach their moment in a
-program of their own, assert ``i_rst_n`` for two or three edges, load
-new programs while it is held and run them to their end under the
-reference model. Before the moment they write ``STARVE``, ``CAP_T0`` and
+program of their own, assert ``i_rst_n`` for two or three edges (one in
+``reset_one_edge``), load new programs while it is held and run them to
+their end under the reference model. Before the moment they write ``STARVE``, ``CAP_T0`` and
 ``REPLAY`` away from their reset values. A monitor then checks the items
 below against the clock and reset section of ``doc/interface.rst``.
 
