@@ -519,3 +519,41 @@ interface specification.
        the youngest retired micro-op and X can be unused row slots that H
        may pass.
      - ``err_retry_mcheck``, ``err_window_last``, ``err_rand_mix``
+   * - 50
+     - The cluster model reported the completion of a 1-cycle packet in
+       the cycle of its ``o_iss_cancel``, against the rule that a cancelled
+       packet gets no completion. A cancelled ALU micro-op was marked done
+       and retired before its reissue (one-thread build, an MMIO load's
+       first issue).
+     - medium
+     - The testbench holds the completion and branch resolution in
+       registers and withdraws them when the cancel of the same port names
+       that packet.
+     - ``mem_mmio_head`` (one-thread build), every run with load-hit
+       speculation
+   * - 51
+     - The interface specification named the outputs that are low in
+       reset, but not what reset does to each register and input, whether
+       one edge is enough, or what happens to an APB transfer that meets
+       it.
+     - low
+     - The clock and reset section gives a table per port group and per
+       register, one edge as the only length needed, and the APB master as
+       reset by ``i_rst_n``, so a transfer that meets the reset is dropped.
+     - the ``reset_*`` tests
+   * - 52
+     - ``o_iss_cancel`` is high in the first cycle with ``i_rst_n`` low
+       when a packet was cancelled just before the reset, against the rule
+       that every valid output is low while ``i_rst_n`` is low.
+     - low
+     - Open, listed in the known failures.
+     - ``reset_storm`` (builds with load-hit speculation) and
+       ``reset_one_edge``, both known failures
+   * - 53
+     - After a reset of one edge in mid-traffic, the assertions
+       ``a_harden_forward`` of ``wb_commit`` and ``a_alloc_written`` of
+       ``wb_rob`` fire in the first cycle with ``i_rst_n`` high. Resets of
+       two or more edges do not trip them.
+     - low
+     - Open, listed in the known failures.
+     - ``reset_one_edge`` (known failure)
