@@ -98,6 +98,49 @@ module wb_iq_age #(
       else $error("lanes %0d and %0d write one entry", l, m);
     end
   end
+
+  // reference order from write stamps, cycle count times lanes plus lane
+  longint unsigned                          stamp_cycle_r;
+  longint unsigned                          stamp_r       [DEPTH];
+  logic            [NUM_SEL-1:0][DEPTH-1:0] oldest;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stamp_cycle_r <= '0;
+    end else begin
+      stamp_cycle_r <= stamp_cycle_r + 1;
+      for (int l = 0; l < NUM_WR; l++) begin
+        for (int e = 0; e < DEPTH; e++) begin
+          if (i_wr[l][e]) begin
+            stamp_r[e] <= stamp_cycle_r * NUM_WR + longint'(l);
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    logic [DEPTH-1:0] taken;
+    int best;
+    taken  = '0;
+    oldest = '0;
+    for (int p = 0; p < NUM_SEL; p++) begin
+      best = -1;
+      for (int e = 0; e < DEPTH; e++) begin
+        if (i_port_en[p] && i_req[p][e] && !taken[e] && (best < 0 || stamp_r[e] < stamp_r[best])) begin
+          best = e;
+        end
+      end
+      if (best >= 0) begin
+        oldest[p][best] = 1'b1;
+      end
+      taken |= oldest[p];
+    end
+  end
+
+  a_oldest_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_grant == oldest)
+  else $error("grant is not the oldest request");
 `endif
 
 endmodule
