@@ -266,6 +266,24 @@ module wb_freelist_pool
   ) == $countones(
       free_r
   ) + int'(count_r));
+
+  // full-width refill within four cycles without allocation
+  logic       quiet;
+  logic [1:0] quiet_r;
+
+  assign quiet = (alloc_count == '0) && ($countones(free_r) + int'(count_r) >= RENAME_W);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !quiet) begin
+      quiet_r <= '0;
+    end else if (quiet_r != 2'd3) begin
+      quiet_r <= quiet_r + 2'd1;
+    end
+  end
+
+  a_refill_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(quiet && quiet_r == 2'd3) || (o_avail == 3'(RENAME_W)));
 `endif
 
 endmodule
