@@ -2,7 +2,7 @@ BUILDS   := full reduced one_thread no_fp no_load_spec
 OUT      := build
 LINT_OUT := $(OUT)/lint
 
-.PHONY: all lint test elab model mutants synth t4 clean $(addprefix elab-,$(BUILDS))
+.PHONY: all lint test elab model mutants synth t4 formal clean $(addprefix elab-,$(BUILDS))
 all: lint test elab
 
 lint:
@@ -73,6 +73,20 @@ t4:
 	done | awk '/^MEASURE T4/ { ok += $$3 * $$5 / 100; n += $$5; print } !/^MEASURE/ { bad = 1; print } \
 	  END { if (n > 0) printf "T4: %.0f of %d flips correct or machine-checked (%.1f%%)\n", ok, n, 100 * ok / n; \
 	        exit (bad || n == 0) }'
+
+# every proof of dv/formal, five minutes each
+FORMAL_OUT := $(OUT)/formal
+
+formal:
+	@mkdir -p $(FORMAL_OUT)
+	@fail=0; for f in dv/formal/*.sby; do \
+	  p=$$(basename $$f .sby); \
+	  rm -rf $(FORMAL_OUT)/$$p; \
+	  start=$$(date +%s); \
+	  (cd dv/formal && TMPDIR=/tmp timeout 300 sby -f $$p.sby -d $(CURDIR)/$(FORMAL_OUT)/$$p > /dev/null 2>&1); \
+	  if [ -f $(FORMAL_OUT)/$$p/PASS ]; then result=PASS; else result=FAIL; fail=1; fi; \
+	  echo "formal $$p: $$result in $$(( $$(date +%s) - start )) s, $(FORMAL_OUT)/$$p/logfile.txt"; \
+	done; exit $$fail
 
 clean:
 	rm -rf $(OUT)
