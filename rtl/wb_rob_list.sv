@@ -165,6 +165,19 @@ module wb_rob_list
 
   a_walk_step_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_walk_step |-> i_walk_pending);
+
+  // row of every allocation by its full row count, against the ring and head register
+  rob_row_t alloc_rows_r[2**CNT_W];
+
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n && i_alloc) begin
+      alloc_rows_r[tail_cnt_r] <= i_alloc_row;
+    end
+  end
+
+  a_head_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    list_valid |-> head_row_r == alloc_rows_r[head_cnt_r]);
 `endif
 
 endmodule
