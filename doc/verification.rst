@@ -759,6 +759,133 @@ rollback protocol (``model/README.rst``), which is outside CI. Each
 counterexample the models found (cases C1 to C7) is a directed error test
 named in the table above and a row of the design review.
 
+Formal proofs
+-------------
+
+``make formal`` runs every ``.sby`` file in ``dv/formal`` with SymbiYosys
+and fails when a proof fails, ends in an error, is left undecided or runs
+past five minutes. Each proof reads the RTL of one unit through
+``read_slang`` with ``SYNTHESIS`` defined, so the unit's own assertions are
+left out, and places the unit in a wrapper (``fv_<unit>``) that drives every
+input freely except for the duties of the unit's caller, which are
+assumptions. The wrapper checks the unit against a reference of its own: a
+register or a row that is followed from the cycle in which it is chosen, or
+a rank per scheduler entry. Every proof is unbounded, by k-induction with
+k = 1 and the engine ``smtbmc bitwuzla``. The invariants that the induction
+needs are asserted beside the property.
+
+The package sizes are fixed when the package is compiled, so the free-list
+and reorder-buffer proofs read the package of the reduced build
+(``WB_REDUCED``, ``WB_ONE_THREAD``, ``WB_NO_FP``), the smallest that the
+project builds. Unit parameters are set to the smallest sizes at which
+requests meet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 26 44 16
+
+   * - Proof
+     - Unit and size
+     - Property
+     - Result
+   * - ``freelist_pool``
+     - ``wb_freelist_pool``, ``PREGS`` = 48 (32 committed at reset, 8 in
+       the refill queue, 8 in the free vector, two in each bank), four
+       allocation lanes
+     - A register chosen at reset, any of the 48, is handed out only while
+       the pool holds it and by at most one lane. The pool holds exactly one
+       copy of it (its free bit or a live queue entry) whenever the caller
+       does not hold it, and none otherwise.
+     - pass, 19 s
+   * - ``freelist_refill``
+     - as ``freelist_pool``
+     - In the fourth consecutive cycle without allocation in which the pool
+       holds at least four registers, ``o_avail`` is 4. The bound is exact,
+       because each bank refills one register a cycle. With the bound set
+       to three cycles, a bounded run finds a counterexample at step 7.
+     - pass, 4 s
+   * - ``iq_age``
+     - ``wb_iq_age``, ``DEPTH`` = 6, ``NUM_WR`` = 4, ``NUM_SEL`` = 2, so a
+       full group is written while two older entries compete for two ports
+     - The grant of each port is exactly the oldest request that the earlier
+       ports left. Age is a reference rank per live entry (the number of
+       live entries written earlier, lane order within a group). The matrix
+       orders every live pair as the ranks do.
+     - pass, 54 s
+   * - ``rob_list``
+     - ``wb_rob_list``, 16 rows, 8-bit row counts
+     - Head count, tail count and list valid follow a reference list through
+       allocation, retire, kills and the rewind of the counts by a kill
+       older than the head. A row chosen at allocation reaches the head after
+       every older row, with its row number, and leaves the list once, at
+       the head by retire or by a kill that covers it.
+     - pass, 7 s
+
+The times are wall-clock times of one ``make formal`` run on a shared
+machine.
+
+.. list-table:: Caller duties assumed
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Proof
+     - Assumption
+   * - ``freelist_pool``, ``freelist_refill``
+     - No more allocation lanes than the ``o_avail`` of the previous cycle.
+       The followed register is freed or released only while the caller
+       holds it, and never on both inputs in one cycle. Because it can be
+       any register, this is the duty for every register.
+   * - ``iq_age``
+     - Write lanes name distinct entries that are not live. Only live
+       entries request.
+   * - ``rob_list``
+     - Allocation only while the thread holds fewer than 16 rows, and never
+       in a kill or walk cycle. A walk step only while a walk is pending.
+       The first killed micro-op is not after the tail and fewer than 32
+       rows before it, which covers the 16 rows of the reorder buffer and
+       the rows of the window.
+
+Each property is also a concurrent assertion of the unit, which Verilator
+runs in every test that builds the unit. ``a_oldest_first`` compares the
+grants with write stamps (cycle count times lanes, plus the lane).
+``a_head_in_order`` compares the head row with the row recorded for each
+row count at allocation.
+
+.. list-table:: Assertions in simulation
+   :header-rows: 1
+   :widths: 18 50 32
+
+   * - Proof
+     - Assertions (module)
+     - Run in
+   * - ``freelist_pool``
+     - ``a_no_double_free``, ``a_queue_distinct``, ``a_alloc_within_queue``
+       (``wb_freelist_pool``), ``a_one_owner`` (``wb_freelist_domain``)
+     - ``tb_freelist``, top-level tests
+   * - ``freelist_refill``
+     - ``a_refill_bound`` (``wb_freelist_pool``)
+     - ``tb_freelist``, top-level tests
+   * - ``iq_age``
+     - ``a_oldest_first``, ``a_grant_onehot``, ``a_grant_requested``
+       (``wb_iq_age``)
+     - ``tb_iq_int``, ``tb_iq_mem``, ``tb_iq_fp``, top-level tests
+   * - ``rob_list``
+     - ``a_head_in_order``, ``a_list_bound`` (``wb_rob_list``)
+     - top-level tests
+
+Each proof was also run once against a one-line fault in a copy of its
+unit: the release bypass dropped from the refill, two write lanes swapped
+in the age matrix, and the head row read from the current ring slot
+instead of the next. A bounded run found a counterexample for each, at
+steps 2, 2 and 4.
+
+The shadow queue and walk buffer (``wb_freelist_shadow``) write their rows
+through row clock gates, which a single-clock proof does not model. The
+ownership of a register across retire, hardening pops and the rollback
+walk, and the 12-cycle bound of the walk, are therefore checked only in
+simulation (``a_one_owner``, ``a_held_after_scan``, ``tb_freelist`` and
+``err_t3``). The checkpoint masks and the committed map have no proof.
+
 Planted faults
 --------------
 
@@ -781,5 +908,6 @@ Not verified
 The runs listed in ``dv/tests/known_failures.txt`` are known to fail, and
 what they check is not verified. Most of them are memory tests, error tests
 and RV64IM programs, each listed with its first error. No test rolls back through a retired MMIO load or holds a
-released store across a sequence-number wrap. Coverage collection, formal
-proofs and the gate-level check of the synthesized netlist are not done.
+released store across a sequence-number wrap. Coverage collection and the
+gate-level check of the synthesized netlist are not done, and the formal
+proofs cover only the units named under Formal proofs.

@@ -39,19 +39,19 @@ module fv_freelist_pool
       .o_perr_queue(perr_queue)
   );
 
-  // one register followed at a time, any register since i_watch is free
-  logic   started_r = 1'b0;
-  preg_t  watch_r;
-  logic   outside_r;
-  logic   outside_nxt;
-  logic   [2:0] avail_r;
-  logic   returned;
+  // one register is followed, chosen freely at reset
+  logic started_r = 1'b0;
+  preg_t watch_r;
+  logic outside_r;
+  logic outside_nxt;
+  logic [2:0] avail_r;
+  logic returned;
   count_t alloc_count;
   count_t alloc_hits;
   count_t pool_hits;
-  logic   pool_ready;
+  logic pool_ready;
   count_t ready_r;
-  logic   [QUEUE_DEPTH-1:0] queue_live;
+  logic [QUEUE_DEPTH-1:0] queue_live;
 
   always_comb begin
     alloc_count = '0;
@@ -92,7 +92,9 @@ module fv_freelist_pool
   end
 
   // cycles without allocation while the pool holds a full group
-  assign pool_ready = alloc_count == '0 && $countones(u_pool.free_r) + int'(u_pool.count_r) >= RENAME_W;
+  assign pool_ready = alloc_count == '0 && $countones(
+      u_pool.free_r
+  ) + int'(u_pool.count_r) >= RENAME_W;
 
   // caller duties
   always_comb begin
@@ -109,9 +111,11 @@ module fv_freelist_pool
       p_alloc_owned : assert (alloc_hits == '0 || (!outside_r && alloc_hits == 4'd1));
       p_one_owner : assert (pool_hits == count_t'(!outside_r));
       p_count_bound : assert (u_pool.count_r <= 4'(QUEUE_DEPTH));
-      p_refill_bound : assert (!(pool_ready && ready_r == count_t'(REFILL_BOUND - 1)) || avail == 3'(RENAME_W));
+      p_refill_bound :
+      assert (!(pool_ready && ready_r == count_t'(REFILL_BOUND - 1)) || avail == 3'(RENAME_W));
       p_refill_step : assert (u_pool.count_r >= ready_r);
-      p_avail : assert (int'(avail_r) == ((int'(u_pool.count_r) > RENAME_W) ? RENAME_W : int'(u_pool.count_r)));
+      p_avail :
+      assert (int'(avail_r) == ((int'(u_pool.count_r) > RENAME_W) ? RENAME_W : int'(u_pool.count_r)));
     end
   end
 

@@ -1,8 +1,8 @@
 module fv_iq_age #(
-    parameter int DEPTH   = 6,
-    parameter int NUM_WR  = 4,
-    parameter int NUM_SEL = 2,
-    localparam int IDX_W  = $clog2(DEPTH)
+    parameter  int DEPTH   = 6,
+    parameter  int NUM_WR  = 4,
+    parameter  int NUM_SEL = 2,
+    localparam int IDX_W   = $clog2(DEPTH)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -39,21 +39,21 @@ module fv_iq_age #(
   );
 
   // reference order, rank is the number of live entries written earlier
-  logic                    started_r = 1'b0;
-  logic  [DEPTH-1:0]       live_r;
-  logic  [DEPTH-1:0]       live_nxt;
-  rank_t [DEPTH-1:0]       rank_r;
-  rank_t [DEPTH-1:0]       rank_nxt;
-  logic  [DEPTH-1:0]       written;
-  logic  [DEPTH-1:0]       leaving;
-  logic                    wr_distinct;
-  logic [NUM_SEL-1:0][DEPTH-1:0] expect_grant;
-  logic                    order_ok;
-  logic                    rank_ok;
+  logic                           started_r = 1'b0;
+  logic  [  DEPTH-1:0]            live_r;
+  logic  [  DEPTH-1:0]            live_nxt;
+  rank_t [  DEPTH-1:0]            rank_r;
+  rank_t [  DEPTH-1:0]            rank_nxt;
+  logic  [  DEPTH-1:0]            written;
+  logic  [  DEPTH-1:0]            leaving;
+  logic                           wr_distinct;
+  logic  [NUM_SEL-1:0][DEPTH-1:0] expect_grant;
+  logic                           order_ok;
+  logic                           rank_ok;
 
   always_comb begin
     rank_t survivors;
-    rank_t lane;
+    rank_t next_rank;
     written     = '0;
     wr_distinct = 1'b1;
     for (int l = 0; l < NUM_WR; l++) begin
@@ -71,11 +71,11 @@ module fv_iq_age #(
         end
       end
     end
-    lane = survivors;
+    next_rank = survivors;
     for (int l = 0; l < NUM_WR; l++) begin
       if (i_wr_valid[l]) begin
-        rank_nxt[i_wr_index[l]] = lane;
-        lane += rank_t'(1);
+        rank_nxt[i_wr_index[l]] = next_rank;
+        next_rank += rank_t'(1);
       end
     end
     live_nxt = (live_r & ~leaving) | written;
@@ -87,14 +87,14 @@ module fv_iq_age #(
     taken        = '0;
     expect_grant = '0;
     for (int p = 0; p < NUM_SEL; p++) begin
-      logic found;
+      logic  found;
       rank_t best;
       found = 1'b0;
       best  = '0;
       for (int e = 0; e < DEPTH; e++) begin
         if (i_port_en[p] && i_req[p][e] && !taken[e] && (!found || rank_r[e] < best)) begin
           found = 1'b1;
-          best  = rank_r[e];
+          best = rank_r[e];
           expect_grant[p] = DEPTH'(1) << e;
         end
       end

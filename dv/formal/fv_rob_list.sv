@@ -114,12 +114,15 @@ module fv_rob_list
 
   always_comb begin
     if (started_r && i_rst_n) begin
-      p_list_bounds : assert (head_cnt == head_r && tail_cnt == tail_r && list_valid == (head_r != tail_r));
+      p_list_bounds :
+      assert (head_cnt == head_r && tail_cnt == tail_r && list_valid == (head_r != tail_r));
       p_head_in_order : assert (!(watching_r && head_r == watch_cnt_r) || head_row == watch_row_r);
       p_list_size : assert (cnt_t'(tail_r - head_r) <= cnt_t'(ROB_ROWS));
-      p_ring_holds : assert (!watching_r || head_r == watch_cnt_r ||
+      p_ring_holds :
+      assert (!watching_r || head_r == watch_cnt_r ||
                              u_list.ring_r[watch_cnt_r[ROB_ROW_W-1:0]] == watch_row_r);
-      p_watch_live : assert (!watching_r || (cnt_t'(watch_cnt_r - head_r) < cnt_t'(tail_r - head_r)));
+      p_watch_live :
+      assert (!watching_r || (cnt_t'(watch_cnt_r - head_r) < cnt_t'(tail_r - head_r)));
     end
   end
 
