@@ -1,22 +1,28 @@
 BUILDS   := full reduced one_thread no_fp no_load_spec
 OUT      := build
-LINT_OUT := $(OUT)/lint
 
-.PHONY: all lint test elab model mutants synth t4 clean $(addprefix elab-,$(BUILDS))
+.PHONY: all lint test test-mutants elab model mutants coverage synth t4 clean
+.PHONY: $(addprefix elab-,$(BUILDS)) $(addprefix lint-,$(BUILDS))
 all: lint test elab
 
-lint:
-	@mkdir -p $(LINT_OUT)
-	@set -e; for b in $(BUILDS); do \
-	  echo "verilator -Wall $$b"; \
-	  verilator --lint-only -Wall -f rtl/wb_$$b.f --top-module wb_top; \
-	  echo "slang $$b"; \
-	  slang -q -f rtl/wb_$$b.f --top wb_top; \
-	done
+lint: $(addprefix lint-,$(BUILDS))
 	@echo "lint: clean"
+
+$(addprefix lint-,$(BUILDS)): lint-%:
+	@echo "verilator -Wall $*"
+	@verilator --lint-only -Wall -f rtl/wb_$*.f --top-module wb_top
+	@echo "slang $*"
+	@slang -q -f rtl/wb_$*.f --top wb_top
 
 test:
 	scripts/run_tests.sh $(OUT)/test
+
+# test and planted faults from one job queue
+test-mutants:
+	MUTANTS=$(OUT)/mutants scripts/run_tests.sh $(OUT)/test
+
+coverage:
+	scripts/coverage.sh $(OUT)/test
 
 elab: $(addprefix elab-,$(BUILDS))
 
@@ -64,7 +70,7 @@ T4_OUT   := $(OUT)/t4
 
 t4:
 	@mkdir -p $(T4_OUT)
-	verilator --binary --timing --assert -Wno-fatal --x-initial unique -j 4 -f rtl/wb_full.f \
+	verilator --binary --timing --assert -Wno-fatal --x-initial unique -j 2 -f rtl/wb_full.f \
 	  -f dv/tb/tb.f --top-module tb_top -Mdir $(T4_OUT)/full > $(T4_OUT)/build.log 2>&1
 	@for s in $(T4_SEEDS); do \
 	  $(T4_OUT)/full/Vtb_top +TEST=flip_campaign +FLIPS=200 +verilator+rand+reset+2 \

@@ -5,6 +5,7 @@
 #                   CONTROL=<n> of them control rows (half by default)
 #   run [DIR [ID...]]  apply each row of an enabled unit (or only the listed
 #                   rows) to a copy and run its test
+#   rows, one DIR ID, summary DIR  the same run split up, for a shared job queue
 set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
 table=$root/dv/mutants/table.tsv
@@ -91,7 +92,8 @@ draw() {
 }
 
 one() {
-  local out=$1 id=$2 unit=$3 file=$4 old=$5 new=$6 test=$7
+  local out=$1 id=$2 unit kind file old new test
+  IFS=$'\t' read -r _ unit kind file old new test < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
   local copy=$out/$id
   rm -rf "$copy"
   mkdir -p "$copy"
@@ -117,9 +119,15 @@ one() {
     echo "$id: does not build" >"$out/$id.result"
     return
   fi
+  # The smoke test and the unit tests are short, so their C++ is compiled at -O0, which
+  # builds in less than half the time of -Os but runs about eight times slower. The other
+  # top-level tests run over a minute at -Os and keep it.
+  local opt=-Os
+  [[ $tname == smoke || $tkind == unit_* ]] && opt=-O0
   if ! (cd "$copy" && verilator --binary --timing --assert -Wno-fatal \
       --x-initial unique -j 2 -f "rtl/wb_$tlist.f" -f "$tbf" \
-      --top-module "$top" -Mdir obj >build.log 2>&1); then
+      --top-module "$top" -Mdir obj -MAKEFLAGS "OPT_FAST=$opt OPT_GLOBAL=$opt" \
+      >build.log 2>&1); then
     echo "$id: does not build" >"$out/$id.result"
     return
   fi
@@ -136,31 +144,36 @@ one() {
   rm -rf "$copy"
 }
 
+# enabled rows, those with a top-level test first because they build the largest image
+rows() {
+  awk -F'\t' 'NR == FNR { on[$1] = 1; next }
+    $1 ~ /^m/ && on[$2] { print ($7 ~ /^tb / ? 0 : 1), $1 }' "$enabled" "$table" |
+    sort -s -k1,1n | cut -d' ' -f2
+}
+
 run() {
   local out=$1
   shift
-  local only=" $* "
   mkdir -p "$out"
   # a run of listed rows keeps the other rows' results, so the summary covers the table
-  if [[ $only == "  " ]]; then
+  if (($# == 0)); then
     rm -f "$out"/*.result
+    set -- $(rows)
   else
     for id in "$@"; do rm -f "$out/$id.result"; done
   fi
-  local skipped=0
-  while IFS=$'\t' read -r id unit kind file old new test; do
-    [[ $id == m* ]] || continue
-    if [[ $only != "  " && $only != *" $id "* ]]; then
-      continue
-    fi
-    if ! grep -qx "$unit" "$enabled"; then
-      skipped=$((skipped + 1))
-      continue
-    fi
-    one "$out" "$id" "$unit" "$file" "$old" "$new" "$test" &
+  for id in "$@"; do
+    one "$out" "$id" &
     while (($(jobs -rp | wc -l) >= ${JOBS:-$((($(nproc) + 1) / 2))})); do wait -n; done
-  done <"$table"
+  done
   wait
+  summary "$out"
+}
+
+summary() {
+  local out=$1
+  local skipped
+  skipped=$(awk -F'\t' 'NR == FNR { on[$1] = 1; next } $1 ~ /^m/ && !on[$2]' "$enabled" "$table" | wc -l)
   cat "$out"/*.result 2>/dev/null
   local killed survived timedout nobuild
   killed=$(cat "$out"/*.result 2>/dev/null | grep -c 'killed by')
@@ -169,7 +182,7 @@ run() {
   nobuild=$(cat "$out"/*.result 2>/dev/null | grep -c 'does not build\|line gone')
   # waivers.txt holds at most two equivalent survivors, open.txt the survivors
   # still waiting for a test, each listed with its reason in the README
-  local waived=0 open=0 unlisted=0
+  local waived=0 open=0 unlisted=0 missing=0
   for id in $(cat "$out"/*.result 2>/dev/null | grep 'survived' | cut -d: -f1); do
     if grep -q "^$id	" "$root/dv/mutants/waivers.txt" 2>/dev/null; then
       waived=$((waived + 1))
@@ -180,9 +193,15 @@ run() {
       echo "$id: survivor not listed in waivers.txt or open.txt"
     fi
   done
+  # a row that left no result was not run, which fails like a time-out
+  for id in $(rows); do
+    [[ -f $out/$id.result ]] && continue
+    missing=$((missing + 1))
+    echo "$id: no result"
+  done
   # a time-out decides nothing, so it fails the run like a mutant that does not build
-  echo "mutants: $killed killed, $survived survived ($waived waived, $open open), $timedout timed out, $nobuild not built, $skipped not enabled"
-  ((unlisted == 0 && waived <= 2 && nobuild == 0 && timedout == 0))
+  echo "mutants: $killed killed, $survived survived ($waived waived, $open open), $timedout timed out, $nobuild not built, $missing not run, $skipped not enabled"
+  ((unlisted == 0 && waived <= 2 && nobuild == 0 && timedout == 0 && missing == 0))
 }
 
 case ${1:-} in
@@ -191,5 +210,8 @@ case ${1:-} in
     shift
     run "${1:-$root/build/mutants}" "${@:2}"
     ;;
-  *) echo "usage: $0 draw N UNIT... | run [DIR]" >&2; exit 2 ;;
+  rows) rows ;;
+  one) one "$2" "$3" ;;
+  summary) summary "$2" ;;
+  *) echo "usage: $0 draw N UNIT... | run [DIR [ID...]] | rows | one DIR ID | summary DIR" >&2; exit 2 ;;
 esac

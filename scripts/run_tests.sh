@@ -1,27 +1,55 @@
 #!/usr/bin/env bash
 # Builds every testbench once per file list and runs the test list.
-# Usage: scripts/run_tests.sh [build-dir]
+# Usage: [MUTANTS=dir] scripts/run_tests.sh [build-dir]
 set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
 out=${1:-$root/build/test}
-cores=$(nproc)
-# each build runs two compiler jobs, each test one
-jobs=${JOBS:-$(((cores + 1) / 2))}
-run_jobs=${RUN_JOBS:-$cores}
-mkdir -p "$out"
+mutants=${MUTANTS:-}
+jobs=${JOBS:-$(nproc)}
+mkdir -p "$out/cov" "$out/done"
 cd "$root"
 
-vflags=(--binary --timing --assert -Wno-fatal --x-initial unique -j 2)
-known="dv/tests/known_failures.txt"
+# Images carry line and branch coverage, so make coverage reads the runs of make test. The
+# top-level image keeps -Os, because its tests run about eight times slower at -O0. The unit
+# tests run for seconds, so their images are compiled at -O0, which builds faster.
+vflags=(--binary --timing --assert -Wno-fatal --x-initial unique -j 2 --coverage-line --coverage-user)
+known=dv/tests/known_failures.txt
+
+bench() {
+  case $1 in
+    unit_*) echo "tb_${1#unit_} dv/unit/${1#unit_}/tb.f" ;;
+    *) echo "tb_top dv/tb/tb.f" ;;
+  esac
+}
 
 build() {
-  local top=$1 list=$2 extra=$3 dir=$out/$4
-  rm -f "$dir/V$top"
-  if ! verilator "${vflags[@]}" -f "rtl/wb_${list}.f" -f "$extra" \
-      --top-module "$top" -Mdir "$dir" >"$dir.build.log" 2>&1; then
-    echo "BUILD FAILED $4 (see $dir.build.log)"
-    return 1
+  local image=$1 kind=${1%%.*} list=${1#*.} top tbf opt=-O0
+  read -r top tbf <<<"$(bench "$kind")"
+  [[ $kind == tb ]] && opt=-Os
+  rm -f "$out/$image/V$top"
+  if ! verilator "${vflags[@]}" -f "rtl/wb_${list}.f" -f "$tbf" --top-module "$top" \
+      -Mdir "$out/$image" -MAKEFLAGS "OPT_FAST=$opt OPT_GLOBAL=$opt" \
+      >"$out/$image.build.log" 2>&1; then
+    echo "BUILD FAILED $image (see $out/$image.build.log)"
   fi
+  touch "$out/done/$image"
+}
+
+# one run, its status in a file beside its log
+run_one() {
+  local kind=$1 list=$2 test=$3 seed=$4 log=$5 top status
+  read -r top _ <<<"$(bench "$kind")"
+  local bin=$out/$kind.$list/V$top
+  if [[ ! -x $bin ]]; then
+    echo "no image for $kind/$list/$test/$seed" >"$log"
+    status=1
+  else
+    timeout 600 "$bin" +TEST="$test" +verilator+rand+reset+2 +verilator+seed+"$seed" \
+      +verilator+coverage+file+"$out/cov/$(basename "$log" .log).dat" >"$log" 2>&1
+    status=$?
+    grep -qE '[0-9]+ passed, 0 failed' "$log" || status=1
+  fi
+  echo "$status" >"$log.status"
 }
 
 # RV64IM programs and their spike logs, which the rv_* tests read from build/rv
@@ -40,74 +68,68 @@ done
 for list in full one_thread; do
   runs+=("unit_iq_fp $list all 1")
 done
-if [[ -f dv/tb/tests.txt ]]; then
-  while read -r list test seed; do
-    [[ -z "${list:-}" || "$list" == \#* ]] && continue
-    runs+=("tb $list $test $seed")
-  done <dv/tb/tests.txt
-fi
+while read -r list test seed; do
+  [[ -z "${list:-}" || "$list" == \#* ]] && continue
+  runs+=("tb $list $test $seed")
+done <dv/tb/tests.txt
 
-# build each needed image once
-declare -A images
+# One queue for builds, runs and planted faults. The top-level builds and the planted faults
+# that build their own top-level image take longest, so they start first, and a run waits
+# only for its own image.
+declare -A seen
+queue=()
 for r in "${runs[@]}"; do
   read -r kind list _ _ <<<"$r"
-  images["$kind.$list"]=1
+  [[ -n ${seen[$kind.$list]:-} ]] && continue
+  seen[$kind.$list]=1
+  [[ $kind == tb ]] && queue=("build $kind.$list" "${queue[@]}") || queue+=("build $kind.$list")
 done
-# the top-level builds take longest, so they start first
-order=$(printf '%s\n' "${!images[@]}" | grep '^tb\.' | sort; printf '%s\n' "${!images[@]}" | grep -v '^tb\.' | sort)
-pids=()
-for image in $order; do
-  kind=${image%%.*}
-  list=${image#*.}
-  case $kind in
-    unit_rat) build tb_rat "$list" dv/unit/rat/tb.f "$image" & ;;
-    unit_freelist) build tb_freelist "$list" dv/unit/freelist/tb.f "$image" & ;;
-    unit_ras) build tb_ras "$list" dv/unit/ras/tb.f "$image" & ;;
-    unit_iq_mem) build tb_iq_mem "$list" dv/unit/iq_mem/tb.f "$image" & ;;
-    unit_iq_fp) build tb_iq_fp "$list" dv/unit/iq_fp/tb.f "$image" & ;;
-    unit_iq_int) build tb_iq_int "$list" dv/unit/iq_int/tb.f "$image" & ;;
-    tb) build tb_top "$list" dv/tb/tb.f "$image" & ;;
-  esac
-  pids+=($!)
-  while (($(jobs -rp | wc -l) >= jobs)); do wait -n; done
-done
-wait
-
-# one run, its status in a file beside its log
-run_one() {
-  local kind=$1 list=$2 test=$3 seed=$4 bin=$5 log=$6
-  local status
-  if [[ ! -x $bin ]]; then
-    echo "no image for $kind/$list/$test/$seed" >"$log"
-    status=1
-  else
-    timeout 600 "$bin" +TEST="$test" +verilator+rand+reset+2 \
-      +verilator+seed+"$seed" >"$log" 2>&1
-    status=$?
-    grep -qE '[0-9]+ passed, 0 failed' "$log" || status=1
-  fi
-  echo "$status" >"$log.status"
-}
+if [[ -n $mutants ]]; then
+  mkdir -p "$mutants"
+  rm -f "$mutants"/*.result
+  for id in $(scripts/mutants.sh rows); do queue+=("mutant $id"); done
+fi
+for i in "${!runs[@]}"; do queue+=("run $i"); done
+rm -f "$out"/done/* "$out"/cov/*.dat
 
 logs=()
-for r in "${runs[@]}"; do
-  read -r kind list test seed <<<"$r"
-  image="$kind.$list"
-  case $kind in
-    unit_rat) bin=$out/$image/Vtb_rat ;;
-    unit_freelist) bin=$out/$image/Vtb_freelist ;;
-    unit_ras) bin=$out/$image/Vtb_ras ;;
-    unit_iq_mem) bin=$out/$image/Vtb_iq_mem ;;
-    unit_iq_fp) bin=$out/$image/Vtb_iq_fp ;;
-    unit_iq_int) bin=$out/$image/Vtb_iq_int ;;
-    tb) bin=$out/$image/Vtb_top ;;
-  esac
+for i in "${!runs[@]}"; do
+  read -r kind list test seed <<<"${runs[$i]}"
   name="$kind/$list/$test/$seed"
-  log=$out/${name//\//_}.log
-  rm -f "$log.status"
-  logs+=("$log")
-  run_one "$kind" "$list" "$test" "$seed" "$bin" "$log" &
-  while (($(jobs -rp | wc -l) >= run_jobs)); do wait -n; done
+  logs+=("$out/${name//\//_}.log")
+  rm -f "${logs[$i]}.status"
+done
+
+timed() {
+  local label=$1 start=$SECONDS
+  shift
+  "$@"
+  printf '%s\t%s\n' "$((SECONDS - start))" "$label" >>"$out/times.txt"
+}
+
+: >"$out/times.txt"
+while ((${#queue[@]} > 0)); do
+  started=0
+  for q in "${!queue[@]}"; do
+    read -r what arg <<<"${queue[$q]}"
+    if [[ $what == run ]]; then
+      read -r kind list test seed <<<"${runs[$arg]}"
+      [[ -f $out/done/$kind.$list ]] || continue
+      timed "run $kind.$list $test $seed" run_one "$kind" "$list" "$test" "$seed" "${logs[$arg]}" &
+    elif [[ $what == build ]]; then
+      timed "build $arg" build "$arg" &
+    else
+      timed "mutant $arg" scripts/mutants.sh one "$mutants" "$arg" &
+    fi
+    unset "queue[$q]"
+    queue=("${queue[@]}")
+    started=1
+    break
+  done
+  running=$(jobs -rp | wc -l)
+  ((started == 0 && running == 0)) && break
+  ((started == 0 || running >= jobs)) && wait -n
+
 done
 wait
 
@@ -134,6 +156,18 @@ for i in "${!runs[@]}"; do
   fi
 done
 
+# job seconds by kind, for the CI time
+awk -F'\t' '{ split($2, word, " "); kind = word[1];
+  if (kind != "mutant") kind = kind (word[2] ~ /^tb\./ ? " top" : " unit");
+  total[kind] += $1; count[kind]++; if ($1 > most[kind]) { most[kind] = $1; name[kind] = $2 } }
+  END { for (k in total) printf "time %s: %d jobs, %d s, longest %s (%d s)\n", k, count[k], total[k], name[k], most[k] }' \
+  "$out/times.txt" | sort
+
 echo "known failures: $expected"
 echo "$passed passed, $failed failed"
-((failed == 0))
+status=0
+((failed == 0)) || status=1
+if [[ -n $mutants ]]; then
+  scripts/mutants.sh summary "$mutants" || status=1
+fi
+exit $status

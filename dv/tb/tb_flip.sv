@@ -120,6 +120,37 @@ module tb_flip
     end
   end
 
+  // parity of the first live head entry of every thread, all in one cycle
+  task automatic flip_rob_heads(int max_cycles, output int flipped);
+    flipped = 0;
+    for (int i = 0; i < max_cycles && flipped == 0; i++) begin
+      @(negedge i_clk);
+      if (heads_ready()) begin
+        for (int t = 0; t < NUM_THREADS; t++) begin
+          int l = first_head_lane(t);
+          flip_row(SITE_ROB_PAR, 0, int'(tb_top.u_dut.u_rob.o_head_row[t]) * RENAME_W + l, 0);
+          flipped++;
+        end
+      end
+    end
+  endtask
+
+  function automatic int first_head_lane(int t);
+    for (int l = 0; l < RETIRE_W; l++)
+      if (tb_top.u_dut.u_rob.o_head[t][l].valid) return l;
+    return -1;
+  endfunction
+
+  // a non-retryable head entry would turn the flip into a machine check
+  function automatic bit heads_ready();
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      int l = first_head_lane(t);
+      if (l < 0 || tb_top.u_dut.u_rob.o_head[t][l].nonretry || tb_top.u_dut.u_rob.o_head[t][l].par_err)
+        return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
   // a site row, then a domain, entry and bit of it, each uniformly
   task automatic flip_random(output int s, output int d, output int e, output int b);
     do s = $urandom_range(0, NUM_FLIP_SITES - 1); while (flip_site(s).entries == 0);

@@ -1803,6 +1803,7 @@ module tb_top;
       "err_fflags_group": test_err_fflags_group();
       "err_rand_mix": test_err_rand_mix();
       "flip_campaign": test_flip_campaign();
+      "flip_rob_heads": test_flip_rob_heads();
       "starve_idle": test_starve_idle();
       "br_steer": test_br_steer();
       "starve_hold": test_starve_hold();

@@ -780,6 +780,29 @@
     expect_synd(ES_COMMIT_MAP, 0, 1'b1);
   endtask
 
+  // a bad head entry in every thread in one cycle: each is reported, every thread is flushed and
+  // finishes
+  task automatic test_flip_rob_heads();
+    int flipped;
+    logic [31:0] synd;
+    logic err;
+    err_setup();
+    for (int t = 0; t < NUM_THREADS; t++) dense_program(t, 800);
+    reset_dut(8);
+    run(150);
+    u_flip.flip_rob_heads(200, flipped);
+    env.check(flipped == NUM_THREADS, $sformatf("%0d head entries flipped, expected %0d", flipped,
+                                                NUM_THREADS));
+    run_until_done(6000);
+    for (int t = 0; t < NUM_THREADS; t++) expect_done(t);
+    expect_synd(ES_ROB, 0, 1'b1);
+    u_apb.read(12'h040, synd, err);
+    env.check(synd[1] == (NUM_THREADS > 1), $sformatf("SYND overflow %0d with %0d bad entries",
+                                                      synd[1], NUM_THREADS));
+    expect_cnt(12'h050, "CNT_CE", NUM_THREADS);
+    expect_cnt(12'h05C, "CNT_MCHECK", 0);
+  endtask
+
   // a check-stopped thread gives back its in-flight registers
   task automatic test_err_ckstop_regs();
     wb_prog_gen gen;

@@ -1,0 +1,106 @@
+#!/usr/bin/env bash
+# Usage: scripts/coverage.sh [test-build-dir]
+set -u
+root=$(cd "$(dirname "$0")/.." && pwd)
+out=${1:-$root/build/test}
+cd "$root"
+
+shopt -s nullglob
+data=("$out"/cov/*.dat)
+if ((${#data[@]} == 0)); then
+  echo "coverage: no data in $out/cov, so the check cannot run (make test writes it)"
+  exit 1
+fi
+verilator_coverage --write "$out/coverage.dat" "${data[@]}" || exit 1
+verilator_coverage --annotate "$out/annotate" "$out/coverage.dat" >/dev/null || exit 1
+
+# A point is one line block or one branch arm of a source file. The instances and builds of
+# a module share its points, and a point is covered when any of them reached it.
+awk -v target=90 -v annotate="$out/annotate" '
+  FILENAME == ARGV[1] {
+    if (split($0, rule, "\t") < 3) next
+    rules++
+    rule_file[rules] = rule[1]
+    rule_text[rules] = rule[2]
+    next
+  }
+
+  /^C / {
+    count = $NF
+    text = $0
+    sub(/^C \047/, "", text)
+    sub(/\047 [0-9]+$/, "", text)
+    n = split(text, field, "\001")
+    delete value
+    for (i = 1; i <= n; i++) {
+      split(field[i], pair, "\002")
+      value[pair[1]] = pair[2]
+    }
+    file = value["f"]
+    if (file !~ /^rtl\//) next
+    key = file SUBSEP value["l"] SUBSEP value["n"] SUBSEP value["t"] SUBSEP value["o"]
+    if (!(key in point)) {
+      point[key] = 0
+      type[key] = value["t"]
+      unit[key] = file
+      line[key] = value["l"]
+    }
+    if (count > 0) point[key] = 1
+  }
+
+  # exclusions match a file and a fragment of the first source line of the point
+  function excluded(key,    r, source) {
+    for (r = 1; r <= rules; r++) {
+      if (unit[key] != rule_file[r]) continue
+      if (!(unit[key] in source_text)) load(unit[key])
+      source = source_text[unit[key], line[key]]
+      if (index(source, rule_text[r]) > 0) return 1
+    }
+    return 0
+  }
+
+  function load(file,    number, text) {
+    source_text[file] = 1
+    number = 0
+    while ((getline text < file) > 0) source_text[file, ++number] = text
+    close(file)
+  }
+
+  function pct(hit, all) { return all ? 100 * hit / all : 100 }
+
+  END {
+    for (key in point) {
+      if (excluded(key)) { skipped[type[key]]++; continue }
+      name = unit[key]
+      files[name] = 1
+      total[name, type[key]]++
+      hit[name, type[key]] += point[key]
+    }
+    printf "%-30s %16s %16s\n", "module", "lines", "branches"
+    n = asorted(files)
+    for (i = 1; i <= n; i++) {
+      name = order[i]
+      printf "%-30s %6.1f%% %4d/%-4d %6.1f%% %4d/%-4d\n", name,
+        pct(hit[name, "line"], total[name, "line"]), hit[name, "line"], total[name, "line"],
+        pct(hit[name, "branch"], total[name, "branch"]), hit[name, "branch"], total[name, "branch"]
+      lines += total[name, "line"]; lines_hit += hit[name, "line"]
+      branches += total[name, "branch"]; branches_hit += hit[name, "branch"]
+    }
+    printf "%-30s %6.1f%% %4d/%-4d %6.1f%% %4d/%-4d\n", "total", pct(lines_hit, lines), lines_hit,
+      lines, pct(branches_hit, branches), branches_hit, branches
+    printf "excluded: %d line and %d branch points\n", skipped["line"], skipped["branch"]
+    printf "MEASURE coverage: lines %.1f%%, branches %.1f%%, target %d%%\n", pct(lines_hit, lines),
+      pct(branches_hit, branches), target
+    if (pct(lines_hit, lines) < target || pct(branches_hit, branches) < target)
+      printf "coverage below the %d%% target, uncovered points in %s\n", target, annotate
+  }
+
+  function asorted(set,    count, name, i, j, swap) {
+    count = 0
+    for (name in set) order[++count] = name
+    for (i = 1; i <= count; i++)
+      for (j = i + 1; j <= count; j++)
+        if (order[j] < order[i]) { swap = order[i]; order[i] = order[j]; order[j] = swap }
+    return count
+  }
+' dv/tests/coverage_exclusions.txt "$out/coverage.dat"
