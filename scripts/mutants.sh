@@ -8,6 +8,7 @@
 #   rows, one DIR ID, summary DIR  the same run split up, for a shared job queue
 set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
+source "$root/scripts/verilator_env.sh"
 table=$root/dv/mutants/table.tsv
 enabled=$root/dv/mutants/enabled.txt
 
@@ -119,15 +120,9 @@ one() {
     echo "$id: does not build" >"$out/$id.result"
     return
   fi
-  # The smoke test and the unit tests are short, so their C++ is compiled at -O0, which
-  # builds in less than half the time of -Os but runs about eight times slower. The other
-  # top-level tests run over a minute at -Os and keep it.
-  local opt=-Os
-  [[ $tname == smoke || $tkind == unit_* ]] && opt=-O0
-  if ! (cd "$copy" && verilator --binary --timing --assert -Wno-fatal \
-      --x-initial unique -j 2 -f "rtl/wb_$tlist.f" -f "$tbf" \
-      --top-module "$top" -Mdir obj -MAKEFLAGS "OPT_FAST=$opt OPT_GLOBAL=$opt" \
-      >build.log 2>&1); then
+  # built like the test image, so the compiler cache supplies every object but the mutated ones
+  if ! (cd "$copy" && verilate "$tkind" -f "rtl/wb_$tlist.f" -f "$tbf" --top-module "$top" \
+      -Mdir obj >build.log 2>&1); then
     echo "$id: does not build" >"$out/$id.result"
     return
   fi
@@ -144,11 +139,11 @@ one() {
   rm -rf "$copy"
 }
 
-# enabled rows, those with a top-level test first because they build the largest image
+# enabled rows and the image each one modifies, top-level rows first because they build longest
 rows() {
   awk -F'\t' 'NR == FNR { on[$1] = 1; next }
-    $1 ~ /^m/ && on[$2] { print ($7 ~ /^tb / ? 0 : 1), $1 }' "$enabled" "$table" |
-    sort -s -k1,1n | cut -d' ' -f2
+    $1 ~ /^m/ && on[$2] { split($7, test, " "); print ($7 ~ /^tb / ? 0 : 1), $1, test[1] "." test[2] }' \
+    "$enabled" "$table" | sort -s -k1,1n | cut -d' ' -f2-
 }
 
 run() {
@@ -158,7 +153,7 @@ run() {
   # a run of listed rows keeps the other rows' results, so the summary covers the table
   if (($# == 0)); then
     rm -f "$out"/*.result
-    set -- $(rows)
+    set -- $(rows | cut -d' ' -f1)
   else
     for id in "$@"; do rm -f "$out/$id.result"; done
   fi
@@ -194,7 +189,7 @@ summary() {
     fi
   done
   # a row that left no result was not run, which fails like a time-out
-  for id in $(rows); do
+  for id in $(rows | cut -d' ' -f1); do
     [[ -f $out/$id.result ]] && continue
     missing=$((missing + 1))
     echo "$id: no result"

@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # Builds every testbench once per file list and runs the test list.
-# Usage: [MUTANTS=dir] scripts/run_tests.sh [build-dir]
+# Usage: [MUTANTS=dir] [ONLY=regex] scripts/run_tests.sh [build-dir]
 set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
 out=${1:-$root/build/test}
@@ -12,7 +12,7 @@ cd "$root"
 # Images carry line and branch coverage, so make coverage reads the runs of make test. The
 # top-level image keeps -Os, because its tests run about eight times slower at -O0. The unit
 # tests run for seconds, so their images are compiled at -O0, which builds faster.
-vflags=(--binary --timing --assert -Wno-fatal --x-initial unique -j 2 --coverage-line --coverage-user)
+source scripts/verilator_env.sh
 known=dv/tests/known_failures.txt
 
 bench() {
@@ -23,12 +23,10 @@ bench() {
 }
 
 build() {
-  local image=$1 kind=${1%%.*} list=${1#*.} top tbf opt=-O0
+  local image=$1 kind=${1%%.*} list=${1#*.} top tbf
   read -r top tbf <<<"$(bench "$kind")"
-  [[ $kind == tb ]] && opt=-Os
   rm -f "$out/$image/V$top"
-  if ! verilator "${vflags[@]}" -f "rtl/wb_${list}.f" -f "$tbf" --top-module "$top" \
-      -Mdir "$out/$image" -MAKEFLAGS "OPT_FAST=$opt OPT_GLOBAL=$opt" \
+  if ! verilate "$kind" -f "rtl/wb_${list}.f" -f "$tbf" --top-module "$top" -Mdir "$out/$image" \
       >"$out/$image.build.log" 2>&1; then
     echo "BUILD FAILED $image (see $out/$image.build.log)"
   fi
@@ -72,6 +70,10 @@ while read -r list test seed; do
   [[ -z "${list:-}" || "$list" == \#* ]] && continue
   runs+=("tb $list $test $seed")
 done <dv/tb/tests.txt
+if [[ -n ${ONLY:-} ]]; then
+  for i in "${!runs[@]}"; do [[ ${runs[$i]} =~ $ONLY ]] || unset "runs[$i]"; done
+  runs=("${runs[@]}")
+fi
 
 # One queue for builds, runs and planted faults. The top-level builds and the planted faults
 # that build their own top-level image take longest, so they start first, and a run waits
@@ -87,7 +89,9 @@ done
 if [[ -n $mutants ]]; then
   mkdir -p "$mutants"
   rm -f "$mutants"/*.result
-  for id in $(scripts/mutants.sh rows); do queue+=("mutant $id"); done
+  while read -r id image; do
+    [[ -n ${seen[$image]:-} ]] && queue+=("mutant $id $image")
+  done < <(scripts/mutants.sh rows)
 fi
 for i in "${!runs[@]}"; do queue+=("run $i"); done
 rm -f "$out"/done/* "$out"/cov/*.dat
@@ -111,7 +115,9 @@ timed() {
 while ((${#queue[@]} > 0)); do
   started=0
   for q in "${!queue[@]}"; do
-    read -r what arg <<<"${queue[$q]}"
+    read -r what arg image <<<"${queue[$q]}"
+    # a planted fault waits for the unmodified image, whose objects the compiler cache holds
+    [[ $what == mutant && ! -f $out/done/$image ]] && continue
     if [[ $what == run ]]; then
       read -r kind list test seed <<<"${runs[$arg]}"
       [[ -f $out/done/$kind.$list ]] || continue

@@ -1,0 +1,17 @@
+# Every generated file is compiled on its own through ccache, so an image that differs from
+# one already built in a single module recompiles only that module's files. The precompiled
+# header is left out because its binary differs between build folders and defeats the cache.
+export CCACHE_DIR=${CCACHE_DIR:-$root/build/ccache}
+export CCACHE_BASEDIR=$root
+export CCACHE_NOHASHDIR=1
+export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
+
+verilate() {
+  local opt=-O0 cache=
+  [[ $1 == tb ]] && opt=-Os
+  command -v ccache >/dev/null && cache=ccache
+  shift
+  verilator --binary --timing --assert -Wno-fatal --x-initial unique -j 2 \
+    --coverage-line --coverage-user --output-groups 0 \
+    -MAKEFLAGS "OPT_FAST=$opt OPT_GLOBAL=$opt OBJCACHE=$cache VK_PCH_I_FAST= VK_PCH_I_SLOW=" "$@"
+}
