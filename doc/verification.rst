@@ -510,8 +510,8 @@ builds (``tb_iq_fp``).
 Cover points
 ------------
 
-Each of these must be reached by the tests. Coverage collection is not
-part of ``make test``, so each is checked by the directed test named beside
+Each of these must be reached by the tests. The testbench has no cover
+statements yet, so each point is checked by the directed test named beside
 it. A test listed in ``dv/tests/known_failures.txt`` does not reach its
 point.
 
@@ -552,6 +552,28 @@ point.
      - ``mem_ordv``
    * - Retired, unreleased store dropped by a rollback
      - ``mem_store_rollback``
+
+Code coverage
+-------------
+
+Every image of ``make test`` is built with Verilator line and branch
+coverage, and every run writes its own data file. ``make coverage`` merges
+them with ``verilator_coverage`` and prints the figures of each RTL module
+and of the whole RTL. A point is one line block or one branch arm of a
+source file. The instances and builds of a module share its points, and a
+point counts as covered when any of them reached it. The target is 90% of
+lines and 90% of branches. A figure below the target is printed and listed
+in the README, and the check fails only when it cannot run, for example
+without data from ``make test``. The annotated sources are written to
+``build/test/annotate``.
+
+Verilator counts procedural blocks and branches only, so continuous
+assignments (``assign``) are outside both figures. The runs of
+``dv/tests/known_failures.txt`` are counted as far as they ran.
+
+Exclusions are listed in ``dv/tests/coverage_exclusions.txt``, one a line,
+as the file, a fragment of the source line of the excluded point and the
+reason, separated by tabs.
 
 Errors, rollback and bit flips
 ------------------------------
@@ -624,7 +646,16 @@ decide the outcome.
 The test prints the counts per array and ``MEASURE T4 <percent> of <N>``
 and fails below 99%. ``+FLIPS=<n>`` sets the number of flips (20 by
 default). The testbench's cycle watchdog limits one run to about 250
-segments, so 2,000 flips take several seeds.
+segments, so 2,000 flips take several seeds. ``make t4`` runs seeds 1 to
+10 of 200 flips each and prints the total.
+
+A random flip seldom meets the head of a thread. ``flip_rob_heads``
+therefore inverts the parity bit of the first live head entry of every
+thread in one cycle, picking a cycle in which no head entry is
+non-retryable. Only one entry error can be reported in a cycle, so the
+second must be reported in a later cycle. The test expects both threads to
+be flushed and to finish, ``CNT_CE`` to count one report per thread, and
+``SYND`` to hold the thread 0 entry with its overflow bit set.
 
 .. list-table:: Flip sites
    :header-rows: 1
@@ -750,6 +781,10 @@ covers it. The memory and FP scheduler payloads have no site.
    * - ``flip_campaign``
      - full
      - T4 campaign of 20 flips.
+   * - ``flip_rob_heads``
+     - full
+     - A parity error in the head entry of both threads in one cycle: two
+       reports in successive cycles, both threads flushed and finished.
 
 Protocol models
 ---------------
@@ -770,7 +805,10 @@ Planted faults
 logic.
 ``make mutants`` applies each to a copy of the repository and runs that
 test. A mutant is caught only when its test fails. A build error or a
-time-out fails the run. ``dv/mutants/enabled.txt`` lists the units whose
+time-out fails the run. A mutant is built with the flags of the test image
+it modifies, so ``make test-mutants``, which runs the tests and the planted
+faults from one job queue, starts each mutant after that image and takes
+every unchanged object from the compiler cache. ``dv/mutants/enabled.txt`` lists the units whose
 rows run, ``open.txt`` the survivors without a catching test, and
 ``waivers.txt`` the two waived survivors with their reasons. The procedure is
 described in ``dv/mutants/README.rst``.
@@ -781,5 +819,5 @@ Not verified
 The runs listed in ``dv/tests/known_failures.txt`` are known to fail, and
 what they check is not verified. Most of them are memory tests, error tests
 and RV64IM programs, each listed with its first error. No test rolls back through a retired MMIO load or holds a
-released store across a sequence-number wrap. Coverage collection, formal
-proofs and the gate-level check of the synthesized netlist are not done.
+released store across a sequence-number wrap. Formal proofs and the
+gate-level check of the synthesized netlist are not done.

@@ -71,9 +71,10 @@ reduced build's tests need. The shadow queue stays 48 entries.
 
 ## Use
 
-The test command is `make lint; make -j 5 elab; make mutants; make test`.
-`.ci/run` installs its packages, runs all four and fails if any of them
-failed.
+The test command is `make -j 5 lint; make -j 5 elab; make test-mutants;
+make coverage`. `.ci/run` installs its packages, runs lint and elaboration
+beside the job queue of `make test-mutants`, then `make coverage`, prints
+the time of each and fails if any of them failed.
 
 | Target | What it does |
 | --- | --- |
@@ -81,14 +82,17 @@ failed.
 | `make elab` | Yosys reads every build and fails on a latch, a loop, an undriven or a multiply driven net |
 | `make test` | unit testbenches of `wb_rat`, `wb_freelist`, `wb_ras`, `wb_iq_int`, `wb_iq_mem` and `wb_iq_fp`, the RV64IM programs of `dv/tests/cases` with their Spike logs (`scripts/rv_progs.sh`), and the top-level tests of `dv/tb/tests.txt`; the runs of `dv/tests/known_failures.txt` may fail |
 | `make mutants` | planted faults of the units whose tests pass, from `dv/mutants/table.tsv` |
+| `make test-mutants` | `make test` and `make mutants` from one job queue, each planted fault after the test image it modifies |
+| `make coverage` | line and branch coverage of the RTL per module and in total, merged from the runs of `make test`, with the exclusions of `dv/tests/coverage_exclusions.txt` |
 | `make t4` | the bit-flip campaign on the full build, 200 flips per seed (outside CI) |
 | `make model` | rumur models of the retire, hardening and rollback protocol (outside CI) |
 | `make synth` | Yosys synthesis of the full and reduced builds on ASAP7 and OpenSTA at the slow corner (outside CI) |
 | `make pnr` | the OpenROAD flow on the reduced build, which stops after synthesis while the build is over 40,000 cells (outside CI) |
 
-Verilator 5.052, slang, Yosys with `read_slang` and rumur are needed. The
-RV64IM tests also need `gcc-riscv64-unknown-elf`, `device-tree-compiler`,
-Python 3.9 to 3.12 and Spike, which `.ci/run` installs.
+Verilator 5.052, slang, Yosys with `read_slang` and rumur are needed, and
+ccache is used when present. The RV64IM tests also need
+`gcc-riscv64-unknown-elf`, `device-tree-compiler`, Python 3.9 to 3.12 and
+Spike, which `.ci/run` installs.
 
 The retire trace of the RV64IM programs is checked against Spike with
 `--log-commits`, as the requirements ask. No Debian package of Spike is
