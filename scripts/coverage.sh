@@ -17,11 +17,25 @@ verilator_coverage --annotate "$out/annotate" "$out/coverage.dat" >/dev/null || 
 # A point is one line block or one branch arm of a source file. The instances and builds of
 # a module share its points, and a point is covered when any of them reached it.
 awk -v target=90 -v annotate="$out/annotate" '
+  # an exclusion covers the lines from the first one holding its start text to the next one
+  # holding its end text
   FILENAME == ARGV[1] {
-    if (split($0, rule, "\t") < 3) next
+    if (split($0, rule, "\t") < 4) next
     rules++
     rule_file[rules] = rule[1]
-    rule_text[rules] = rule[2]
+    rule_first[rules] = 0
+    rule_last[rules] = -1
+    number = 0
+    while ((getline text < rule[1]) > 0) {
+      number++
+      if (!rule_first[rules] && index(text, rule[2])) rule_first[rules] = number
+      if (rule_first[rules] && rule_last[rules] < 0 && index(text, rule[3])) rule_last[rules] = number
+    }
+    close(rule[1])
+    if (!rule_first[rules] || rule_last[rules] < 0) {
+      printf "coverage: exclusion %s \"%s\" matches no lines\n", rule[1], rule[2]
+      broken = 1
+    }
     next
   }
 
@@ -48,22 +62,11 @@ awk -v target=90 -v annotate="$out/annotate" '
     if (count > 0) point[key] = 1
   }
 
-  # exclusions match a file and a fragment of the first source line of the point
-  function excluded(key,    r, source) {
-    for (r = 1; r <= rules; r++) {
-      if (unit[key] != rule_file[r]) continue
-      if (!(unit[key] in source_text)) load(unit[key])
-      source = source_text[unit[key], line[key]]
-      if (index(source, rule_text[r]) > 0) return 1
-    }
+  function excluded(key,    r) {
+    for (r = 1; r <= rules; r++)
+      if (unit[key] == rule_file[r] && line[key] >= rule_first[r] && line[key] <= rule_last[r])
+        return 1
     return 0
-  }
-
-  function load(file,    number, text) {
-    source_text[file] = 1
-    number = 0
-    while ((getline text < file) > 0) source_text[file, ++number] = text
-    close(file)
   }
 
   function pct(hit, all) { return all ? 100 * hit / all : 100 }
@@ -93,6 +96,7 @@ awk -v target=90 -v annotate="$out/annotate" '
       pct(branches_hit, branches), target
     if (pct(lines_hit, lines) < target || pct(branches_hit, branches) < target)
       printf "coverage below the %d%% target, uncovered points in %s\n", target, annotate
+    exit broken
   }
 
   function asorted(set,    count, name, i, j, swap) {

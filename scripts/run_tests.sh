@@ -1,5 +1,4 @@
 #!/usr/bin/env bash
-# Builds every testbench once per file list and runs the test list.
 # Usage: [MUTANTS=dir] [ONLY=regex] scripts/run_tests.sh [build-dir]
 set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
@@ -9,9 +8,6 @@ jobs=${JOBS:-$(nproc)}
 mkdir -p "$out/cov" "$out/done"
 cd "$root"
 
-# Images carry line and branch coverage, so make coverage reads the runs of make test. The
-# top-level image keeps -Os, because its tests run about eight times slower at -O0. The unit
-# tests run for seconds, so their images are compiled at -O0, which builds faster.
 source scripts/verilator_env.sh
 known=dv/tests/known_failures.txt
 

@@ -6,6 +6,9 @@ export CCACHE_BASEDIR=$root
 export CCACHE_NOHASHDIR=1
 export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
 
+# Images carry line and branch coverage, so make coverage reads the runs of make test. The
+# top-level image keeps -Os, because its tests run about eight times slower at -O0. The unit
+# tests run for seconds, so their images are compiled at -O0, which builds faster.
 verilate() {
   local opt=-O0 cache=
   [[ $1 == tb ]] && opt=-Os
