@@ -106,15 +106,11 @@ one() {
   OLD="$old" NEW="$new" perl -pi -e '$_ = "$ENV{NEW}\n" if $_ eq "$ENV{OLD}\n"' "$copy/$file"
   local tkind tlist tname tseed top tbf
   read -r tkind tlist tname tseed <<<"$test"
-  case $tkind in
-    unit_rat) top=tb_rat tbf=dv/unit/rat/tb.f ;;
-    unit_freelist) top=tb_freelist tbf=dv/unit/freelist/tb.f ;;
-    unit_ras) top=tb_ras tbf=dv/unit/ras/tb.f ;;
-    unit_iq_int) top=tb_iq_int tbf=dv/unit/iq_int/tb.f ;;
-    unit_iq_mem) top=tb_iq_mem tbf=dv/unit/iq_mem/tb.f ;;
-    unit_iq_fp) top=tb_iq_fp tbf=dv/unit/iq_fp/tb.f ;;
-    *) top=tb_top tbf=dv/tb/tb.f ;;
-  esac
+  if [[ $tkind == unit_* ]]; then
+    top=tb_${tkind#unit_} tbf=dv/unit/${tkind#unit_}/tb.f
+  else
+    top=tb_top tbf=dv/tb/tb.f
+  fi
   # a mutant must elaborate in the project's own flow before it is run
   if ! (cd "$copy" && slang -q -f "rtl/wb_$tlist.f" --top wb_top >build.log 2>&1); then
     echo "$id: does not build" >"$out/$id.result"

@@ -76,12 +76,14 @@ fi
 # only for its own image.
 declare -A seen
 queue=()
+units=()
 for r in "${runs[@]}"; do
   read -r kind list _ _ <<<"$r"
   [[ -n ${seen[$kind.$list]:-} ]] && continue
   seen[$kind.$list]=1
-  [[ $kind == tb ]] && queue=("build $kind.$list" "${queue[@]}") || queue+=("build $kind.$list")
+  [[ $kind == tb ]] && queue+=("build $kind.$list") || units+=("build $kind.$list")
 done
+queue+=("${units[@]}")
 if [[ -n $mutants ]]; then
   mkdir -p "$mutants"
   rm -f "$mutants"/*.result

@@ -1,6 +1,8 @@
 # Every generated file is compiled on its own through ccache, so an image that differs from
 # one already built in a single module recompiles only that module's files. The precompiled
 # header is left out because its binary differs between build folders and defeats the cache.
+# Without it the prototype of the DPI import of exit() must follow <cstdlib>, which is
+# therefore included first in every file.
 export CCACHE_DIR=${CCACHE_DIR:-$root/build/ccache}
 export CCACHE_BASEDIR=$root
 export CCACHE_NOHASHDIR=1
@@ -15,6 +17,6 @@ verilate() {
   command -v ccache >/dev/null && cache=ccache
   shift
   verilator --binary --timing --assert -Wno-fatal --x-initial unique -j 2 \
-    --coverage-line --coverage-user --output-groups 0 \
+    --coverage-line --coverage-user --output-groups 0 -CFLAGS "-include cstdlib" \
     -MAKEFLAGS "OPT_FAST=$opt OPT_GLOBAL=$opt OBJCACHE=$cache VK_PCH_I_FAST= VK_PCH_I_SLOW=" "$@"
 }
