@@ -5,8 +5,10 @@
 #                   CONTROL=<n> of them control rows (half by default)
 #   run [DIR [ID...]]  apply each row of an enabled unit (or only the listed
 #                   rows) to a copy and run its test
+#   rows, one DIR ID, summary DIR  the same run split up, for a shared job queue
 set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
+source "$root/scripts/verilator_env.sh"
 table=$root/dv/mutants/table.tsv
 enabled=$root/dv/mutants/enabled.txt
 
@@ -91,7 +93,8 @@ draw() {
 }
 
 one() {
-  local out=$1 id=$2 unit=$3 file=$4 old=$5 new=$6 test=$7
+  local out=$1 id=$2 unit kind file old new test
+  IFS=$'\t' read -r _ unit kind file old new test < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
   local copy=$out/$id
   rm -rf "$copy"
   mkdir -p "$copy"
@@ -103,23 +106,19 @@ one() {
   OLD="$old" NEW="$new" perl -pi -e '$_ = "$ENV{NEW}\n" if $_ eq "$ENV{OLD}\n"' "$copy/$file"
   local tkind tlist tname tseed top tbf
   read -r tkind tlist tname tseed <<<"$test"
-  case $tkind in
-    unit_rat) top=tb_rat tbf=dv/unit/rat/tb.f ;;
-    unit_freelist) top=tb_freelist tbf=dv/unit/freelist/tb.f ;;
-    unit_ras) top=tb_ras tbf=dv/unit/ras/tb.f ;;
-    unit_iq_int) top=tb_iq_int tbf=dv/unit/iq_int/tb.f ;;
-    unit_iq_mem) top=tb_iq_mem tbf=dv/unit/iq_mem/tb.f ;;
-    unit_iq_fp) top=tb_iq_fp tbf=dv/unit/iq_fp/tb.f ;;
-    *) top=tb_top tbf=dv/tb/tb.f ;;
-  esac
+  if [[ $tkind == unit_* ]]; then
+    top=tb_${tkind#unit_} tbf=dv/unit/${tkind#unit_}/tb.f
+  else
+    top=tb_top tbf=dv/tb/tb.f
+  fi
   # a mutant must elaborate in the project's own flow before it is run
   if ! (cd "$copy" && slang -q -f "rtl/wb_$tlist.f" --top wb_top >build.log 2>&1); then
     echo "$id: does not build" >"$out/$id.result"
     return
   fi
-  if ! (cd "$copy" && verilator --binary --timing --assert -Wno-fatal \
-      --x-initial unique -j 2 -f "rtl/wb_$tlist.f" -f "$tbf" \
-      --top-module "$top" -Mdir obj >build.log 2>&1); then
+  # built like the test image, so the compiler cache supplies every object but the mutated ones
+  if ! (cd "$copy" && verilate "$tkind" -f "rtl/wb_$tlist.f" -f "$tbf" --top-module "$top" \
+      -Mdir obj >build.log 2>&1); then
     echo "$id: does not build" >"$out/$id.result"
     return
   fi
@@ -136,31 +135,36 @@ one() {
   rm -rf "$copy"
 }
 
+# enabled rows and the image each one modifies, top-level rows first because they build longest
+rows() {
+  awk -F'\t' 'NR == FNR { on[$1] = 1; next }
+    $1 ~ /^m/ && on[$2] { split($7, test, " "); print ($7 ~ /^tb / ? 0 : 1), $1, test[1] "." test[2] }' \
+    "$enabled" "$table" | sort -s -k1,1n | cut -d' ' -f2-
+}
+
 run() {
   local out=$1
   shift
-  local only=" $* "
   mkdir -p "$out"
   # a run of listed rows keeps the other rows' results, so the summary covers the table
-  if [[ $only == "  " ]]; then
+  if (($# == 0)); then
     rm -f "$out"/*.result
+    set -- $(rows | cut -d' ' -f1)
   else
     for id in "$@"; do rm -f "$out/$id.result"; done
   fi
-  local skipped=0
-  while IFS=$'\t' read -r id unit kind file old new test; do
-    [[ $id == m* ]] || continue
-    if [[ $only != "  " && $only != *" $id "* ]]; then
-      continue
-    fi
-    if ! grep -qx "$unit" "$enabled"; then
-      skipped=$((skipped + 1))
-      continue
-    fi
-    one "$out" "$id" "$unit" "$file" "$old" "$new" "$test" &
+  for id in "$@"; do
+    one "$out" "$id" &
     while (($(jobs -rp | wc -l) >= ${JOBS:-$((($(nproc) + 1) / 2))})); do wait -n; done
-  done <"$table"
+  done
   wait
+  summary "$out"
+}
+
+summary() {
+  local out=$1
+  local skipped
+  skipped=$(awk -F'\t' 'NR == FNR { on[$1] = 1; next } $1 ~ /^m/ && !on[$2]' "$enabled" "$table" | wc -l)
   cat "$out"/*.result 2>/dev/null
   local killed survived timedout nobuild
   killed=$(cat "$out"/*.result 2>/dev/null | grep -c 'killed by')
@@ -169,7 +173,7 @@ run() {
   nobuild=$(cat "$out"/*.result 2>/dev/null | grep -c 'does not build\|line gone')
   # waivers.txt holds at most two equivalent survivors, open.txt the survivors
   # still waiting for a test, each listed with its reason in the README
-  local waived=0 open=0 unlisted=0
+  local waived=0 open=0 unlisted=0 missing=0
   for id in $(cat "$out"/*.result 2>/dev/null | grep 'survived' | cut -d: -f1); do
     if grep -q "^$id	" "$root/dv/mutants/waivers.txt" 2>/dev/null; then
       waived=$((waived + 1))
@@ -180,9 +184,15 @@ run() {
       echo "$id: survivor not listed in waivers.txt or open.txt"
     fi
   done
+  # a row that left no result was not run, which fails like a time-out
+  for id in $(rows | cut -d' ' -f1); do
+    [[ -f $out/$id.result ]] && continue
+    missing=$((missing + 1))
+    echo "$id: no result"
+  done
   # a time-out decides nothing, so it fails the run like a mutant that does not build
-  echo "mutants: $killed killed, $survived survived ($waived waived, $open open), $timedout timed out, $nobuild not built, $skipped not enabled"
-  ((unlisted == 0 && waived <= 2 && nobuild == 0 && timedout == 0))
+  echo "mutants: $killed killed, $survived survived ($waived waived, $open open), $timedout timed out, $nobuild not built, $missing not run, $skipped not enabled"
+  ((unlisted == 0 && waived <= 2 && nobuild == 0 && timedout == 0 && missing == 0))
 }
 
 case ${1:-} in
@@ -191,5 +201,8 @@ case ${1:-} in
     shift
     run "${1:-$root/build/mutants}" "${@:2}"
     ;;
-  *) echo "usage: $0 draw N UNIT... | run [DIR]" >&2; exit 2 ;;
+  rows) rows ;;
+  one) one "$2" "$3" ;;
+  summary) summary "$2" ;;
+  *) echo "usage: $0 draw N UNIT... | run [DIR [ID...]] | rows | one DIR ID | summary DIR" >&2; exit 2 ;;
 esac
