@@ -477,7 +477,9 @@ Unit testbenches
        the queue (``poison_stages``), backoff after two cancels
        (``backoff``), the replay rate switching speculation off and on
        (``rate_backoff``), the MMIO at-head rule (``mmio``), bank-conflict
-       self-replay (``bank``), a payload bit flip (``parity``), a kill in
+       self-replay (``bank``), a payload bit flip on MEM0 (``parity``)
+       and on MEM1 beside an older load on MEM0 (``parity_port1``), both
+       checking the port and entry of the report, a kill in
        D2, select, payload, issue and while a report is awaited
        (``kill_stages``). Random traffic on two seeds with kills, misses,
        bank conflicts, MMIO loads, fences and stores, drained to an empty

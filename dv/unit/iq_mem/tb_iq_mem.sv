@@ -960,8 +960,9 @@ module tb_iq_mem;
     if (err_reports != 1) begin
       fail($sformatf("%0d parity reports, expected 1", err_reports));
     end else if ((last_err.src != ES_IQ_PAYLOAD) || last_err.tid_known
-                 || (last_err.index[7:6] != 2'(Q_MEM)) || (int'(last_err.index[4:0]) != entry)) begin
-      fail($sformatf("parity report %p does not name entry %0d", last_err, entry));
+                 || (last_err.index[7:6] != 2'(Q_MEM)) || last_err.index[5]
+                 || (int'(last_err.index[4:0]) != entry)) begin
+      fail($sformatf("parity report %p does not name port 0 entry %0d", last_err, entry));
     end
     if (thread_cnt[0] != '0) begin
       fail("the bad entry was kept");
@@ -969,6 +970,45 @@ module tb_iq_mem;
     retire_uop(load);
     drain("parity", 50);
     end_test("parity");
+  endtask
+
+  // two loads ready together go to MEM0 and MEM1, so the younger one's bad word names port 1
+  task automatic test_parity_port1();
+    int older;
+    int younger;
+    int entry;
+    ptag_t addr;
+    start_test();
+    addr = ext_tag(cycle + 6);
+    older = add_load(0, 0, addr);
+    younger = add_load(1, 0, addr);
+    step();
+    entry = -1;
+    for (int e = 0; e < IQ_MEM_DEPTH; e++) begin
+      if (dut.valid_r[e] && (dut.entry_r[e].body.seq == uops[younger].seq)) begin
+        entry = e;
+      end
+    end
+    flip_entry = entry;
+    flip_req = 1'b1;
+    step();
+    repeat (19) step();
+    if (uops[younger].issues != 0) begin
+      fail("a load with a flipped payload issued");
+    end
+    if (uops[older].issues != 1) begin
+      fail($sformatf("the older load issued %0d times, expected 1", uops[older].issues));
+    end
+    if (err_reports != 1) begin
+      fail($sformatf("%0d parity reports, expected 1", err_reports));
+    end else if ((last_err.src != ES_IQ_PAYLOAD) || last_err.tid_known
+                 || (last_err.index[7:6] != 2'(Q_MEM)) || !last_err.index[5]
+                 || (int'(last_err.index[4:0]) != entry)) begin
+      fail($sformatf("parity report %p does not name port 1 entry %0d", last_err, entry));
+    end
+    retire_uop(younger);
+    drain("parity_port1", 50);
+    end_test("parity_port1");
   endtask
 
   // a kill k cycles after a group is written, so it meets each stage
@@ -1070,6 +1110,8 @@ module tb_iq_mem;
     test_mmio();
     test_bank();
     test_parity();
+    do_reset();
+    test_parity_port1();
     do_reset();
     test_kill_stages();
     do_reset();
