@@ -459,6 +459,9 @@
     end
     env.mem.miss_pct = 10;
     env.rollback_ok = 1'b1;
+    // the forced untagged errors are deposited by the test itself, so the error
+    // monitors must expect rollback kills and held hardening points
+    err_setup();
     mem_plusargs();
     reset_dut(8);
     rollbacks = 0;
