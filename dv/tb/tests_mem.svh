@@ -403,10 +403,11 @@
     int slot;
     gen = new(env.prog[0]);
     gen.mem_setup();
-    gen.li(25, 1);
     top = gen.here();
     for (int i = 0; i < 100; i++) begin
       slot = 8 * $urandom_range(0, 15);
+      // the random micro-ops below may overwrite x25, so the factor is set in every pass
+      gen.li(25, 1);
       gen.li(20, 512 + slot);
       gen.mul(24, 20, 25);
       gen.mul(24, 24, 25);
