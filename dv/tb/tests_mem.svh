@@ -1,5 +1,61 @@
   // memory tests, included in tb_top
 
+  // +mem_trace=<thread> prints every port event of that thread between
+  // +trace_from=<cycle> and +trace_to=<cycle>
+  int mem_trace_tid = -1;
+  longint mem_trace_from = 0;
+  longint mem_trace_to = 64'h7fff_ffff;
+
+  initial begin
+    int value;
+    if ($value$plusargs("mem_trace=%d", value)) mem_trace_tid = value;
+    if ($value$plusargs("trace_from=%d", value)) mem_trace_from = value;
+    if ($value$plusargs("trace_to=%d", value)) mem_trace_to = value;
+  end
+
+  always @(posedge i_clk) begin
+    if (i_rst_n && mem_trace_tid >= 0 && env.cycle >= mem_trace_from && env.cycle <= mem_trace_to) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (o_iss_valid[p] && int'(o_iss_pkt[p].tid) == mem_trace_tid)
+          env.note($sformatf("trace issue port %0d seq %0d rob %0d cls %0d part %0d dst %h src %h %h %h",
+                             p, o_iss_pkt[p].seq, o_iss_pkt[p].rob, o_iss_pkt[p].cls,
+                             o_iss_pkt[p].part, o_iss_pkt[p].dst, o_iss_pkt[p].src[0],
+                             o_iss_pkt[p].src[1], o_iss_pkt[p].src[2]));
+        if (o_iss_cancel[p]) env.note($sformatf("trace cancel port %0d", p));
+        if (i_cmpl_valid[p] && int'(i_cmpl[p].tid) == mem_trace_tid)
+          env.note($sformatf("trace cmpl port %0d seq %0d rob %0d part %0d exc %0d err %0d", p,
+                             i_cmpl[p].seq, i_cmpl[p].rob, i_cmpl[p].part, i_cmpl[p].exc,
+                             i_cmpl[p].res_err));
+      end
+      if (i_br_valid && int'(i_br.tid) == mem_trace_tid)
+        env.note($sformatf("trace branch seq %0d rob %0d mispredict %0d target %h", i_br.seq,
+                           i_br.rob, i_br.mispredict, i_br.target));
+      if (i_lsu_fill_valid && int'(i_lsu_fill.cmpl.tid) == mem_trace_tid)
+        env.note($sformatf("trace fill seq %0d rob %0d", i_lsu_fill.cmpl.seq, i_lsu_fill.cmpl.rob));
+      if (i_lsu_ordv_valid && int'(i_lsu_ordv.tid) == mem_trace_tid)
+        env.note($sformatf("trace ordv seq %0d rob %0d", i_lsu_ordv.seq, i_lsu_ordv.rob));
+      for (int m = 0; m < NUM_MEM_PORTS; m++)
+        if (i_lsu_rpt_valid[m] && int'(i_lsu_rpt[m].tid) == mem_trace_tid)
+          env.note($sformatf("trace lsu port %0d seq %0d kind %0d mmio %0d", m, i_lsu_rpt[m].seq,
+                             i_lsu_rpt[m].kind, i_lsu_rpt[m].mmio));
+      for (int l = 0; l < RETIRE_W; l++)
+        if (o_rt_valid[l] && int'(o_rt_tid) == mem_trace_tid)
+          env.note($sformatf("trace retire seq %0d rob %0d pc %h", o_rt_lane[l].seq,
+                             o_rt_lane[l].rob, o_rt_lane[l].pc));
+      if (o_kill[mem_trace_tid].valid)
+        env.note($sformatf("trace kill seq %0d reason %0d", o_kill[mem_trace_tid].seq,
+                           o_kill[mem_trace_tid].reason));
+      if (o_rt_rollback[mem_trace_tid])
+        env.note($sformatf("trace rollback seq %0d", o_rt_rollback_seq[mem_trace_tid]));
+      if (u_dut.rob_wr_valid && int'(u_dut.rob_wr_tid) == mem_trace_tid)
+        for (int l = 0; l < RENAME_W; l++)
+          if (u_dut.rob_wr[l].valid)
+            env.note($sformatf("trace rename row %0d lane %0d pc %h cls %0d done %0d", u_dut.rob_wr_row, l,
+                               u_dut.rob_wr_pc[l], u_dut.rob_wr[l].cls, u_dut.rob_wr[l].done));
+      env.note($sformatf("trace H %0d", o_st_rel_seq[mem_trace_tid]));
+    end
+  end
+
   // rate overrides for diagnosis, applied after the test's own settings
   task automatic mem_plusargs();
     int value;
