@@ -111,6 +111,11 @@ Every test runs with assertions on, random initial state (Verilator
 bubbles and a cycle watchdog. A test prints ``PASS`` or ``FAIL`` with its
 name and ends with the line ``<name>: N passed, N failed``.
 
+For diagnosis, ``+mem_trace=<thread>`` prints every issue, cancel,
+completion, branch resolution, LSU report, fill, ordering violation,
+rename row, retire, kill and hardening point of that thread, limited to the
+cycles from ``+trace_from=<cycle>`` to ``+trace_to=<cycle>``.
+
 Tests
 -----
 
@@ -258,9 +263,9 @@ its reason.
        them.
    * - ``mem_store_rollback``
      - full
-     - Cluster errors roll both threads back while stores wait for release.
-       Retired, unreleased stores are dropped and released ones reach
-       memory.
+     - Cluster errors, forced by the test with the error monitors armed,
+       roll both threads back while stores wait for release. Retired,
+       unreleased stores are dropped and released ones reach memory.
    * - ``mem_rand``
      - all
      - Random integer, load, store, fence, MMIO and (with FP) FP mix with
