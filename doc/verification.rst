@@ -115,6 +115,11 @@ Every test runs with assertions on, random initial state (Verilator
 bubbles and a cycle watchdog. A test prints ``PASS`` or ``FAIL`` with its
 name and ends with the line ``<name>: N passed, N failed``.
 
+For diagnosis, ``+mem_trace=<thread>`` prints every issue, cancel,
+completion, branch resolution, LSU report, fill, ordering violation,
+rename row, retire, kill and hardening point of that thread, limited to the
+cycles from ``+trace_from=<cycle>`` to ``+trace_to=<cycle>``.
+
 Tests
 -----
 
@@ -288,9 +293,9 @@ its reason.
        them.
    * - ``mem_store_rollback``
      - full
-     - Cluster errors roll both threads back while stores wait for release.
-       Retired, unreleased stores are dropped and released ones reach
-       memory.
+     - Cluster errors, forced by the test with the error monitors armed,
+       roll both threads back while stores wait for release. Retired,
+       unreleased stores are dropped and released ones reach memory.
    * - ``mem_rand``
      - all
      - Random integer, load, store, fence, MMIO and (with FP) FP mix with
@@ -549,7 +554,9 @@ Unit testbenches
        the queue (``poison_stages``), backoff after two cancels
        (``backoff``), the replay rate switching speculation off and on
        (``rate_backoff``), the MMIO at-head rule (``mmio``), bank-conflict
-       self-replay (``bank``), a payload bit flip (``parity``), a kill in
+       self-replay (``bank``), a payload bit flip on MEM0 (``parity``)
+       and on MEM1 beside an older load on MEM0 (``parity_port1``), both
+       checking the port and entry of the report, a kill in
        D2, select, payload, issue and while a report is awaited
        (``kill_stages``). Random traffic on two seeds with kills, misses,
        bank conflicts, MMIO loads, fences and stores, drained to an empty
