@@ -505,6 +505,10 @@ module tb_cluster
     endcase
     if ($urandom_range(0, 99) < env.cmpl_jitter_pct) done += $urandom_range(1, 6);
 
+    // the cycle after the packet is its cancel cycle, and a cancelled packet must report
+    // nothing, so no completion or branch resolution is sent before the cycle after that
+    if (done < cyc + 2) done = cyc + 2;
+
     ev.due = done;
     ev.cmpl = '0;
     ev.cmpl.tid = tid;
