@@ -245,6 +245,8 @@ module wb_freelist_domain
   vec_t        stopped_nxt;
   preg_t       held_owned  [SHADOW_DEPTH];
   int unsigned own_count   [       PREGS];
+  int unsigned map_bad;
+  int unsigned unowned;
   logic        own_ok;
   int          own_bad;
 
@@ -290,13 +292,18 @@ module wb_freelist_domain
   end
 
   // every register has exactly one owner
+  // a committed-map entry that fails parity names no owner, since the register it held
+  // is unknown until the machine check, so one register per bad entry may go unowned
   always_comb begin
     for (int r = 0; r < PREGS; r++) begin
       own_count[r] = int'(u_pool.own_free[r]) + int'(u_masks.own_inflight[r]) + int'(stopped_r[r]);
     end
+    map_bad = 0;
     for (int t = 0; t < NUM_THREADS; t++) begin
       for (int a = 0; a < ARCH_REGS; a++) begin
-        if (int'(map[t][a]) < PREGS) begin
+        if (u_cmap.entry_err[t][a]) begin
+          map_bad += 1;
+        end else if (int'(map[t][a]) < PREGS) begin
           own_count[map[t][a]] += 1;
         end
       end
@@ -313,8 +320,14 @@ module wb_freelist_domain
     end
     own_ok  = 1'b1;
     own_bad = -1;
+    unowned = 0;
     for (int r = PREGS - 1; r >= 0; r--) begin
-      if (own_count[r] != 1) begin
+      if (own_count[r] == 0) begin
+        unowned += 1;
+      end
+    end
+    for (int r = PREGS - 1; r >= 0; r--) begin
+      if ((own_count[r] > 1) || ((own_count[r] == 0) && (unowned > map_bad))) begin
         own_ok  = 1'b0;
         own_bad = r;
       end
