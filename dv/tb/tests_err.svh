@@ -754,6 +754,8 @@
   // committed-map parity error while a rollback walks: machine check, the other thread goes on
   task automatic test_err_map_walk();
     int id;
+    logic [31:0] data;
+    logic err;
     err_setup();
     dense_program(0, 1500);
     if (NUM_THREADS > 1) begin
@@ -777,6 +779,14 @@
     env.check(errs.mchecks[0] == 1, $sformatf("%0d machine checks after the map flip during the walk",
                                               errs.mchecks[0]));
     if (NUM_THREADS > 1) expect_done(1);
+
+    // the late report that started the rollback is logged first and the map error overflows
+    // it, so the log is cleared and must catch the bad entry, which is checked in every cycle
+    u_apb.read(12'h040, data, err);
+    env.check(!err && data[0] && data[1] && data[5:2] == 4'(ES_RESULT),
+              $sformatf("SYND %h, expected the rollback's result error with overflow", data));
+    u_apb.write(12'h044, 32'd1, 4'b0001, err);
+    run(4);
     expect_synd(ES_COMMIT_MAP, 0, 1'b1);
   endtask
 
