@@ -59,3 +59,43 @@
     rv_on = 1'b0;
     mem_report();
   endtask
+
+  // event trace of the RV64IM runs for triage, on with +rv_debug
+  bit rv_debug = $test$plusargs("rv_debug");
+
+  always @(posedge i_clk) begin
+    if (rv_debug && i_rst_n) begin
+      for (int l = 0; l < RETIRE_W; l++)
+        if (o_rt_valid[l])
+          env.note($sformatf("dbg retire t%0d seq %0d rob %0d pc %h dst %0d tag %h", o_rt_tid,
+                             o_rt_lane[l].seq, o_rt_lane[l].rob, o_rt_lane[l].pc,
+                             o_rt_lane[l].dst_valid, o_rt_lane[l].dst_tag));
+      if (i_br_valid)
+        env.note($sformatf("dbg branch t%0d seq %0d rob %0d mispredict %0d target %h", i_br.tid,
+                           i_br.seq, i_br.rob, i_br.mispredict, i_br.target));
+      if (i_lsu_ordv_valid)
+        env.note($sformatf("dbg ordv t%0d seq %0d rob %0d", i_lsu_ordv.tid, i_lsu_ordv.seq,
+                           i_lsu_ordv.rob));
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (o_iss_valid[p])
+          env.note($sformatf("dbg issue p%0d t%0d seq %0d rob %0d cls %0d part %0d dst %h src %h %h",
+                             p, o_iss_pkt[p].tid, o_iss_pkt[p].seq, o_iss_pkt[p].rob,
+                             o_iss_pkt[p].cls, o_iss_pkt[p].part, o_iss_pkt[p].dst,
+                             o_iss_pkt[p].src[0], o_iss_pkt[p].src[1]));
+        if (o_iss_cancel[p]) env.note($sformatf("dbg cancel p%0d", p));
+        if (i_cmpl_valid[p])
+          env.note($sformatf("dbg cmpl p%0d t%0d seq %0d rob %0d part %0d err %0d", p,
+                             i_cmpl[p].tid, i_cmpl[p].seq, i_cmpl[p].rob, i_cmpl[p].part,
+                             i_cmpl[p].res_err));
+      end
+      if (i_lsu_fill_valid)
+        env.note($sformatf("dbg fill t%0d seq %0d rob %0d", i_lsu_fill.cmpl.tid,
+                           i_lsu_fill.cmpl.seq, i_lsu_fill.cmpl.rob));
+      for (int t = 0; t < NUM_THREADS; t++)
+        if (u_dut.u_recover.kill_r[t].valid)
+          env.note($sformatf("dbg kill t%0d seq %0d keep %0d reason %0d walk %0d", t,
+                             u_dut.u_recover.kill_r[t].seq, u_dut.u_recover.kill_r[t].keep_rows,
+                             u_dut.u_recover.kill_ext_r[t].reason,
+                             u_dut.u_recover.walk_act_r[t]));
+    end
+  end
