@@ -123,6 +123,12 @@ one() {
     echo "$id: does not build" >"$out/$id.result"
     return
   fi
+  # an rv_* test reads its program and spike log from the copy's build/rv
+  if [[ $tname == rv_* ]] && ! (cd "$copy" && SPIKE="$root/build/spike_venv/bin/spike" \
+      scripts/rv_progs.sh build/rv >rv.log 2>&1); then
+    echo "$id: does not build" >"$out/$id.result"
+    return
+  fi
   local status=0
   (cd "$copy" && timeout 600 obj/V"$top" +TEST="$tname" \
     +verilator+rand+reset+2 +verilator+seed+"$tseed" >run.log 2>&1) || status=$?
