@@ -906,6 +906,48 @@ module tb_iq_fp;
     end_test("divide_busy");
   endtask
 
+  // a kill in the payload cycle of the first divide after a reset that covers only the divide
+  // read before the reset, whose thread and sequence number the divider still holds
+  task automatic test_div_after_reset();
+    seq_t old_seq;
+    seq_t s;
+    int   first;
+    int   second;
+    start_test();
+    next_seq[0] = seq_t'(50);
+    old_seq = next_seq[0];
+    void'(add_lane(0, 0, mk_req(CL_FDIV, 2, ready_tag(), ready_tag())));
+    step();
+    drain(100);
+
+    do_reset();
+    div_min = 8;
+    div_max = 8;
+    s = next_seq[0];
+    void'(add_lane(0, 0, mk_req(CL_FDIV, 2, ready_tag(), ready_tag())));
+    void'(add_lane(1, 0, mk_req(CL_FDIV, 1, ready_tag())));
+    step();
+    step();
+    kill[0].valid = 1'b1;
+    kill[0].seq   = old_seq;
+    step();
+    drain(100);
+
+    first  = id_of(0, s);
+    second = id_of(0, s + seq_t'(1));
+    if (!issue_cycle.exists(first) || !issue_cycle.exists(second)) begin
+      fail("a divide after the reset never issued");
+    end else if (issue_cycle[second] != issue_cycle[first] + 10) begin
+      fail($sformatf(
+           "second divide after the reset issued %0d cycles after the first, expected 10",
+           issue_cycle[second] - issue_cycle[first]
+           ));
+    end
+    div_min = 4;
+    div_max = 12;
+    end_test("div_after_reset");
+  endtask
+
   // kill a micro-op in its queue, select, read, issue and wakeup cycles
   task automatic test_kill_stages();
     start_test();
@@ -1233,6 +1275,8 @@ module tb_iq_fp;
     do_reset();
     test_parity();
     test_at_head();
+    do_reset();
+    test_div_after_reset();
     do_reset();
     test_fill();
     do_reset();
