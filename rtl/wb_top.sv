@@ -196,6 +196,21 @@ module wb_top
   kill_reason_e [NUM_THREADS-1:0]                                 head_flush_reason;
   logic         [NUM_THREADS-1:0]                                 evt_rollback;
 
+  // single-step retry
+  logic         [NUM_THREADS-1:0]                                 dec_take;
+  logic         [NUM_THREADS-1:0]                                 single_step;
+  logic         [NUM_THREADS-1:0]                                 step_block;
+  logic         [NUM_THREADS-1:0]                                 dispatch_block;
+
+  // completions and resolution with the cancel of their packet dropped
+  logic         [  NUM_PORTS-1:0]                                 cmpl_valid;
+  logic                                                           br_valid;
+  logic         [  NUM_PORTS-1:0]                                 iss_last_valid_r;
+  tid_t         [  NUM_PORTS-1:0]                                 iss_last_tid_r;
+  seq_t         [  NUM_PORTS-1:0]                                 iss_last_seq_r;
+  uop_part_e    [  NUM_PORTS-1:0]                                 iss_last_part_r;
+  logic         [  NUM_PORTS-1:0]                                 cmpl_cancelled;
+
   // errors
   err_rpt_t     [    NUM_ERR-1:0]                                 err;
 
@@ -207,7 +222,8 @@ module wb_top
       .o_dec_ready      (o_dec_ready),
       .i_dec_uop        (i_dec_uop),
       .i_kill           (kill),
-      .i_rename_block   (rename_block),
+      .i_rename_block   (dispatch_block),
+      .i_single_step    (single_step),
       .i_caps           (caps),
       .i_starve_limit   (starve_limit),
       .i_rob_free_rows  (rob_free_rows),
@@ -312,6 +328,36 @@ module wb_top
   );
 
 
+  // a 1-cycle pipe reports in the cycle of its packet's cancel, so the report
+  // of the packet that the port issued last cycle is dropped here
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      iss_last_valid_r <= '0;
+    end else begin
+      iss_last_valid_r <= o_iss_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      iss_last_tid_r[p]  <= o_iss_pkt[p].tid;
+      iss_last_seq_r[p]  <= o_iss_pkt[p].seq;
+      iss_last_part_r[p] <= o_iss_pkt[p].part;
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      cmpl_cancelled[p] = o_iss_cancel[p] && iss_last_valid_r[p] &&
+          (i_cmpl[p].tid == iss_last_tid_r[p]) && (i_cmpl[p].seq == iss_last_seq_r[p]) &&
+          (i_cmpl[p].part == iss_last_part_r[p]);
+      cmpl_valid[p] = i_cmpl_valid[p] && !cmpl_cancelled[p];
+    end
+  end
+
+  assign br_valid = i_br_valid && !(o_iss_cancel[P_ALUBR] && iss_last_valid_r[P_ALUBR] &&
+      (i_br.tid == iss_last_tid_r[P_ALUBR]) && (i_br.seq == iss_last_seq_r[P_ALUBR]));
+
   // reorder buffer
   wb_rob u_rob (
       .i_clk          (i_clk),
@@ -329,7 +375,7 @@ module wb_top
       .i_wr           (rob_wr),
       .i_wr_pc        (rob_wr_pc),
       .i_wr_tval      (rob_wr_tval),
-      .i_cmpl_valid   (i_cmpl_valid),
+      .i_cmpl_valid   (cmpl_valid),
       .i_cmpl         (i_cmpl),
       .i_fill_valid   (i_lsu_fill_valid),
       .i_fill         (i_lsu_fill),
@@ -556,7 +602,7 @@ module wb_top
   always_comb begin
     err_hold_any = i_cluster_err || err_pending;
     for (int p = 0; p < NUM_PORTS; p++) begin
-      err_hold_any |= i_cmpl_valid[p] && i_cmpl[p].res_err;
+      err_hold_any |= cmpl_valid[p] && i_cmpl[p].res_err;
     end
     for (int t = 0; t < NUM_THREADS; t++) begin
       err_hold[t] = err_hold_any;
@@ -573,7 +619,7 @@ module wb_top
   ) u_recover_err (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_cmpl_valid (i_cmpl_valid),
+      .i_cmpl_valid (cmpl_valid),
       .i_cmpl       (i_cmpl),
       .i_cluster_err(i_cluster_err),
       .i_unit_err   (err[NUM_UNIT_ERR-1:0]),
@@ -595,6 +641,14 @@ module wb_top
   end
 
   // single micro-op retry
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      dec_take[t] = (o_dec_ready[t] & i_dec_valid[t]) != '0;
+    end
+  end
+
+  assign dispatch_block = rename_block | step_block;
+
   wb_replay_retry u_replay_retry (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
@@ -604,6 +658,10 @@ module wb_top
       .i_refetch          (refetch),
       .i_refetch_pc       (refetch_pc),
       .i_ckstop           (ckstop),
+      .i_kill             (kill),
+      .i_dec_take         (dec_take),
+      .o_single_step      (single_step),
+      .o_step_block       (step_block),
       .i_rt_valid         (o_rt_valid),
       .i_rt_tid           (o_rt_tid),
       .i_rt_lane          (o_rt_lane),
@@ -616,7 +674,7 @@ module wb_top
   wb_recover u_recover (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
-      .i_br_valid        (i_br_valid),
+      .i_br_valid        (br_valid),
       .i_br              (i_br),
       .i_ordv_valid      (i_lsu_ordv_valid),
       .i_ordv            (i_lsu_ordv),
@@ -663,7 +721,8 @@ module wb_top
 
   // registers and error log
   wb_ras #(
-      .NUM_ERR(NUM_ERR)
+      .NUM_ERR    (NUM_ERR),
+      .OUTCOME_ERR(NUM_ERR'((1 << E_COMMIT) | (1 << E_RECOVER)))
   ) u_ras (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
