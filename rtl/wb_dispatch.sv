@@ -12,6 +12,7 @@ module wb_dispatch
     // recovery
     input ikill_t [NUM_THREADS-1:0] i_kill,
     input logic   [NUM_THREADS-1:0] i_rename_block,
+    input logic   [NUM_THREADS-1:0] i_single_step,
 
     // caps and starvation guard
     input thread_caps_t [NUM_THREADS-1:0] i_caps,
@@ -184,6 +185,20 @@ module wb_dispatch
     end
   end
 
+  // a thread in single-step mode offers only its first instruction
+  logic [NUM_THREADS-1:0][RENAME_W-1:0] dec_valid;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      logic ended;
+      ended = 1'b0;
+      for (int l = 0; l < RENAME_W; l++) begin
+        dec_valid[t][l] = i_dec_valid[t][l] && !(i_single_step[t] && ended);
+        ended = ended || i_dec_uop[t][l].inst_end;
+      end
+    end
+  end
+
   // group formation, one per thread
   logic     [NUM_THREADS-1:0][  RENAME_W-1:0]                 take;
   d1_lane_t [NUM_THREADS-1:0][  RENAME_W-1:0]                 group_lane;
@@ -194,7 +209,7 @@ module wb_dispatch
 
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_group
     wb_dispatch_group u_group (
-        .i_dec_valid(i_dec_valid[t]),
+        .i_dec_valid(dec_valid[t]),
         .i_dec_uop  (i_dec_uop[t]),
         .i_rob_ok   (rob_ok[t]),
         .i_fl_avail (i_fl_avail),
@@ -211,7 +226,7 @@ module wb_dispatch
     assign can_go[t] = take[t][0] && !i_rename_block[t] && !i_kill[t].valid;
 
     // waiting for rename, whether or not the shared resources have room now
-    assign eligible[t] = i_dec_valid[t][0] && !i_rename_block[t] && !i_kill[t].valid
+    assign eligible[t] = dec_valid[t][0] && !i_rename_block[t] && !i_kill[t].valid
         && rob_cap_ok[t] && cap_fit[t][0];
   end
 
