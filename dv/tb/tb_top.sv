@@ -221,6 +221,9 @@ module tb_top;
   seq_t harden_prev[NUM_THREADS];
   logic [NUM_THREADS-1:0] kill_due;
   br_rsl_t br_pending[NUM_THREADS];
+  logic br_port_prev_valid;
+  iss_pkt_t br_port_prev;
+  logic br_cancelled;
   logic [NUM_THREADS-1:0] t2_pending;
   longint t2_start[NUM_THREADS];
   int t2_hist[8] = '{default: 0};
@@ -371,7 +374,10 @@ module tb_top;
         end
       end
       kill_due = '0;
-      if (i_br_valid && i_br.mispredict && int'(i_br.tid) < NUM_THREADS &&
+      // the engine drops the resolution of a packet cancelled in the same cycle
+      br_cancelled = o_iss_cancel[P_ALUBR] && br_port_prev_valid &&
+          i_br.tid == br_port_prev.tid && i_br.seq == br_port_prev.seq;
+      if (i_br_valid && i_br.mispredict && int'(i_br.tid) < NUM_THREADS && !br_cancelled &&
           !(o_kill[i_br.tid].valid && seq_killed(i_br.seq, o_kill[i_br.tid].seq))) begin
         kill_due[i_br.tid] = 1'b1;
         br_pending[i_br.tid] = i_br;
@@ -414,6 +420,8 @@ module tb_top;
       end
     end
     for (int i = 0; i < NUM_THREADS; i++) harden_prev[i] = o_rt_harden[i];
+    br_port_prev_valid = i_rst_n && o_iss_valid[P_ALUBR];
+    br_port_prev = o_iss_pkt[P_ALUBR];
     rst_prev = i_rst_n;
     cyc++;
     if (cyc > MAX_CYCLES) begin
@@ -1786,6 +1794,7 @@ module tb_top;
       "err_retry_pass": test_err_retry(1);
       "err_retry_twice": test_err_retry(2);
       "err_retry_mcheck": test_err_retry(3);
+      "err_retry_alone": test_err_retry_alone();
       "err_window_last": test_err_window(HARDEN_DELAY);
       "err_window_late": test_err_window(HARDEN_DELAY + 1);
       "err_t3": test_err_t3();
