@@ -210,14 +210,22 @@ module tb_ras;
     end
     @(negedge clk);
     err = '0;
-    // model: lowest index first, the rest overflow
-    if (!m_synd[0]) begin
-      int lo = 99;
-      foreach (n[i]) if (n[i] < lo) lo = n[i];
-      foreach (n[i])
-      if (n[i] == lo) m_synd = {16'd0, tk, tid, 8'(idx + i), 4'(src + i), n.size() > 1, 1'b1};
-    end else begin
-      m_synd[1] = 1;
+    // model: a machine check ahead of a corrected error, then the lowest index;
+    // a machine check replaces a logged corrected error, the rest overflow
+    begin
+      int pick = -1;
+      bit pick_mc = 0;
+      foreach (n[i]) begin
+        bit mc = (src + i) inside {6, 7, 8, 10, 11};
+        if (pick < 0 || (mc && !pick_mc) || (mc == pick_mc && n[i] < n[pick])) begin
+          pick = i;
+          pick_mc = mc;
+        end
+      end
+      if (!m_synd[0] || (pick_mc && !m_synd[16]))
+        m_synd = {15'd0, pick_mc, tk, tid, 8'(idx + pick), 4'(src + pick),
+                  n.size() > 1 || m_synd[0], 1'b1};
+      else m_synd[1] = 1;
     end
     for (int i = 0; i < n.size(); i++) if (m_cnt[0] != 32'hFFFF_FFFF) m_cnt[0]++;
     @(negedge clk);
