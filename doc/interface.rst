@@ -284,6 +284,10 @@ an FP1 packet while an FP divide is in flight.
 The cluster drops a cancelled packet completely: it reports no completion,
 branch resolution, LSU report or wakeup for it. Its register write does no
 harm, because the micro-op is issued again and writes the same register.
+A 1-cycle pipe may report in the cycle of its packet's cancel, because the
+cancel arrives only then. The engine drops a completion or branch resolution
+on port *p* that names the packet cancelled on *p* in the same cycle (same
+thread, ``seq`` and part).
 
 Completion and wakeup reports
 -----------------------------
@@ -350,6 +354,8 @@ both threads back to their hardening points.
      - Outcome
    * - First failure of the head instruction
      - Kill with reason retry at the instruction, then a refetch at its PC.
+       The thread then renames that instruction alone and nothing more
+       until it retires (single step).
    * - Second failure of the same instruction, before it retires
      - Rollback to H + 1, the oldest micro-op of the window, which
        ``o_rt_rollback_seq`` names (a flush at the head with reason rollback
@@ -652,8 +658,9 @@ cap from the following cycle.
      - ``SYND``
      - RO
      - 0
-     - First logged error: [0] valid, [1] overflow, [5:2] source, [13:6]
-       index, [14] thread, [15] thread known.
+     - Logged error: [0] valid, [1] overflow, [5:2] source, [13:6]
+       index, [14] thread, [15] thread known, [16] kind (0 corrected,
+       1 machine check).
    * - 0x044
      - ``SYND_CLR``
      - WO
@@ -665,7 +672,7 @@ cap from the following cycle.
      - 0
      - Error reports, one for each report of a unit in a cycle, whatever
        its outcome. A report that ends in a machine check is counted here
-       and in ``CNT_MCHECK``.
+       once and in ``CNT_MCHECK``.
    * - 0x054
      - ``CNT_ROLLBACK``
      - RO
@@ -697,6 +704,19 @@ values are 0x60A0 in a two-thread build, 0x70C0 in the one-thread build and
 all ones. Reports and events are registered on entry to ``wb_ras``, so
 ``SYND`` and the counters are written one cycle after they reach it.
 
+``SYND`` logs the first error report after reset or a clear, and every
+later report sets overflow, with one exception. A report whose outcome is a
+machine check replaces a logged corrected error, so that after a check-stop
+``SYND`` names its cause. Of several reports in one cycle a machine check is
+logged ahead of a corrected error, and then the lowest-numbered unit. Every
+result error is logged, whether it is retried, rolled back or machine
+checked. The kind is machine check for the sources ``ES_COMMIT_MAP``,
+``ES_FREE_LIST``, ``ES_SHADOW``, ``ES_ROLLBACK_NR`` and ``ES_UNKNOWN_TAG``,
+and for a result or entry error that a machine check ends at the head (a
+third result failure, or any failure of a non-retryable micro-op). Such a
+head outcome is logged again with kind machine check, but it is the same
+report, so ``CNT_CE`` does not count it twice.
+
 A replay is a cycle in which a speculative load reports a miss or a bank
 conflict or has its own packet cancelled, however many micro-ops it
 cancels. Replays are counted in fixed intervals of 256 cycles from reset.
@@ -719,6 +739,9 @@ Requests that meet
        recorded.
    * - A completion and the kill that covers its micro-op, same cycle
      - The completion is dropped.
+   * - A completion or branch resolution and the cancel of its packet,
+       same cycle
+     - The completion or resolution is dropped.
    * - A completion and the retire of an older micro-op in its row
      - Both take effect. The completed micro-op can retire from the next
        cycle.

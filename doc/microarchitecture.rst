@@ -292,6 +292,14 @@ request while any source poison is set, so it issues only after the load
 reports have cleared the poison. A divide that is cancelled in any stage
 frees the ALU/MUL/DIV port, because the cluster never reports it.
 
+A 1-cycle pipe reports its packet in the cycle of that packet's cancel.
+``wb_top`` keeps the thread, ``seq`` and part of each port's last packet and
+drops a completion or branch resolution that names the packet cancelled in
+that cycle, before the reorder buffer, the error classifier and
+``wb_recover`` see it. Without this, the cancelled copy marked the entry
+done, it retired ahead of its reissue, and the reissue's resolution then
+killed already retired micro-ops.
+
 Memory scheduler
 ----------------
 
@@ -598,9 +606,13 @@ release and its shadow entries are holes. An error that persists after its
 thread stopped therefore does not hold the other thread's hardening.
 
 A result error in the head instruction is handled by ``wb_replay_retry``.
-The first failure flushes the instruction at the head and refetches it. The
-retry state ends at the thread's next retire, because the retried
-instruction is the oldest. A second failure before that rolls the thread
+The first failure flushes the instruction at the head and refetches it, and
+the thread then runs in single-step mode. From the refetch on, rename
+offers only the lanes up to the first instruction end of the thread's
+decode queue. Once that instruction has been taken, the thread is blocked
+at rename until its next retire or a kill, so the retried instruction is
+issued alone. The retry state ends at the thread's next retire, because the
+retried instruction is the oldest. A second failure before that rolls the thread
 back to H + 1, and the state then lasts until the failing instruction's PC
 retires again, since the rolled-back window retires first. Any result error
 at the head of that thread before then is a machine check. A result error on
@@ -679,9 +691,12 @@ surviving micro-ops.
    * - Scheduler payload
      - ``ES_IQ_PAYLOAD``
      - ``{queue, port, entry}``, thread unknown
-   * - Late result error
+   * - Result error, in flight or late
      - ``ES_RESULT``
      - completion port, thread known
+   * - Result error that ends in a machine check at the head
+     - ``ES_RESULT``, logged by ``wb_commit``
+     - ``{row, lane}`` of the head, thread known
    * - Report naming a hardened or unknown micro-op
      - ``ES_UNKNOWN_TAG``
      - completion port, thread known

@@ -1,7 +1,9 @@
 module wb_ras
   import wb_pkg::*;
 #(
-    parameter int NUM_ERR = 6
+    parameter int NUM_ERR = 6,
+    // inputs that log the machine-check outcome of a report counted before
+    parameter logic [NUM_ERR-1:0] OUTCOME_ERR = '0
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -94,11 +96,15 @@ module wb_ras
   logic                                      replay_r;
 
   err_rpt_t                                  first_err;
+  logic                                      first_mcheck;
+  logic         [    NUM_ERR-1:0]            err_mcheck;
   logic                                      any_err;
   logic                                      more_err;
   logic                                      synd_clr;
   err_rpt_t                                  synd_r;
   err_rpt_t                                  synd_nxt;
+  logic                                      synd_mcheck_r;
+  logic                                      synd_mcheck_nxt;
   logic                                      synd_ovf_r;
   logic                                      synd_ovf_nxt;
 
@@ -139,6 +145,7 @@ module wb_ras
         rd_data[15:0] = {
           synd_r.tid_known, synd_r.tid, synd_r.index, synd_r.src, synd_ovf_r, synd_r.valid
         };
+        rd_data[16] = synd_mcheck_r;
       end
       REG_SYND_CLR: rd_data = '0;
       default: mapped = 1'b0;
@@ -237,21 +244,29 @@ module wb_ras
   end
 
   // syndrome log
-  // The lowest-numbered report of a cycle is logged. Any other report that
-  // cannot be logged sets overflow. A clear and a report in the same cycle
-  // leave the new report logged.
+  // A machine-check report is logged ahead of a corrected one, then the
+  // lowest-numbered report of the cycle. A later machine check replaces a
+  // logged corrected error, so SYND names the cause of a check-stop. Any other
+  // report sets overflow. A clear and a report in the same cycle leave the
+  // new report logged.
+  function automatic logic mcheck_src(err_src_e src);
+    return src inside {ES_COMMIT_MAP, ES_FREE_LIST, ES_SHADOW, ES_ROLLBACK_NR, ES_UNKNOWN_TAG};
+  endfunction
+
   always_comb begin
     first_err = '0;
-    any_err   = 1'b0;
-    more_err  = 1'b0;
+    first_mcheck = 1'b0;
+    any_err = 1'b0;
+    more_err = 1'b0;
     for (int n = 0; n < NUM_ERR; n++) begin
+      err_mcheck[n] = err_r[n].valid && (OUTCOME_ERR[n] || mcheck_src(err_r[n].src));
       if (err_r[n].valid) begin
-        if (any_err) begin
-          more_err = 1'b1;
-        end else begin
+        if (!any_err || (err_mcheck[n] && !first_mcheck)) begin
           first_err = err_r[n];
+          first_mcheck = err_mcheck[n];
         end
-        any_err = 1'b1;
+        more_err = more_err || any_err;
+        any_err  = 1'b1;
       end
     end
   end
@@ -261,18 +276,21 @@ module wb_ras
   always_comb begin
     synd_nxt = synd_r;
     synd_ovf_nxt = synd_ovf_r;
+    synd_mcheck_nxt = synd_mcheck_r;
 
     if (synd_clr) begin
       synd_nxt = '0;
       synd_ovf_nxt = 1'b0;
+      synd_mcheck_nxt = 1'b0;
     end
 
     if (any_err) begin
-      if (synd_nxt.valid) begin
+      if (synd_nxt.valid && (synd_mcheck_nxt || !first_mcheck)) begin
         synd_ovf_nxt = 1'b1;
       end else begin
+        synd_ovf_nxt = more_err || synd_nxt.valid;
         synd_nxt = first_err;
-        synd_ovf_nxt = more_err;
+        synd_mcheck_nxt = first_mcheck;
       end
     end
   end
@@ -281,9 +299,11 @@ module wb_ras
     if (!i_rst_n) begin
       synd_r <= '0;
       synd_ovf_r <= 1'b0;
+      synd_mcheck_r <= 1'b0;
     end else begin
       synd_r <= synd_nxt;
       synd_ovf_r <= synd_ovf_nxt;
+      synd_mcheck_r <= synd_mcheck_nxt;
     end
   end
 
@@ -291,7 +311,7 @@ module wb_ras
   always_comb begin
     cnt_inc = '0;
     for (int n = 0; n < NUM_ERR; n++) begin
-      cnt_inc[CNT_CE] += INC_W'(err_r[n].valid);
+      cnt_inc[CNT_CE] += INC_W'(err_r[n].valid && !OUTCOME_ERR[n]);
     end
     for (int t = 0; t < NUM_THREADS; t++) begin
       cnt_inc[CNT_ROLLBACK] += INC_W'(rollback_r[t]);
@@ -355,9 +375,15 @@ module wb_ras
   ));
 
   a_synd_first_kept :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) synd_r.valid && !synd_clr |=> $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      synd_r.valid && synd_mcheck_r && !synd_clr |=> $stable(
       synd_r
   ));
+
+  a_synd_replaced_by_mcheck :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) synd_r.valid && !synd_clr |=> $stable(
+      synd_r
+  ) || (synd_mcheck_r && synd_ovf_r));
 
   for (genvar c = 0; c < NUM_CNT; c++) begin : g_cnt_check
     a_cnt_saturates :

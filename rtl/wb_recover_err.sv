@@ -36,6 +36,7 @@ module wb_recover_err
   // classification
   logic     [ NUM_THREADS-1:0][NUM_PORTS-1:0] late;
   logic     [ NUM_THREADS-1:0][NUM_PORTS-1:0] unknown;
+  logic     [ NUM_THREADS-1:0][NUM_PORTS-1:0] in_flight;
   logic     [ NUM_THREADS-1:0]                win_open;
   logic     [ NUM_THREADS-1:0]                late_any;
   seq_t     [ NUM_THREADS-1:0]                late_seq;
@@ -80,25 +81,44 @@ module wb_recover_err
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       win_open[t] = i_harden[t] != i_retire_seq[t];
-      late_any[t] = 1'b0;
-      late_seq[t] = '0;
       for (int p = 0; p < NUM_PORTS; p++) begin
         logic mine;
         logic in_window;
-        logic in_flight;
         mine = rpt_valid_r[p] && !i_ckstop[t] &&
             ((rpt_tid_r[p] == tid_t'(t)) || ((NUM_THREADS == 1) && (t == 0)));
         in_window = seq_older(i_harden[t], rpt_seq_r[p]) &&
             !seq_older(i_retire_seq[t], rpt_seq_r[p]);
-        in_flight = seq_older(i_retire_seq[t], rpt_seq_r[p]) &&
+        in_flight[t][p] = mine && seq_older(i_retire_seq[t], rpt_seq_r[p]) &&
             seq_older(rpt_seq_r[p], i_alloc_seq[t]);
         late[t][p] = mine && in_window && (rpt_tid_r[p] == tid_t'(t));
-        unknown[t][p] = mine && !in_flight && !late[t][p];
-        if (late[t][p] && (!late_any[t] || seq_older(rpt_seq_r[p], late_seq[t]))) begin
-          late_any[t] = 1'b1;
-          late_seq[t] = rpt_seq_r[p];
+        unknown[t][p] = mine && !in_flight[t][p] && !late[t][p];
+      end
+    end
+  end
+
+  // oldest late report of each thread, by its distance from the hardening
+  // point, in a balanced tree of compares
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      logic [NUM_PORTS-1:0] cand;
+      seq_t [NUM_PORTS-1:0] distance;
+      seq_t [NUM_PORTS-1:0] pick;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        cand[p] = late[t][p];
+        distance[p] = rpt_seq_r[p] - i_harden[t];
+        pick[p] = rpt_seq_r[p];
+      end
+      for (int step = 1; step < NUM_PORTS; step = 2 * step) begin
+        for (int p = 0; p + step < NUM_PORTS; p = p + 2 * step) begin
+          if (cand[p+step] && (!cand[p] || (distance[p+step] < distance[p]))) begin
+            distance[p] = distance[p+step];
+            pick[p] = pick[p+step];
+          end
+          cand[p] = cand[p] || cand[p+step];
         end
       end
+      late_any[t] = cand[0];
+      late_seq[t] = pick[0];
     end
   end
 
@@ -136,12 +156,15 @@ module wb_recover_err
     end
   end
 
-  // log of the reports that no unit logs itself
+  // log of every result report, whether it is retried, rolled back or checked;
+  // of several in one cycle a machine check is logged first
   always_comb begin
     err_nxt = '0;
     for (int p = NUM_PORTS - 1; p >= 0; p--) begin
       for (int t = 0; t < NUM_THREADS; t++) begin
-        if (late[t][p] || unknown[t][p]) begin
+        logic keep_unknown;
+        keep_unknown = err_nxt.valid && (err_nxt.src == ES_UNKNOWN_TAG) && !unknown[t][p];
+        if ((late[t][p] || unknown[t][p] || in_flight[t][p]) && !keep_unknown) begin
           err_nxt.valid = 1'b1;
           err_nxt.src = unknown[t][p] ? ES_UNKNOWN_TAG : ES_RESULT;
           err_nxt.index = 8'(PORT_W'(p));

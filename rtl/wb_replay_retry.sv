@@ -11,6 +11,12 @@ module wb_replay_retry
     input logic   [NUM_THREADS-1:0] i_refetch,
     input vaddr_t                   i_refetch_pc,
     input logic   [NUM_THREADS-1:0] i_ckstop,
+    input ikill_t [NUM_THREADS-1:0] i_kill,
+
+    // rename of the retried instruction
+    input  logic [NUM_THREADS-1:0] i_dec_take,
+    output logic [NUM_THREADS-1:0] o_single_step,
+    output logic [NUM_THREADS-1:0] o_step_block,
 
     // retire trace
     input logic     [RETIRE_W-1:0] i_rt_valid,
@@ -22,7 +28,15 @@ module wb_replay_retry
     output logic [NUM_THREADS-1:0] o_mcheck
 );
 
+  typedef enum logic [1:0] {
+    STEP_NONE    = 2'd0,
+    STEP_REFETCH = 2'd1,
+    STEP_RENAME  = 2'd2,
+    STEP_WAIT    = 2'd3
+  } step_state_e;
+
   retry_state_e [NUM_THREADS-1:0] state_r;
+  step_state_e  [NUM_THREADS-1:0] step_r;
   vaddr_t       [NUM_THREADS-1:0] pc_r;
   logic         [NUM_THREADS-1:0] pc_pending_r;
   logic         [NUM_THREADS-1:0] retired;
@@ -85,12 +99,58 @@ module wb_replay_retry
     end
   end
 
+  // single step: after the retry kill and its refetch the thread renames the
+  // failing instruction alone, then renames nothing until it retires
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      step_r <= {NUM_THREADS{STEP_NONE}};
+    end else begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (i_ckstop[t] || (i_head_err_taken[t] && !o_retry[t])) begin
+          step_r[t] <= STEP_NONE;
+        end else if (i_head_err_taken[t] && o_retry[t]) begin
+          step_r[t] <= STEP_REFETCH;
+        end else begin
+          case (step_r[t])
+            STEP_REFETCH: begin
+              if (i_refetch[t]) begin
+                step_r[t] <= STEP_RENAME;
+              end
+            end
+            STEP_RENAME: begin
+              if (i_dec_take[t]) begin
+                step_r[t] <= STEP_WAIT;
+              end
+            end
+            STEP_WAIT: begin
+              if (retired[t] || i_kill[t].valid) begin
+                step_r[t] <= STEP_NONE;
+              end
+            end
+            default: ;
+          endcase
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      o_single_step[t] = step_r[t] != STEP_NONE;
+      o_step_block[t]  = step_r[t] == STEP_WAIT;
+    end
+  end
+
 `ifndef SYNTHESIS
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_assert
     a_one_action :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
         {o_retry[t], o_escalate[t], o_mcheck[t]}
     ));
+
+    a_step_alone :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (step_r[t] == STEP_WAIT) |-> !i_dec_take[t]);
 
     a_action_needs_error :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

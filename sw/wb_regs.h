@@ -66,6 +66,8 @@
 #define WB_SYND_THREAD_MASK     0x00004000u
 #define WB_SYND_THREAD_KNOWN_SHIFT  15u
 #define WB_SYND_THREAD_KNOWN_MASK   0x00008000u
+#define WB_SYND_KIND_SHIFT      16u
+#define WB_SYND_KIND_MASK       0x00010000u
 #define WB_SYND_RESET           0x00000000u
 
 /* SYND source field */
@@ -81,6 +83,10 @@
 #define WB_ERR_ROB              9u
 #define WB_ERR_ROLLBACK_NR      10u
 #define WB_ERR_UNKNOWN_TAG      11u
+
+/* SYND kind field */
+#define WB_SYND_KIND_CORRECTED  0u
+#define WB_SYND_KIND_MCHECK     1u
 
 /* SYND_CLR */
 #define WB_SYND_CLR_SHIFT       0u

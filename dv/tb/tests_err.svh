@@ -26,6 +26,12 @@
   int mon_errors_seen;
   int mon_assert_cycles;
 
+  // single-step retry: from the retry refetch to the next retire of the thread
+  logic [NUM_THREADS-1:0] mon_step_watch;
+  logic [NUM_THREADS-1:0] mon_step_ended;
+  seq_t mon_step_issued[NUM_THREADS][$];
+  int mon_step_checked[NUM_THREADS];
+
   function automatic void err_monitor_reset();
     for (int t = 0; t < NUM_THREADS; t++) begin
       mon_window[t].delete();
@@ -40,6 +46,50 @@
     mon_kill_pending = '0;
     mon_retry_due = '0;
     mon_pc_pending = '0;
+    mon_step_watch = '0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      mon_step_issued[t].delete();
+      mon_step_checked[t] = 0;
+    end
+  endfunction
+
+  // the retried instruction is renamed and issued alone, and nothing else of
+  // its thread is renamed until it retires
+  function automatic void step_monitor();
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (mon_step_watch[t]) begin
+        for (int p = 0; p < NUM_PORTS; p++)
+          if (o_iss_valid[p] && int'(o_iss_pkt[p].tid) == t)
+            mon_step_issued[t].push_back(o_iss_pkt[p].seq);
+        for (int l = 0; l < RENAME_W; l++) begin
+          if (o_dec_ready[t][l] && i_dec_valid[t][l]) begin
+            env.check(!mon_step_ended[t],
+                      $sformatf("thread %0d renamed pc %h behind the retried instruction", t,
+                                i_dec_uop[t][l].pc));
+            if (i_dec_uop[t][l].inst_end) mon_step_ended[t] = 1'b1;
+          end
+        end
+        if (o_rt_valid != '0 && int'(o_rt_tid) == t) begin
+          foreach (mon_step_issued[t][k]) begin
+            bit own;
+            own = 1'b0;
+            for (int l = 0; l < RETIRE_W; l++)
+              own |= o_rt_valid[l] && o_rt_lane[l].seq == mon_step_issued[t][k];
+            env.check(own, $sformatf("thread %0d issued seq %0d beside the retried instruction at pc %h",
+                                     t, mon_step_issued[t][k], o_rt_lane[0].pc));
+          end
+          mon_step_checked[t]++;
+          mon_step_watch[t] = 1'b0;
+        end else if (o_kill[t].valid) begin
+          mon_step_watch[t] = 1'b0;
+        end
+      end
+      if (o_kill[t].valid && o_kill[t].reason == KR_RETRY && o_kill[t].refetch) begin
+        mon_step_watch[t] = 1'b1;
+        mon_step_ended[t] = 1'b0;
+        mon_step_issued[t].delete();
+      end
+    end
   endfunction
 
   function automatic void err_monitor();
@@ -52,6 +102,8 @@
       mon_assert_cycles++;
       mon_errors_seen = tb_error_count();
     end
+
+    step_monitor();
 
     // retire trace
     if (o_rt_valid != '0 && int'(o_rt_tid) < NUM_THREADS) begin
@@ -380,7 +432,38 @@
     expect_cnt(12'h060, "CNT_RETRY", 1);
     expect_cnt(12'h054, "CNT_ROLLBACK", (fails >= 2) ? 1 : 0);
     expect_cnt(12'h05C, "CNT_MCHECK", (fails >= 3) ? 1 : 0);
-    if (fails < 3) expect_cnt(12'h050, "CNT_CE", 1);
+    expect_cnt(12'h050, "CNT_CE", fails);
+  endtask
+
+  // one result error in a stream of independent micro-ops: the retried
+  // instruction is renamed and issued alone, then the thread runs on
+  task automatic test_err_retry_alone();
+    int idx;
+    vaddr_t pc;
+    err_setup();
+    dense_program(0, 1200);
+    if (NUM_THREADS > 1) begin
+      wb_prog_gen gen;
+      env.prog[1].insts.delete();
+      gen = new(env.prog[1]);
+      gen.gen_random(600, err_weights(), 1'b0);
+      gen_epilogue(gen);
+    end
+    idx = find_target(0, 400);
+    pc = env.prog[0].base + 39'(4 * idx);
+    errs.hit_pc(0, pc, 1);
+    reset_dut(8);
+    run_until_done(20000);
+    $display("result error on pc %h: %0d retries, %0d single steps checked", pc, errs.retries[0],
+             mon_step_checked[0]);
+    env.check(errs.n_res_err == 1, $sformatf("%0d result errors deposited", errs.n_res_err));
+    env.check(errs.retries[0] == 1 && mon_step_checked[0] == 1,
+              $sformatf("%0d retries, %0d single steps checked, expected 1 of each",
+                        errs.retries[0], mon_step_checked[0]));
+    for (int t = 0; t < NUM_THREADS; t++) expect_done(t);
+    expect_synd(ES_RESULT, 0, 1'b1);
+    expect_cnt(12'h060, "CNT_RETRY", 1);
+    expect_cnt(12'h050, "CNT_CE", 1);
   endtask
 
   // a report delay cycles after retire: inside the window it rolls back, past it it checks
@@ -705,11 +788,22 @@
     expect_synd(ES_ROLLBACK_NR, 0, 1'b1);
   endtask
 
+  // the thread retired the pc in or after the given cycle
+  function automatic bit retired_since(int t, vaddr_t pc, longint since);
+    for (int i = errs.history[t].size() - 1; i >= 0; i--) begin
+      if (errs.history[t][i].retire_cycle < since) return 1'b0;
+      if (errs.history[t][i].pc == pc) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // result errors on a divide with every checkpoint taken behind it
   task automatic test_err_ckpt_flush();
     wb_prog_gen gen;
     int start;
     int div_idx;
+    vaddr_t div_pc;
+    longint deadline;
     gen_weights_t w;
     err_setup();
     clear_programs();
@@ -738,11 +832,20 @@
     end
     env.div_min = 100;
     env.div_max = 140;
+    div_pc = env.prog[0].base + 39'(4 * div_idx);
     reset_dut(8);
-    for (int i = 0; i < 24; i++) begin
-      if (errs.targets.size() == 0 || errs.targets[0].fails == 0)
-        errs.hit_pc(0, env.prog[0].base + 39'(4 * div_idx), 1, cyc);
-      run(500);
+
+    // the next error is armed only once the failed divide has retired, because
+    // the divider can hold its retry back for hundreds of cycles, and an error
+    // on the retry is a second failure
+    deadline = cyc + 12000;
+    while (cyc < deadline) begin
+      longint consumed;
+      errs.hit_pc(0, div_pc, 1, cyc);
+      while (cyc < deadline && errs.targets[$].fails > 0) @(posedge i_clk);
+      consumed = cyc;
+      while (cyc < deadline && !retired_since(0, div_pc, consumed)) @(posedge i_clk);
+      run($urandom_range(50, 400));
     end
     $display("divide result errors %0d, retries %0d, mispredicts %0d", errs.n_res_err,
              errs.retries[0], env.mispredicts);
