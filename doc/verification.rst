@@ -804,6 +804,13 @@ requests meet.
        because each bank refills one register a cycle. With the bound set
        to three cycles, a bounded run finds a counterexample at step 7.
      - pass, 4 s
+   * - ``freelist_masks``
+     - ``wb_freelist_masks``, ``PREGS`` = 48, one thread, four checkpoints
+     - A register chosen at reset is released (checkpoint restore or
+       in-flight release) only while it is in flight, and every live
+       checkpoint mask that holds it is cleared in the cycle it leaves the
+       in-flight state, so no later release can free it a second time.
+     - pass, 2 s
    * - ``iq_age``
      - ``wb_iq_age``, ``DEPTH`` = 6, ``NUM_WR`` = 4, ``NUM_SEL`` = 2, so a
        full group is written while two older entries compete for two ports
@@ -835,6 +842,12 @@ machine.
        The followed register is freed or released only while the caller
        holds it, and never on both inputs in one cycle. Because it can be
        any register, this is the duty for every register.
+   * - ``freelist_masks``
+     - The followed register is allocated only while it is not in flight and
+       leaves by retire or walk only while it is. A checkpoint starts with
+       registers of its own group, is not started while live, becomes live
+       only after its start and stays dead once dead until restarted. Only
+       a live checkpoint is restored.
    * - ``iq_age``
      - Write lanes name distinct entries that are not live. Only live
        entries request.
@@ -865,6 +878,11 @@ row count at allocation.
    * - ``freelist_refill``
      - ``a_refill_bound`` (``wb_freelist_pool``)
      - ``tb_freelist``, top-level tests
+   * - ``freelist_masks``
+     - ``a_inflight_disjoint``, ``a_ckpt_within_inflight``,
+       ``a_alloc_not_inflight`` (``wb_freelist_masks``),
+       ``a_no_double_free`` (``wb_freelist_pool``)
+     - ``tb_freelist``, top-level tests
    * - ``iq_age``
      - ``a_oldest_first``, ``a_grant_onehot``, ``a_grant_requested``
        (``wb_iq_age``)
@@ -874,17 +892,18 @@ row count at allocation.
      - top-level tests
 
 Each proof was also run once against a one-line fault in a copy of its
-unit: the release bypass dropped from the refill, two write lanes swapped
-in the age matrix, and the head row read from the current ring slot
-instead of the next. A bounded run found a counterexample for each, at
-steps 2, 2 and 4.
+unit: the release bypass dropped from the refill, the clear dropped from
+the checkpoint masks, two write lanes swapped in the age matrix, and the
+head row read from the current ring slot instead of the next. A bounded
+run found a counterexample for each, at steps 2, 3, 2 and 4.
 
 The shadow queue and walk buffer (``wb_freelist_shadow``) write their rows
 through row clock gates, which a single-clock proof does not model. The
 ownership of a register across retire, hardening pops and the rollback
 walk, and the 12-cycle bound of the walk, are therefore checked only in
 simulation (``a_one_owner``, ``a_held_after_scan``, ``tb_freelist`` and
-``err_t3``). The checkpoint masks and the committed map have no proof.
+``err_t3``). The committed map has no proof, and the checkpoint masks are
+proved for one thread only.
 
 Planted faults
 --------------
