@@ -101,7 +101,7 @@ module fv_rob_list
   end
 
   // caller duties: rows come from a pool of ROB_ROWS, no allocation in a kill
-  // or walk cycle, a kill names a micro-op at most half the range back
+  // or walk cycle, a kill names a micro-op fewer than 32 rows back
   always_comb begin
     if (started_r && i_rst_n) begin
       assume (!i_alloc || (cnt_t'(tail_r - head_r) < cnt_t'(ROB_ROWS)));
