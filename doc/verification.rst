@@ -5,8 +5,10 @@ The engine is verified at its ports against a transaction-level reference
 model, with unit testbenches for the units whose state is hardest to reach
 from the ports (``wb_rat``, ``wb_freelist``, the three schedulers, with
 ``wb_replay`` beside the memory scheduler, and ``wb_ras``), rumur models of
-the retire, hardening and rollback protocol, and planted faults that
-measure whether the tests notice a broken line. The reference model, the neighbor
+the retire, hardening and rollback protocol, SymbiYosys proofs of parts of
+the free list, the age matrix and the reorder-buffer list, and planted
+faults that measure whether the tests notice a broken line. The reference
+model, the neighbor
 models and the tests are written from ``doc/interface.rst`` alone. Expected
 values come from the models, never from the design.
 
@@ -796,14 +798,14 @@ requests meet.
        the pool holds it and by at most one lane. The pool holds exactly one
        copy of it (its free bit or a live queue entry) whenever the caller
        does not hold it, and none otherwise.
-     - pass, 19 s
+     - pass, 16 s
    * - ``freelist_refill``
      - as ``freelist_pool``
      - In the fourth consecutive cycle without allocation in which the pool
        holds at least four registers, ``o_avail`` is 4. The bound is exact,
        because each bank refills one register a cycle. With the bound set
        to three cycles, a bounded run finds a counterexample at step 7.
-     - pass, 4 s
+     - pass, 3 s
    * - ``freelist_masks``
      - ``wb_freelist_masks``, ``PREGS`` = 48, one thread, four checkpoints
      - A register chosen at reset is released (checkpoint restore or
@@ -818,7 +820,7 @@ requests meet.
        ports left. Age is a reference rank per live entry (the number of
        live entries written earlier, lane order within a group). The matrix
        orders every live pair as the ranks do.
-     - pass, 54 s
+     - pass, 55 s
    * - ``rob_list``
      - ``wb_rob_list``, 16 rows, 8-bit row counts
      - Head count, tail count and list valid follow a reference list through
@@ -826,10 +828,10 @@ requests meet.
        older than the head. A row chosen at allocation reaches the head after
        every older row, with its row number, and leaves the list once, at
        the head by retire or by a kill that covers it.
-     - pass, 7 s
+     - pass, 6 s
 
 The times are wall-clock times of one ``make formal`` run on a shared
-machine.
+machine, 82 s for all five.
 
 .. list-table:: Caller duties assumed
    :header-rows: 1
@@ -891,8 +893,8 @@ row count at allocation.
      - ``a_head_in_order``, ``a_list_bound`` (``wb_rob_list``)
      - top-level tests
 
-Each proof was also run once against a one-line fault in a copy of its
-unit: the release bypass dropped from the refill, the clear dropped from
+The ownership, mask, order and list proofs were also run once against a
+one-line fault in a copy of their unit: the release bypass dropped from the refill, the clear dropped from
 the checkpoint masks, two write lanes swapped in the age matrix, and the
 head row read from the current ring slot instead of the next. A bounded
 run found a counterexample for each, at steps 2, 3, 2 and 4.
