@@ -8,9 +8,9 @@ from the ports (``wb_rat``, ``wb_freelist``, the three schedulers, with
 the retire, hardening and rollback protocol, SymbiYosys proofs of parts of
 the free list, the age matrix and the reorder-buffer list, and planted
 faults that measure whether the tests notice a broken line. The reference
-model, the neighbor
-models and the tests are written from ``doc/interface.rst`` alone. Expected
-values come from the models, never from the design.
+model, the neighbor models and the tests are written from
+``doc/interface.rst`` alone. Expected values come from the models, never
+from the design.
 
 Top-level testbench
 -------------------
