@@ -776,10 +776,11 @@ a rank per scheduler entry. Every proof is unbounded, by k-induction with
 k = 1 and the engine ``smtbmc bitwuzla``. The invariants that the induction
 needs are asserted beside the property.
 
-The package sizes are fixed when the package is compiled, so the free-list
-and reorder-buffer proofs read the package of the reduced build
+The package sizes are fixed when the package is compiled, so the pool and
+reorder-buffer proofs read the package of the reduced build
 (``WB_REDUCED``, ``WB_ONE_THREAD``, ``WB_NO_FP``), the smallest that the
-project builds. Unit parameters are set to the smallest sizes at which
+project builds. The mask proof reads the package of the full build, so that
+two threads meet. Unit parameters are set to the smallest sizes at which
 requests meet.
 
 .. list-table::
@@ -807,12 +808,14 @@ requests meet.
        to three cycles, a bounded run finds a counterexample at step 7.
      - pass, 3 s
    * - ``freelist_masks``
-     - ``wb_freelist_masks``, ``PREGS`` = 48, one thread, four checkpoints
-     - A register chosen at reset is released (checkpoint restore or
-       in-flight release) only while it is in flight, and every live
-       checkpoint mask that holds it is cleared in the cycle it leaves the
-       in-flight state, so no later release can free it a second time.
-     - pass, 2 s
+     - ``wb_freelist_masks``, ``PREGS`` = 48, package of the full build
+       (two threads, 12 checkpoints each)
+     - A register chosen at reset is in flight for at most one thread. It is
+       released (checkpoint restore or in-flight release) only while it is
+       in flight, and every live checkpoint mask that holds it is cleared in
+       the cycle it leaves the in-flight state, so no later release can free
+       it a second time.
+     - pass, 4 s
    * - ``iq_age``
      - ``wb_iq_age``, ``DEPTH`` = 6, ``NUM_WR`` = 4, ``NUM_SEL`` = 2, so a
        full group is written while two older entries compete for two ports
@@ -831,7 +834,7 @@ requests meet.
      - pass, 6 s
 
 The times are wall-clock times of one ``make formal`` run on a shared
-machine, 82 s for all five.
+machine, 84 s for all five.
 
 .. list-table:: Caller duties assumed
    :header-rows: 1
@@ -845,11 +848,12 @@ machine, 82 s for all five.
        holds it, and never on both inputs in one cycle. Because it can be
        any register, this is the duty for every register.
    * - ``freelist_masks``
-     - The followed register is allocated only while it is not in flight and
-       leaves by retire or walk only while it is. A checkpoint starts with
-       registers of its own group, is not started while live, becomes live
-       only after its start and stays dead once dead until restarted. Only
-       a live checkpoint is restored.
+     - The followed register is allocated only while no thread has it in
+       flight, and leaves by retire or walk only from the thread that has
+       it. A checkpoint starts with registers of its own group and thread,
+       is not started while live, becomes live only after its start and
+       stays dead once dead until restarted. Only a live checkpoint is
+       restored.
    * - ``iq_age``
      - Write lanes name distinct entries that are not live. Only live
        entries request.
@@ -904,8 +908,7 @@ through row clock gates, which a single-clock proof does not model. The
 ownership of a register across retire, hardening pops and the rollback
 walk, and the 12-cycle bound of the walk, are therefore checked only in
 simulation (``a_one_owner``, ``a_held_after_scan``, ``tb_freelist`` and
-``err_t3``). The committed map has no proof, and the checkpoint masks are
-proved for one thread only.
+``err_t3``). The committed map has no proof.
 
 Planted faults
 --------------

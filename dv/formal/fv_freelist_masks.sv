@@ -6,16 +6,19 @@ module fv_freelist_masks
     input logic i_clk,
     input logic i_rst_n,
 
-    input logic       [ PREGS-1:0] i_alloc_vec,
-    input logic                    i_ckpt_alloc,
-    input ckpt_id_t                i_ckpt_alloc_id,
-    input logic       [ PREGS-1:0] i_ckpt_start_vec,
-    input ckpt_mask_t              i_ckpt_live,
-    input logic                    i_ckpt_restore,
-    input ckpt_id_t                i_ckpt_restore_id,
-    input logic                    i_inflight_release,
-    input logic       [ PREGS-1:0] i_leave_vec,
-    input logic       [PREG_W-1:0] i_watch
+    input tid_t                                    i_alloc_tid,
+    input logic       [      PREGS-1:0]            i_alloc_vec,
+    input logic                                    i_ckpt_alloc,
+    input tid_t                                    i_ckpt_alloc_tid,
+    input ckpt_id_t                                i_ckpt_alloc_id,
+    input logic       [      PREGS-1:0]            i_ckpt_start_vec,
+    input ckpt_mask_t [NUM_THREADS-1:0]            i_ckpt_live,
+    input logic                                    i_ckpt_restore,
+    input tid_t                                    i_ckpt_restore_tid,
+    input ckpt_id_t                                i_ckpt_restore_id,
+    input logic       [NUM_THREADS-1:0]            i_inflight_release,
+    input logic       [NUM_THREADS-1:0][PREGS-1:0] i_leave_vec,
+    input preg_t                                   i_watch
 );
 
   logic [PREGS-1:0] release_vec;
@@ -25,15 +28,15 @@ module fv_freelist_masks
   ) u_masks (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
-      .i_alloc_tid       ('0),
+      .i_alloc_tid       (i_alloc_tid),
       .i_alloc_vec       (i_alloc_vec),
       .i_ckpt_alloc      (i_ckpt_alloc),
-      .i_ckpt_alloc_tid  ('0),
+      .i_ckpt_alloc_tid  (i_ckpt_alloc_tid),
       .i_ckpt_alloc_id   (i_ckpt_alloc_id),
       .i_ckpt_start_vec  (i_ckpt_start_vec),
       .i_ckpt_live       (i_ckpt_live),
       .i_ckpt_restore    (i_ckpt_restore),
-      .i_ckpt_restore_tid('0),
+      .i_ckpt_restore_tid(i_ckpt_restore_tid),
       .i_ckpt_restore_id (i_ckpt_restore_id),
       .i_inflight_release(i_inflight_release),
       .i_leave_vec       (i_leave_vec),
@@ -41,16 +44,30 @@ module fv_freelist_masks
   );
 
   // one register is followed, chosen freely at reset
-  logic       started_r = 1'b0;
-  preg_t      watch_r;
-  logic       held_r;
-  ckpt_mask_t live_ok_r;
-  ckpt_mask_t start_sel;
-  logic       ckpt_ok;
+  logic                         started_r = 1'b0;
+  preg_t                        watch_r;
+  logic       [NUM_THREADS-1:0] held_r;
+  logic       [NUM_THREADS-1:0] held_nxt;
+  ckpt_mask_t [NUM_THREADS-1:0] live_ok_r;
+  ckpt_mask_t [NUM_THREADS-1:0] start_sel;
+  logic                         ckpt_ok;
+  logic                         inflight_ok;
+  logic                         leave_ok;
 
   always_comb begin
-    for (int c = 0; c < NUM_CKPT; c++) begin
-      start_sel[c] = i_ckpt_alloc && (int'(i_ckpt_alloc_id) == c);
+    ckpt_ok     = 1'b1;
+    inflight_ok = 1'b1;
+    leave_ok    = 1'b1;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int c = 0; c < NUM_CKPT; c++) begin
+        start_sel[t][c] = i_ckpt_alloc && (int'(i_ckpt_alloc_tid) == t) &&
+            (int'(i_ckpt_alloc_id) == c);
+        ckpt_ok &= !(i_ckpt_live[t][c] && u_masks.ckpt_r[t][c][watch_r]) || held_r[t];
+      end
+      held_nxt[t] = (held_r[t] && !release_vec[watch_r] && !i_leave_vec[t][watch_r]) ||
+          (i_alloc_vec[watch_r] && (int'(i_alloc_tid) == t));
+      inflight_ok &= u_masks.inflight_r[t][watch_r] == held_r[t];
+      leave_ok &= !i_leave_vec[t][watch_r] || held_r[t];
     end
   end
 
@@ -58,42 +75,40 @@ module fv_freelist_masks
     if (!i_rst_n) begin
       started_r <= 1'b1;
       watch_r   <= i_watch;
-      held_r    <= 1'b0;
+      held_r    <= '0;
       live_ok_r <= '0;
     end else begin
-      held_r <= (held_r && !release_vec[watch_r] && !i_leave_vec[watch_r]) || i_alloc_vec[watch_r];
+      held_r    <= held_nxt;
       live_ok_r <= (live_ok_r & i_ckpt_live) | start_sel;
-    end
-  end
-
-  // a live checkpoint never holds the register while it is not in flight
-  always_comb begin
-    ckpt_ok = 1'b1;
-    for (int c = 0; c < NUM_CKPT; c++) begin
-      ckpt_ok &= !(i_ckpt_live[c] && u_masks.ckpt_r[0][c][watch_r]) || held_r;
     end
   end
 
   // caller duties: the pool hands out only registers not in flight, a new
   // checkpoint starts with lanes of its own group, only live checkpoints are
-  // restored, and only registers in flight leave
+  // restored, and only registers in flight leave, from their own thread
   always_comb begin
     if (started_r && i_rst_n) begin
       assume (int'(watch_r) < PREGS);
-      assume (!i_alloc_vec[watch_r] || !held_r);
+      assume (!i_alloc_vec[watch_r] || held_r == '0);
       assume ((i_ckpt_start_vec & ~i_alloc_vec) == '0);
-      assume (i_ckpt_alloc || i_ckpt_start_vec == '0);
-      assume ((i_ckpt_live & ~live_ok_r) == '0);
-      assume (!i_ckpt_alloc || !i_ckpt_live[i_ckpt_alloc_id]);
-      assume (!i_ckpt_restore || i_ckpt_live[i_ckpt_restore_id]);
-      assume (!i_leave_vec[watch_r] || held_r);
+      assume (i_ckpt_start_vec == '0 || (i_ckpt_alloc && i_ckpt_alloc_tid == i_alloc_tid));
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        assume ((i_ckpt_live[t] & ~live_ok_r[t]) == '0);
+      end
+      assume (!i_ckpt_alloc || !i_ckpt_live[i_ckpt_alloc_tid][i_ckpt_alloc_id]);
+      assume (!i_ckpt_alloc || int'(i_ckpt_alloc_id) < NUM_CKPT);
+      assume (!i_ckpt_restore || i_ckpt_live[i_ckpt_restore_tid][i_ckpt_restore_id]);
+      assume (int'(i_alloc_tid) < NUM_THREADS && int'(i_ckpt_alloc_tid) < NUM_THREADS);
+      assume (int'(i_ckpt_restore_tid) < NUM_THREADS);
+      assume (leave_ok);
     end
   end
 
   always_comb begin
     if (started_r && i_rst_n) begin
-      p_release_in_flight : assert (!release_vec[watch_r] || held_r);
-      p_inflight_matches : assert (u_masks.inflight_r[0][watch_r] == held_r);
+      p_release_in_flight : assert (!release_vec[watch_r] || held_r != '0);
+      p_one_thread : assert ((held_r & (held_r - 1'b1)) == '0);
+      p_inflight_matches : assert (inflight_ok);
       p_ckpt_within : assert (ckpt_ok);
     end
   end
