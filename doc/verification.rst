@@ -799,7 +799,7 @@ requests meet.
        the pool holds it and by at most one lane. The pool holds exactly one
        copy of it (its free bit or a live queue entry) whenever the caller
        does not hold it, and none otherwise.
-     - pass, 16 s
+     - pass, 9 s
    * - ``freelist_refill``
      - as ``freelist_pool``
      - In the fourth consecutive cycle without allocation in which the pool
@@ -815,7 +815,7 @@ requests meet.
        in flight, and every live checkpoint mask that holds it is cleared in
        the cycle it leaves the in-flight state, so no later release can free
        it a second time.
-     - pass, 4 s
+     - pass, 7 s
    * - ``iq_age``
      - ``wb_iq_age``, ``DEPTH`` = 6, ``NUM_WR`` = 4, ``NUM_SEL`` = 2, so a
        full group is written while two older entries compete for two ports
@@ -823,7 +823,7 @@ requests meet.
        ports left. Age is a reference rank per live entry (the number of
        live entries written earlier, lane order within a group). The matrix
        orders every live pair as the ranks do.
-     - pass, 55 s
+     - pass, 25 s
    * - ``rob_list``
      - ``wb_rob_list``, 16 rows, 8-bit row counts
      - Head count, tail count and list valid follow a reference list through
@@ -831,10 +831,10 @@ requests meet.
        older than the head. A row chosen at allocation reaches the head after
        every older row, with its row number, and leaves the list once, at
        the head by retire or by a kill that covers it.
-     - pass, 6 s
+     - pass, 3 s
 
 The times are wall-clock times of one ``make formal`` run on a shared
-machine, 84 s for all five.
+machine, 48 s for all five.
 
 .. list-table:: Caller duties assumed
    :header-rows: 1
