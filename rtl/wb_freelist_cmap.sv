@@ -159,6 +159,62 @@ module wb_freelist_cmap
 
   a_no_retire_while_walking :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !walk_retire_clash);
+
+  // reference restore, the oldest entry walked since the thread left idle
+  logic  [NUM_THREADS-1:0][ARCH_REGS-1:0] ref_valid_r;
+  logic  [NUM_THREADS-1:0][ARCH_REGS-1:0] ref_valid_nxt;
+  seq_t  [NUM_THREADS-1:0][ARCH_REGS-1:0] ref_seq_r;
+  seq_t  [NUM_THREADS-1:0][ARCH_REGS-1:0] ref_seq_nxt;
+  preg_t [NUM_THREADS-1:0][ARCH_REGS-1:0] ref_prev_r;
+  preg_t [NUM_THREADS-1:0][ARCH_REGS-1:0] ref_prev_nxt;
+  logic                                   restore_ok;
+
+  always_comb begin
+    ref_valid_nxt = ref_valid_r;
+    ref_seq_nxt   = ref_seq_r;
+    ref_prev_nxt  = ref_prev_r;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (i_walk_idle[t]) begin
+        ref_valid_nxt[t] = '0;
+      end
+    end
+    for (int j = 0; j < WALK_W; j++) begin
+      tid_t  tid;
+      areg_t arch;
+      tid  = (NUM_THREADS > 1) ? i_walk_tid[j] : '0;
+      arch = i_walk_arch[j];
+      if (i_walk[j] && (!ref_valid_nxt[tid][arch] || seq_older(
+              i_walk_seq[j], ref_seq_nxt[tid][arch]
+          ))) begin
+        ref_valid_nxt[tid][arch] = 1'b1;
+        ref_seq_nxt[tid][arch]   = i_walk_seq[j];
+        ref_prev_nxt[tid][arch]  = i_walk_prev[j];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ref_valid_r <= '0;
+    end else begin
+      ref_valid_r <= ref_valid_nxt;
+    end
+    ref_seq_r  <= ref_seq_nxt;
+    ref_prev_r <= ref_prev_nxt;
+  end
+
+  // a flipped entry is left to the parity check
+  always_comb begin
+    restore_ok = 1'b1;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int a = 0; a < ARCH_REGS; a++) begin
+        restore_ok &= !ref_valid_r[t][a] || entry_err[t][a] || (map_r[t][a] == ref_prev_r[t][a]);
+      end
+    end
+  end
+
+  a_walk_restores_oldest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) restore_ok);
 `endif
 
 endmodule
