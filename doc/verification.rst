@@ -799,14 +799,14 @@ requests meet.
        the pool holds it and by at most one lane. The pool holds exactly one
        copy of it (its free bit or a live queue entry) whenever the caller
        does not hold it, and none otherwise.
-     - pass, 9 s
+     - pass, 22 s
    * - ``freelist_refill``
      - as ``freelist_pool``
      - In the fourth consecutive cycle without allocation in which the pool
        holds at least four registers, ``o_avail`` is 4. The bound is exact,
        because each bank refills one register a cycle. With the bound set
        to three cycles, a bounded run finds a counterexample at step 7.
-     - pass, 3 s
+     - pass, 4 s
    * - ``freelist_masks``
      - ``wb_freelist_masks``, ``PREGS`` = 48, package of the full build
        (two threads, 12 checkpoints each)
@@ -815,7 +815,15 @@ requests meet.
        in flight, and every live checkpoint mask that holds it is cleared in
        the cycle it leaves the in-flight state, so no later release can free
        it a second time.
-     - pass, 7 s
+     - pass, 11 s
+   * - ``freelist_cmap``
+     - ``wb_freelist_cmap``, package of the full build (two threads, four
+       retire and four walk lanes)
+     - An architectural register of a thread, both chosen at reset, holds the
+       new mapping of its last retire write while the thread is idle. During
+       a rollback walk it holds the previous mapping of the oldest entry
+       walked so far, whatever the order of the walk cycles.
+     - pass, 91 s
    * - ``iq_age``
      - ``wb_iq_age``, ``DEPTH`` = 6, ``NUM_WR`` = 4, ``NUM_SEL`` = 2, so a
        full group is written while two older entries compete for two ports
@@ -823,7 +831,7 @@ requests meet.
        ports left. Age is a reference rank per live entry (the number of
        live entries written earlier, lane order within a group). The matrix
        orders every live pair as the ranks do.
-     - pass, 25 s
+     - pass, 62 s
    * - ``rob_list``
      - ``wb_rob_list``, 16 rows, 8-bit row counts
      - Head count, tail count and list valid follow a reference list through
@@ -831,10 +839,10 @@ requests meet.
        older than the head. A row chosen at allocation reaches the head after
        every older row, with its row number, and leaves the list once, at
        the head by retire or by a kill that covers it.
-     - pass, 3 s
+     - pass, 4 s
 
 The times are wall-clock times of one ``make formal`` run on a shared
-machine, 48 s for all five.
+machine beside a Verilator build, 194 s for all six.
 
 .. list-table:: Caller duties assumed
    :header-rows: 1
@@ -854,6 +862,11 @@ machine, 48 s for all five.
        is not started while live, becomes live only after its start and
        stays dead once dead until restarted. Only a live checkpoint is
        restored.
+   * - ``freelist_cmap``
+     - No retire write of a thread that is walking, and no walk lane of an
+       idle thread. Walked entries of the followed register are distinct
+       micro-ops whose sequence numbers lie within a quarter of the range of
+       each other, and walk lanes of one cycle come oldest first.
    * - ``iq_age``
      - Write lanes name distinct entries that are not live. Only live
        entries request.
@@ -868,7 +881,9 @@ Each property is also a concurrent assertion of the unit, which Verilator
 runs in every test that builds the unit. ``a_oldest_first`` compares the
 grants with write stamps (cycle count times lanes, plus the lane).
 ``a_head_in_order`` compares the head row with the row recorded for each
-row count at allocation.
+row count at allocation. ``a_walk_restores_oldest`` keeps the oldest walked
+entry of every register and skips an entry whose parity fails, which the
+parity check reports.
 
 .. list-table:: Assertions in simulation
    :header-rows: 1
@@ -889,6 +904,10 @@ row count at allocation.
        ``a_alloc_not_inflight`` (``wb_freelist_masks``),
        ``a_no_double_free`` (``wb_freelist_pool``)
      - ``tb_freelist``, top-level tests
+   * - ``freelist_cmap``
+     - ``a_walk_restores_oldest``, ``a_no_retire_while_walking``
+       (``wb_freelist_cmap``)
+     - ``tb_freelist``, top-level tests
    * - ``iq_age``
      - ``a_oldest_first``, ``a_grant_onehot``, ``a_grant_requested``
        (``wb_iq_age``)
@@ -897,18 +916,20 @@ row count at allocation.
      - ``a_head_in_order``, ``a_list_bound`` (``wb_rob_list``)
      - top-level tests
 
-The ownership, mask, order and list proofs were also run once against a
+The ownership, mask, map, order and list proofs were also run once against a
 one-line fault in a copy of their unit: the release bypass dropped from the refill, the clear dropped from
-the checkpoint masks, two write lanes swapped in the age matrix, and the
-head row read from the current ring slot instead of the next. A bounded
-run found a counterexample for each, at steps 2, 3, 2 and 4.
+the checkpoint masks, the youngest walk lane written last in the committed
+map, two write lanes swapped in the age matrix, and the head row read from
+the current ring slot instead of the next. A bounded run found a
+counterexample for each, at steps 2, 3, 2, 2 and 4.
 
 The shadow queue and walk buffer (``wb_freelist_shadow``) write their rows
 through row clock gates, which a single-clock proof does not model. The
 ownership of a register across retire, hardening pops and the rollback
 walk, and the 12-cycle bound of the walk, are therefore checked only in
 simulation (``a_one_owner``, ``a_held_after_scan``, ``tb_freelist`` and
-``err_t3``). The committed map has no proof.
+``err_t3``). The walk's effect on the committed map is proved on its own
+(``freelist_cmap``).
 
 Planted faults
 --------------
