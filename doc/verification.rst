@@ -5,10 +5,12 @@ The engine is verified at its ports against a transaction-level reference
 model, with unit testbenches for the units whose state is hardest to reach
 from the ports (``wb_rat``, ``wb_freelist``, the three schedulers, with
 ``wb_replay`` beside the memory scheduler, and ``wb_ras``), rumur models of
-the retire, hardening and rollback protocol, and planted faults that
-measure whether the tests notice a broken line. The reference model, the neighbor
-models and the tests are written from ``doc/interface.rst`` alone. Expected
-values come from the models, never from the design.
+the retire, hardening and rollback protocol, SymbiYosys proofs of parts of
+the free list, the age matrix and the reorder-buffer list, and planted
+faults that measure whether the tests notice a broken line. The reference
+model, the neighbor models and the tests are written from
+``doc/interface.rst`` alone. Expected values come from the models, never
+from the design.
 
 Top-level testbench
 -------------------
@@ -888,10 +890,11 @@ a rank per scheduler entry. Every proof is unbounded, by k-induction with
 k = 1 and the engine ``smtbmc bitwuzla``. The invariants that the induction
 needs are asserted beside the property.
 
-The package sizes are fixed when the package is compiled, so the free-list
-and reorder-buffer proofs read the package of the reduced build
+The package sizes are fixed when the package is compiled, so the pool and
+reorder-buffer proofs read the package of the reduced build
 (``WB_REDUCED``, ``WB_ONE_THREAD``, ``WB_NO_FP``), the smallest that the
-project builds. Unit parameters are set to the smallest sizes at which
+project builds. The mask proof reads the package of the full build, so that
+two threads meet. Unit parameters are set to the smallest sizes at which
 requests meet.
 
 .. list-table::
@@ -910,7 +913,7 @@ requests meet.
        the pool holds it and by at most one lane. The pool holds exactly one
        copy of it (its free bit or a live queue entry) whenever the caller
        does not hold it, and none otherwise.
-     - pass, 19 s
+     - pass, 22 s
    * - ``freelist_refill``
      - as ``freelist_pool``
      - In the fourth consecutive cycle without allocation in which the pool
@@ -918,6 +921,23 @@ requests meet.
        because each bank refills one register a cycle. With the bound set
        to three cycles, a bounded run finds a counterexample at step 7.
      - pass, 4 s
+   * - ``freelist_masks``
+     - ``wb_freelist_masks``, ``PREGS`` = 48, package of the full build
+       (two threads, 12 checkpoints each)
+     - A register chosen at reset is in flight for at most one thread. It is
+       released (checkpoint restore or in-flight release) only while it is
+       in flight, and every live checkpoint mask that holds it is cleared in
+       the cycle it leaves the in-flight state, so no later release can free
+       it a second time.
+     - pass, 11 s
+   * - ``freelist_cmap``
+     - ``wb_freelist_cmap``, package of the full build (two threads, four
+       retire and four walk lanes)
+     - An architectural register of a thread, both chosen at reset, holds the
+       new mapping of its last retire write while the thread is idle. During
+       a rollback walk it holds the previous mapping of the oldest entry
+       walked so far, whatever the order of the walk cycles.
+     - pass, 91 s
    * - ``iq_age``
      - ``wb_iq_age``, ``DEPTH`` = 6, ``NUM_WR`` = 4, ``NUM_SEL`` = 2, so a
        full group is written while two older entries compete for two ports
@@ -925,7 +945,7 @@ requests meet.
        ports left. Age is a reference rank per live entry (the number of
        live entries written earlier, lane order within a group). The matrix
        orders every live pair as the ranks do.
-     - pass, 54 s
+     - pass, 62 s
    * - ``rob_list``
      - ``wb_rob_list``, 16 rows, 8-bit row counts
      - Head count, tail count and list valid follow a reference list through
@@ -933,10 +953,10 @@ requests meet.
        older than the head. A row chosen at allocation reaches the head after
        every older row, with its row number, and leaves the list once, at
        the head by retire or by a kill that covers it.
-     - pass, 7 s
+     - pass, 4 s
 
 The times are wall-clock times of one ``make formal`` run on a shared
-machine.
+machine beside a Verilator build, 194 s for all six.
 
 .. list-table:: Caller duties assumed
    :header-rows: 1
@@ -949,6 +969,18 @@ machine.
        The followed register is freed or released only while the caller
        holds it, and never on both inputs in one cycle. Because it can be
        any register, this is the duty for every register.
+   * - ``freelist_masks``
+     - The followed register is allocated only while no thread has it in
+       flight, and leaves by retire or walk only from the thread that has
+       it. A checkpoint starts with registers of its own group and thread,
+       is not started while live, becomes live only after its start and
+       stays dead once dead until restarted. Only a live checkpoint is
+       restored.
+   * - ``freelist_cmap``
+     - No retire write of a thread that is walking, and no walk lane of an
+       idle thread. Walked entries of the followed register are distinct
+       micro-ops whose sequence numbers lie within a quarter of the range of
+       each other, and walk lanes of one cycle come oldest first.
    * - ``iq_age``
      - Write lanes name distinct entries that are not live. Only live
        entries request.
@@ -963,7 +995,9 @@ Each property is also a concurrent assertion of the unit, which Verilator
 runs in every test that builds the unit. ``a_oldest_first`` compares the
 grants with write stamps (cycle count times lanes, plus the lane).
 ``a_head_in_order`` compares the head row with the row recorded for each
-row count at allocation.
+row count at allocation. ``a_walk_restores_oldest`` keeps the oldest walked
+entry of every register and skips an entry whose parity fails, which the
+parity check reports.
 
 .. list-table:: Assertions in simulation
    :header-rows: 1
@@ -979,6 +1013,15 @@ row count at allocation.
    * - ``freelist_refill``
      - ``a_refill_bound`` (``wb_freelist_pool``)
      - ``tb_freelist``, top-level tests
+   * - ``freelist_masks``
+     - ``a_inflight_disjoint``, ``a_ckpt_within_inflight``,
+       ``a_alloc_not_inflight`` (``wb_freelist_masks``),
+       ``a_no_double_free`` (``wb_freelist_pool``)
+     - ``tb_freelist``, top-level tests
+   * - ``freelist_cmap``
+     - ``a_walk_restores_oldest``, ``a_no_retire_while_walking``
+       (``wb_freelist_cmap``)
+     - ``tb_freelist``, top-level tests
    * - ``iq_age``
      - ``a_oldest_first``, ``a_grant_onehot``, ``a_grant_requested``
        (``wb_iq_age``)
@@ -987,18 +1030,20 @@ row count at allocation.
      - ``a_head_in_order``, ``a_list_bound`` (``wb_rob_list``)
      - top-level tests
 
-Each proof was also run once against a one-line fault in a copy of its
-unit: the release bypass dropped from the refill, two write lanes swapped
-in the age matrix, and the head row read from the current ring slot
-instead of the next. A bounded run found a counterexample for each, at
-steps 2, 2 and 4.
+The ownership, mask, map, order and list proofs were also run once against a
+one-line fault in a copy of their unit: the release bypass dropped from the refill, the clear dropped from
+the checkpoint masks, the youngest walk lane written last in the committed
+map, two write lanes swapped in the age matrix, and the head row read from
+the current ring slot instead of the next. A bounded run found a
+counterexample for each, at steps 2, 3, 2, 2 and 4.
 
 The shadow queue and walk buffer (``wb_freelist_shadow``) write their rows
 through row clock gates, which a single-clock proof does not model. The
 ownership of a register across retire, hardening pops and the rollback
 walk, and the 12-cycle bound of the walk, are therefore checked only in
 simulation (``a_one_owner``, ``a_held_after_scan``, ``tb_freelist`` and
-``err_t3``). The checkpoint masks and the committed map have no proof.
+``err_t3``). The walk's effect on the committed map is proved on its own
+(``freelist_cmap``).
 
 Planted faults
 --------------
