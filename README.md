@@ -118,9 +118,8 @@ Synthesis figures per unit are in `doc/physical.rst`.
 | Item | Reason |
 | --- | --- |
 | Failing tests | 35 runs listed in `dv/tests/known_failures.txt` fail, each with its first error there. In the `make test` run before landing, 103 runs passed and these 35 failed: memory tests on every build, `fp_rand`, `t2_mix`, seven error tests and five RV64IM runs. |
-| Store released before retire | In `mem_rand` seed 2 the store-buffer model saw thread 0's hardening point pass a store that had not retired (`store seq 504 released by H 506 before it retired`). This breaks the rule that no store token is released before hardening, and its cause is not found. |
-| Completion of a cancelled packet | The cluster model can report the completion of a 1-cycle packet in the cycle of its cancel, against the interface rule, so a cancelled ALU micro-op can be marked done and retire before its reissue (`mem_mmio_head`, one-thread build). The testbench is at fault. |
-| Retire-order assertions | `a_retire_after_point` and `a_harden_behind_retire` of `wb_commit` fire in some memory, FP and RV64IM runs (`mem_miss_branch`, `fp_rand`, `rv_calls`). The cause is not found. |
+| Completion of a cancelled packet | The cluster model can report the completion and branch resolution of a 1-cycle packet in the cycle of its cancel, against the interface rule, so a cancelled micro-op can be marked done and retire before its reissue. A cancelled branch that retires this way is resolved again by its reissue, and the engine takes that mispredict although the branch has retired, so it kills retired micro-ops and the hardening point passes their refetched copies (`store seq 504 released by H 506 before it retired` in `mem_rand` seed 2). The testbench is at fault. With the completion withdrawn in its cancel cycle, the full-build runs of `mem_rand` seed 2, `mem_miss_squash`, `mem_miss_branch`, `mem_mmio_head`, `mem_mmio_once` and `mem_store_rollback` pass. |
+| Retire-order assertions | `a_retire_after_point` and `a_harden_behind_retire` of `wb_commit` fire in some memory, FP and RV64IM runs (`mem_miss_branch`, `fp_rand`, `rv_calls`). In the memory runs they follow the completion of a cancelled packet above. For the other runs the cause is not found. |
 | Result-error logging | A retried result error is not logged in `SYND` and not counted in `CNT_CE` (`err_retry_pass`), and `SYND` keeps an earlier error instead of `ES_ROLLBACK_NR` (`err_rollback_nonretry`). |
 | Error recovery cases not triaged | An unexpected machine check in `err_ckpt_flush`, a wrong source value after a recovery in `err_rand_mix` seed 2, and the free list's ownership assertion counting a flipped committed-map entry as an owner (`err_map_walk`). |
 | T4 misses | Three of 200 flips missed: a speculative-map parity flip that stops retire (flip 23 of seed 1), and two refill-queue flips whose machine check names a PC older than the window's oldest micro-op. 2,000 flips were not run. |
