@@ -308,6 +308,20 @@ hold more than 80% of it. Most cells sit in four structures:
 plain D flops) was not run for this table. Its counts are a different
 measure and do not compare with the ASAP7 counts above.
 
+Memory queue wakeup
+-------------------
+
+``syn/unit.sh wb_iq_mem reduced`` counts 47,509 cells, and 34,989 with
+``wb_iq_age`` and ``wb_iq_mem_write`` kept as black boxes. About 16,600 of
+these are the wakeup of the entries. The tag compares that set the ready
+bits take about 8,700, and the selection of each source's poison from the
+matching wakeup about 7,800. A variant that decodes every wakeup tag into
+one vector per source kind, shared by all entries, and reads each source's
+ready bit from that vector by its tag counts 55,965 cells in place of
+27,149 for the compares (both with the poison selection removed), because
+every source then needs a 256-to-1 multiplexer. The poison would need a
+vector per tag on top of that. The per-entry compares were therefore kept.
+
 Worst paths
 -----------
 
