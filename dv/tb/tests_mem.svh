@@ -179,6 +179,13 @@
     env.mem.fill_max = 30;
     mem_plusargs();
     reset_dut(8);
+    // at these miss rates the reset REPLAY setting keeps speculation off for most
+    // of the run, so the rate backoff is disabled here and left to mem_replay_storm
+    begin
+      logic err;
+      u_apb.write(12'h024, 32'h0, 4'b0011, err);
+      env.check(!err, "REPLAY write raised PSLVERR");
+    end
     run(20000);
     mem_report();
     if (LOAD_SPEC_EN)
