@@ -229,7 +229,9 @@ its reason.
      - full, one-thread, reduced, no-load-spec
      - Load-use chains, loads feeding addresses, store data and multiplies,
        25% misses and 10% bank conflicts, every cancel compared with the
-       true dependence. Without load-hit speculation no cancel may occur.
+       true dependence. ``REPLAY`` is written to 0, so speculation stays on
+       and at least 200 cancels must occur. Without load-hit speculation no
+       cancel may occur.
    * - ``mem_miss_squash``
      - full
      - Loads miss on the wrong path of a mispredicting older branch, so their
