@@ -52,7 +52,7 @@ Plan review
      - Rows killed ahead of a reorder-buffer walk stay with their thread
        until the walk has read them.
      - ``br_nockpt``, which walks while the other thread renames; ownership
-       assertion in ``wb_freelist``; ``mem_ordv`` (known failure)
+       assertion in ``wb_freelist``; ``mem_ordv``
    * - 4
      - A register freed by a walk stays in an older checkpoint's mask, is
        reallocated, and is freed again when the older branch mispredicts. A
@@ -488,8 +488,8 @@ interface specification.
        instruction and refetches at that instruction's PC, which a second
        copy of the PC array gives because the retire port of the first is
        busy in every cycle.
-     - ``mem_ordv`` (9 kills with no mismatch, but the test's count of
-       violations is not met, known failure); the ``rv_*`` runs
+     - ``mem_ordv`` (673 ordering-violation kills in the full build and
+       636 in the reduced build, with no mismatch); the ``rv_*`` runs
    * - 47
      - An integer queue entry with an unused source still compared that
        field with the wakeup bus. A poisoned wakeup matching the stale tag
