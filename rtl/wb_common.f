@@ -19,7 +19,10 @@ rtl/wb_rob_exc.sv
 rtl/wb_rob.sv
 rtl/wb_iq_mux.sv
 rtl/wb_iq_age.sv
-rtl/wb_iq_queue_steer.sv
+rtl/wb_iq_bank_write.sv
+rtl/wb_iq_wake.sv
+rtl/wb_iq_count.sv
+rtl/wb_iq_par_report.sv
 rtl/wb_iq_queue.sv
 rtl/wb_iq_int.sv
 rtl/wb_iq_mem_write.sv

@@ -49,6 +49,7 @@ module wb_dispatch
 
     // schedulers
     input  logic    [NUM_QUEUES-1:0][   IQ_CNT_W-1:0]               i_iq_free,
+    input  logic    [NUM_QUEUES-1:0][   IQ_CNT_W-1:0]               i_iq_free_entries,
     input  logic    [NUM_QUEUES-1:0][NUM_THREADS-1:0][IQ_CNT_W-1:0] i_iq_thread_cnt,
     output logic    [NUM_QUEUES-1:0][   RENAME_W-1:0]               o_iq_wr_valid,
     output iq_uop_t [  RENAME_W-1:0]                                o_iq_wr_uop
@@ -109,12 +110,15 @@ module wb_dispatch
     end
   end
 
-  // scheduler room, one compare per group size against a threshold taken from flops
+  // scheduler room, one compare per group size against a threshold taken from flops.
+  // one lane needs only a free entry, because it goes to the bank with the most free
+  // entries, and the room of the bank fill order bounds larger groups.
   logic [NUM_QUEUES-1:0][RENAME_W-1:0] queue_fit;
 
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      for (int k = 0; k < RENAME_W; k++) begin
+      queue_fit[q][0] = i_iq_free_entries[q] > IQ_CNT_W'(pipe_queue_r[q]);
+      for (int k = 1; k < RENAME_W; k++) begin
         queue_fit[q][k] = i_iq_free[q] >= (IQ_CNT_W'(pipe_queue_r[q]) + IQ_CNT_W'(k + 1));
       end
     end
@@ -576,9 +580,13 @@ module wb_dispatch
   end
 
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_assert_queue
+    // single lanes taken on the free entries can hold more lanes in flight than the room
     a_queue_room :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        (IQ_CNT_W'(taken_queue[q]) + IQ_CNT_W'(pipe_queue_r[q])) <= i_iq_free[q]);
+        (taken_queue[q] == '0)
+        || ((IQ_CNT_W'(taken_queue[q]) + IQ_CNT_W'(pipe_queue_r[q])) <= i_iq_free[q])
+        || ((taken_queue[q] == PIPE_W'(1))
+            && (IQ_CNT_W'(pipe_queue_r[q]) < i_iq_free_entries[q])));
 
     a_queue_count :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -591,7 +599,8 @@ module wb_dispatch
 
     a_queue_write :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        IQ_CNT_W'(written_queue[q]) <= i_iq_free[q]);
+        (IQ_CNT_W'(written_queue[q]) <= i_iq_free[q])
+        || ((written_queue[q] == PIPE_W'(1)) && (i_iq_free_entries[q] != '0)));
   end
 
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_assert_thread

@@ -15,14 +15,22 @@ module wb_iq_age #(
     output logic [NUM_SEL-1:0][DEPTH-1:0] o_grant
 );
 
-  // older_than[e][k] is set when entry k is older than entry e
-  logic [DEPTH-1:0][DEPTH-1:0] older_than;
-  logic [DEPTH-1:0]            written;
+  localparam int LANE_W = (NUM_WR > 1) ? $clog2(NUM_WR) : 1;
 
+  // older_than[e][k] is set when entry k is older than entry e
+  logic [DEPTH-1:0][ DEPTH-1:0] older_than;
+  logic [DEPTH-1:0]             written;
+  logic [DEPTH-1:0][LANE_W-1:0] lane_of;
+
+  // writing lane of each entry, encoded once and shared by all pairs
   always_comb begin
     written = '0;
+    lane_of = '0;
     for (int l = 0; l < NUM_WR; l++) begin
       written |= i_wr[l];
+      for (int e = 0; e < DEPTH; e++) begin
+        lane_of[e] |= i_wr[l][e] ? LANE_W'(l) : '0;
+      end
     end
   end
 
@@ -32,19 +40,10 @@ module wb_iq_age #(
 
     for (genvar j = i + 1; j < DEPTH; j++) begin : g_col
       logic older_r;
-      logic lane_before;
       logic older_nxt;
 
       // a new entry is younger than every entry present, lane order within a group
-      always_comb begin
-        lane_before = 1'b0;
-        for (int a = 0; a < NUM_WR; a++) begin
-          for (int b = a + 1; b < NUM_WR; b++) begin
-            lane_before |= i_wr[a][i] & i_wr[b][j];
-          end
-        end
-        older_nxt = (written[j] & ~written[i]) | lane_before;
-      end
+      assign older_nxt = written[j] && (!written[i] || (lane_of[i] < lane_of[j]));
 
       always_ff @(posedge i_clk) begin
         if (written[i] || written[j]) begin

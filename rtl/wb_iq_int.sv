@@ -10,6 +10,7 @@ module wb_iq_int
     input  logic    [         1:0][   RENAME_W-1:0]               i_wr_valid,
     input  iq_uop_t [RENAME_W-1:0]                                i_wr_uop,
     output logic    [         1:0][   IQ_CNT_W-1:0]               o_free_cnt,
+    output logic    [         1:0][   IQ_CNT_W-1:0]               o_free_entries,
     output logic    [         1:0][NUM_THREADS-1:0][IQ_CNT_W-1:0] o_thread_cnt,
 
     // wakeup
@@ -46,8 +47,9 @@ module wb_iq_int
   localparam logic [NUM_CLS-1:0] FAST_CLS = CLS_ALU | CLS_BR | CLS_CSR;
 
   // an FP compare, move or conversion returns an integer result on its FP port, so every slot
-  // that can name an integer register is compared
-  localparam logic [NUM_WAKE-1:0] WAKE_EN = WAKE_INT_EN;
+  // that can name an integer register is compared. without FP those slots never fire.
+  localparam logic [NUM_WAKE-1:0] WAKE_FP_SLOTS = (NUM_WAKE'(1) << W_FP0) | (NUM_WAKE'(1) << W_FP1);
+  localparam logic [NUM_WAKE-1:0] WAKE_EN = FP_EN ? WAKE_INT_EN : WAKE_INT_EN & ~WAKE_FP_SLOTS;
 
   // the alu-only port of each queue selects first and the shared port takes the oldest of what
   // is left, so the oldest ready entry always issues and a branch, multiply or divide waits only
@@ -60,6 +62,7 @@ module wb_iq_int
   logic       [NUM_IQ-1:0][    NUM_SEL-1:0][NUM_CLS-1:0] cls_en;
   logic       [NUM_IQ-1:0][    NUM_SEL-1:0]              port_en;
   logic       [NUM_IQ-1:0][      CNT_W-1:0]              free_cnt;
+  logic       [NUM_IQ-1:0][      CNT_W-1:0]              free_entries;
   logic       [NUM_IQ-1:0][NUM_THREADS-1:0][  CNT_W-1:0] thread_cnt;
   logic       [NUM_IQ-1:0][    NUM_SEL-1:0]              sel_valid;
   logic       [NUM_IQ-1:0][    NUM_SEL-1:0]              sel_cancel;
@@ -119,6 +122,7 @@ module wb_iq_int
         .i_wr_valid    (i_wr_valid[q]),
         .i_wr_uop      (i_wr_uop),
         .o_free_cnt    (free_cnt[q]),
+        .o_free_entries(free_entries[q]),
         .o_thread_cnt  (thread_cnt[q]),
         .i_wake        (i_wake),
         .i_poison_kill (i_poison_kill),
@@ -144,6 +148,7 @@ module wb_iq_int
 
     always_comb begin
       o_free_cnt[q] = IQ_CNT_W'(free_cnt[q]);
+      o_free_entries[q] = IQ_CNT_W'(free_entries[q]);
       for (int t = 0; t < NUM_THREADS; t++) begin
         o_thread_cnt[q][t] = IQ_CNT_W'(thread_cnt[q][t]);
       end

@@ -20,6 +20,7 @@ module wb_iq_queue
     input  logic    [     NUM_WR-1:0]            i_wr_valid,
     input  iq_uop_t [     NUM_WR-1:0]            i_wr_uop,
     output logic    [      CNT_W-1:0]            o_free_cnt,
+    output logic    [      CNT_W-1:0]            o_free_entries,
     output logic    [NUM_THREADS-1:0][CNT_W-1:0] o_thread_cnt,
 
     // wakeup
@@ -139,89 +140,66 @@ module wb_iq_queue
     return idx;
   endfunction
 
-  // wakeup match of one source tag against the bus
-  function automatic logic wake_hit(wake_t [NUM_WAKE-1:0] wake, ptag_t tag);
-    logic hit;
-    hit = 1'b0;
-    for (int k = 0; k < NUM_WAKE; k++) begin
-      hit |= WAKE_EN[k] && wake[k].valid && (wake[k].tag == tag);
-    end
-    return hit;
-  endfunction
-
-  function automatic poison_t wake_poison(wake_t [NUM_WAKE-1:0] wake, ptag_t tag);
-    poison_t poison;
-    poison = '0;
-    for (int k = 0; k < NUM_WAKE; k++) begin
-      if (WAKE_EN[k] && WAKE_POISON_EN[k] && wake[k].valid && (wake[k].tag == tag)) begin
-        poison |= wake[k].poison;
-      end
-    end
-    return LOAD_SPEC_EN ? poison : '0;
-  endfunction
-
   // entry state
-  logic      [      DEPTH-1:0]            valid_r;
-  logic      [      DEPTH-1:0]            valid_nxt;
-  sched_t    [      DEPTH-1:0]            sched_r;
-  payload_t  [      DEPTH-1:0]            payload_r;
-  logic      [      DEPTH-1:0][ SRCS-1:0] ready_r;
-  logic      [      DEPTH-1:0][ SRCS-1:0] ready_nxt;
-  poison_t   [      DEPTH-1:0][ SRCS-1:0] poison_r;
-  poison_t   [      DEPTH-1:0]            entry_poison;
-  logic      [      DEPTH-1:0]            head_hit_r;
-  logic      [      DEPTH-1:0]            head_hit_nxt;
-  logic      [      DEPTH-1:0]            killed;
-  logic      [      DEPTH-1:0]            at_head;
-  logic      [      DEPTH-1:0]            leave;
-  logic      [      DEPTH-1:0]            held_r;
-  logic      [      DEPTH-1:0]            backoff;
+  logic      [    DEPTH-1:0]            valid_r;
+  logic      [    DEPTH-1:0]            valid_nxt;
+  sched_t    [    DEPTH-1:0]            sched_r;
+  payload_t  [    DEPTH-1:0]            payload_r;
+  logic      [    DEPTH-1:0][ SRCS-1:0] ready_r;
+  logic      [    DEPTH-1:0][ SRCS-1:0] ready_nxt;
+  poison_t   [    DEPTH-1:0][ SRCS-1:0] poison_r;
+  poison_t   [    DEPTH-1:0]            entry_poison;
+  logic      [    DEPTH-1:0]            head_hit_r;
+  logic      [    DEPTH-1:0]            head_hit_nxt;
+  logic      [    DEPTH-1:0]            killed;
+  logic      [    DEPTH-1:0]            at_head;
+  logic      [    DEPTH-1:0]            leave;
+  logic      [    DEPTH-1:0]            held_r;
+  logic      [    DEPTH-1:0]            backoff;
 
   // select state
-  logic      [    NUM_SEL-1:0][DEPTH-1:0] request;
-  logic      [    NUM_SEL-1:0][DEPTH-1:0] grant;
-  logic      [      DEPTH-1:0]            src_ok;
-  logic      [      DEPTH-1:0]            can_issue;
-  poison_t   [    NUM_SEL-1:0]            sel_poison;
-  logic      [    NUM_SEL-1:0]            sel_live;
-  logic      [    NUM_SEL-1:0]            sel_hit;
-  logic      [    NUM_SEL-1:0]            sel_dirty;
+  logic      [  NUM_SEL-1:0][DEPTH-1:0] request;
+  logic      [  NUM_SEL-1:0][DEPTH-1:0] grant;
+  logic      [    DEPTH-1:0]            src_ok;
+  logic      [    DEPTH-1:0]            can_issue;
+  poison_t   [  NUM_SEL-1:0]            sel_poison;
+  logic      [  NUM_SEL-1:0]            sel_live;
+  logic      [  NUM_SEL-1:0]            sel_hit;
+  logic      [  NUM_SEL-1:0]            sel_dirty;
 
   // write state
-  logic      [     NUM_WR-1:0][DEPTH-1:0] wr_sel;
-  logic      [     NUM_WR-1:0]            wr_en;
-  logic      [      DEPTH-1:0]            wr_any;
-  lane_t     [     NUM_WR-1:0]            lane;
-  lane_t     [  NUM_BANKS-1:0]            bank_data;
+  logic      [   NUM_WR-1:0][DEPTH-1:0] wr_sel;
+  logic      [   NUM_WR-1:0]            wr_en;
+  logic      [    DEPTH-1:0]            wr_any;
+  lane_t     [   NUM_WR-1:0]            lane;
+  lane_t     [NUM_BANKS-1:0]            bank_data;
 
   // payload read and packet stages
-  logic      [    NUM_SEL-1:0]            rd_valid_r;
-  logic      [    NUM_SEL-1:0]            rd_held_r;
-  logic      [    NUM_SEL-1:0][DEPTH-1:0] rd_grant_r;
-  logic      [    NUM_SEL-1:0][IDX_W-1:0] rd_index_r;
-  poison_t   [    NUM_SEL-1:0]            rd_poison_r;
-  sched_t    [    NUM_SEL-1:0]            rd_sched;
-  sel_info_t [    NUM_SEL-1:0]            sel_info;
-  sel_info_t [    NUM_SEL-1:0]            rd_info_r;
-  ptag_t     [    NUM_SEL-1:0]            rd_dst_r;
-  payload_t  [    NUM_SEL-1:0]            rd_payload;
-  logic      [    NUM_SEL-1:0]            rd_par_err;
-  logic      [    NUM_SEL-1:0]            rd_killed;
-  logic      [    NUM_SEL-1:0]            rd_hit;
-  logic      [    NUM_SEL-1:0]            rd_dirty;
-  logic      [    NUM_SEL-1:0]            pkt_valid_r;
-  logic      [    NUM_SEL-1:0]            pkt_held_r;
-  logic      [    NUM_SEL-1:0][DEPTH-1:0] pkt_grant_r;
-  iss_pkt_t  [    NUM_SEL-1:0]            pkt_r;
-  poison_t   [    NUM_SEL-1:0]            pkt_poison_r;
-  logic      [    NUM_SEL-1:0]            pkt_hit;
-  logic      [    NUM_SEL-1:0]            cancel_r;
-  logic                                   err_r;
-  logic      [        IDX_W:0]            err_index_r;
+  logic      [  NUM_SEL-1:0]            rd_valid_r;
+  logic      [  NUM_SEL-1:0]            rd_held_r;
+  logic      [  NUM_SEL-1:0][DEPTH-1:0] rd_grant_r;
+  logic      [  NUM_SEL-1:0][IDX_W-1:0] rd_index_r;
+  poison_t   [  NUM_SEL-1:0]            rd_poison_r;
+  sched_t    [  NUM_SEL-1:0]            rd_sched;
+  sel_info_t [  NUM_SEL-1:0]            sel_info;
+  sel_info_t [  NUM_SEL-1:0]            rd_info_r;
+  ptag_t     [  NUM_SEL-1:0]            rd_dst_r;
+  payload_t  [  NUM_SEL-1:0]            rd_payload;
+  logic      [  NUM_SEL-1:0]            rd_par_err;
+  logic      [  NUM_SEL-1:0]            rd_killed;
+  logic      [  NUM_SEL-1:0]            rd_hit;
+  logic      [  NUM_SEL-1:0]            rd_dirty;
+  logic      [  NUM_SEL-1:0]            pkt_valid_r;
+  logic      [  NUM_SEL-1:0]            pkt_held_r;
+  logic      [  NUM_SEL-1:0][DEPTH-1:0] pkt_grant_r;
+  iss_pkt_t  [  NUM_SEL-1:0]            pkt_r;
+  poison_t   [  NUM_SEL-1:0]            pkt_poison_r;
+  logic      [  NUM_SEL-1:0]            pkt_hit;
+  logic      [  NUM_SEL-1:0]            cancel_r;
 
   // counts
-  logic      [NUM_THREADS-1:0][CNT_W-1:0] thread_cnt_r;
-  logic      [NUM_THREADS-1:0][DEPTH-1:0] thread_nxt;
+  tid_t      [    DEPTH-1:0]            tid_r;
+  tid_t      [    DEPTH-1:0]            tid_nxt;
 
   // kill, sources and execute-at-head per entry
   always_comb begin
@@ -267,6 +245,55 @@ module wb_iq_queue
     end
   end
 
+  // wakeup matches of the written lanes and of the held entries
+  ptag_t   [  NUM_WR*SRCS-1:0] lane_tag;
+  logic    [  NUM_WR*SRCS-1:0] lane_hit;
+  logic    [  NUM_WR*SRCS-1:0] lane_killed;
+  poison_t [  NUM_WR*SRCS-1:0] lane_poison;
+  ptag_t   [   DEPTH*SRCS-1:0] entry_tag;
+  logic    [   DEPTH*SRCS-1:0] entry_hit;
+  logic    [   DEPTH*SRCS-1:0] entry_killed;
+  poison_t [   DEPTH*SRCS-1:0] entry_poison_woken;
+
+  always_comb begin
+    for (int s = 0; s < SRCS; s++) begin
+      for (int l = 0; l < NUM_WR; l++) begin
+        lane_tag[l*SRCS+s] = i_wr_uop[l].src[s];
+      end
+      for (int e = 0; e < DEPTH; e++) begin
+        entry_tag[e*SRCS+s] = sched_r[e].src[s];
+      end
+    end
+  end
+
+  wb_iq_wake #(
+      .NUM_TAGS(NUM_WR * SRCS),
+      .WAKE_EN (WAKE_EN),
+      .INT_ONLY(1'b1)
+  ) u_lane_wake (
+      .i_wake        (i_wake),
+      .i_poison_kill (i_poison_kill),
+      .i_poison_clear(i_poison_clear),
+      .i_tag         (lane_tag),
+      .o_hit         (lane_hit),
+      .o_killed      (lane_killed),
+      .o_poison      (lane_poison)
+  );
+
+  wb_iq_wake #(
+      .NUM_TAGS(DEPTH * SRCS),
+      .WAKE_EN (WAKE_EN),
+      .INT_ONLY(1'b1)
+  ) u_entry_wake (
+      .i_wake        (i_wake),
+      .i_poison_kill (i_poison_kill),
+      .i_poison_clear(i_poison_clear),
+      .i_tag         (entry_tag),
+      .o_hit         (entry_hit),
+      .o_killed      (entry_killed),
+      .o_poison      (entry_poison_woken)
+  );
+
   // lane images, with this cycle's wakeups applied
   for (genvar l = 0; l < NUM_WR; l++) begin : g_lane
     logic parity;
@@ -286,16 +313,14 @@ module wb_iq_queue
       lane[l].payload.parity = parity;
 
       for (int s = 0; s < SRCS; s++) begin
-        poison_t woken;
         lane[l].sched.src[s] = i_wr_uop[l].src[s];
         lane[l].payload.src_valid[s] = i_wr_uop[l].src_valid[s];
-        woken = wake_poison(i_wake, i_wr_uop[l].src[s]);
         if (!i_wr_uop[l].src_valid[s]) begin
           lane[l].ready[s]  = 1'b1;
           lane[l].poison[s] = '0;
-        end else if (wake_hit(i_wake, i_wr_uop[l].src[s])) begin
-          lane[l].ready[s]  = !(|(woken & i_poison_kill));
-          lane[l].poison[s] = lane[l].ready[s] ? woken & ~i_poison_clear : '0;
+        end else if (lane_hit[l*SRCS+s]) begin
+          lane[l].ready[s]  = !lane_killed[l*SRCS+s];
+          lane[l].poison[s] = lane[l].ready[s] ? lane_poison[l*SRCS+s] : '0;
         end else begin
           lane[l].ready[s]  = i_wr_uop[l].src_ready[s]
                               && !(LOAD_SPEC_EN && |(i_wr_uop[l].src_poison[s] & i_poison_kill));
@@ -318,11 +343,13 @@ module wb_iq_queue
   end
 
   // lane to bank steering and free entry picks
-  wb_iq_queue_steer #(
-      .DEPTH (DEPTH),
-      .NUM_WR(NUM_WR),
-      .WIDTH ($bits(lane_t))
-  ) u_steer (
+  wb_iq_bank_write #(
+      .DEPTH     (DEPTH),
+      .NUM_WR    (NUM_WR),
+      .NUM_BANKS (NUM_BANKS),
+      .WIDTH     ($bits(lane_t)),
+      .INTERLEAVE(1'b0)
+  ) u_bank_write (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_wr_valid (i_wr_valid),
@@ -330,10 +357,11 @@ module wb_iq_queue
       .i_wr_data  (lane),
       .i_valid    (valid_r),
       .i_valid_nxt(valid_nxt),
-      .o_wr_sel   (wr_sel),
+      .o_wr_lane  (wr_sel),
       .o_wr_any   (wr_any),
       .o_bank_data(bank_data),
-      .o_free_cnt (o_free_cnt)
+      .o_room     (o_free_cnt),
+      .o_free     (o_free_entries)
   );
 
   // entry rows, clock gated and written from their bank only
@@ -362,14 +390,12 @@ module wb_iq_queue
     // ready bits, every source every cycle
     always_comb begin
       for (int s = 0; s < SRCS; s++) begin
-        poison_t woken;
-        woken = wake_poison(i_wake, sched_r[e].src[s]);
         if (wr_any[e]) begin
           ready_nxt[e][s] = bank_data[BANK].ready[s];
         end else if (!payload_r[e].src_valid[s]) begin
           ready_nxt[e][s] = 1'b1;
-        end else if (wake_hit(i_wake, sched_r[e].src[s])) begin
-          ready_nxt[e][s] = !(|(woken & i_poison_kill));
+        end else if (entry_hit[e*SRCS+s]) begin
+          ready_nxt[e][s] = !entry_killed[e*SRCS+s];
         end else begin
           ready_nxt[e][s] = ready_r[e][s] && !(|(poison_r[e][s] & i_poison_kill));
         end
@@ -389,8 +415,8 @@ module wb_iq_queue
             poison_q[s] <= bank_data[BANK].poison[s];
           end else if (!ready_nxt[e][s] || !payload_r[e].src_valid[s]) begin
             poison_q[s] <= '0;
-          end else if (wake_hit(i_wake, sched_r[e].src[s])) begin
-            poison_q[s] <= wake_poison(i_wake, sched_r[e].src[s]) & ~i_poison_clear;
+          end else if (entry_hit[e*SRCS+s]) begin
+            poison_q[s] <= entry_poison_woken[e*SRCS+s];
           end else begin
             poison_q[s] <= poison_q[s] & ~i_poison_clear;
           end
@@ -538,27 +564,25 @@ module wb_iq_queue
     end
   end
 
-  // counts of the next cycle
+  // thread counts of the next cycle
   always_comb begin
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      for (int e = 0; e < DEPTH; e++) begin
-        thread_nxt[t][e] = valid_nxt[e] && ((wr_any[e] ? bank_data[e/(DEPTH/NUM_BANKS)].sched.tid
-                                                      : sched_r[e].tid) == tid_t'(t));
-      end
+    for (int e = 0; e < DEPTH; e++) begin
+      tid_r[e]   = sched_r[e].tid;
+      tid_nxt[e] = wr_any[e] ? bank_data[e/(DEPTH/NUM_BANKS)].sched.tid : sched_r[e].tid;
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      thread_cnt_r <= '0;
-    end else begin
-      for (int t = 0; t < NUM_THREADS; t++) begin
-        thread_cnt_r[t] <= CNT_W'($countones(thread_nxt[t]));
-      end
-    end
-  end
-
-  assign o_thread_cnt = thread_cnt_r;
+  wb_iq_count #(
+      .DEPTH(DEPTH)
+  ) u_count (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_valid     (valid_r),
+      .i_tid       (tid_r),
+      .i_valid_nxt (valid_nxt),
+      .i_tid_nxt   (tid_nxt),
+      .o_thread_cnt(o_thread_cnt)
+  );
 
   // payload read, the cycle after select
   always_ff @(posedge i_clk) begin
@@ -622,20 +646,29 @@ module wb_iq_queue
 
   assign o_rd_drop = rd_valid_r & (rd_par_err | rd_hit);
 
+  // payload parity report
+  wb_iq_par_report #(
+      .DEPTH  (DEPTH),
+      .NUM_SEL(NUM_SEL)
+  ) u_par_report (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_err  (rd_par_err),
+      .i_index(rd_index_r),
+      .o_err  (o_err),
+      .o_index(o_err_index)
+  );
+
   // issue packet register
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pkt_valid_r <= '0;
       pkt_held_r <= '0;
       cancel_r <= '0;
-      err_r <= 1'b0;
-      err_index_r <= '0;
     end else begin
       pkt_valid_r <= rd_valid_r & ~rd_par_err & ~rd_killed & ~rd_hit;
       pkt_held_r <= rd_valid_r & ~rd_par_err & ~rd_killed & ~rd_hit & rd_held_r & rd_dirty;
       cancel_r <= o_iss_valid & pkt_hit;
-      err_r <= |rd_par_err;
-      err_index_r <= rd_par_err[0] ? {1'b0, rd_index_r[0]} : {1'b1, rd_index_r[1]};
     end
   end
 
@@ -657,26 +690,13 @@ module wb_iq_queue
   assign o_iss_pkt = pkt_r;
   assign o_iss_poison = pkt_poison_r;
   assign o_iss_cancel = cancel_r;
-  assign o_err = err_r;
-  assign o_err_index = err_index_r;
 
 `ifndef SYNTHESIS
-  logic [NUM_THREADS-1:0][CNT_W-1:0] thread_cnt_chk;
-  logic [     NUM_WR-1:0]            src_extra;
+  logic [NUM_WR-1:0] src_extra;
 
   always_comb begin
     for (int l = 0; l < NUM_WR; l++) begin
       src_extra[l] = |(i_wr_uop[l].src_valid >> SRCS);
-    end
-  end
-
-  always_comb begin
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      logic [DEPTH-1:0] mine;
-      for (int e = 0; e < DEPTH; e++) begin
-        mine[e] = valid_r[e] && (sched_r[e].tid == tid_t'(t));
-      end
-      thread_cnt_chk[t] = CNT_W'($countones(mine));
     end
   end
 
@@ -704,10 +724,6 @@ module wb_iq_queue
         (o_iss_valid[p] && !pkt_hit[p]) |-> ((pkt_poison_r[p] & ~i_poison_clear) == '0))
     else $error("port %0d issued with poison that no report resolves", p);
   end
-
-  a_thread_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) thread_cnt_r == thread_cnt_chk)
-  else $error("thread count does not match the valid bits");
 
   a_free_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(o_free_cnt) <= $countones(~valid_r))

@@ -25,6 +25,7 @@ module tb_iq_int;
 
   // responses
   logic     [     NUM_IQ-1:0][   IQ_CNT_W-1:0]               free_cnt;
+  logic     [     NUM_IQ-1:0][   IQ_CNT_W-1:0]               free_entries;
   logic     [     NUM_IQ-1:0][NUM_THREADS-1:0][IQ_CNT_W-1:0] thread_cnt;
   wake_t    [            3:0]                                int_wake;
   logic     [            3:0]                                iss_valid;
@@ -39,6 +40,7 @@ module tb_iq_int;
       .i_wr_valid    (wr_valid),
       .i_wr_uop      (wr_uop),
       .o_free_cnt    (free_cnt),
+      .o_free_entries(free_entries),
       .o_thread_cnt  (thread_cnt),
       .i_wake        (wake),
       .o_wake        (int_wake),
@@ -321,7 +323,11 @@ module tb_iq_int;
         else mine[int'(model_q[q][e].uop.tid)]++;
       end
       if (int'(free_cnt[q]) > free) begin
-        fail($sformatf("queue %0d reports %0d free, %0d are", q, free_cnt[q], free));
+        fail($sformatf("queue %0d reports room for %0d, %0d entries are free", q, free_cnt[q],
+                       free));
+      end
+      if (int'(free_entries[q]) != free) begin
+        fail($sformatf("queue %0d reports %0d free entries, %0d are", q, free_entries[q], free));
       end
       for (int t = 0; t < NUM_THREADS; t++) begin
         if (int'(thread_cnt[q][t]) != mine[t]) begin
@@ -598,8 +604,12 @@ module tb_iq_int;
   // one D2 group of one thread, steered over both queues
   task automatic random_group();
     int   room [NUM_IQ];
+    int   placed [NUM_IQ];
     int   thread;
-    for (int q = 0; q < num_iq; q++) room[q] = int'(free_cnt[q]);
+    for (int q = 0; q < num_iq; q++) begin
+      room[q] = int'(free_cnt[q]);
+      placed[q] = 0;
+    end
     thread = $urandom_range(0, NUM_THREADS - 1);
     if (kill[thread].valid) return;
     for (int l = 0; l < RENAME_W; l++) begin
@@ -607,8 +617,9 @@ module tb_iq_int;
       iq_uop_t u;
       if ($urandom_range(0, 99) >= knob_write) continue;
       q = $urandom_range(0, 1);
-      if (room[q] == 0) continue;
-      room[q]--;
+      // a single lane needs only a free entry
+      if (!((placed[q] < room[q]) || ((placed[q] == 0) && (free_entries[q] != '0)))) continue;
+      placed[q]++;
       u = '0;
       u.tid = tid_t'(thread);
       u.seq = thread_seq[thread] + seq_t'(l);
