@@ -133,6 +133,7 @@ module wb_top
 
   // schedulers
   logic         [ NUM_QUEUES-1:0][   IQ_CNT_W-1:0]                iq_free;
+  logic         [ NUM_QUEUES-1:0][   IQ_CNT_W-1:0]                iq_free_entries;
   logic         [ NUM_QUEUES-1:0][NUM_THREADS-1:0][ IQ_CNT_W-1:0] iq_thread_cnt;
   logic         [ NUM_QUEUES-1:0][   RENAME_W-1:0]                iq_wr_valid;
   iq_uop_t      [   RENAME_W-1:0]                                 iq_wr_uop;
@@ -235,6 +236,7 @@ module wb_top
       .i_rat_src_poison (rat_src_poison),
       .i_rat_prev_tag   (rat_prev_tag),
       .i_iq_free        (iq_free),
+      .i_iq_free_entries(iq_free_entries),
       .i_iq_thread_cnt  (iq_thread_cnt),
       .o_iq_wr_valid    (iq_wr_valid),
       .o_iq_wr_uop      (iq_wr_uop)
@@ -364,6 +366,7 @@ module wb_top
       .i_wr_valid    (iq_wr_valid[Q_INT1:Q_INT0]),
       .i_wr_uop      (iq_wr_uop),
       .o_free_cnt    (iq_free[Q_INT1:Q_INT0]),
+      .o_free_entries(iq_free_entries[Q_INT1:Q_INT0]),
       .o_thread_cnt  (iq_thread_cnt[Q_INT1:Q_INT0]),
       .i_wake        (wake),
       .o_wake        (int_wake),
@@ -410,6 +413,10 @@ module wb_top
     logic fp_unused;
     assign fp_unused = ^iq_wr_valid[Q_FP];
   end
+
+  // the memory and FP queues report only the room of their fill order
+  assign iq_free_entries[Q_MEM] = iq_free[Q_MEM];
+  assign iq_free_entries[Q_FP]  = iq_free[Q_FP];
 
   // memory scheduler
   poison_slot_t                     poison_slot;
