@@ -427,9 +427,8 @@ interface specification.
      - The thread killed in the previous cycle wins thread select unless the
        other thread is forced by the starvation guard or was killed in the
        same cycle, in which case the occupancy compare decides.
-     - T2 cause monitor of ``t2_latency`` and ``rand_mix``. ``rand_mix``
-       seeds 1 to 3 of the full build each keep one unexplained miss (known
-       failures).
+     - T2 cause monitor of ``t2_latency``, ``rand_mix`` and ``t2_mix``
+       (row 50 for the misses left in ``t2_mix``).
    * - 41
      - A machine-check trap reports a PC, but the interface did not say
        which one, so the trap unit cannot tell where the thread stopped.
@@ -519,3 +518,20 @@ interface specification.
        the youngest retired micro-op and X can be unused row slots that H
        may pass.
      - ``err_retry_mcheck``, ``err_window_last``, ``err_rand_mix``
+   * - 50
+     - The integer queues wrote the *n*-th lane to bank (pointer + *n*) mod
+       4 and reported the room of that order, which is zero whenever the
+       bank at the pointer is full. After a mispredict the first
+       correct-path micro-op then waited although its queue had free
+       entries, and T2 took 3 cycles or more in mixed traffic.
+     - medium
+     - Lanes go to the banks with the most free entries, and the queue
+       reports its free entries beside the room of the fill order (the sum
+       over banks of min(free, *m* + 1)). One lane for a queue needs only a
+       free entry, more lanes need the room. The rule is stated in the
+       interface specification.
+     - ``t2_mix`` seed 2, seeds 1 and 3 (known failures, each for one miss
+       that the cause monitor judges on lane 0 alone while the first
+       instruction has a later micro-op for a full queue); ``tb_iq_int``,
+       which checks the free entries each cycle and writes single lanes on
+       them; assertions ``a_write_room``, ``a_queue_room``

@@ -39,7 +39,12 @@ Units
        lists, completion status, head-row read, the PC array and the walk
        read port.
    * - ``wb_iq_int``
-     - Two age-ordered integer queues and their four issue ports.
+     - Two age-ordered integer queues and their four issue ports. The queue
+       (``wb_iq_queue``) is built from the scheduler modules that every
+       queue can share: ``wb_iq_bank_write`` (lane steering, entry picks
+       and counts), ``wb_iq_wake`` (wakeup match), ``wb_iq_age`` (age
+       matrix and select), ``wb_iq_count`` (thread counts) and
+       ``wb_iq_par_report`` (payload parity report).
    * - ``wb_iq_mem``
      - Memory scheduler, two ports, split store-address and store-data
        issue, load report tracking, execute-at-head gating of fences and
@@ -225,15 +230,26 @@ Integer queues
 
 Each integer queue has ``IQ_INT_DEPTH`` entries in ``IQ_INT_BANKS`` (4)
 banks of equal size, and every entry has one write port, driven by its bank.
-In D2 the *n*-th writing lane of a group goes to bank (pointer + *n*) mod 4,
-and the pointer advances by the number of writing lanes. The bank writes its
-lowest free entry through the entry's row clock gate.
+Banks are ranked by free entries, most first and the lower index on a tie.
+In D2 the *n*-th valid lane of a group goes to the bank of rank *n*, and the
+bank writes its lowest free entry through the entry's row clock gate. The
+ranks and the two counts below are registered from the entries held after
+the cycle's writes and frees (``wb_iq_bank_write``).
 
-Because writes rotate over the banks, the next *n* writes fit while
-*n* <= 4 *f*\ (*b*) + ((*b* - pointer) mod 4) for every bank *b*, where
-*f*\ (*b*) is the number of free entries of bank *b*. The queue reports the
-smallest of these bounds as its free count. A bank that fills ahead of the
-others therefore lowers the count below the number of free entries.
+The queue gives D0 two counts. ``o_free_entries`` is the number of free
+entries. ``o_free_cnt`` is the room of the bank fill order, the sum over the
+banks of min(*f*\ (*b*), *m* + 1), where *f*\ (*b*) is the number of free
+entries of bank *b* and *m* the smallest of them. Because lanes always go
+to the banks with the most free entries, any sequence of groups whose lanes
+add up to no more than the room can be written, and the room equals the
+free entries while no two banks differ by more than one.
+
+D0 lets a group put one lane into a queue when the free entries exceed the
+lanes that D1 and D2 hold for that queue. The lane goes to the bank with
+the most free entries, which has one while any entry is free, and a single
+write lowers the room by at most one, so the groups behind it still fit.
+Two or more lanes for one queue need the room. A queue with a free entry
+therefore never holds back the first micro-op of a correct path.
 
 .. list-table:: Integer queue entry
    :header-rows: 1
@@ -272,8 +288,20 @@ tags and issue ``src_valid[2]`` as zero. Parity covers the issue packet and
 the two flags, and is checked on the word read in the cycle after select.
 A source compares its tag with every slot of ``WAKE_INT_EN``, including
 ``W_FP0`` and ``W_FP1``, which carry the integer results of FP compares,
-moves and conversions. A source whose ``src_valid`` is 0 stays ready and
+moves and conversions. Builds without FP leave those two slots out, because
+they never fire there. A source whose ``src_valid`` is 0 stays ready and
 holds no poison.
+
+``wb_iq_wake`` forms what depends on a slot alone once per slot and shares
+it with every source of the queue: the slot's valid bit qualified by the
+integer domain, its poison less ``poison_clear``, and whether its poison
+meets ``poison_kill``. Each source then keeps only the compare of its
+register index with each slot and an and-or of the values of the slot it
+matches. A decoded vector per slot, one bit per physical register and
+shared by all entries, is not used. Reading a source's bit out of it takes
+a multiplexer as wide as the register file for every source, and the
+poison would need a vector per register as well, so it is larger than the
+compares (see Integer scheduler area in the physical design document).
 
 A selected micro-op broadcasts the union of its source poisons. A multiply
 broadcasts that union as it stood at select, less the bits cleared since.

@@ -308,6 +308,34 @@ hold more than 80% of it. Most cells sit in four structures:
 plain D flops) was not run for this table. Its counts are a different
 measure and do not compare with the ASAP7 counts above.
 
+Integer scheduler area
+----------------------
+
+``syn/unit.sh wb_iq_int reduced`` counts both integer queues with their
+shared modules in Yosys generic cells. Before the change the wakeup match
+held 13,615 of the 31,372 cells of one ``wb_iq_queue`` synthesized alone,
+measured by synthesizing it again with every wakeup slot disabled.
+
+.. list-table:: ``wb_iq_int``, reduced build, ``syn/unit.sh``
+   :header-rows: 1
+   :widths: 60 20
+
+   * - Design
+     - Cells
+   * - Slot tags compared per source in full, rotating bank pointer
+     - 55,852
+   * - Slot terms formed once and shared (``wb_iq_wake``), banks ranked by
+       free entries, lane numbers encoded once in the age matrix, no FP
+       slots without FP
+     - 51,248
+
+A decoded wakeup vector per slot was synthesized the same way on a block of
+24 sources, 10 slots and 96 registers with 8 poison bits. The tag compares
+took 8,854 cells, a decoded ready vector with one register-wide
+multiplexer per source and per-register poison took 53,249, and the
+decoded ready vector with poison still taken from per-slot compares took
+13,168.
+
 Worst paths
 -----------
 

@@ -445,7 +445,10 @@ Unit testbenches
        kills in every stage, poison kills in the queue, payload stage and
        issue cycle with the cancel that follows, hit reports, the two-cancel
        backoff, a payload parity flip, random traffic. Each cycle it checks
-       the issue packets, cancels, wakeups, free and thread counts.
+       the issue packets, cancels, wakeups and thread counts, that the room
+       stays within the free entries and that the free entries are exact.
+       Its groups fill each queue up to the room and write a single lane
+       on a free entry where the room is zero.
    * - ``tb_freelist``
      - Four allocations a cycle in both domains, checkpoint masks with nested
        releases after walk frees, a mask release reaching the refill, the
