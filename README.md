@@ -126,7 +126,7 @@ Synthesis figures per unit are in `doc/physical.rst`.
 | T4 misses | Three of 200 flips missed: a speculative-map parity flip that stops retire (flip 23 of seed 1), and two refill-queue flips whose machine check names a PC older than the window's oldest micro-op. 2,000 flips were not run. |
 | Retry | A retried micro-op is refetched and re-executed but not issued alone (no single-step). A bad checkpoint is rebuilt from the committed map instead of falling back to the walk. The syndrome has no kind field. |
 | FP flags of a rollback into a retire group | Built in `wb_commit_window`, but `err_fflags_group` cannot run, because the error testbench has no FP micro-ops with flags. |
-| Strict T2 check in random mixes | `t2_mix` fails on one unexplained miss per seed, where the second integer queue reports no room while the testbench counts fewer entries. Whether the testbench model or the queue count is wrong is not settled. |
+| Strict T2 check in random mixes | `t2_mix` seeds 1 and 3 fail on one miss each that the T2 cause monitor cannot explain. In both the second integer queue has no free entry left, but the monitor judges room for lane 0 alone, which needs no scheduler entry, while rename takes the whole first instruction. The testbench is at fault. |
 | Reduced build over 40,000 cells | 251,021 cells by `make synth`, the second synthesis attempt. The ready table (31,328), the free list (36,232), the memory queue (34,860), the reorder buffer (33,113), the rollback window of `wb_commit` (23,854) and each integer queue (about 24,600) are each near or over the limit alone. Layout (`make pnr`) therefore stops after synthesis, and no routing, DRC, two-corner, gate-level or start-from-X figure exists. |
 | Setup timing | Worst slack -1,564 ps in the reduced build. The worst chain is the serial oldest-report pick over the eight completion ports in `wb_recover_err` into the `wb_recover` registers. The retire-room chain through the shadow queue is at -791 ps. The full build's synthesis did not finish in the session. |
 | Area of the new units | `wb_iq_fp` is 107,555 generic cells alone (full build), mostly wakeup compares. The reorder buffer keeps a second PC array for ordering-violation lookups. The rollback window holds 16 retire groups of PCs in flops. |
@@ -134,7 +134,7 @@ Synthesis figures per unit are in `doc/physical.rst`.
 | Reset tests | A reset in mid-rollback, mid-walk and mid-replay storm, followed by a decode transfer and an APB access in the first cycle, is not tested in every build. |
 | Coverage, formal proofs, gate-level check | Not yet part of the flow. |
 | Free-register refill | Each of the four banks refills one register a cycle. If the free registers gather in fewer than four banks, fewer than four can be allocated in a cycle. |
-| Scheduler free counts | The integer, memory and FP queues write through four banks and report the room of their fill order, which can be lower than the number of free entries when one bank fills first. |
+| Scheduler free counts | The queues write through four banks. A group with two or more micro-ops for one queue can be cut while that queue's free entries sit unevenly in its banks. The memory and FP queues can also hold back a single micro-op this way, because only the integer queues report their free entries to dispatch. |
 | Unprotected control state | Free-list masks and pointers, scheduler ready, valid and age bits, and reorder-buffer status bits carry no parity. |
 | Interrupt behind a non-retryable micro-op | The interrupt waits for that micro-op to issue and retire, about two window drains. |
 | A group of no-issue lanes only | It still takes a reorder-buffer row, and a no-issue branch still takes a checkpoint. |
