@@ -253,7 +253,10 @@ module wb_iq_queue
   ptag_t   [   DEPTH*SRCS-1:0] entry_tag;
   logic    [   DEPTH*SRCS-1:0] entry_hit;
   logic    [   DEPTH*SRCS-1:0] entry_killed;
+  // read only by the poison flops, which a build without load-hit speculation leaves out
+  /* verilator lint_off UNUSEDSIGNAL */
   poison_t [   DEPTH*SRCS-1:0] entry_poison_woken;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
     for (int s = 0; s < SRCS; s++) begin
