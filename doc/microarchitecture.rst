@@ -249,7 +249,8 @@ lanes that D1 and D2 hold for that queue. The lane goes to the bank with
 the most free entries, which has one while any entry is free, and a single
 write lowers the room by at most one, so the groups behind it still fit.
 Two or more lanes for one queue need the room. A queue with a free entry
-therefore never holds back the first micro-op of a correct path.
+that no earlier group has claimed therefore always takes the first lane of
+a group.
 
 .. list-table:: Integer queue entry
    :header-rows: 1
