@@ -17,8 +17,7 @@ The block has one clock, ``i_clk``, and one synchronous active-low reset,
 ``i_rst_n``, which is also the APB ``PRESETn``. There is one clock domain,
 so a reset of that domain resets the whole block, the APB slave included.
 Every register is reset at the first rising edge of ``i_clk`` with
-``i_rst_n`` low, so a reset of one edge is enough. There is no minimum
-length beyond that.
+``i_rst_n`` low, so one such edge is a complete reset.
 
 While ``i_rst_n`` is low, from the first cycle on, every output that starts
 a transfer is low and no input is accepted: no decode lane is taken, and
@@ -30,9 +29,9 @@ access completes without a wait state, and reports are accepted.
 Reset leaves each thread with an empty pipeline and no recovery, walk,
 retry or check-stop in progress. Its committed and speculative maps hold
 architectural register *i* of each domain at index ``32*t + i``, its
-sequence counter is 0, so the first group taken gets sequence numbers 0 to
-3, and its hardening point and retire point are 1023 (the sequence number
-before 0). Every other register is free, the shadow queues and walk buffers
+sequence counter is 0, so the first group taken gets sequence numbers
+from 0, and its hardening point and retire point are 1023 (the sequence number
+before 0). Every other physical register is free, the shadow queues and walk buffers
 are empty, every checkpoint is free, the committed FP flags are 0,
 load-hit speculation is on and the replay interval starts again.
 
@@ -42,8 +41,7 @@ reached the trap port, and an APB transfer. The neighbors share
 ``i_rst_n``. A neighbor that is reset by another signal must still drop,
 at the first edge with ``i_rst_n`` low, every operation that the block
 issued before it, and must not report one afterwards. This applies to
-issued packets, loads, fills, ordering violations, unreleased stores and
-pending interrupts.
+issued packets, loads, fills, ordering violations and unreleased stores.
 
 .. list-table:: Ports in and after reset
    :header-rows: 1
