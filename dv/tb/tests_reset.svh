@@ -183,8 +183,9 @@
     env.mem.bank_pct = (kind == RP_STORM) ? 10 : 5;
     env.mem.fill_min = 4;
     env.mem.fill_max = (kind == RP_STORM) ? 30 : 40;
-    env.div_min = (kind == RP_ROB_WALK) ? 60 : 4;
-    env.div_max = (kind == RP_ROB_WALK) ? 80 : 24;
+    // the divide outlasts the renaming of every checkpointed branch, even with two threads
+    env.div_min = (kind == RP_ROB_WALK) ? 160 : 4;
+    env.div_max = (kind == RP_ROB_WALK) ? 200 : 24;
     env.fe_taken_pct = 40;
   endtask
 
