@@ -126,7 +126,7 @@ module tb_cluster
     endcase
   endfunction
 
-  // a cancel names one packet, so it drops only that part of a store
+  // a cancel drops one packet, so the other half of a store keeps its completion
   function automatic void drop_uop(tid_t tid, seq_t seq, logic all_younger,
                                    uop_part_e part = PART_WHOLE);
     for (int p = 0; p < NUM_PORTS; p++) begin
