@@ -134,7 +134,7 @@ Synthesis figures per unit are in `doc/physical.rst`.
 | Reduced build over 40,000 cells | 251,021 cells by `make synth`, the second synthesis attempt. The ready table (31,328), the free list (36,232), the memory queue (34,860), the reorder buffer (33,113), the rollback window of `wb_commit` (23,854) and each integer queue (about 24,600) are each near or over the limit alone. Layout (`make pnr`) therefore stops after synthesis, and no routing, DRC, two-corner, gate-level or start-from-X figure exists. |
 | Setup timing | Worst slack -1,564 ps in the reduced build. The worst chain is the serial oldest-report pick over the eight completion ports in `wb_recover_err` into the `wb_recover` registers. The retire-room chain through the shadow queue is at -791 ps. The full build's synthesis did not finish in the session. |
 | Area of the new units | `wb_iq_fp` is 107,555 generic cells alone (full build), mostly wakeup compares. The reorder buffer keeps a second PC array for ordering-violation lookups. The rollback window holds 16 retire groups of PCs in flops. |
-| Planted faults | `m15`, `m34` and `m38` of `dv/mutants/table.tsv` survive, with the test each needs in `dv/mutants/open.txt`. `m09` and `m35` are waived in `dv/mutants/waivers.txt`, `m35` by argument, because eqy did not finish. |
+| Planted faults | `m34` and `m38` of `dv/mutants/table.tsv` survive, with the test each needs in `dv/mutants/open.txt`. `m09` and `m35` are waived in `dv/mutants/waivers.txt`, `m35` by argument, because eqy did not finish. `m15` is killed by `flip_rob_heads`. |
 | Reset tests | A reset in mid-rollback, mid-walk and mid-replay storm, followed by a decode transfer and an APB access in the first cycle, is not tested in every build. |
 | Coverage, formal proofs, gate-level check | Not yet part of the flow. |
 | Free-register refill | Each of the four banks refills one register a cycle. If the free registers gather in fewer than four banks, fewer than four can be allocated in a cycle. |
