@@ -136,8 +136,9 @@ module tb_flip
   endtask
 
   function automatic int first_head_lane(int t);
-    for (int l = 0; l < RETIRE_W; l++)
+    for (int l = 0; l < RETIRE_W; l++) begin
       if (tb_top.u_dut.u_rob.o_head[t][l].valid) return l;
+    end
     return -1;
   endfunction
 
@@ -145,7 +146,8 @@ module tb_flip
   function automatic bit heads_ready();
     for (int t = 0; t < NUM_THREADS; t++) begin
       int l = first_head_lane(t);
-      if (l < 0 || tb_top.u_dut.u_rob.o_head[t][l].nonretry || tb_top.u_dut.u_rob.o_head[t][l].par_err)
+      if (l < 0 || tb_top.u_dut.u_rob.o_head[t][l].nonretry ||
+          tb_top.u_dut.u_rob.o_head[t][l].par_err)
         return 1'b0;
     end
     return 1'b1;
