@@ -575,8 +575,8 @@ The instrumented image keeps some variables that a plain build optimizes
 away or names differently, so under ``+verilator+rand+reset+2`` some
 variables start from other random values. A top-level run is therefore not
 cycle for cycle the same as in a plain build of the same seed (``smoke``
-seed 1 retires 5,496 and 5,486 micro-ops instead of 5,442 and 5,490). The
-unit testbenches give the same results either way. ``make t4`` builds its
+seed 1 retires 5,496 and 5,486 micro-ops instead of 5,442 and 5,490).
+``tb_freelist`` gave the same results either way. ``make t4`` builds its
 image with the same flags.
 
 Exclusions are listed in ``dv/tests/coverage_exclusions.txt``, one a line,
