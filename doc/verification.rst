@@ -571,9 +571,9 @@ Verilator counts procedural blocks and branches only, so continuous
 assignments (``assign``) are outside both figures. The runs of
 ``dv/tests/known_failures.txt`` are counted as far as they ran.
 
-The instrumented image keeps some variables that a plain build optimizes
-away or names differently, so under ``+verilator+rand+reset+2`` some
-variables start from other random values. A top-level run is therefore not
+The instrumented image initializes a different set of variables at random
+(2,782 against 2,632 in the full build), so under
+``+verilator+rand+reset+2`` some state starts from other values. A top-level run is therefore not
 cycle for cycle the same as in a plain build of the same seed (``smoke``
 seed 1 retires 5,496 and 5,486 micro-ops instead of 5,442 and 5,490).
 ``tb_freelist`` gave the same results either way. ``make t4`` builds its
