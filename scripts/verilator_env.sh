@@ -1,8 +1,8 @@
 # Every generated file is compiled on its own through ccache, so an image that differs from
-# one already built in a single module recompiles only that module's files. The precompiled
-# header is left out because its binary differs between build folders and defeats the cache.
-# Without it the prototype of the DPI import of exit() must follow <cstdlib>, which is
-# therefore included first in every file.
+# one already built in a single module recompiles only that module's files. With the
+# precompiled header the cache missed on every generated file, so it is left out. Without it
+# the prototype of the DPI import of exit() must follow <cstdlib>, which is therefore
+# included first in every file.
 export CCACHE_DIR=${CCACHE_DIR:-$root/build/ccache}
 export CCACHE_BASEDIR=$root
 export CCACHE_NOHASHDIR=1
