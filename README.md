@@ -110,7 +110,7 @@ mode, the nearest served substitute, was not needed.
 | T1, one-thread build | 3.4 retired per cycle | 4.000 | `make test` (`t1_one`, one-thread build) |
 | T2, mispredict with a checkpoint | 2 cycles | 2 cycles for all 69 mispredicts, after a wrong path at the cap and one that used up the free registers | `make test` (`t2_latency`) |
 | T3, error report to refetch, 48-entry shadow queue, other thread retiring | 20 cycles | 16 cycles | `make test` (`err_t3`) |
-| T4, single-bit flips under traffic ending correct or in a logged machine check | 99% of 2,000 | 197 of 200 (98.5%), seed 1; the three misses are listed below | `flip_campaign` with `+FLIPS=200`, the run that `make t4` makes for each seed |
+| T4, single-bit flips under traffic ending correct or in a logged machine check | 99% of 2,000 | 1,988 of 2,000 (99.4%), seeds 1 to 10 of 200 flips; the twelve misses are listed below | `make t4` |
 | Reduced build cells | under 40,000 | 251,021 | `make synth` |
 | Worst setup slack at 2.6 ns, slow corner, before placement | 0 or more | -1,564 ps (reduced); full build not finished | `make synth` |
 | CI time from a clean clone | 10 minutes aimed at, 30 once every unit runs at the top level | `make test` alone took 21 minutes on 8 cores; the whole `.ci/run` with the planted faults was not timed on this tree | `.ci/run` |
@@ -127,7 +127,7 @@ Synthesis figures per unit are in `doc/physical.rst`.
 | Retire-order assertions | `a_retire_after_point` and `a_harden_behind_retire` of `wb_commit` fire in some memory, FP and RV64IM runs (`mem_miss_branch`, `fp_rand`, `rv_calls`). The cause is not found. |
 | Result-error logging | A retried result error is not logged in `SYND` and not counted in `CNT_CE` (`err_retry_pass`), and `SYND` keeps an earlier error instead of `ES_ROLLBACK_NR` (`err_rollback_nonretry`). |
 | Error recovery cases not triaged | An unexpected machine check in `err_ckpt_flush`, a wrong source value after a recovery in `err_rand_mix` seed 2, and the free list's ownership assertion counting a flipped committed-map entry as an owner (`err_map_walk`). |
-| T4 misses | Three of 200 flips missed: a speculative-map parity flip that stops retire (flip 23 of seed 1), and two refill-queue flips whose machine check names a PC older than the window's oldest micro-op. 2,000 flips were not run. |
+| T4 misses | Twelve of 2,000 flips missed (`make t4`, seed and flip in parentheses). Nine end in a machine check whose PC is older than the oldest micro-op of the window: refill queue entry 0 bit 7 (1, 36), entry 4 bit 0 (4, 12), entry 5 bit 4 (4, 87) and entry 6 bit 1 (6, 27), refill queue parity of entry 5 (1, 21 and 7, 17) and entry 0 (1, 93), committed map FP entry 15 bit 0 (6, 102) and free vector parity bit 0 (7, 121). Two speculative-map flips stop retire with nothing logged as the site's source: entry 126 bit 4 (7, 195) and entry 80 bit 6 (10, 23). A reorder-buffer entry flip (entry 131 bit 31, seed 3, flip 57) gives thread 1 an unexpected exception with cause 0 and no logged error, so that bit is not caught by the entry parity. |
 | Retry | A retried micro-op is refetched and re-executed but not issued alone (no single-step). A bad checkpoint is rebuilt from the committed map instead of falling back to the walk. The syndrome has no kind field. |
 | FP flags of a rollback into a retire group | Built in `wb_commit_window`, but `err_fflags_group` cannot run, because the error testbench has no FP micro-ops with flags. |
 | Strict T2 check in random mixes | `t2_mix` fails on one unexplained miss per seed, where the second integer queue reports no room while the testbench counts fewer entries. Whether the testbench model or the queue count is wrong is not settled. |
