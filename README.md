@@ -127,7 +127,7 @@ Synthesis figures per unit are in `doc/physical.rst`.
 | Retire-order assertions | `a_retire_after_point` and `a_harden_behind_retire` of `wb_commit` fire in some memory, FP and RV64IM runs (`mem_miss_branch`, `fp_rand`, `rv_calls`). The cause is not found. |
 | Result-error logging | A retried result error is not logged in `SYND` and not counted in `CNT_CE` (`err_retry_pass`), and `SYND` keeps an earlier error instead of `ES_ROLLBACK_NR` (`err_rollback_nonretry`). |
 | Error recovery cases not triaged | An unexpected machine check in `err_ckpt_flush`, a wrong source value after a recovery in `err_rand_mix` seed 2, and the free list's ownership assertion counting a flipped committed-map entry as an owner (`err_map_walk`). |
-| T4 misses | Twelve of 2,000 flips missed (`make t4`, seed and flip in parentheses). Nine end in a machine check whose PC is older than the oldest micro-op of the window: refill queue entry 0 bit 7 (1, 36), entry 4 bit 0 (4, 12), entry 5 bit 4 (4, 87) and entry 6 bit 1 (6, 27), refill queue parity of entry 5 (1, 21 and 7, 17) and entry 0 (1, 93), committed map FP entry 15 bit 0 (6, 102) and free vector parity bit 0 (7, 121). Two speculative-map flips stop retire with nothing logged as the site's source: entry 126 bit 4 (7, 195) and entry 80 bit 6 (10, 23). A reorder-buffer entry flip (entry 131 bit 31, seed 3, flip 57) gives thread 1 an unexpected exception with cause 0 and no logged error, so that bit is not caught by the entry parity. |
+| T4 misses | Twelve of 2,000 flips missed (`make t4`, seed and flip in parentheses). Nine end in a machine check whose PC is older than the oldest micro-op of the window: refill queue entry 0 bit 7 (1, 36), entry 4 bit 0 (4, 12), entry 5 bit 4 (4, 87) and entry 6 bit 1 (6, 27), refill queue parity of entry 5 (1, 21 and 7, 17) and entry 0 (1, 93), committed map FP entry 15 bit 0 (6, 102) and free vector parity bit 0 (7, 121). Two speculative-map flips are logged as `ES_SPEC_MAP`, but the thread then retires nothing for 3,000 cycles: entry 126 bit 4 (7, 195) and entry 80 bit 6 (10, 23). A reorder-buffer entry flip (entry 131 bit 31, seed 3, flip 57) gives thread 1 an unexpected exception with cause 0 and no logged error, so that bit is not caught by the entry parity. |
 | Retry | A retried micro-op is refetched and re-executed but not issued alone (no single-step). A bad checkpoint is rebuilt from the committed map instead of falling back to the walk. The syndrome has no kind field. |
 | FP flags of a rollback into a retire group | Built in `wb_commit_window`, but `err_fflags_group` cannot run, because the error testbench has no FP micro-ops with flags. |
 | Strict T2 check in random mixes | `t2_mix` fails on one unexplained miss per seed, where the second integer queue reports no room while the testbench counts fewer entries. Whether the testbench model or the queue count is wrong is not settled. |
