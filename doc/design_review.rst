@@ -519,3 +519,26 @@ interface specification.
        the youngest retired micro-op and X can be unused row slots that H
        may pass.
      - ``err_retry_mcheck``, ``err_window_last``, ``err_rand_mix``
+   * - 50
+     - The cluster model sent the completion and branch resolution of a
+       1-cycle packet in the cycle in which the packet was cancelled. The
+       entry was marked done and could retire before its reissue with a
+       value computed from a cancelled load, and a branch that resolved
+       again after its retire killed micro-ops that had already retired
+       (``rv_sort``, ``rv_branchy`` and ``rv_calls``).
+     - high
+     - The interface specification requires a completion to come no
+       earlier than the second cycle after its packet, so the cancel is
+       always seen first, and the cluster model holds every completion to
+       that cycle.
+     - ``rv_sort``, ``rv_branchy``, ``rv_calls``
+   * - 51
+     - The ownership assertion of the free list counted a committed-map
+       entry struck by a bit flip as the owner of the register it then
+       named, and fired from the cycle after the flip, before the machine
+       check could be taken.
+     - low
+     - An entry whose parity is bad names no owner. While such entries
+       exist, as many registers as there are bad entries may be without an
+       owner, and every other register must still have exactly one.
+     - ``err_map_walk``

@@ -324,8 +324,9 @@ is a protocol error of the cluster.
 
 The cluster reports exactly one completion for every issued micro-op that
 is neither cancelled nor killed, and one for each half of a store. A
-completion may come in any cycle after the packet, and the register must be
-written no later than the cycle of its completion. A completion makes the
+completion comes in the second cycle after the packet or later, because the
+first is the cycle in which the packet can be cancelled, and the register
+must be written no later than the cycle of its completion. A completion makes the
 micro-op retirable from the next cycle on. A load that misses completes
 through ``i_lsu_fill`` instead of its port.
 

@@ -49,8 +49,9 @@ the reference model does not expect.
      - Holds the register data of both domains, executes the micro-op set at
        the fixed latencies (ALU 1, multiply 3, FMA and other FP 4) and a
        random divide latency with its wakeup report on ``i_vwake_valid[0]``
-       or ``[1]``, reports one completion per surviving packet, resolves
-       branches on ALU/BR, reports FP flags with ``fflags_wr`` set by the
+       or ``[1]``, reports one completion per surviving packet, never
+       before the second cycle after the packet so that its cancel comes
+       first, resolves branches on ALU/BR, reports FP flags with ``fflags_wr`` set by the
        flag write only, and drops everything a kill or cancel covers. At
        every issue it records whether each source value is available in
        that cycle (only the address source of a store-address packet and
@@ -294,7 +295,7 @@ its reason.
      - full, one-thread
      - Random FP, integer, load and store mix on both threads.
    * - ``rv_sort``, ``rv_checksum``, ``rv_muldiv``, ``rv_branchy``,
-       ``rv_calls``
+       ``rv_calls``, ``rv_straight``
      - full, one-thread
      - One RV64IM program on every thread, each thread with its own copy of
        the program and its data, checked against the spike commit log (see
@@ -331,16 +332,24 @@ check only errs towards excusing a miss.
 RV64IM programs
 ---------------
 
-Five small C programs in ``dv/tests/cases`` (an insertion and a bubble
+Six small C programs in ``dv/tests/cases`` (an insertion and a bubble
 sort, CRC-32, Adler-32 and Fletcher-16 checksums, multiply and divide on
-corner values, a data-dependent branchy loop, and calls through a function
-table with recursion) are built with ``gcc-riscv64-unknown-elf`` for
+corner values, a data-dependent branchy loop, calls through a function
+table with recursion, and a straight-line run) are built with ``gcc-riscv64-unknown-elf`` for
 ``-march=rv64im -mabi=lp64`` without a C library. The start file
 ``crt0.S`` clears every integer register, sets the stack pointer, calls
 ``main``, writes 1 to ``tohost`` and ends with the exit call
 (``li a7, 93`` and ``ecall``). The link script places the text at
 0x8000_0000, followed by ``tohost``, the data and a 2 KiB stack in the bss.
-Each program retires between about 2,000 and 8,000 instructions.
+Each program retires between about 500 and 8,000 instructions.
+
+``straight.c`` runs 400 dependent adds with no branch, so each thread
+allocates more than 128 reorder-buffer rows before its first kill. Four
+stores then wait on a divide for their data while the younger load of each
+doubleword runs ahead, and the first ordering violation starts a walk with
+the walk pointer still where reset left it. The row counters are 8 bits,
+so that pointer is more than half the counter range behind the new top
+row.
 
 ``scripts/rv_progs.sh`` builds the programs into ``build/rv`` each time
 ``make test`` runs, and runs each ELF on spike with ``--isa=rv64im -l
@@ -413,15 +422,11 @@ state, CSRs and the memory addresses and store data of the log are not
 compared with spike (memory is compared with the reference model instead),
 and no trap, interrupt or compressed instruction is exercised.
 
-On the full and one-thread builds ``rv_branchy`` passes, and ``rv_checksum``
-passes on the one-thread build. The other runs fail because of the engine
-and are listed in ``dv/tests/known_failures.txt``. In ``rv_muldiv``, and in
-``rv_sort`` on the one-thread build, a load that ran ahead of an older store
-retired its stale value while no ordering-violation kill followed the
-reports (design-review row 46, since fixed, not rerun). In ``rv_sort`` on the full build retire
-leaves program order. In ``rv_calls`` and ``rv_checksum`` on the full build
-the commit assertion ``a_retire_after_point`` fires, and both pass with
-``+miss_pct=0 +bank_pct=0``.
+Every program passes on the full and one-thread builds. The earlier
+failures of ``rv_sort``, ``rv_branchy`` and ``rv_calls`` (retire out of
+program order, a stale source value, ``a_retire_after_point``) all came
+from the cluster model's completion of a cancelled 1-cycle packet
+(design-review row 50).
 
 Unit testbenches
 ----------------
@@ -733,7 +738,10 @@ covers it. The memory and FP scheduler payloads have no site.
    * - ``err_map_walk``
      - full
      - A committed-map flip while a rollback walks: machine check of that
-       thread, source ``ES_COMMIT_MAP``, thread 1 finishes.
+       thread and thread 1 finishes. ``SYND`` first holds the late report
+       that started the rollback, with overflow set. After ``SYND_CLR`` it
+       must log ``ES_COMMIT_MAP``, because the struck entry is checked in
+       every cycle.
    * - ``err_ckstop_regs``
      - full
      - Thread 0 check-stops holding over 100 registers in flight, and
@@ -769,7 +777,10 @@ Planted faults
 ``wb_replay``, each with the test expected to catch it. Half are in control
 logic.
 ``make mutants`` applies each to a copy of the repository and runs that
-test. A mutant is caught only when its test fails. A build error or a
+test. For an ``rv_*`` test the copy's RV64IM programs are built first with
+the Spike of ``build/spike_venv``, so ``.ci/run`` must have installed it.
+The stale walk pointer of ``m34`` is caught by ``rv_straight`` on the
+one-thread build. A mutant is caught only when its test fails. A build error or a
 time-out fails the run. ``dv/mutants/enabled.txt`` lists the units whose
 rows run, ``open.txt`` the survivors without a catching test, and
 ``waivers.txt`` the two waived survivors with their reasons. The procedure is
