@@ -109,11 +109,14 @@ module tb_cluster
     endcase
   endfunction
 
-  function automatic void drop_uop(tid_t tid, seq_t seq, logic all_younger);
+  // a cancel names one packet, so the other half of its store keeps its completion
+  function automatic void drop_uop(tid_t tid, seq_t seq, logic all_younger,
+                                   uop_part_e part = PART_WHOLE);
     for (int p = 0; p < NUM_PORTS; p++) begin
       for (int i = pending[p].size() - 1; i >= 0; i--) begin
         if (pending[p][i].cmpl.tid == tid && (all_younger ? seq_killed(pending[p][i].cmpl.seq, seq)
-                                              : pending[p][i].cmpl.seq == seq))
+                                              : pending[p][i].cmpl.seq == seq &&
+                                                pending[p][i].cmpl.part == part))
           pending[p].delete(i);
       end
     end
@@ -597,7 +600,7 @@ module tb_cluster
       for (int p = 0; p < NUM_PORTS; p++) begin
         if (i_iss_cancel[p]) begin
           if (!last_valid[p]) env.fail($sformatf("cancel on port %0d with no packet issued", p));
-          else drop_uop(last_pkt[p].tid, last_pkt[p].seq, 1'b0);
+          else drop_uop(last_pkt[p].tid, last_pkt[p].seq, 1'b0, last_pkt[p].part);
         end
       end
 
