@@ -542,3 +542,12 @@ interface specification.
        exist, as many registers as there are bad entries may be without an
        owner, and every other register must still have exactly one.
      - ``err_map_walk``
+   * - 52
+     - A cancel of one half of a store also dropped the pending completion
+       of the other half in the cluster model, although that half was not
+       cancelled and never issues again. The store never completed and its
+       thread stopped retiring (``mem_cancel``, ``fp_rand``).
+     - medium
+     - The cluster model drops only the completion of the cancelled
+       packet's own part.
+     - ``fp_rand``; ``mem_cancel`` (known failure for its cancel count)
