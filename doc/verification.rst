@@ -790,7 +790,7 @@ Not verified
 ------------
 
 The runs listed in ``dv/tests/known_failures.txt`` are known to fail, and
-what they check is not verified. Most of them are memory tests, error tests
-and RV64IM programs, each listed with its first error. No test rolls back through a retired MMIO load or holds a
+what they check is not verified. Most of them are memory and error tests,
+each listed with its first error. No test rolls back through a retired MMIO load or holds a
 released store across a sequence-number wrap. Coverage collection, formal
 proofs and the gate-level check of the synthesized netlist are not done.
