@@ -94,8 +94,8 @@ module tb_cluster
   logic br_valid_r;
   br_rsl_t br_r;
 
-  // A 1-cycle packet completes in the cycle of its cancel, so that completion and its
-  // branch resolution are withdrawn there, as the cancel reaches a real cluster in time.
+  // A 1-cycle packet can complete in the cycle of its cancel. Half of such reports are
+  // withdrawn there and half are sent, so that the engine's own drop of them is exercised.
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++)
       o_cmpl_valid[p] = cmpl_valid_r[p] && !(cmpl_fresh_r[p] && i_iss_cancel[p]);
@@ -531,10 +531,6 @@ module tb_cluster
     endcase
     if ($urandom_range(0, 99) < env.cmpl_jitter_pct) done += $urandom_range(1, 6);
 
-    // the cycle after the packet is its cancel cycle, and a cancelled packet must report
-    // nothing, so no completion or branch resolution is sent before the cycle after that
-    if (done < cyc + 2) done = cyc + 2;
-
     ev.due = done;
     ev.cmpl = '0;
     ev.cmpl.tid = tid;
@@ -674,7 +670,7 @@ module tb_cluster
           cmpl_r[p] <= pending[p][pick].cmpl;
           cmpl_fresh_r[p] <= last_valid[p] && pending[p][pick].cmpl.tid == last_pkt[p].tid &&
               pending[p][pick].cmpl.seq == last_pkt[p].seq &&
-              pending[p][pick].cmpl.part == last_pkt[p].part;
+              pending[p][pick].cmpl.part == last_pkt[p].part && $urandom_range(0, 1) == 1;
           if (errs.sync_mispredict && pending[p][pick].is_br && pending[p][pick].br.mispredict &&
               int'(pending[p][pick].cmpl.tid) != errs.sync_tid)
             sync_late = 1'b1;
