@@ -176,6 +176,7 @@ module wb_top
   logic         [NUM_THREADS-1:0]                                 rb_hold;
   vaddr_t       [NUM_THREADS-1:0]                                 rb_pc;
   logic         [NUM_THREADS-1:0]                                 rb_nonretry;
+  seq_t         [NUM_THREADS-1:0]                                 rb_inst_seq;
   logic         [NUM_THREADS-1:0]                                 rb_done;
   logic         [NUM_THREADS-1:0]                                 rb_busy;
   logic         [NUM_THREADS-1:0]                                 ckstop_entry;
@@ -544,6 +545,7 @@ module wb_top
       .i_rb_seq           (rb_seq),
       .o_rb_pc            (rb_pc),
       .o_rb_nonretry      (rb_nonretry),
+      .o_rb_inst_seq      (rb_inst_seq),
       .i_head_flush       (head_flush),
       .i_head_flush_reason(head_flush_reason),
       .o_head_err         (head_err),
@@ -707,6 +709,7 @@ module wb_top
       .o_rb_hold         (rb_hold),
       .i_rb_pc           (rb_pc),
       .i_rb_nonretry     (rb_nonretry),
+      .i_rb_inst_seq     (rb_inst_seq),
       .i_rb_done         (rb_done),
       .o_ckstop_entry    (ckstop_entry),
       .o_ckstop          (ckstop),
