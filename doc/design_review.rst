@@ -519,3 +519,52 @@ interface specification.
        the youngest retired micro-op and X can be unused row slots that H
        may pass.
      - ``err_retry_mcheck``, ``err_window_last``, ``err_rand_mix``
+   * - 50
+     - A 1-cycle pipe reports its packet in the cycle in which the engine
+       cancels it, because the cancel leaves only then. The cancelled copy
+       marked the reorder-buffer entry done, so it retired ahead of its
+       reissue, and the reissue's branch resolution then killed micro-ops
+       that had already retired. Retire left program order and H passed R
+       (``rv_calls`` seq 96 after seq 97, ``mem_miss_branch`` in cycle 55).
+     - critical
+     - ``wb_top`` keeps each port's last packet and drops a completion or
+       resolution that names the packet cancelled in that cycle. The
+       interface specification allows the report, and the testbench
+       expects no kill for such a resolution.
+     - ``rv_calls``, ``mem_miss_branch``, ``err_rand_mix``
+   * - 51
+     - A result error on a micro-op not yet retired was neither logged in
+       ``SYND`` nor counted in ``CNT_CE``, against the register map. The
+       error test also expected one count for two reports.
+     - medium
+     - The error classifier logs every result report it accepts. The test
+       expects one count per deposited error.
+     - ``err_retry_pass``, ``err_retry_twice``
+   * - 52
+     - A late report that started a rollback onto a retired non-retryable
+       micro-op was logged first, so ``SYND`` did not name the cause of the
+       check-stop (``ES_ROLLBACK_NR``).
+     - medium
+     - ``SYND`` has a kind bit. A machine-check report replaces a logged
+       corrected error and sets overflow. The outcome logs of ``wb_commit``
+       and ``wb_recover`` are not counted again in ``CNT_CE``.
+     - ``err_rollback_nonretry``, ``unit_ras``
+   * - 53
+     - A result error at the head refetched the failing instruction with its
+       younger micro-ops, so it was not reissued alone as the requirements
+       state.
+     - medium
+     - Single-step mode. After the retry refetch, rename offers only the
+       thread's first instruction and then blocks the thread until that
+       instruction retires or a kill comes.
+     - ``err_retry_alone``, and the single-step monitor in every error
+       test with a retry
+   * - 54
+     - ``err_ckpt_flush`` armed a new error every 500 cycles. When the
+       divider held a retried divide back for longer, the new error hit the
+       retry, and a third failure ended in a machine check that the
+       specification requires but the test did not expect.
+     - low
+     - The test arms the next error only after the failed divide has
+       retired.
+     - ``err_ckpt_flush``

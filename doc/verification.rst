@@ -595,6 +595,10 @@ the rules below.
        twelve cycles after its retire.
    * - Retry kill
      - Reason retry, refetch at the PC of the oldest unretired instruction.
+   * - Single step after a retry refetch
+     - Until the thread's next retire, rename takes nothing after the first
+       instruction end, and every packet the thread issues retires in that
+       retire group.
    * - Machine check
      - Expected by the test, cause 63, the PC of the oldest unretired
        instruction, ``o_rt_ckstop`` high from the next cycle, no retire of
@@ -673,9 +677,15 @@ covers it. The memory and FP scheduler payloads have no site.
      - full, one-thread, reduced
      - One result error: one retry, the program finishes, ``CNT_RETRY`` and
        ``CNT_CE`` are 1.
+   * - ``err_retry_alone``
+     - full, one-thread, reduced
+     - One result error in a stream of independent micro-ops: one retry,
+       checked by the single-step monitor, the program finishes,
+       ``CNT_RETRY`` and ``CNT_CE`` are 1.
    * - ``err_retry_twice``
      - full
-     - The retry fails again: a rollback to the hardening point.
+     - The retry fails again: a rollback to the hardening point,
+       ``CNT_CE`` is 2.
    * - ``err_retry_mcheck``
      - full
      - A third failure after the escalation: machine check, source
@@ -729,7 +739,8 @@ covers it. The memory and FP scheduler payloads have no site.
    * - ``err_ckpt_flush``
      - full
      - Result errors on a divide with every checkpoint taken behind it, so
-       retry flushes meet checkpoint exhaustion.
+       retry flushes meet checkpoint exhaustion. The next error is armed
+       once the failed divide has retired.
    * - ``err_map_walk``
      - full
      - A committed-map flip while a rollback walks: machine check of that

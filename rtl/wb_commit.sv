@@ -15,6 +15,7 @@ module wb_commit
     input  seq_t   [NUM_THREADS-1:0] i_rb_seq,
     output vaddr_t [NUM_THREADS-1:0] o_rb_pc,
     output logic   [NUM_THREADS-1:0] o_rb_nonretry,
+    output seq_t   [NUM_THREADS-1:0] o_rb_inst_seq,
 
     // head flushes, retry and escalation
     input  logic         [NUM_THREADS-1:0] i_head_flush,
@@ -646,11 +647,13 @@ module wb_commit
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_window
     vaddr_t  [RETIRE_W-1:0] push_pc;
     fflags_t [RETIRE_W-1:0] push_fflags;
+    logic    [RETIRE_W-1:0] rt_inst_end;
 
     always_comb begin
       for (int k = 0; k < RETIRE_W; k++) begin
         push_pc[k] = o_rt_lane[k].pc;
         push_fflags[k] = rt_lane_r[k].fflags;
+        rt_inst_end[k] = rt_lane_r[k].inst_end;
       end
     end
 
@@ -665,6 +668,7 @@ module wb_commit
         .i_push_fflags       (push_fflags),
         .i_push_fflags_wr    (rt_fflags_wr_r),
         .i_push_nonretry     (rt_nonretry_r),
+        .i_push_inst_end     (rt_inst_end),
         .i_harden            (harden_r[t]),
         .i_trim              (i_rb_start[t]),
         .i_trim_seq          (i_rb_seq[t]),
@@ -672,6 +676,7 @@ module wb_commit
         .o_found_pc          (win_found_pc[t]),
         .o_found_fflags      (win_found_fflags[t]),
         .o_found_nonretry    (o_rb_nonretry[t]),
+        .o_found_inst_seq    (o_rb_inst_seq[t]),
         .o_full              (win_full[t]),
         .o_empty             (win_empty[t]),
         .o_oldest_pc         (win_oldest_pc[t])

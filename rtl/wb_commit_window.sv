@@ -13,6 +13,7 @@ module wb_commit_window
     input fflags_t [RETIRE_W-1:0] i_push_fflags,
     input logic    [RETIRE_W-1:0] i_push_fflags_wr,
     input logic    [RETIRE_W-1:0] i_push_nonretry,
+    input logic    [RETIRE_W-1:0] i_push_inst_end,
 
     input seq_t i_harden,
 
@@ -23,6 +24,7 @@ module wb_commit_window
     output vaddr_t  o_found_pc,
     output fflags_t o_found_fflags,
     output logic    o_found_nonretry,
+    output seq_t    o_found_inst_seq,
 
     output logic   o_full,
     output logic   o_empty,
@@ -36,6 +38,7 @@ module wb_commit_window
     fflags_t [RETIRE_W-1:0] fflags;
     logic [RETIRE_W-1:0] fflags_wr;
     logic [RETIRE_W-1:0] nonretry;
+    logic [RETIRE_W-1:0] inst_end;
   } group_t;
 
   localparam int CNT_W = WIN_W + 1;
@@ -141,6 +144,19 @@ module wb_commit_window
     o_found_fflags = cut_fflags[found_idx];
   end
 
+  // first micro-op of the instruction at the cut, which lies in the same
+  // group because retire never splits an instruction
+  always_comb begin
+    logic [LANE_W-1:0] start;
+    start = '0;
+    for (int l = 0; l < RETIRE_W - 1; l++) begin
+      if ((LANE_W'(l) < cut_lane[found_idx]) && group_r[found_idx].inst_end[l]) begin
+        start = LANE_W'(l + 1);
+      end
+    end
+    o_found_inst_seq = group_r[found_idx].seq + seq_t'(start);
+  end
+
   always_comb begin
     push_group.seq = i_push_seq;
     push_group.valid = i_push_valid;
@@ -148,6 +164,7 @@ module wb_commit_window
     push_group.fflags = i_push_fflags;
     push_group.fflags_wr = i_push_fflags_wr;
     push_group.nonretry = i_push_nonretry;
+    push_group.inst_end = i_push_inst_end;
   end
 
   // hardened groups leave at the head, dropped ones at the tail; a group

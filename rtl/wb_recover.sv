@@ -46,6 +46,7 @@ module wb_recover
     output logic     [NUM_THREADS-1:0] o_rb_hold,
     input  vaddr_t   [NUM_THREADS-1:0] i_rb_pc,
     input  logic     [NUM_THREADS-1:0] i_rb_nonretry,
+    input  seq_t     [NUM_THREADS-1:0] i_rb_inst_seq,
     input  logic     [NUM_THREADS-1:0] i_rb_done,
     output logic     [NUM_THREADS-1:0] o_ckstop_entry,
     output logic     [NUM_THREADS-1:0] o_ckstop,
@@ -137,6 +138,8 @@ module wb_recover
   logic       [NUM_THREADS-1:0] ckstop_r;
   logic       [NUM_THREADS-1:0] mc_kill_r;
   logic       [NUM_THREADS-1:0] nr_hit_r;
+  logic       [NUM_THREADS-1:0] inst_ext_r;
+  seq_t       [NUM_THREADS-1:0] inst_ext_seq_r;
   logic       [NUM_THREADS-1:0] refetch_take;
   logic       [NUM_THREADS-1:0] release_r;
   err_rpt_t                     err_r;
@@ -169,15 +172,22 @@ module wb_recover
   end
 
   // rollback requests; an older one extends a running rollback, a younger one
-  // is dropped, and a machine check ends everything of the thread
+  // is dropped, and a machine check ends everything of the thread. A report
+  // inside a retired instruction extends its own rollback to the instruction's
+  // first micro-op, which the window names in the start cycle.
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      rb_req[t] = i_err_act[t].rollback || i_esc_req[t];
+      rb_req[t] = i_err_act[t].rollback || i_esc_req[t] || inst_ext_r[t];
       rb_req_seq[t] = i_err_act[t].seq;
       if (i_esc_req[t] && (!i_err_act[t].rollback || seq_older(
               i_esc_seq[t], i_err_act[t].seq
           ))) begin
         rb_req_seq[t] = i_esc_seq[t];
+      end
+      if (inst_ext_r[t] && (!(i_err_act[t].rollback || i_esc_req[t]) || seq_older(
+              inst_ext_seq_r[t], rb_req_seq[t]
+          ))) begin
+        rb_req_seq[t] = inst_ext_seq_r[t];
       end
       mc_req[t] = i_err_act[t].mcheck || i_mcheck_req[t] || nr_hit_r[t];
       mc_accept[t] = mc_req[t] && !ckstop_r[t];
@@ -372,13 +382,17 @@ module wb_recover
       ckstop_r   <= '0;
       mc_kill_r  <= '0;
       nr_hit_r   <= '0;
+      inst_ext_r <= '0;
     end else begin
       for (int t = 0; t < NUM_THREADS; t++) begin
         rb_start_r[t] <= rb_accept[t];
-        rb_new_r[t]   <= rb_accept[t] && !rb_act_r[t];
-        rb_fin_r[t]   <= rb_finish[t];
-        mc_kill_r[t]  <= mc_accept[t];
-        nr_hit_r[t]   <= rb_start_r[t] && i_rb_nonretry[t] && !mc_accept[t];
+        rb_new_r[t] <= rb_accept[t] && !rb_act_r[t];
+        rb_fin_r[t] <= rb_finish[t];
+        mc_kill_r[t] <= mc_accept[t];
+        nr_hit_r[t] <= rb_start_r[t] && i_rb_nonretry[t] && !mc_accept[t];
+        inst_ext_r[t] <= rb_start_r[t] && seq_older(
+            i_rb_inst_seq[t], rb_seq_r[t]
+        ) && !mc_accept[t] && !rb_accept[t];
         if (mc_accept[t]) begin
           ckstop_r[t] <= 1'b1;
           rb_act_r[t] <= 1'b0;
@@ -398,6 +412,7 @@ module wb_recover
     for (int t = 0; t < NUM_THREADS; t++) begin
       if (rb_start_r[t]) begin
         rb_pc_r[t] <= i_rb_pc[t];
+        inst_ext_seq_r[t] <= i_rb_inst_seq[t];
       end
     end
   end
@@ -423,8 +438,9 @@ module wb_recover
   assign o_rb_start = rb_start_r;
   assign o_rb_seq = rb_seq_r;
   // the start cycle trims the delay line to X - 1, so H stays below X with
-  // a hold in that cycle alone
-  assign o_rb_hold = rb_start_r;
+  // a hold in that cycle alone. X - 1 can lie inside an instruction, so the
+  // cycle that extends the rollback to the instruction's start holds H too.
+  assign o_rb_hold = rb_start_r | inst_ext_r;
   assign o_ckstop_entry = mc_kill_r;
   assign o_ckstop = ckstop_r;
   assign o_mcheck_kill = mc_kill_r;

@@ -189,8 +189,9 @@
                     $sformatf("thread %0d retry refetch of seq %0d at pc %h, head instruction at %h", i,
                               o_kill[i].seq, o_kill[i].pc, env.refm[i].pc));
       end
+      // an older recovery in that cycle replaces the retry refetch
       if (mon_retry_due[i] && !env.lost_sync[i])
-        env.check(o_kill[i].valid && o_kill[i].refetch,
+        env.check(o_kill[i].valid && (o_kill[i].refetch || !seq_older(mon_retry_seq[i], o_kill[i].seq)),
                   $sformatf("thread %0d no refetch in the cycle after the retry kill of seq %0d", i,
                             mon_retry_seq[i]));
       mon_retry_due[i] = o_kill[i].valid && o_kill[i].reason == KR_RETRY && !o_kill[i].refetch;
@@ -788,10 +789,15 @@
     expect_synd(ES_ROLLBACK_NR, 0, 1'b1);
   endtask
 
-  // the thread retired the pc in or after the given cycle
+  // retire cycle of the thread's youngest retired micro-op, in the cluster's count
+  function automatic longint last_retire(int t);
+    return (errs.history[t].size() > 0) ? errs.history[t][$].retire_cycle : -1;
+  endfunction
+
+  // the thread retired the pc after the given retire cycle
   function automatic bit retired_since(int t, vaddr_t pc, longint since);
     for (int i = errs.history[t].size() - 1; i >= 0; i--) begin
-      if (errs.history[t][i].retire_cycle < since) return 1'b0;
+      if (errs.history[t][i].retire_cycle <= since) return 1'b0;
       if (errs.history[t][i].pc == pc) return 1'b1;
     end
     return 1'b0;
@@ -843,7 +849,7 @@
       longint consumed;
       errs.hit_pc(0, div_pc, 1, cyc);
       while (cyc < deadline && errs.targets[$].fails > 0) @(posedge i_clk);
-      consumed = cyc;
+      consumed = last_retire(0);
       while (cyc < deadline && !retired_since(0, div_pc, consumed)) @(posedge i_clk);
       run($urandom_range(50, 400));
     end
