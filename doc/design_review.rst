@@ -531,7 +531,8 @@ interface specification.
        resolution that names the packet cancelled in that cycle. The
        interface specification allows the report, and the testbench
        expects no kill for such a resolution.
-     - ``rv_calls``, ``mem_miss_branch``, ``err_rand_mix``
+     - ``rv_calls``, ``rv_branchy``, ``mem_miss_branch``,
+       ``mem_mmio_head``, ``mem_mmio_once``, ``fp_rand`` seed 2
    * - 51
      - A result error on a micro-op not yet retired was neither logged in
        ``SYND`` nor counted in ``CNT_CE``, against the register map. The
@@ -568,3 +569,15 @@ interface specification.
      - The test arms the next error only after the failed divide has
        retired.
      - ``err_ckpt_flush``
+   * - 55
+     - A late report may name any micro-op of a retired instruction. The
+       rollback killed and walked from that micro-op, but the refetch starts
+       at the instruction's PC, so the instruction's older micro-ops ran
+       twice on their own committed results (``err_rand_mix`` seed 1,
+       thread 1 seq 778).
+     - high
+     - The window names the first micro-op of the instruction at the cut,
+       which lies in the same retire group, and ``wb_recover`` extends the
+       rollback to it in the cycle after the start, holding H in that cycle
+       too because the start trimmed the delay line to X - 1.
+     - ``err_rand_mix``

@@ -651,6 +651,14 @@ speculative map and sends the refetch kill in the next cycle. A shared
 error on a thread with an empty window rolls back nothing retired, so it
 becomes a flush at the head with reason rollback.
 
+A late report can name a micro-op inside a multi-micro-op instruction, but
+fetch restarts only at an instruction's PC. The window therefore also names
+the first micro-op of the instruction at the cut, which is in the same
+retire group because retire never splits an instruction. When it is older
+than X, ``wb_recover`` extends the rollback to it in the next cycle as an
+older rollback, and holds H in that cycle as well, because the start cycle
+trimmed the delay line to X - 1.
+
 An older rollback of a thread whose walk is still running extends that
 walk. Its start cycle trims the delay line again, the entries not yet
 walked stay held, the older entries join them, and ``o_rt_rollback`` rises
