@@ -118,13 +118,11 @@ Synthesis figures per unit are in `doc/physical.rst`.
 | Item | Reason |
 | --- | --- |
 | Failing tests | 35 runs listed in `dv/tests/known_failures.txt` fail, each with its first error there. In the `make test` run before landing, 103 runs passed and these 35 failed: memory tests on every build, `fp_rand`, `t2_mix`, seven error tests and five RV64IM runs. |
-| Store released before retire | In `mem_rand` seed 2 the store-buffer model saw thread 0's hardening point pass a store that had not retired (`store seq 504 released by H 506 before it retired`). This breaks the rule that no store token is released before hardening, and its cause is not found. |
-| Completion of a cancelled packet | The cluster model can report the completion of a 1-cycle packet in the cycle of its cancel, against the interface rule, so a cancelled ALU micro-op can be marked done and retire before its reissue (`mem_mmio_head`, one-thread build). The testbench is at fault. |
-| Retire-order assertions | `a_retire_after_point` and `a_harden_behind_retire` of `wb_commit` fire in some memory, FP and RV64IM runs (`mem_miss_branch`, `fp_rand`, `rv_calls`). The cause is not found. |
-| Result-error logging | A retried result error is not logged in `SYND` and not counted in `CNT_CE` (`err_retry_pass`), and `SYND` keeps an earlier error instead of `ES_ROLLBACK_NR` (`err_rollback_nonretry`). |
-| Error recovery cases not triaged | An unexpected machine check in `err_ckpt_flush`, a wrong source value after a recovery in `err_rand_mix` seed 2, and the free list's ownership assertion counting a flipped committed-map entry as an owner (`err_map_walk`). |
+| Store released before retire | In `mem_rand` seed 2 the store-buffer model saw thread 0's hardening point pass a store that had not retired (`store seq 504 released by H 506 before it retired`). The run passes since the engine drops the reports of cancelled packets, but that this was the cause is not confirmed. |
+| Runs not repeated | The one-thread, reduced and no-FP rows of `dv/tests/known_failures.txt` were not run again after the engine began dropping the reports of cancelled packets, which fixed the retire-order failures of the full build. |
+| Error recovery cases not triaged | The free list's ownership assertion counts a flipped committed-map entry as an owner (`err_map_walk`). |
 | T4 misses | Three of 200 flips missed: a speculative-map parity flip that stops retire (flip 23 of seed 1), and two refill-queue flips whose machine check names a PC older than the window's oldest micro-op. 2,000 flips were not run. |
-| Retry | A retried micro-op is refetched and re-executed but not issued alone (no single-step). A bad checkpoint is rebuilt from the committed map instead of falling back to the walk. The syndrome has no kind field. |
+| Retry | A bad checkpoint is rebuilt from the committed map instead of falling back to the walk. |
 | FP flags of a rollback into a retire group | Built in `wb_commit_window`, but `err_fflags_group` cannot run, because the error testbench has no FP micro-ops with flags. |
 | Strict T2 check in random mixes | `t2_mix` fails on one unexplained miss per seed, where the second integer queue reports no room while the testbench counts fewer entries. Whether the testbench model or the queue count is wrong is not settled. |
 | Reduced build over 40,000 cells | 251,021 cells by `make synth`, the second synthesis attempt. The ready table (31,328), the free list (36,232), the memory queue (34,860), the reorder buffer (33,113), the rollback window of `wb_commit` (23,854) and each integer queue (about 24,600) are each near or over the limit alone. Layout (`make pnr`) therefore stops after synthesis, and no routing, DRC, two-corner, gate-level or start-from-X figure exists. |
