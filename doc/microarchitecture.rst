@@ -590,7 +590,9 @@ Errors, retry and rollback
 
 Error reports are registered in ``wb_recover_err`` and classified in the
 next cycle against the registered H and R and the thread's next allocation
-sequence number. The classifier asks ``wb_recover`` for a rollback, a flush
+sequence number. The oldest late report of a thread is found by its
+distance from H in a balanced tree of compares over the eight ports, three
+levels deep. The classifier asks ``wb_recover`` for a rollback, a flush
 at the head or a machine check per thread. ``wb_recover`` registers the
 command, so the kill and ``i_rb_start`` of the free list come two cycles
 after the report. No thread retires in the classification cycle, so a
