@@ -139,7 +139,7 @@ Measured results
 ----------------
 
 Every figure below comes from one run of the ``make synth`` recipe on the
-tree of this commit, with the Yosys cell count of
+reduced build of the RTL of this commit, with the Yosys cell count of
 ``reports/asap7/wb_top_<build>/base/synth_stat.txt`` and the OpenSTA report
 ``sta.rpt`` of each build. Slack is setup slack at the WC corner with an
 ideal clock and no wire load, with the reset false path described under
@@ -154,33 +154,33 @@ Constraints.
      - Full
      - Make target
    * - cells (Yosys, ASAP7)
-     - 251,021
+     - 272,398
      - not measured
      - ``make synth``
    * - flops (``DFFHQx4``)
-     - 24,789
+     - 27,590
      - not measured
      - ``make synth``
    * - clock gates (``ICGx1``)
-     - 126
+     - 143
      - not measured
      - ``make synth``
    * - cell area
-     - 32,046 um²
+     - 34,798 um²
      - not measured
      - ``make synth``
    * - worst setup slack, WC
-     - −1,564 ps
+     - −891 ps
      - not measured
      - ``make synth``
    * - total negative slack, WC
-     - −1,454,061 ps
+     - −1,454,512 ps
      - not measured
      - ``make synth``
 
-The reduced build is 6.3 times the limit of 40,000 cells. ``make pnr`` was
-run on the same tree. Its own synthesis counted the same 251,021 cells, and
-``syn/cells.sh`` stopped the target with "cells: at or over the limit of
+The reduced build is 6.8 times the limit of 40,000 cells. ``make pnr`` was
+last run on an earlier tree, where its own synthesis counted 251,021 cells
+and ``syn/cells.sh`` stopped the target with "cells: at or over the limit of
 40000" before floorplanning, so no layout figure exists. The Yosys check of
 the reduced build (``synth_check.txt``) reports no problem, so it found no
 combinational loop, undriven or multiply driven net.
@@ -204,87 +204,87 @@ counted in ``wb_rob``, and ``wb_iq_int``, ``wb_freelist`` and the glue of
      - Full
      - Reduced share
    * - ``wb_rat`` (``u_rat``)
-     - 52,494
+     - 52,912
      - not measured
-     - 20.9%
+     - 19.4%
    * - of which ``wb_rat_ready`` (``u_ready``)
-     - 31,328
+     - 31,607
      - not measured
-     - 12.5%
+     - 11.6%
    * - of which checkpoint array (``u_ckpt_ram``)
      - 4,236
      - not measured
-     - 1.7%
+     - 1.6%
    * - free list, per domain (``g_domain[*].u_domain``)
-     - 36,232
+     - 36,906
      - not measured
-     - 14.4%
+     - 13.5%
    * - of which shadow queue (``u_shadow``)
-     - 13,706
+     - 13,639
      - not measured
-     - 5.5%
+     - 5.0%
    * - of which committed map (``u_cmap``)
-     - 11,514
+     - 12,191
      - not measured
-     - 4.6%
+     - 4.5%
    * - of which masks (``u_masks``) and pool (``u_pool``)
-     - 6,016
+     - 6,065
      - not measured
-     - 2.4%
+     - 2.2%
    * - memory queue ``wb_iq_mem`` (``u_iq_mem``)
-     - 34,860
+     - 38,382
      - not measured
-     - 13.9%
+     - 14.1%
    * - ``wb_rob`` (``u_rob``)
-     - 33,113
+     - 42,033
      - not measured
-     - 13.2%
+     - 15.4%
    * - of which PC array (``u_pc_ram``)
      - 8,281
      - not measured
-     - 3.3%
+     - 3.0%
    * - of which exception record (``u_exc``)
-     - 6,419
+     - 6,684
      - not measured
-     - 2.6%
+     - 2.5%
    * - ``wb_commit`` (``u_commit``)
-     - 29,092
+     - 33,789
      - not measured
-     - 11.6%
+     - 12.4%
    * - of which rollback window (``g_window[*].u_window``)
-     - 23,854
+     - 28,643
      - not measured
-     - 9.5%
+     - 10.5%
    * - integer queue 0 (``u_iq_int.g_queue[0].u_queue``)
-     - 24,724
+     - 25,735
      - not measured
-     - 9.8%
+     - 9.4%
    * - integer queue 1 (``u_iq_int.g_queue[1].u_queue``)
-     - 24,472
+     - 25,295
      - not measured
-     - 9.7%
+     - 9.3%
    * - ``wb_dispatch`` (``u_dispatch``)
-     - 4,934
+     - 4,940
      - not measured
-     - 2.0%
+     - 1.8%
    * - ``wb_recover_err`` (``u_recover_err``)
-     - 3,491
+     - 3,468
      - not measured
-     - 1.4%
+     - 1.3%
    * - ``wb_replay`` (``u_replay``)
-     - 2,179
+     - 2,144
      - not measured
-     - 0.9%
+     - 0.8%
    * - ``wb_ras`` (``u_ras``)
-     - 2,039
+     - 2,207
      - not measured
      - 0.8%
    * - ``wb_recover`` (``u_recover``)
-     - 1,900
+     - 2,941
      - not measured
-     - 0.8%
+     - 1.1%
    * - ``wb_top`` with the flattened modules
-     - 1,491
+     - 1,646
      - not measured
      - 0.6%
 
@@ -311,35 +311,12 @@ measure and do not compare with the ASAP7 counts above.
 Worst paths
 -----------
 
-In the reduced build 2,717 of the first 4,000 endpoints that OpenSTA
-reports fail setup (a longer ``report_checks -format end`` run on the
-``make synth`` netlist). They fall into two chains.
-
-The first chain holds the 14 worst register groups, between −1,564 and
-−1,406 ps. It starts at the hardening point of ``wb_commit``
-(``o_harden_cur``) and ends in the rollback walk of ``wb_recover``.
-
-#. ``wb_recover_err``: every report of the last cycle is placed in or out of
-   the hardening window by ``seq_older`` against ``i_harden``,
-   ``i_retire_seq`` and ``i_alloc_seq``.
-#. ``wb_recover_err``: the oldest late report is chosen by a serial chain of
-   ``seq_older`` compares and muxes over the completion ports, one link per
-   port (``late_any``, ``late_seq``), and gives ``o_act.seq``.
-#. ``wb_recover``: the action forms the kill bundle (``o_kill_ext``, ``o_kill``), the walk start
-   (``walk_seq_r``, ``o_rb_seq``), the checkpoint free and restore, and the
-   walk and rollback state (``walk_act_r``, ``rb_act_r``, ``rb_fin_r``).
-
-The worst path has 127 cell stages, 99 of them in ``wb_recover_err`` and 28
-in ``wb_recover``. The port chain has eight links (``NUM_PORTS``), each a
-10-bit subtract for ``seq_older`` and a 10-bit mux. The ten worst paths of
-``sta.rpt`` are all of this chain, from ``u_commit/o_harden_cur[3]`` to
-``u_recover/o_kill_ext[28]`` through ``o_kill_ext[37]``, each with −1,564
-ps.
-
-The second chain holds the free-list and retire endpoints, from −791 ps
-down to about −130 ps. It starts at the kill bundle of
-``wb_recover`` (``o_kill``) and ends in the registers that retire writes.
-The worst path into a shadow row parity bit crosses the units in this order.
+The oldest late report of ``wb_recover_err`` is picked in a balanced tree,
+and the worst path through that unit now meets timing with +59 ps (into
+``u_recover/walk_seq_r``). The ten worst paths of ``sta.rpt`` all start at
+the kill bundle of ``wb_recover`` (``u_recover/o_kill``) and end in a shadow
+row parity bit (``u_shadow/g_row[*].par_q``), at −891 ps. They cross the
+units in this order.
 
 #. ``wb_rob``: the head rows are qualified by the kill.
 #. ``wb_commit``: the retire candidates and the next hardening point
@@ -347,96 +324,9 @@ The worst path into a shadow row parity bit crosses the units in this order.
 #. ``wb_freelist_shadow``: the head entries are compared with the hardening
    point and the room (``o_room``) is formed.
 #. ``wb_commit``: the room limits the retire group.
-#. ``wb_top`` and ``wb_freelist_shadow``: the retire group is pushed into the
-   shadow rows (``data_r``, ``par_q``, the row clock gate enables), and the
-   committed map, the masks, the reorder-buffer head and ``delay_r`` of
-   ``wb_commit`` are written.
+#. ``wb_freelist_shadow``: the retire group is pushed into the shadow rows.
 
-One endpoint of eight groups in the table below (``par_q``,
-``o_head_cnt``, ``count_r``, ``o_map``, ``delay_r``, ``ckpt_r``,
-``o_free_cnt``, ``o_rt_lane``) was timed with its own ``report_checks -to``,
-and every one of those worst paths starts at ``u_recover/o_kill[3]``. The
-other groups are put in a chain by their unit only.
-
-.. list-table:: Worst slack per register group, reduced build (``make synth``)
-   :header-rows: 1
-   :widths: 52 12 12 24
-
-   * - Endpoint
-     - Bits
-     - Slack (ps)
-     - Chain
-   * - ``u_recover/o_kill_ext``
-     - 43
-     - −1,564
-     - first
-   * - ``u_recover/walk_seq_r``
-     - 10
-     - −1,546
-     - first
-   * - ``u_recover/o_ckpt_free``
-     - 4
-     - −1,544
-     - first
-   * - ``u_recover/o_kill``
-     - 11
-     - −1,526
-     - first
-   * - ``u_recover/o_rb_seq``
-     - 10
-     - −1,521
-     - first
-   * - ``u_recover`` walk and rollback state
-     - 6
-     - −1,524 to −1,406
-     - first
-   * - shadow row parity ``u_shadow/g_row[*].par_q``
-     - 48
-     - −791
-     - second
-   * - reorder-buffer head count ``o_head_cnt``
-     - 8
-     - −725
-     - second
-   * - shadow ``count_r``, ``hole_r``, ``tail_r``, ``live_r``
-     - 109
-     - −713 to −620
-     - second
-   * - committed map ``u_cmap/par_r``, ``o_map``
-     - 256
-     - −647 and −605
-     - second
-   * - shadow row clock gates (``u_gate.u_icg/ENA``)
-     - 48
-     - −626
-     - second
-   * - shadow ``data_r``
-     - 1,440
-     - −578
-     - second
-   * - reorder-buffer ``seen_r``, ``o_head_row``, ``live_r``
-     - 72
-     - −582 to −310
-     - second
-   * - ``u_commit/delay_r``
-     - 10
-     - −471
-     - second
-   * - in-flight and checkpoint masks
-     - 480
-     - −464 and −462
-     - second
-   * - ``u_iq_mem/o_free_cnt``
-     - 5
-     - −364
-     - second
-   * - ``u_commit`` retire lane and group registers
-     - 151
-     - −225 to −133
-     - second
-
-The integer queues, the ready table, the memory queue's ready and poison
-bits and ``o_dec_ready`` meet timing in the reduced build (at least +29 ps).
+Endpoints other than these ten were not listed in this run.
 
 Not run
 -------
