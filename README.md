@@ -107,8 +107,8 @@ mode, the nearest served substitute, was not needed.
 | T2, mispredict with a checkpoint | 2 cycles | 2 cycles for all 69 mispredicts, after a wrong path at the cap and one that used up the free registers | `make test` (`t2_latency`) |
 | T3, error report to refetch, 48-entry shadow queue, other thread retiring | 20 cycles | 16 cycles | `make test` (`err_t3`) |
 | T4, single-bit flips under traffic ending correct or in a logged machine check | 99% of 2,000 | 197 of 200 (98.5%), seed 1; the three misses are listed below | `flip_campaign` with `+FLIPS=200`, the run that `make t4` makes for each seed |
-| Reduced build cells | under 40,000 | 251,021 | `make synth` |
-| Worst setup slack at 2.6 ns, slow corner, before placement | 0 or more | -1,564 ps (reduced); full build not finished | `make synth` |
+| Reduced build cells | under 40,000 | 272,398 | `make synth` |
+| Worst setup slack at 2.6 ns, slow corner, before placement | 0 or more | -891 ps (reduced); full build not finished | `make synth` |
 | CI time from a clean clone | 10 minutes aimed at, 30 once every unit runs at the top level | `make test` alone took 21 minutes on 8 cores; the whole `.ci/run` with the planted faults was not timed on this tree | `.ci/run` |
 
 Synthesis figures per unit are in `doc/physical.rst`.
@@ -125,8 +125,8 @@ Synthesis figures per unit are in `doc/physical.rst`.
 | Retry | A bad checkpoint is rebuilt from the committed map instead of falling back to the walk. |
 | FP flags of a rollback into a retire group | Built in `wb_commit_window`, but `err_fflags_group` cannot run, because the error testbench has no FP micro-ops with flags. |
 | Strict T2 check in random mixes | `t2_mix` fails on one unexplained miss per seed, where the second integer queue reports no room while the testbench counts fewer entries. Whether the testbench model or the queue count is wrong is not settled. |
-| Reduced build over 40,000 cells | 251,021 cells by `make synth`, the second synthesis attempt. The ready table (31,328), the free list (36,232), the memory queue (34,860), the reorder buffer (33,113), the rollback window of `wb_commit` (23,854) and each integer queue (about 24,600) are each near or over the limit alone. Layout (`make pnr`) therefore stops after synthesis, and no routing, DRC, two-corner, gate-level or start-from-X figure exists. |
-| Setup timing | Worst slack -1,564 ps in the reduced build. The worst chain is the serial oldest-report pick over the eight completion ports in `wb_recover_err` into the `wb_recover` registers. The retire-room chain through the shadow queue is at -791 ps. The full build's synthesis did not finish in the session. |
+| Reduced build over 40,000 cells | 272,398 cells by the `make synth` recipe on the reduced build. The ready table (31,607), the free list (36,906), the memory queue (38,382), the reorder buffer (42,033), the rollback window of `wb_commit` (28,643) and each integer queue (about 25,500) are each near or over the limit alone. Layout (`make pnr`) therefore stops after synthesis, and no routing, DRC, two-corner, gate-level or start-from-X figure exists. |
+| Setup timing | Worst slack -891 ps in the reduced build, on the retire-room chain from the kill bundle through the reorder-buffer head, retire select and shadow-queue room into the shadow rows. The full build's synthesis did not finish in the session. |
 | Area of the new units | `wb_iq_fp` is 107,555 generic cells alone (full build), mostly wakeup compares. The reorder buffer keeps a second PC array for ordering-violation lookups. The rollback window holds 16 retire groups of PCs in flops. |
 | Planted faults | `m15`, `m34` and `m38` of `dv/mutants/table.tsv` survive, with the test each needs in `dv/mutants/open.txt`. `m09` and `m35` are waived in `dv/mutants/waivers.txt`, `m35` by argument, because eqy did not finish. |
 | Reset tests | A reset in mid-rollback, mid-walk and mid-replay storm, followed by a decode transfer and an APB access in the first cycle, is not tested in every build. |
