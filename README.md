@@ -117,7 +117,7 @@ Synthesis figures per unit are in `doc/physical.rst`.
 
 | Item | Reason |
 | --- | --- |
-| Failing tests | 23 runs are listed in `dv/tests/known_failures.txt`, each with its first error there. Of the 72 full-build runs of `dv/tb/tests.txt`, 61 passed and 11 failed in the last run of each: five memory tests, `fp_rand` seed 1, `t2_mix`, `rv_sort`, `err_map_walk` and `err_fflags_group`. The other builds were not run again. |
+| Failing tests | 23 runs are listed in `dv/tests/known_failures.txt`, each with its first error there. Of the 72 full-build runs of `dv/tb/tests.txt`, 61 passed and 11 failed in the last run of each: four memory tests, `fp_rand` seed 1, `t2_mix` seeds 1 to 3, `rv_sort`, `err_map_walk` and `err_fflags_group`. The other builds were not run again. |
 | Store released before retire | In `mem_rand` seed 2 the store-buffer model saw thread 0's hardening point pass a store that had not retired (`store seq 504 released by H 506 before it retired`). The run passes since the engine drops the reports of cancelled packets, but that this was the cause is not confirmed. |
 | Runs not repeated | The one-thread, reduced and no-FP rows of `dv/tests/known_failures.txt` were not run again after the engine began dropping the reports of cancelled packets, which fixed the retire-order failures of the full build. |
 | Error recovery cases not triaged | The free list's ownership assertion counts a flipped committed-map entry as an owner (`err_map_walk`). |
