@@ -532,7 +532,9 @@ interface specification.
        interface specification allows the report, and the testbench
        expects no kill for such a resolution.
      - ``rv_calls``, ``rv_branchy``, ``mem_miss_branch``,
-       ``mem_mmio_head``, ``mem_mmio_once``, ``fp_rand`` seed 2
+       ``mem_mmio_head``, ``mem_mmio_once``, ``fp_rand`` seed 2, and the
+       one-thread ``rv_sort``, ``rv_calls``, ``mem_mmio_head`` and
+       ``fp_rand`` runs
    * - 51
      - A result error on a micro-op not yet retired was neither logged in
        ``SYND`` nor counted in ``CNT_CE``, against the register map. The
