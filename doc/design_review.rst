@@ -605,3 +605,67 @@ interface specification.
        packet's own part.
      - ``fp_rand``; ``mem_cancel`` (known failure for its cancel count)
 
+     - A 1-cycle pipe reports its packet in the cycle in which the engine
+       cancels it, because the cancel leaves only then. The cancelled copy
+       marked the reorder-buffer entry done, so it retired ahead of its
+       reissue, and the reissue's branch resolution then killed micro-ops
+       that had already retired. Retire left program order and H passed R
+       (``rv_calls`` seq 96 after seq 97, ``mem_miss_branch`` in cycle 55).
+     - critical
+     - ``wb_top`` keeps each port's last packet and drops a completion or
+       resolution that names the packet cancelled in that cycle. The
+       interface specification allows the report, and the testbench
+       expects no kill for such a resolution.
+     - ``rv_calls``, ``rv_branchy``, ``mem_miss_branch``,
+       ``mem_mmio_head``, ``mem_mmio_once``, ``fp_rand`` seed 2, and the
+       one-thread ``rv_sort``, ``rv_calls``, ``mem_mmio_head`` and
+       ``fp_rand`` runs
+   * - 51
+     - A result error on a micro-op not yet retired was neither logged in
+       ``SYND`` nor counted in ``CNT_CE``, against the register map. The
+       error test also expected one count for two reports.
+     - medium
+     - The error classifier logs every result report it accepts. The test
+       expects one count per deposited error.
+     - ``err_retry_pass``, ``err_retry_twice``
+   * - 52
+     - A late report that started a rollback onto a retired non-retryable
+       micro-op was logged first, so ``SYND`` did not name the cause of the
+       check-stop (``ES_ROLLBACK_NR``).
+     - medium
+     - ``SYND`` has a kind bit. A machine-check report replaces a logged
+       corrected error and sets overflow. The outcome logs of ``wb_commit``
+       and ``wb_recover`` are not counted again in ``CNT_CE``.
+     - ``err_rollback_nonretry``, ``unit_ras``
+   * - 53
+     - A result error at the head refetched the failing instruction with its
+       younger micro-ops, so it was not reissued alone as the requirements
+       state.
+     - medium
+     - Single-step mode. After the retry refetch, rename offers only the
+       thread's first instruction and then blocks the thread until that
+       instruction retires or a kill comes.
+     - ``err_retry_alone``, and the single-step monitor in every error
+       test with a retry
+   * - 54
+     - ``err_ckpt_flush`` armed a new error every 500 cycles. When the
+       divider held a retried divide back for longer, the new error hit the
+       retry, and a third failure ended in a machine check that the
+       specification requires but the test did not expect.
+     - low
+     - The test arms the next error only after the failed divide has
+       retired.
+     - ``err_ckpt_flush``
+   * - 55
+     - A late report may name any micro-op of a retired instruction. The
+       rollback killed and walked from that micro-op, but the refetch starts
+       at the instruction's PC, so the instruction's older micro-ops ran
+       twice on their own committed results (``err_rand_mix`` seed 1,
+       thread 1 seq 778).
+     - high
+     - The window names the first micro-op of the instruction at the cut,
+       which lies in the same retire group, and ``wb_recover`` extends the
+       rollback to it in the cycle after the start, holding H in that cycle
+       too because the start trimmed the delay line to X - 1.
+     - ``err_rand_mix``
+

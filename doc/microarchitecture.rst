@@ -619,7 +619,9 @@ Errors, retry and rollback
 
 Error reports are registered in ``wb_recover_err`` and classified in the
 next cycle against the registered H and R and the thread's next allocation
-sequence number. The classifier asks ``wb_recover`` for a rollback, a flush
+sequence number. The oldest late report of a thread is found by its
+distance from H in a balanced tree of compares over the eight ports, three
+levels deep. The classifier asks ``wb_recover`` for a rollback, a flush
 at the head or a machine check per thread. ``wb_recover`` registers the
 command, so the kill and ``i_rb_start`` of the free list come two cycles
 after the report. No thread retires in the classification cycle, so a
@@ -679,6 +681,14 @@ turns the rollback into a machine check (``ES_ROLLBACK_NR``). When
 speculative map and sends the refetch kill in the next cycle. A shared
 error on a thread with an empty window rolls back nothing retired, so it
 becomes a flush at the head with reason rollback.
+
+A late report can name a micro-op inside a multi-micro-op instruction, but
+fetch restarts only at an instruction's PC. The window therefore also names
+the first micro-op of the instruction at the cut, which is in the same
+retire group because retire never splits an instruction. When it is older
+than X, ``wb_recover`` extends the rollback to it in the next cycle as an
+older rollback, and holds H in that cycle as well, because the start cycle
+trimmed the delay line to X - 1.
 
 An older rollback of a thread whose walk is still running extends that
 walk. Its start cycle trims the delay line again, the entries not yet

@@ -113,6 +113,10 @@ mode, the nearest served substitute, was not needed.
 | T4, single-bit flips under traffic ending correct or in a logged machine check | 99% of 2,000 | 1,988 of 2,000 (99.4%), seeds 1 to 10 of 200 flips; the twelve misses are listed below | `make t4` |
 | Reduced build cells | under 40,000 | 251,021 | `make synth` |
 | Worst setup slack at 2.6 ns, slow corner, before placement | 0 or more | -1,564 ps (reduced); full build not finished | `make synth` |
+| T4, single-bit flips under traffic ending correct or in a logged machine check | 99% of 2,000 | 197 of 200 (98.5%), seed 1; the three misses are listed below | `flip_campaign` with `+FLIPS=200`, the run that `make t4` makes for each seed |
+| Reduced build cells | under 40,000 | 272,398 | `make synth` |
+| Worst setup slack at 2.6 ns, slow corner, before placement | 0 or more | -891 ps (reduced); full build not finished | `make synth` |
+
 | CI time from a clean clone | 10 minutes aimed at, 30 once every unit runs at the top level | `make test` alone took 21 minutes on 8 cores; the whole `.ci/run` with the planted faults was not timed on this tree | `.ci/run` |
 
 Synthesis figures per unit are in `doc/physical.rst`.
@@ -132,6 +136,17 @@ Synthesis figures per unit are in `doc/physical.rst`.
 | Strict T2 check in random mixes | `t2_mix` seeds 1 and 3 fail on one miss each that the T2 cause monitor cannot explain. In both the second integer queue has no free entry left, but the monitor judges room for lane 0 alone, which needs no scheduler entry, while rename takes the whole first instruction. The testbench is at fault. |
 | Reduced build over 40,000 cells | 251,021 cells by `make synth`, the second synthesis attempt. The ready table (31,328), the free list (36,232), the memory queue (34,860), the reorder buffer (33,113), the rollback window of `wb_commit` (23,854) and each integer queue (about 24,600) are each near or over the limit alone. Layout (`make pnr`) therefore stops after synthesis, and no routing, DRC, two-corner, gate-level or start-from-X figure exists. |
 | Setup timing | Worst slack -1,564 ps in the reduced build. The worst chain is the serial oldest-report pick over the eight completion ports in `wb_recover_err` into the `wb_recover` registers. The retire-room chain through the shadow queue is at -791 ps. The full build's synthesis did not finish in the session. |
+| Failing tests | 18 runs are listed in `dv/tests/known_failures.txt`, each with its first error there. Of the 72 full-build runs of `dv/tb/tests.txt`, 61 passed and 11 failed in the last run of each: four memory tests, `fp_rand` seed 1, `t2_mix` seeds 1 to 3, `rv_sort`, `err_map_walk` and `err_fflags_group`. All 24 one-thread runs passed except `mem_cancel` seed 2. The other builds were not run again. |
+| Store released before retire | In `mem_rand` seed 2 the store-buffer model saw thread 0's hardening point pass a store that had not retired (`store seq 504 released by H 506 before it retired`). The run passes since the engine drops the reports of cancelled packets, but that this was the cause is not confirmed. |
+| Runs not repeated | The reduced and no-FP rows of `dv/tests/known_failures.txt` were not run again after the engine began dropping the reports of cancelled packets, which fixed the retire-order failures of the full build. |
+| Error recovery cases not triaged | The free list's ownership assertion counts a flipped committed-map entry as an owner (`err_map_walk`). |
+| T4 misses | Three of 200 flips missed: a speculative-map parity flip that stops retire (flip 23 of seed 1), and two refill-queue flips whose machine check names a PC older than the window's oldest micro-op. 2,000 flips were not run. |
+| Retry | A bad checkpoint is rebuilt from the committed map instead of falling back to the walk. |
+| FP flags of a rollback into a retire group | Built in `wb_commit_window`, but `err_fflags_group` cannot run, because the error testbench has no FP micro-ops with flags. |
+| Strict T2 check in random mixes | `t2_mix` fails on one unexplained miss per seed, where the second integer queue reports no room while the testbench counts fewer entries. Whether the testbench model or the queue count is wrong is not settled. |
+| Reduced build over 40,000 cells | 272,398 cells by the `make synth` recipe on the reduced build. The ready table (31,607), the free list (36,906), the memory queue (38,382), the reorder buffer (42,033), the rollback window of `wb_commit` (28,643) and each integer queue (about 25,500) are each near or over the limit alone. Layout (`make pnr`) therefore stops after synthesis, and no routing, DRC, two-corner, gate-level or start-from-X figure exists. |
+| Setup timing | Worst slack -891 ps in the reduced build, on the retire-room chain from the kill bundle through the reorder-buffer head, retire select and shadow-queue room into the shadow rows. The full build's synthesis did not finish in the session. |
+
 | Area of the new units | `wb_iq_fp` is 107,555 generic cells alone (full build), mostly wakeup compares. The reorder buffer keeps a second PC array for ordering-violation lookups. The rollback window holds 16 retire groups of PCs in flops. |
 | Planted faults | `m34` and `m38` of `dv/mutants/table.tsv` survive, with the test each needs in `dv/mutants/open.txt`. `m09` and `m35` are waived in `dv/mutants/waivers.txt`, `m35` by argument, because eqy did not finish. `m15` is killed by `flip_rob_heads`. |
 | Reset tests | A reset in mid-rollback, mid-walk and mid-replay storm, followed by a decode transfer and an APB access in the first cycle, is not tested in every build. |
