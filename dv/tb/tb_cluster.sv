@@ -87,6 +87,15 @@ module tb_cluster
   harden_ev_t fharden_q[NUM_THREADS][$];
   longint ld_hit_cyc[NUM_PTAGS];
 
+  // a 1-cycle completion leaves in the cycle that may cancel its packet, so it is held back
+  // there by the cancel, as a cancelled packet gets no completion and no branch resolution
+  logic [NUM_PORTS-1:0] cmpl_valid_q;
+  logic [NUM_PORTS-1:0] cmpl_fresh_q;
+  logic br_valid_q;
+
+  assign o_cmpl_valid = cmpl_valid_q & ~(cmpl_fresh_q & i_iss_cancel);
+  assign o_br_valid = br_valid_q && !(cmpl_fresh_q[P_ALUBR] && i_iss_cancel[P_ALUBR]);
+
 
   function automatic string pkt_str(int port, iss_pkt_t pkt);
     return $sformatf("port %0d t%0d seq %0d rob %0d pc %h cls %0d ctrl %h", port, pkt.tid,
@@ -289,11 +298,12 @@ module tb_cluster
       fharden_q[t].delete();
       for (int i = 0; i < 32; i++) fcmap[t][i] = ptag_t'((1 << PREG_W) + 32 * t + i);
     end
-    o_cmpl_valid <= '0;
+    cmpl_valid_q <= '0;
+    cmpl_fresh_q <= '0;
     o_cmpl <= '0;
     o_vwake_valid <= '0;
     o_vwake_tag <= '0;
-    o_br_valid <= 1'b0;
+    br_valid_q <= 1'b0;
     o_br <= '0;
     o_cluster_err <= 1'b0;
   endtask
@@ -640,21 +650,25 @@ module tb_cluster
             pick = i;
         if (pick >= 0) begin
           busy[p] = 1'b1;
-          o_cmpl_valid[p] <= 1'b1;
+          cmpl_valid_q[p] <= 1'b1;
+          cmpl_fresh_q[p] <= last_valid[p] && pending[p][pick].cmpl.tid == last_pkt[p].tid &&
+                             pending[p][pick].cmpl.seq == last_pkt[p].seq &&
+                             pending[p][pick].cmpl.part == last_pkt[p].part;
           o_cmpl[p] <= pending[p][pick].cmpl;
           if (errs.sync_mispredict && pending[p][pick].is_br && pending[p][pick].br.mispredict &&
               int'(pending[p][pick].cmpl.tid) != errs.sync_tid)
             sync_late = 1'b1;
           if (p == P_ALUBR) begin
-            o_br_valid <= pending[p][pick].is_br;
+            br_valid_q <= pending[p][pick].is_br;
             o_br <= pending[p][pick].br;
           end
           pending[p].delete(pick);
         end else begin
-          o_cmpl_valid[p] <= 1'b0;
+          cmpl_valid_q[p] <= 1'b0;
+          cmpl_fresh_q[p] <= 1'b0;
           o_cmpl[p] <= '0;
           if (p == P_ALUBR) begin
-            o_br_valid <= 1'b0;
+            br_valid_q <= 1'b0;
             o_br <= '0;
           end
         end
@@ -687,9 +701,10 @@ module tb_cluster
               c.seq = errs.late[i].seq;
               c.res_err = 1'b1;
               busy[p] = 1'b1;
-              o_cmpl_valid[p] <= 1'b1;
+              cmpl_valid_q[p] <= 1'b1;
+              cmpl_fresh_q[p] <= 1'b0;
               o_cmpl[p] <= c;
-              if (p == P_ALUBR) o_br_valid <= 1'b0;
+              if (p == P_ALUBR) br_valid_q <= 1'b0;
               errs.late[i].state = LATE_SENT;
               errs.late[i].present = cyc + 1;
               errs.late[i].window = 0;
