@@ -191,7 +191,10 @@ cycle, because the engine decides on what is presented in each cycle.
 A micro-op of an integer class with an FP operand (an FP compare, a move
 or conversion between the register files) is issued on FP0 or FP1 and has
 the FMA latency of 4 cycles there. Each source names its own domain by the
-domain bit of its tag.
+domain bit of its tag. In a micro-op issued on FP0 or FP1 only source 0 can
+name an integer register, as in RV64GC, where the integer operand of a
+conversion or move is ``rs1``. Sources 1 and 2 of such a micro-op must be FP
+registers when they are valid.
 
 In a build without FP, an FP micro-op is not issued and traps at the head
 with cause 2 (illegal instruction) and a trap value of 0.

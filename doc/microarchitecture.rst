@@ -383,10 +383,12 @@ from a register in the next. A micro-op of fixed latency broadcasts its
 destination on ``W_FP0`` or ``W_FP1`` one cycle after its packet, three
 after its select, so a dependent issues four cycles after it. The broadcast
 carries the OR of the entry's source poison, and it is dropped when the
-packet is cancelled or a kill covers the micro-op. Sources are compared
-against all eleven wakeup slots, because an FP micro-op can read either
-register file. Unused source fields take no wakeup and no poison, since
-they may hold any tag.
+packet is cancelled or a kill covers the micro-op. Source 0 can name
+either register file, so it is compared with every wakeup slot. Sources 1
+and 2 are always FP registers and are compared only with the slots in
+``WAKE_FP_EN``. Poison is taken only from the slots in ``WAKE_POISON_EN``,
+because the divide reports and the fill carry none. Unused source fields
+take no wakeup and no poison, since they may hold any tag.
 
 A divide holds FP1 from its select. The hold ends in the cycle of its
 ``W_FDIV`` report, so FP1 can select in that cycle, and it ends early when

@@ -308,6 +308,26 @@ hold more than 80% of it. Most cells sit in four structures:
 plain D flops) was not run for this table. Its counts are a different
 measure and do not compare with the ASAP7 counts above.
 
+Single-unit counts
+------------------
+
+The FP scheduler is not part of the reduced build, so it is measured alone
+with ``syn/unit.sh``, which counts Yosys generic cells with flops legalized
+to plain D flops.
+
+.. list-table:: Generic cells of one unit (``syn/unit.sh``)
+   :header-rows: 1
+   :widths: 30 14 18 38
+
+   * - Unit
+     - Build
+     - Cells
+     - Command
+   * - ``wb_iq_fp`` with ``wb_iq_fp_write`` and ``wb_iq_age``
+     - full
+     - 87,957
+     - ``syn/unit.sh wb_iq_fp full``
+
 Worst paths
 -----------
 

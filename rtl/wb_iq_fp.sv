@@ -42,24 +42,17 @@ module wb_iq_fp
   typedef logic [1:0] cancel_cnt_t;
   localparam cancel_cnt_t BACKOFF_CNT = 2'd2;
 
-  function automatic logic wake_hit(wake_t [NUM_WAKE-1:0] wake, ptag_t tag);
-    logic hit;
-    hit = 1'b0;
-    for (int k = 0; k < NUM_WAKE; k++) begin
-      hit |= wake[k].valid && (wake[k].tag == tag);
-    end
-    return hit;
+  // only source 0 can name an integer register, so sources 1 and 2 watch the FP slots alone
+  function automatic logic [NUM_WAKE-1:0] src_wake_en(int s);
+    return (s == 0) ? (WAKE_INT_EN | WAKE_FP_EN) : WAKE_FP_EN;
   endfunction
 
-  function automatic poison_t wake_poison(wake_t [NUM_WAKE-1:0] wake, ptag_t tag);
-    poison_t poison;
-    poison = '0;
-    for (int k = 0; k < NUM_WAKE; k++) begin
-      if (wake[k].valid && (wake[k].tag == tag)) begin
-        poison |= wake[k].poison;
-      end
-    end
-    return poison;
+  function automatic logic wake_hit(wake_t [NUM_WAKE-1:0] wake, int s, ptag_t tag);
+    return wake_live(wake, src_wake_en(s), tag);
+  endfunction
+
+  function automatic poison_t wake_poison(wake_t [NUM_WAKE-1:0] wake, int s, ptag_t tag);
+    return wake_poison_of(wake, src_wake_en(s) & WAKE_POISON_EN, tag);
   endfunction
 
   function automatic iss_pkt_t pkt_of(iq_fp_body_t body);
@@ -453,10 +446,10 @@ module wb_iq_fp
             // an unused source field may hold any tag, so it must not pick up poison
             ready_nxt[e][s]  = 1'b1;
             poison_nxt[e][s] = '0;
-          end else if (wake_hit(i_wake, entry_r[e].body.src[s])) begin
-            ready_nxt[e][s] = !(|(wake_poison(i_wake, entry_r[e].body.src[s]) & i_poison_kill));
+          end else if (wake_hit(i_wake, s, entry_r[e].body.src[s])) begin
+            ready_nxt[e][s] = !(|(wake_poison(i_wake, s, entry_r[e].body.src[s]) & i_poison_kill));
             poison_nxt[e][s] = ready_nxt[e][s] ?
-                wake_poison(i_wake, entry_r[e].body.src[s]) & ~i_poison_clear : '0;
+                wake_poison(i_wake, s, entry_r[e].body.src[s]) & ~i_poison_clear : '0;
           end else if (|(poison_q[e][s] & i_poison_kill)) begin
             ready_nxt[e][s]  = 1'b0;
             poison_nxt[e][s] = '0;
@@ -518,7 +511,7 @@ module wb_iq_fp
             ready_nxt[e][s] = bank_ready[e/BANK_DEPTH][s];
           end else begin
             ready_nxt[e][s] = ready_r[e][s] || !entry_r[e].body.src_valid[s] ||
-                wake_hit(i_wake, entry_r[e].body.src[s]);
+                wake_hit(i_wake, s, entry_r[e].body.src[s]);
           end
         end
       end

@@ -39,24 +39,17 @@ module wb_iq_fp_write
   localparam int BANK_CNT_W = $clog2(BANK_DEPTH + 1);
   localparam int PAR_W = $bits(iq_fp_body_t) + 1;
 
-  function automatic logic wake_hit(wake_t [NUM_WAKE-1:0] wake, ptag_t tag);
-    logic hit;
-    hit = 1'b0;
-    for (int k = 0; k < NUM_WAKE; k++) begin
-      hit |= wake[k].valid && (wake[k].tag == tag);
-    end
-    return hit;
+  // only source 0 can name an integer register, so sources 1 and 2 watch the FP slots alone
+  function automatic logic [NUM_WAKE-1:0] src_wake_en(int s);
+    return (s == 0) ? (WAKE_INT_EN | WAKE_FP_EN) : WAKE_FP_EN;
   endfunction
 
-  function automatic poison_t wake_poison(wake_t [NUM_WAKE-1:0] wake, ptag_t tag);
-    poison_t poison;
-    poison = '0;
-    for (int k = 0; k < NUM_WAKE; k++) begin
-      if (wake[k].valid && (wake[k].tag == tag)) begin
-        poison |= wake[k].poison;
-      end
-    end
-    return poison;
+  function automatic logic wake_hit(wake_t [NUM_WAKE-1:0] wake, int s, ptag_t tag);
+    return wake_live(wake, src_wake_en(s), tag);
+  endfunction
+
+  function automatic poison_t wake_poison(wake_t [NUM_WAKE-1:0] wake, int s, ptag_t tag);
+    return wake_poison_of(wake, src_wake_en(s) & WAKE_POISON_EN, tag);
   endfunction
 
   // bank state for this cycle's writes, taken from flops
@@ -130,10 +123,10 @@ module wb_iq_fp_write
           if (!bank_uop[b].src_valid[s]) begin
             o_bank_ready[b][s]  = 1'b1;
             o_bank_poison[b][s] = '0;
-          end else if (wake_hit(i_wake, bank_uop[b].src[s])) begin
-            o_bank_ready[b][s] = !(|(wake_poison(i_wake, bank_uop[b].src[s]) & i_poison_kill));
+          end else if (wake_hit(i_wake, s, bank_uop[b].src[s])) begin
+            o_bank_ready[b][s] = !(|(wake_poison(i_wake, s, bank_uop[b].src[s]) & i_poison_kill));
             o_bank_poison[b][s] = o_bank_ready[b][s] ?
-                wake_poison(i_wake, bank_uop[b].src[s]) & ~i_poison_clear : '0;
+                wake_poison(i_wake, s, bank_uop[b].src[s]) & ~i_poison_clear : '0;
           end else begin
             o_bank_ready[b][s] = bank_uop[b].src_ready[s]
                                  && !(|(bank_uop[b].src_poison[s] & i_poison_kill));
@@ -146,7 +139,7 @@ module wb_iq_fp_write
       always_comb begin
         for (int s = 0; s < NUM_SRC; s++) begin
           o_bank_ready[b][s] = !bank_uop[b].src_valid[s] || bank_uop[b].src_ready[s] ||
-              wake_hit(i_wake, bank_uop[b].src[s]);
+              wake_hit(i_wake, s, bank_uop[b].src[s]);
           o_bank_poison[b][s] = '0;
         end
       end
@@ -264,6 +257,12 @@ module wb_iq_fp_write
     a_lane_placed :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) lane_go[l] |-> $onehot(o_wr_lane[l]))
     else $error("lane %0d found no entry", l);
+
+    a_int_source_first :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_valid[l] |->
+        (!i_wr_uop[l].src_valid[1] || i_wr_uop[l].src[1][PTAG_W-1])
+        && (!i_wr_uop[l].src_valid[2] || i_wr_uop[l].src[2][PTAG_W-1]))
+    else $error("lane %0d names an integer register in source 1 or 2", l);
   end
 `endif
 

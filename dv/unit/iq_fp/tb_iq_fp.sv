@@ -793,8 +793,16 @@ module tb_iq_fp;
       n++;
     end
     repeat (4) step();
-    if (order.size() != 0)
+    if (order.size() != 0) begin
       fail($sformatf("%0d micro-ops still queued after %0d cycles", order.size(), limit));
+      foreach (order[i]) begin
+        muop_t u;
+        u = uops[order[i]];
+        $display("  waiting t%0d seq %0d sources %b %h/%0d %h/%0d %h/%0d", u.tid, u.seq,
+                 u.src_valid, u.src[0], tag_state[u.src[0]], u.src[1], tag_state[u.src[1]],
+                 u.src[2], tag_state[u.src[2]]);
+      end
+    end
     if (dut.valid_r != '0) fail($sformatf("queue not empty after drain, valid %h", dut.valid_r));
   endtask
 
@@ -1173,11 +1181,13 @@ module tb_iq_fp;
           if (kind < 45 && recent[thread].size() > 0) begin
             r.src[s] = recent[thread][rand_range(0, recent[thread].size()-1)];
           end
+          // only source 0 may name an integer register
           if (kind < 45 && recent[thread].size() > 0 && tag_state[r.src[s]] != TAG_FREE
-              && tag_state[r.src[s]] != TAG_DEAD && tag_owner[r.src[s]] == thread) begin
+              && tag_state[r.src[s]] != TAG_DEAD && tag_owner[r.src[s]] == thread
+              && (s == 0 || r.src[s][PREG_W])) begin
             // an older producer of this thread
           end else if (kind < 85) begin
-            r.src[s] = new_tag(1'(rand_range(0, 1)));
+            r.src[s] = new_tag((s == 0) ? 1'(rand_range(0, 1)) : 1'b1);
             ext_producer(r.src[s], rand_range(0, 12), rand_range(0, 99) < load_pct);
           end else begin
             r.src[s] = ready_tag();
@@ -1205,7 +1215,9 @@ module tb_iq_fp;
         foreach (order[i]) begin
           int id;
           id = order[i];
-          if (!uops[id].issued && !uops[id].bad && rd_id[0] != id && rd_id[1] != id) begin
+          // a dropped word never wakes its consumers, so only a producer without one is hit
+          if (!uops[id].issued && !uops[id].bad && rd_id[0] != id && rd_id[1] != id
+              && (!uops[id].dst_valid || tag_refs[uops[id].dst] == 0)) begin
             for (int e = 0; e < IQ_FP_DEPTH; e++) begin
               if (dut.valid_r[e] && dut.entry_r[e].body.seq == uops[id].seq
                   && dut.entry_r[e].body.tid == uops[id].tid) begin
@@ -1216,6 +1228,15 @@ module tb_iq_fp;
                 uops[id].bad = 1'b1;
                 uops[id].bad_entry = e;
                 flips++;
+                if (uops[id].dst_valid) begin
+                  tag_state[uops[id].dst] = TAG_DEAD;
+                  foreach (recent[uops[id].tid][k]) begin
+                    if (recent[uops[id].tid][k] == uops[id].dst) begin
+                      recent[uops[id].tid].delete(k);
+                      break;
+                    end
+                  end
+                end
               end
             end
             break;
