@@ -519,3 +519,32 @@ interface specification.
        the youngest retired micro-op and X can be unused row slots that H
        may pass.
      - ``err_retry_mcheck``, ``err_window_last``, ``err_rand_mix``
+   * - 50
+     - The FP scheduler compared every source of its 32 entries and four
+       write banks with all eleven wakeup slots and took poison from each,
+       and ``syn/unit.sh`` counted 108,427 generic cells for it alone. One
+       decoded tag vector per wakeup slot, shared by all entries, was
+       proposed in its place. Each source would then select its bit out of
+       512 with a 512-to-1 multiplexer (511 cells) per vector, where a 9-bit
+       compare with its valid takes about 18, and it would still need the
+       matching slot to take that slot's poison.
+     - low
+     - The shared decode is not built. Only source 0 of an FP-port
+       micro-op can name an integer register, which the interface now
+       states, so sources 1 and 2 compare only the slots of ``WAKE_FP_EN``.
+       Poison is taken only from the slots of ``WAKE_POISON_EN``. The unit
+       counts 87,957 cells.
+     - assertion ``a_int_source_first``; ``tb_iq_fp`` (full and one-thread
+       builds); the ``fp_*`` runs
+   * - 51
+     - The cluster model reported the completion and branch resolution of
+       a 1-cycle packet in the cycle of its cancel, against the rule that a
+       cancelled packet gets none. The reorder buffer marked the micro-op
+       done, so it retired after its reissue but before that reissue's
+       result was written (``fp_rand`` seed 2), or a branch acted on a
+       cancelled resolution and its thread retired wrong-path micro-ops
+       before the real one (``fp_rand`` seed 1, ``a_retire_after_point``).
+     - high
+     - The cluster model holds back a completion and resolution that leave
+       in the cancel cycle of their own packet. The engine was right.
+     - ``fp_rand`` seeds 1 and 2, one-thread seed 3
