@@ -535,7 +535,7 @@ interface specification.
        Poison is taken only from the slots of ``WAKE_POISON_EN``. The unit
        counts 87,957 cells.
      - assertion ``a_int_source_first``; ``tb_iq_fp`` (full and one-thread
-       builds); the ``fp_*`` runs
+       builds); the ``fp_*`` runs of the full build
    * - 51
      - The cluster model reported the completion and branch resolution of
        a 1-cycle packet in the cycle of its cancel, against the rule that a
@@ -547,4 +547,5 @@ interface specification.
      - high
      - The cluster model holds back a completion and resolution that leave
        in the cancel cycle of their own packet. The engine was right.
-     - ``fp_rand`` seeds 1 and 2, one-thread seed 3
+     - ``fp_rand`` seed 2; seed 1 and one-thread seed 3 (known failures,
+       seed 1 for a later stop of thread 0)
