@@ -193,8 +193,7 @@ Second review
      - The window keeps each retired micro-op's own flags, and a rollback
        ORs the flags of the surviving older micro-ops of the group into the
        restored value.
-     - protocol model ``wb_commit_pipe``; ``err_fflags_group`` (known
-       failure)
+     - protocol model ``wb_commit_pipe``; ``err_fflags_group``
 
 Findings during design and integration
 --------------------------------------

@@ -489,8 +489,11 @@ Unit testbenches
        FDIV hold on FP1 up to two cycles after the report, a kill in each
        stage, a load miss cancelling a dependent in each stage, backoff
        after two cancels, a payload bit flip, execute-at-head gating, a
-       full queue, and random traffic of mixed classes with random tags in
-       unused source fields. Its environment models the ready table, the
+       full queue, a kill in the payload cycle of the first divide after a
+       reset that names only the divide read before the reset
+       (``div_after_reset``), and random traffic of mixed classes with
+       random tags in unused source fields and integer tags only in source
+       0. Its environment models the ready table, the
        load reports (hit, miss with refill or replay), the divide reports
        and external producers on every slot. ``+FAULT=<name>`` breaks the
        scheduler on purpose (``fdiv_busy``, ``no_cancel``, ``no_wake``,
@@ -740,8 +743,11 @@ covers it. The memory and FP scheduler payloads have no site.
        thread 1 must then hold at least 120.
    * - ``err_fflags_group``
      - full
-     - A rollback into the middle of a retire group restores the flags of
-       the surviving micro-ops (model case C3).
+     - Twelve rollbacks, each to a lane after lane 0 of a retire group of
+       FP micro-ops whose flags are cleared every five micro-ops by
+       ``fsflags``. After each refetch ``o_fflags`` must equal the
+       reference model's flags, and at least two of the restored values
+       must hold flags of the group's older lanes (model case C3).
    * - ``err_rand_mix``
      - full, one-thread, reduced
      - Random result errors, late reports and cluster errors with

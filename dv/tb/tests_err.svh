@@ -830,9 +830,94 @@
     expect_synd(ES_UNKNOWN_TAG, 0, 1'b1);
   endtask
 
-  // needs FP micro-ops with flags, which the testbench does not generate yet
+  // rollbacks into the middle of retire groups of FP micro-ops, which keep the flags of the
+  // group's older lanes
   task automatic test_err_fflags_group();
-    env.fail("no FP micro-ops with flags in the testbench, so a rollback into a retire group cannot be checked");
+    localparam int ATTEMPTS = 12;
+    wb_prog_gen gen;
+    int found;
+    int lane;
+    int found_lane;
+    int id;
+    int mid_group;
+    int informative;
+    fflags_t before_group;
+    fflags_t restored;
+    if (!FP_EN) begin
+      env.fail("err_fflags_group needs a build with FP");
+      return;
+    end
+    err_setup();
+    clear_programs();
+
+    // FP micro-ops with flags, cleared every few micro-ops so that each group changes them
+    gen = new(env.prog[0]);
+    for (int i = 0; i < 4000; i++) begin
+      if (i % 5 == 0) gen.fsflags(($urandom_range(0, 3) == 0) ? $urandom_range(0, 31) : 0);
+      else if (i % 5 == 4) gen.fop(CL_FMA, OP_FMUL, 1 + i % 24, 25 + i % 7, 26 + i % 5);
+      else gen.fop(CL_FMA, OP_FADD, 1 + i % 24, 24 + i % 8, 25 + i % 6);
+    end
+    gen_epilogue(gen);
+    env.fe_bubble_pct[0] = 0;
+    if (NUM_THREADS > 1) dense_program(1, 1500);
+    reset_dut(8);
+    run(150);
+
+    mid_group = 0;
+    informative = 0;
+    for (int n = 0; n < ATTEMPTS; n++) begin
+      // a lane after lane 0 of a group retired in the last cycles
+      found = -1;
+      for (int c = 0; c < 40 && found < 0; c++) begin
+        @(posedge i_clk);
+        lane = 0;
+        foreach (errs.history[0][j]) begin
+          if (j > 0 && errs.history[0][j].retire_cycle == errs.history[0][j-1].retire_cycle)
+            lane++;
+          else lane = 0;
+          if (lane >= 1 && errs.unhardened(0, errs.history[0][j].seq) &&
+              errs.history[0][j].retire_cycle + HARDEN_DELAY >= cyc + 4) begin
+            found = j;
+            found_lane = lane;
+          end
+        end
+      end
+      if (found < 0) begin
+        env.fail($sformatf("attempt %0d: no retire group of two or more lanes in the window", n));
+        break;
+      end
+
+      // flags before the group, from the reference model
+      before_group = env.refm[0].fflags;
+      foreach (env.refm[0].undo[u])
+        if (env.refm[0].undo[u].seq == errs.history[0][found-found_lane].seq)
+          before_group = env.refm[0].undo[u].old_fflags;
+
+      id = errs.late_at(0, errs.history[0][found], cyc + 2);
+      wait_sent(id, 20);
+      for (int c = 0; c < 200 && errs.last_refetch_cycle[0] < errs.late[id].present; c++)
+        @(posedge i_clk);
+      env.check(errs.last_refetch_cycle[0] >= errs.late[id].present,
+                $sformatf("attempt %0d: no refetch after the rollback to seq %0d", n,
+                          errs.late[id].seq));
+      if (errs.last_rollback_seq[0] != errs.late[id].seq) continue;
+      mid_group++;
+      restored = env.refm[0].fflags;
+      env.check(o_fflags[0] == restored,
+                $sformatf("rollback to lane %0d of a group: o_fflags %b, expected %b (%b before the group)",
+                          found_lane, o_fflags[0], restored, before_group));
+      if (restored != before_group) informative++;
+      run(60);
+    end
+
+    $display("rollbacks into a retire group: %0d, %0d of them keep flags of older lanes",
+             mid_group, informative);
+    env.check(mid_group >= ATTEMPTS - 2, $sformatf("only %0d rollbacks into a retire group",
+                                                   mid_group));
+    env.check(informative >= 2, $sformatf("only %0d rollbacks kept flags of older lanes",
+                                          informative));
+    run_until_done(30000);
+    for (int t = 0; t < NUM_THREADS; t++) expect_done(t);
   endtask
 
   // errors of every kind under random traffic, and a reset in mid-rollback
