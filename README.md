@@ -113,6 +113,7 @@ mode, the nearest served substitute, was not needed.
 | T4, single-bit flips under traffic ending correct or in a logged machine check | 99% of 2,000 | 1,988 of 2,000 (99.4%), seeds 1 to 10 of 200 flips; the twelve misses are listed below | `make t4` |
 | Reduced build cells | under 40,000 | 251,021 | `make synth` |
 | Worst setup slack at 2.6 ns, slow corner, before placement | 0 or more | -1,564 ps (reduced); full build not finished | `make synth` |
+| RTL line and branch coverage over the test list | 90% each | not measured over the whole list; `smoke` seed 1 alone gives 94.0% of lines and 80.5% of branches, and `smoke` with the ten T4 seeds 97.8% and 88.9% (full build only) | `make coverage` |
 | CI time from a clean clone | 10 minutes aimed at, 30 once every unit runs at the top level | `make test` alone took 21 minutes on 8 cores; the whole `.ci/run` with the planted faults was not timed on this tree | `.ci/run` |
 
 Synthesis figures per unit are in `doc/physical.rst`.
@@ -136,7 +137,8 @@ Synthesis figures per unit are in `doc/physical.rst`.
 | Area of the new units | `wb_iq_fp` is 107,555 generic cells alone (full build), mostly wakeup compares. The reorder buffer keeps a second PC array for ordering-violation lookups. The rollback window holds 16 retire groups of PCs in flops. |
 | Planted faults | `m34` and `m38` of `dv/mutants/table.tsv` survive, with the test each needs in `dv/mutants/open.txt`. `m09` and `m35` are waived in `dv/mutants/waivers.txt`, `m35` by argument, because eqy did not finish. `m15` is killed by `flip_rob_heads`. |
 | Reset tests | A reset in mid-rollback, mid-walk and mid-replay storm, followed by a decode transfer and an APB access in the first cycle, is not tested in every build. |
-| Coverage, formal proofs, gate-level check | Not yet part of the flow. |
+| Coverage | `make coverage` is in the flow, but no run over the whole test list has finished, so the figures of the test list are not known. `smoke` with the T4 campaign reaches 88.9% of branches, below the 90% target, with `wb_ras` (62.5%), `wb_iq_fp_write` (64.3%) and `wb_replay_retry` (75.0%) lowest. The cover points of the verification plan have no cover statements and are checked by their directed tests only. |
+| Formal proofs, gate-level check | Not yet part of the flow. |
 | Free-register refill | Each of the four banks refills one register a cycle. If the free registers gather in fewer than four banks, fewer than four can be allocated in a cycle. |
 | Scheduler free counts | The integer, memory and FP queues write through four banks and report the room of their fill order, which can be lower than the number of free entries when one bank fills first. |
 | Unprotected control state | Free-list masks and pointers, scheduler ready, valid and age bits, and reorder-buffer status bits carry no parity. |
