@@ -738,7 +738,9 @@ module wb_commit
     ));
 
     a_harden_forward :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) !seq_older(
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+        i_rst_n
+    ) |-> !seq_older(
         harden_r[t], $past(harden_r[t])
     ));
 

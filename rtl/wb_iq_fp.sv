@@ -353,7 +353,7 @@ module wb_iq_fp
     end
   end
 
-  assign o_iss_cancel = cancel_r;
+  assign o_iss_cancel = i_rst_n ? cancel_r : '0;
 
   // fixed-latency wakeup one cycle after issue, so a dependent issues LAT_FMA cycles later
   always_ff @(posedge i_clk) begin

@@ -692,7 +692,7 @@ module wb_iq_queue
 
   assign o_iss_pkt = pkt_r;
   assign o_iss_poison = pkt_poison_r;
-  assign o_iss_cancel = cancel_r;
+  assign o_iss_cancel = i_rst_n ? cancel_r : '0;
 
 `ifndef SYNTHESIS
   logic [NUM_WR-1:0] src_extra;

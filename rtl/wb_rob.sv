@@ -847,7 +847,7 @@ module wb_rob
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_thread_chk
     a_alloc_written :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
-        alloc_thread[t]
+        i_rst_n && alloc_thread[t]
     ) && !i_kill[t].valid |-> i_wr_valid);
 
     a_head_owned :

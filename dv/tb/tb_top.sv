@@ -701,6 +701,9 @@ module tb_top;
     int all_rows;
     int all_sched;
     int all_regs;
+    int need_sched;
+    int need_regs;
+    int slack;
     dec_uop_t u;
     all_rows = 0;
     all_sched = 0;
@@ -711,11 +714,33 @@ module tb_top;
       all_sched += sched[i];
       all_regs += regs[i];
     end
-    u = i_dec_uop[t][0];
+    // the micro-ops of the first instruction are renamed together, so all of them need room
+    need_sched = 0;
+    need_regs = 0;
+    slack = 0;
+    for (int l = 0; l < RENAME_W && i_dec_valid[t][l]; l++) begin
+      u = i_dec_uop[t][l];
+      if (uop_sched(u)) begin
+        need_sched++;
+        if (class_is_mem(u.cls)) slack = IQ_INT_DEPTH - IQ_MEM_DEPTH / 4;
+        else if (class_is_fp(u.cls) || (u.dst.valid && u.dst.fp) ||
+                 (u.src[0].valid && u.src[0].fp) || (u.src[1].valid && u.src[1].fp) ||
+                 (u.src[2].valid && u.src[2].fp))
+        begin
+          int fp_slack = IQ_INT_DEPTH - (IQ_FP_DEPTH - 3 * (IQ_FP_DEPTH / 4 - 1) - 2);
+          if (fp_slack > slack) slack = fp_slack;
+        end
+      end
+      need_regs += int'(uop_dst(u));
+      if (u.inst_end) break;
+    end
+
+    // a bank fill order can leave this many free entries unusable for more than one lane
+    if (need_sched > 1 && slack == 0) slack = 3 * (IQ_INT_DEPTH / 4 - 1);
     return (rows[t] + 1) * RENAME_W <= int'(m_rob_cap[t]) && all_rows + 1 <= ROB_ROWS &&
-        (!uop_sched(u) || (sched[t] + 1 <= int'(m_iq_cap[t]) &&
-                           all_sched + 1 <= IQ_INT_DEPTH)) &&
-        (!uop_dst(u) || all_regs + 2 * RENAME_W <= FREE_INT_REGS);
+        (need_sched == 0 || (sched[t] + need_sched <= int'(m_iq_cap[t]) &&
+                             all_sched + need_sched + slack <= IQ_INT_DEPTH)) &&
+        (need_regs == 0 || all_regs + 2 * RENAME_W <= FREE_INT_REGS);
   endfunction
 
   always @(posedge i_clk) begin
