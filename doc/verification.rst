@@ -678,7 +678,7 @@ covers it. The memory and FP scheduler payloads have no site.
      - One result error: one retry, the program finishes, ``CNT_RETRY`` and
        ``CNT_CE`` are 1.
    * - ``err_retry_alone``
-     - full, one-thread
+     - full, one-thread, reduced
      - One result error in a stream of independent micro-ops: one retry,
        checked by the single-step monitor, the program finishes,
        ``CNT_RETRY`` and ``CNT_CE`` are 1.
