@@ -117,9 +117,9 @@ Synthesis figures per unit are in `doc/physical.rst`.
 
 | Item | Reason |
 | --- | --- |
-| Failing tests | 18 runs are listed in `dv/tests/known_failures.txt`, each with its first error there. Of the 72 full-build runs of `dv/tb/tests.txt`, 61 passed and 11 failed in the last run of each: four memory tests, `fp_rand` seed 1, `t2_mix` seeds 1 to 3, `rv_sort`, `err_map_walk` and `err_fflags_group`. All 24 one-thread runs passed except `mem_cancel` seed 2. The other builds were not run again. |
+| Failing tests | 15 runs are listed in `dv/tests/known_failures.txt`, each with its first error there. Of the 72 full-build runs of `dv/tb/tests.txt`, 61 passed and 11 failed in the last run of each: four memory tests, `fp_rand` seed 1, `t2_mix` seeds 1 to 3, `rv_sort`, `err_map_walk` and `err_fflags_group`. All 24 one-thread runs passed except `mem_cancel` seed 2, and 14 of 16 reduced runs passed (`mem_cancel` seed 3 and `mem_ordv` seed 3 failed). The no-FP and no-load-speculation builds were not run again. |
 | Store released before retire | In `mem_rand` seed 2 the store-buffer model saw thread 0's hardening point pass a store that had not retired (`store seq 504 released by H 506 before it retired`). The run passes since the engine drops the reports of cancelled packets, but that this was the cause is not confirmed. |
-| Runs not repeated | The reduced and no-FP rows of `dv/tests/known_failures.txt` were not run again after the engine began dropping the reports of cancelled packets, which fixed the retire-order failures of the full build. |
+| Runs not repeated | The no-FP row of `dv/tests/known_failures.txt` was not run again after the engine began dropping the reports of cancelled packets, which fixed the retire-order failures of the full build. |
 | Error recovery cases not triaged | The free list's ownership assertion counts a flipped committed-map entry as an owner (`err_map_walk`). |
 | T4 misses | Three of 200 flips missed: a speculative-map parity flip that stops retire (flip 23 of seed 1), and two refill-queue flips whose machine check names a PC older than the window's oldest micro-op. 2,000 flips were not run. |
 | Retry | A bad checkpoint is rebuilt from the committed map instead of falling back to the walk. |
