@@ -546,5 +546,5 @@ interface specification.
      - high
      - The cluster model holds back a completion and resolution that leave
        in the cancel cycle of their own packet. The engine was right.
-     - ``fp_rand`` seed 2; seed 1 and one-thread seed 3 (known failures,
-       seed 1 for a later stop of thread 0)
+     - ``fp_rand`` seed 2 and one-thread seed 3; seed 1 (known failure
+       for a later stop of thread 0)
