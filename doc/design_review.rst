@@ -698,3 +698,6 @@ interface specification.
      - ``fp_rand`` seed 2; seed 1 and one-thread seed 3 (known failures,
        seed 1 for a later stop of thread 0)
 
+     - ``fp_rand`` seed 2 and one-thread seed 3; seed 1 (known failure
+       for a later stop of thread 0)
+
