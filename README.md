@@ -114,7 +114,7 @@ mode, the nearest served substitute, was not needed.
 | Reduced build cells | under 40,000 | 251,021 | `make synth` |
 | Worst setup slack at 2.6 ns, slow corner, before placement | 0 or more | -1,564 ps (reduced); full build not finished | `make synth` |
 | RTL line and branch coverage over the test list | 90% each | not measured over the whole list; `smoke` seed 1 alone gives 94.0% of lines and 80.5% of branches, and `smoke` with the ten T4 seeds 97.8% and 88.9% (full build only) | `make coverage` |
-| CI time from a clean clone | 10 minutes aimed at, 30 once every unit runs at the top level | `make test` alone took 21 minutes on 8 cores; the whole `.ci/run` with the planted faults was not timed on this tree | `.ci/run` |
+| CI time from a clean clone | 30 minutes once every unit runs at the top level | not measured: the clean-clone `.ci/run` started at 23:00 on the shared 8-core machine, with other builds holding the load average at 30 to 43, had after 31 minutes finished lint (1,560 s, niced) and 14 of the 25 images, and the full-build image had 30 of its 121 objects. The run before this change took 4,011 s. | `.ci/run` |
 
 Synthesis figures per unit are in `doc/physical.rst`.
 
