@@ -518,18 +518,34 @@ interface specification.
        may pass.
      - ``err_retry_mcheck``, ``err_window_last``, ``err_rand_mix``
    * - 50
-     - The cluster model reported the completion of a 1-cycle packet in
-       the cycle of its ``o_iss_cancel``, against the rule that a cancelled
-       packet gets no completion. A cancelled ALU micro-op was marked done
-       and retired before its reissue (one-thread build, an MMIO load's
-       first issue).
-     - medium
-     - The testbench holds the completion and branch resolution in
-       registers and withdraws them when the cancel of the same port names
-       that packet.
-     - ``mem_mmio_head`` (one-thread build), every run with load-hit
-       speculation
+     - A 1-cycle pipe can report its packet in the cycle in which the engine
+       cancels it, because the cancel leaves only then. The cluster model
+       did so, and the reorder buffer marked the cancelled copy done. It
+       retired ahead of its reissue with a value computed from a cancelled
+       load (``rv_branchy``, ``fp_rand`` seed 2), or the reissue's branch
+       resolution killed micro-ops that had already retired, so retire left
+       program order, H passed R and a store was released before it retired
+       (``rv_calls``, ``rv_sort``, ``mem_rand`` seed 2, ``fp_rand`` seed 1).
+     - critical
+     - ``wb_top`` keeps each port's last packet and drops a completion or
+       branch resolution that names the packet cancelled in the same cycle.
+       The interface specification allows the report. The cluster model
+       withdraws half of such reports and sends the other half, so the
+       engine's drop is exercised, and the testbench expects no kill for a
+       dropped resolution.
+     - ``rv_calls``, ``rv_sort``, ``rv_branchy``, ``mem_rand``,
+       ``mem_miss_branch``, ``mem_mmio_head``, ``mem_mmio_once``,
+       ``fp_rand``
    * - 51
+     - A cancel of one half of a store also dropped the pending completion
+       of the other half in the cluster model, although that half was not
+       cancelled and never issues again. The store never completed and its
+       thread stopped retiring.
+     - medium
+     - The cluster model drops only the completion of the cancelled
+       packet's own part.
+     - ``mem_cancel``, ``fp_rand``
+   * - 52
      - The interface specification named the outputs that are low in
        reset, but not what reset does to each register and input, whether
        one edge is enough, or what happens to an APB transfer that meets
@@ -539,23 +555,24 @@ interface specification.
        register, one edge as the only length needed, and the APB master as
        reset by ``i_rst_n``, so a transfer that meets the reset is dropped.
      - the ``reset_*`` tests
-   * - 52
-     - ``o_iss_cancel`` is high in the first cycle with ``i_rst_n`` low
-       when a packet was cancelled just before the reset, against the rule
-       that every valid output is low while ``i_rst_n`` is low.
-     - low
-     - Open, listed in the known failures.
-     - ``reset_storm`` (builds with load-hit speculation) and
-       ``reset_one_edge``, both known failures
    * - 53
+     - ``o_iss_cancel`` was high in the first cycle with ``i_rst_n`` low
+       when a packet had been cancelled just before the reset, against the
+       rule that every valid output is low while ``i_rst_n`` is low.
+     - low
+     - The integer and FP queues gate their cancel register with
+       ``i_rst_n``, as the memory queue already did.
+     - ``reset_storm``, ``reset_one_edge``
+   * - 54
      - After a reset of one edge in mid-traffic, the assertions
        ``a_harden_forward`` of ``wb_commit`` and ``a_alloc_written`` of
-       ``wb_rob`` fire in the first cycle with ``i_rst_n`` high. Resets of
-       two or more edges do not trip them.
+       ``wb_rob`` fired in the first cycle with ``i_rst_n`` high, because
+       they compared with the sampled values of the reset cycle.
      - low
-     - Open, listed in the known failures.
-     - ``reset_one_edge`` (known failure)
-   * - 54
+     - Both assertions skip the cycle after a reset edge. The design was
+       right.
+     - ``reset_one_edge``
+   * - 55
      - The integer queues wrote the *n*-th lane to bank (pointer + *n*) mod
        4 and reported the room of that order, which is zero whenever the
        bank at the pointer is full. After a mispredict the first
@@ -566,25 +583,11 @@ interface specification.
        reports its free entries beside the room of the fill order (the sum
        over banks of min(free, *m* + 1)). One lane for a queue needs only a
        free entry, more lanes need the room. The rule is stated in the
-       interface specification.
-     - ``t2_mix`` seed 2, seeds 1 and 3 (known failures, each for one miss
-       that the cause monitor judges on lane 0 alone while the first
-       instruction has a later micro-op for a full queue); ``tb_iq_int``,
-       which checks the free entries each cycle and writes single lanes on
-       them; assertions ``a_write_room``, ``a_queue_room``
-     - The cluster model sent the completion and branch resolution of a
-       1-cycle packet in the cycle in which the packet was cancelled. The
-       entry was marked done and could retire before its reissue with a
-       value computed from a cancelled load, and a branch that resolved
-       again after its retire killed micro-ops that had already retired
-       (``rv_sort``, ``rv_branchy`` and ``rv_calls``).
-     - high
-     - The interface specification requires a completion to come no
-       earlier than the second cycle after its packet, so the cancel is
-       always seen first, and the cluster model holds every completion to
-       that cycle.
-     - ``rv_sort``, ``rv_branchy``, ``rv_calls``
-   * - 51
+       interface specification, and the T2 cause monitor judges the room of
+       the whole first instruction.
+     - ``t2_mix``, ``tb_iq_int`` (free entries checked each cycle),
+       assertions ``a_write_room`` and ``a_queue_room``
+   * - 56
      - The ownership assertion of the free list counted a committed-map
        entry struck by a bit flip as the owner of the register it then
        named, and fired from the cycle after the flip, before the machine
@@ -594,40 +597,14 @@ interface specification.
        exist, as many registers as there are bad entries may be without an
        owner, and every other register must still have exactly one.
      - ``err_map_walk``
-   * - 52
-     - A cancel of one half of a store also dropped the pending completion
-       of the other half in the cluster model, although that half was not
-       cancelled and never issues again. The store never completed and its
-       thread stopped retiring (``mem_cancel``, ``fp_rand``).
-     - medium
-     - The cluster model drops only the completion of the cancelled
-       packet's own part.
-     - ``fp_rand``; ``mem_cancel`` (known failure for its cancel count)
-
-     - A 1-cycle pipe reports its packet in the cycle in which the engine
-       cancels it, because the cancel leaves only then. The cancelled copy
-       marked the reorder-buffer entry done, so it retired ahead of its
-       reissue, and the reissue's branch resolution then killed micro-ops
-       that had already retired. Retire left program order and H passed R
-       (``rv_calls`` seq 96 after seq 97, ``mem_miss_branch`` in cycle 55).
-     - critical
-     - ``wb_top`` keeps each port's last packet and drops a completion or
-       resolution that names the packet cancelled in that cycle. The
-       interface specification allows the report, and the testbench
-       expects no kill for such a resolution.
-     - ``rv_calls``, ``rv_branchy``, ``mem_miss_branch``,
-       ``mem_mmio_head``, ``mem_mmio_once``, ``fp_rand`` seed 2, and the
-       one-thread ``rv_sort``, ``rv_calls``, ``mem_mmio_head`` and
-       ``fp_rand`` runs
-   * - 51
+   * - 57
      - A result error on a micro-op not yet retired was neither logged in
-       ``SYND`` nor counted in ``CNT_CE``, against the register map. The
-       error test also expected one count for two reports.
+       ``SYND`` nor counted in ``CNT_CE``, against the register map.
      - medium
-     - The error classifier logs every result report it accepts. The test
-       expects one count per deposited error.
+     - The error classifier logs every result report it accepts, and the
+       test expects one count per deposited error.
      - ``err_retry_pass``, ``err_retry_twice``
-   * - 52
+   * - 58
      - A late report that started a rollback onto a retired non-retryable
        micro-op was logged first, so ``SYND`` did not name the cause of the
        check-stop (``ES_ROLLBACK_NR``).
@@ -636,7 +613,7 @@ interface specification.
        corrected error and sets overflow. The outcome logs of ``wb_commit``
        and ``wb_recover`` are not counted again in ``CNT_CE``.
      - ``err_rollback_nonretry``, ``unit_ras``
-   * - 53
+   * - 59
      - A result error at the head refetched the failing instruction with its
        younger micro-ops, so it was not reissued alone as the requirements
        state.
@@ -646,7 +623,7 @@ interface specification.
        instruction retires or a kill comes.
      - ``err_retry_alone``, and the single-step monitor in every error
        test with a retry
-   * - 54
+   * - 60
      - ``err_ckpt_flush`` armed a new error every 500 cycles. When the
        divider held a retried divide back for longer, the new error hit the
        retry, and a third failure ended in a machine check that the
@@ -655,49 +632,28 @@ interface specification.
      - The test arms the next error only after the failed divide has
        retired.
      - ``err_ckpt_flush``
-   * - 55
+   * - 61
      - A late report may name any micro-op of a retired instruction. The
        rollback killed and walked from that micro-op, but the refetch starts
        at the instruction's PC, so the instruction's older micro-ops ran
-       twice on their own committed results (``err_rand_mix`` seed 1,
-       thread 1 seq 778).
+       twice on their own committed results (``err_rand_mix`` seed 1).
      - high
      - The window names the first micro-op of the instruction at the cut,
        which lies in the same retire group, and ``wb_recover`` extends the
        rollback to it in the cycle after the start, holding H in that cycle
        too because the start trimmed the delay line to X - 1.
      - ``err_rand_mix``
-
-     - The FP scheduler compared every source of its 32 entries and four
-       write banks with all eleven wakeup slots and took poison from each,
-       and ``syn/unit.sh`` counted 108,427 generic cells for it alone. One
-       decoded tag vector per wakeup slot, shared by all entries, was
-       proposed in its place. Each source would then select its bit out of
-       512 with a 512-to-1 multiplexer (511 cells) per vector, where a 9-bit
-       compare with its valid takes about 18, and it would still need the
-       matching slot to take that slot's poison.
+   * - 62
+     - The FP scheduler compared every source of its 32 entries with all
+       eleven wakeup slots and took poison from each (108,427 generic cells
+       by ``syn/unit.sh``). One decoded tag vector per wakeup slot, shared by
+       all entries, was proposed in its place, but each source would then
+       need a 512-to-1 multiplexer per vector (511 cells) where a 9-bit
+       compare takes about 18, and would still need the matching slot for
+       its poison.
      - low
      - The shared decode is not built. Only source 0 of an FP-port
-       micro-op can name an integer register, which the interface now
-       states, so sources 1 and 2 compare only the slots of ``WAKE_FP_EN``.
-       Poison is taken only from the slots of ``WAKE_POISON_EN``. The unit
-       counts 87,957 cells.
-     - assertion ``a_int_source_first``; ``tb_iq_fp`` (full and one-thread
-       builds); the ``fp_*`` runs of the full build
-   * - 51
-     - The cluster model reported the completion and branch resolution of
-       a 1-cycle packet in the cycle of its cancel, against the rule that a
-       cancelled packet gets none. The reorder buffer marked the micro-op
-       done, so it retired after its reissue but before that reissue's
-       result was written (``fp_rand`` seed 2), or a branch acted on a
-       cancelled resolution and its thread retired wrong-path micro-ops
-       before the real one (``fp_rand`` seed 1, ``a_retire_after_point``).
-     - high
-     - The cluster model holds back a completion and resolution that leave
-       in the cancel cycle of their own packet. The engine was right.
-     - ``fp_rand`` seed 2; seed 1 and one-thread seed 3 (known failures,
-       seed 1 for a later stop of thread 0)
-
-     - ``fp_rand`` seed 2 and one-thread seed 3; seed 1 (known failure
-       for a later stop of thread 0)
-
+       micro-op can name an integer register, which the interface states,
+       so sources 1 and 2 compare only the FP slots, and poison is taken
+       only from the slots that carry it (87,957 cells).
+     - assertion ``a_int_source_first``, ``tb_iq_fp``, the ``fp_*`` runs
