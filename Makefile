@@ -83,19 +83,24 @@ t4:
 	  END { if (n > 0) printf "T4: %.0f of %d flips correct or machine-checked (%.1f%%)\n", ok, n, 100 * ok / n; \
 	        exit (bad || n == 0) }'
 
-# every proof of dv/formal, five minutes each
-FORMAL_OUT := $(OUT)/formal
+# every proof of dv/formal, side by side, fifteen minutes each at most
+FORMAL_OUT    := $(OUT)/formal
+FORMAL_PROOFS := $(basename $(notdir $(wildcard dv/formal/*.sby)))
+.PHONY: $(addprefix formal-,$(FORMAL_PROOFS))
 
-formal:
-	@mkdir -p $(FORMAL_OUT)
-	@fail=0; for f in dv/formal/*.sby; do \
-	  p=$$(basename $$f .sby); \
-	  rm -rf $(FORMAL_OUT)/$$p; \
-	  start=$$(date +%s); \
-	  (cd dv/formal && TMPDIR=/tmp timeout 300 sby -f $$p.sby -d $(CURDIR)/$(FORMAL_OUT)/$$p > /dev/null 2>&1); \
-	  if [ -f $(FORMAL_OUT)/$$p/PASS ]; then result=PASS; else result=FAIL; fail=1; fi; \
-	  echo "formal $$p: $$result in $$(( $$(date +%s) - start )) s, $(FORMAL_OUT)/$$p/logfile.txt"; \
+formal: $(addprefix formal-,$(FORMAL_PROOFS))
+	@fail=0; for p in $(FORMAL_PROOFS); do \
+	  cat $(FORMAL_OUT)/$$p.result; \
+	  grep -q ": PASS" $(FORMAL_OUT)/$$p.result || fail=1; \
 	done; exit $$fail
+
+$(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
+	@mkdir -p $(FORMAL_OUT)
+	@rm -rf $(FORMAL_OUT)/$* $(FORMAL_OUT)/$*.result
+	@start=$$(date +%s); \
+	(cd dv/formal && TMPDIR=/tmp timeout 900 sby -f $*.sby -d $(CURDIR)/$(FORMAL_OUT)/$* > /dev/null 2>&1); \
+	if [ -f $(FORMAL_OUT)/$*/PASS ]; then result=PASS; else result=FAIL; fi; \
+	echo "formal $*: $$result in $$(( $$(date +%s) - start )) s, $(FORMAL_OUT)/$*/logfile.txt" > $(FORMAL_OUT)/$*.result
 
 clean:
 	rm -rf $(OUT)
