@@ -916,9 +916,10 @@ named in the table above and a row of the design review.
 Formal proofs
 -------------
 
-``make formal`` runs every ``.sby`` file in ``dv/formal`` with SymbiYosys
-and fails when a proof fails, ends in an error, is left undecided or runs
-past five minutes. Each proof reads the RTL of one unit through
+``make formal`` runs every ``.sby`` file in ``dv/formal`` with SymbiYosys,
+side by side, and fails when a proof fails, ends in an error, is left
+undecided or runs past fifteen minutes. CI runs it after the test queue,
+because under that load two proofs did not finish in five minutes. Each proof reads the RTL of one unit through
 ``read_slang`` with ``SYNTHESIS`` defined, so the unit's own assertions are
 left out, and places the unit in a wrapper (``fv_<unit>``) that drives every
 input freely except for the duties of the unit's caller, which are
