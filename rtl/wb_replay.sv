@@ -181,7 +181,9 @@ module wb_replay
       if (o_evt_replay && (replay_cnt_r != '1)) begin
         replay_cnt_nxt = replay_cnt_r + 8'd1;
       end
-      trip = spec_en_r && (i_replay_limit != '0) && (replay_cnt_nxt >= i_replay_limit)
+      // a count that reaches the limit while speculation is off restarts the off time. Held until
+      // speculation is back, the trip would turn it off again after a single cycle.
+      trip = (i_replay_limit != '0) && (replay_cnt_nxt >= i_replay_limit)
              && (i_replay_backoff != '0);
     end
 
