@@ -632,8 +632,16 @@ module tb_cluster
         if (covered(last_pkt[p].tid, last_pkt[p].seq)) continue;
         if (i_iss_cancel[p]) begin
           env.cancels++;
-          if (src_bad[p] != "") env.cancels_justified++;
-          else if (env.cancel_strict)
+          if (src_bad[p] != "") begin
+            env.cancels_justified++;
+
+            // a dependent cancelled on a load's report was woken speculatively, so it is recorded
+            // as a first use LSU_RPT_LAT cycles after its load, although the load did not hit
+            if (env.ld_use_record) begin
+              env.ld_use_cycle.push_back(cyc - 1);
+              env.ld_use_delta.push_back(LSU_RPT_LAT);
+            end
+          end else if (env.cancel_strict)
             env.fail($sformatf("cancel of a packet whose sources were all available, %s",
                                pkt_str(p, last_pkt[p])));
           if (!LOAD_SPEC_EN)
