@@ -667,6 +667,19 @@ interface specification.
        rollback to it in the cycle after the start, holding H in that cycle
        too because the start trimmed the delay line to X - 1.
      - ``err_rand_mix``
+   * - 56
+     - In a replay storm the loads still in flight after a backoff started
+       went on counting replays. When that count reached ``REPLAY[7:0]``,
+       the trip was held until speculation came back, so speculation was on
+       for one cycle and then off for a second backoff
+       (``mem_replay_storm`` seed 1, backoff 4, on only in cycle 86).
+     - low
+     - A count that reaches the limit while speculation is off starts the
+       off time again and restarts the count. The test also records a
+       dependent cancelled on its load's report as a speculative first use,
+       because a short on-time in which every speculative load misses had
+       no hit to show it.
+     - ``mem_replay_storm``
 
      - The FP scheduler compared every source of its 32 entries and four
        write banks with all eleven wakeup slots and took poison from each,

@@ -826,8 +826,10 @@ conflict or has its own packet cancelled, however many micro-ops it
 cancels. Replays are counted in fixed intervals of 256 cycles from reset.
 When the count of an interval reaches ``REPLAY[7:0]``, load-hit
 speculation is turned off from the next cycle for ``REPLAY[15:8]`` x 16
-cycles, and the count restarts. Loads issued while it is off wake their
-dependents on the hit report.
+cycles, and the count restarts. Replays of speculative loads that report
+after speculation is off are counted too. A count that reaches the limit
+while speculation is off starts the off time again. Loads issued while it
+is off wake their dependents on the hit report.
 
 Requests that meet
 ------------------

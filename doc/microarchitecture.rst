@@ -492,7 +492,10 @@ report's clear or for the fill.
 A cycle with a non-zero ``poison_kill`` is a replay. ``wb_replay`` counts
 replays in fixed 256-cycle intervals, and when the count of an interval
 reaches ``REPLAY.limit`` it turns speculation off for ``REPLAY.backoff``
-x 16 cycles and restarts the count. A limit or backoff of 0 leaves
+x 16 cycles and restarts the count. The loads in flight keep counting, and
+a count that reaches the limit while speculation is off reloads the off
+counter. The trip is not held until speculation is back, because it would
+then turn speculation off again after one cycle. A limit or backoff of 0 leaves
 speculation on. Each replay is also reported to ``wb_ras`` for
 ``CNT_REPLAY``.
 

@@ -278,7 +278,8 @@ its reason.
      - full
      - 60% misses behind dense load-use pairs with ``REPLAY`` backoff 4 and
        12. The first use of each load hit shows whether speculation was on
-       (four to six cycles after the load) or off. A stretch without
+       (four to six cycles after the load) or off, and a dependent
+       cancelled on its load's report counts as a use with speculation on. A stretch without
        speculation must last between 16 times the backoff and 400 cycles
        more, speculation must come back after it, and ``CNT_REPLAY`` must
        count up.
