@@ -657,3 +657,16 @@ interface specification.
        so sources 1 and 2 compare only the FP slots, and poison is taken
        only from the slots that carry it (87,957 cells).
      - assertion ``a_int_source_first``, ``tb_iq_fp``, the ``fp_*`` runs
+   * - 63
+     - In a replay storm the loads still in flight after a backoff started
+       went on counting replays. When that count reached ``REPLAY[7:0]``,
+       the trip was held until speculation came back, so speculation was on
+       for one cycle and then off for a second backoff
+       (``mem_replay_storm`` seed 1, backoff 4, on only in cycle 86).
+     - low
+     - A count that reaches the limit while speculation is off starts the
+       off time again and restarts the count. The test also records a
+       dependent cancelled on its load's report as a speculative first use,
+       because a short on-time in which every speculative load misses had
+       no hit to show it.
+     - ``mem_replay_storm``
