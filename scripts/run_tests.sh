@@ -150,7 +150,7 @@ for i in "${!runs[@]}"; do
     passed=$((passed + 1))
     echo "PASS $name"
     grep -h -E '^(T1|T2|MEASURE)' "$log" || true
-  elif [[ -f $known ]] && grep -q "^$kind $list $test " "$known"; then
+  elif [[ -f $known ]] && grep -q "^$kind $list $test $seed " "$known"; then
     expected=$((expected + 1))
     echo "XFAIL $name (known issue, see $known)"
   else
