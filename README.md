@@ -44,11 +44,11 @@ The RTL is synthesizable SystemVerilog for one 2.6 ns clock on ASAP7.
 | Four-wide rename with intra-group bypass, two threads, occupancy-count thread select, caps and starvation guard | built |
 | Twelve checkpoints per thread, reorder-buffer walk repair when they run out | built |
 | Integer scheduler, two 24-entry queues, four ports, back-to-back wakeup, multiply and divide | built |
-| Memory scheduler, 32 entries, split store-address and store-data issue, MMIO loads and fences at the head | built, most top-level memory tests fail (known issues) |
+| Memory scheduler, 32 entries, split store-address and store-data issue, MMIO loads and fences at the head | built |
 | FP scheduler, 32 entries, two pipes, 4-cycle FMA, divide and square root on FP1 | built |
 | Load-hit speculation with poison vectors, cancel, replay and rate backoff | built |
 | Retire, hardening point twelve cycles later, store release at the hardening point, precise exceptions and interrupts | built |
-| Post-retire rollback through the shadow queue, both-thread rollback, result-error retry, machine check and check-stop | built, retry without single-step issue |
+| Post-retire rollback through the shadow queue, both-thread rollback, result-error retry in single-step mode, machine check and check-stop | built, a bad checkpoint is rebuilt from the committed map rather than by the walk |
 | Ordering-violation flush per thread | built |
 | Parity on maps, checkpoints, free lists, shadow queue, reorder-buffer mappings and scheduler payload | built |
 | APB4 registers, caps, syndrome log, event counters | built |
@@ -72,9 +72,10 @@ reduced build's tests need. The shadow queue stays 48 entries.
 ## Use
 
 The test command is `make -j 5 lint; make -j 5 elab; make test-mutants;
-make coverage`. `.ci/run` installs its packages, runs lint and elaboration
-beside the job queue of `make test-mutants`, then `make coverage`, prints
-the time of each and fails if any of them failed.
+make -j 6 formal; make coverage`. `.ci/run` installs its packages, runs lint
+and elaboration beside the job queue of `make test-mutants`, then the
+proofs beside `make coverage`, prints the time of each and fails if any of
+them failed.
 
 | Target | What it does |
 | --- | --- |
@@ -83,13 +84,14 @@ the time of each and fails if any of them failed.
 | `make test` | unit testbenches of `wb_rat`, `wb_freelist`, `wb_ras`, `wb_iq_int`, `wb_iq_mem` and `wb_iq_fp`, the RV64IM programs of `dv/tests/cases` with their Spike logs (`scripts/rv_progs.sh`), and the top-level tests of `dv/tb/tests.txt`; the runs of `dv/tests/known_failures.txt` may fail |
 | `make mutants` | planted faults of the units whose tests pass, from `dv/mutants/table.tsv` |
 | `make test-mutants` | `make test` and `make mutants` from one job queue, each planted fault after the test image it modifies |
+| `make formal` | SymbiYosys proofs of `dv/formal`: free-list ownership and refill, checkpoint masks, committed-map walk order, age-matrix order and reorder-buffer list order |
 | `make coverage` | line and branch coverage of the RTL per module and in total, merged from the runs of `make test`, with the exclusions of `dv/tests/coverage_exclusions.txt` |
 | `make t4` | the bit-flip campaign on the full build, 200 flips per seed (outside CI) |
 | `make model` | rumur models of the retire, hardening and rollback protocol (outside CI) |
 | `make synth` | Yosys synthesis of the full and reduced builds on ASAP7 and OpenSTA at the slow corner (outside CI) |
 | `make pnr` | the OpenROAD flow on the reduced build, which stops after synthesis while the build is over 40,000 cells (outside CI) |
 
-Verilator 5.052, slang, Yosys with `read_slang` and rumur are needed, and
+Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with bitwuzla and rumur are needed, and
 ccache is used when present. The RV64IM tests also need
 `gcc-riscv64-unknown-elf`, `device-tree-compiler`, Python 3.9 to 3.12 and
 Spike, which `.ci/run` installs.
