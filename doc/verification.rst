@@ -1093,37 +1093,27 @@ Planted faults
 ``wb_rat`` (3), the integer queues (3), ``wb_freelist`` (2), ``wb_commit``
 (2), and one each in ``wb_ras``, ``wb_iq_mem``, ``wb_iq_fp`` and
 ``wb_replay``, each with the test expected to catch it. Half are in control
-logic.
-``make mutants`` applies each to a copy of the repository and runs that
-test. A mutant is caught only when its test fails. A build error or a
-time-out fails the run. A mutant is built with the flags of the test image
-it modifies, so ``make test-mutants``, which runs the tests and the planted
-faults from one job queue, starts each mutant after that image and takes
-every unchanged object from the compiler cache. ``dv/mutants/enabled.txt`` lists the units whose
-test. For an ``rv_*`` test the copy's RV64IM programs are built first with
-the Spike of ``build/spike_venv``, so ``.ci/run`` must have installed it.
-The stale walk pointer of ``m34`` is caught by ``rv_straight`` on the
-one-thread build. A mutant is caught only when its test fails. A build error or a
-time-out fails the run. ``dv/mutants/enabled.txt`` lists the units whose
+logic. These are deliberate test bugs, applied to a copy of the repository
+and never to the product.
 
-rows run, ``open.txt`` the survivors without a catching test, and
-``waivers.txt`` the two waived survivors with their reasons. The procedure is
-described in ``dv/mutants/README.rst``.
+``make mutants`` applies each to a copy and runs its test. A mutant is
+caught only when its test fails. A build error or a time-out fails the run.
+A mutant is built with the flags of the test image it modifies, so
+``make test-mutants``, which runs the tests and the planted faults from one
+job queue, starts each mutant after that image and takes every unchanged
+object from the compiler cache. For an ``rv_*`` test the copy's RV64IM
+programs are built first with the Spike of ``build/spike_venv``.
+``dv/mutants/enabled.txt`` lists the units whose rows run, ``open.txt`` the
+survivors without a catching test, ``waivers.txt`` the two waived survivors
+with their reasons, and ``removed.tsv`` the rows whose line is gone, each
+with its reason. The procedure is described in ``dv/mutants/README.rst``.
 
 Not verified
 ------------
 
 The runs listed in ``dv/tests/known_failures.txt`` are known to fail, and
-what they check is not verified. Most of them are memory tests, error tests
-and RV64IM programs, each listed with its first error. No test rolls back through a retired MMIO load or holds a
-released store across a sequence-number wrap. Coverage collection and the
-gate-level check of the synthesized netlist are not done, and the formal
-proofs cover only the units named under Formal proofs.
-released store across a sequence-number wrap. Formal proofs and the
-gate-level check of the synthesized netlist are not done.
-
-what they check is not verified. Most of them are memory and error tests,
-each listed with its first error. No test rolls back through a retired MMIO load or holds a
-released store across a sequence-number wrap. Coverage collection, formal
-proofs and the gate-level check of the synthesized netlist are not done.
-
+what they check is not verified. No test rolls back through a retired MMIO
+load or holds a released store across a sequence-number wrap. The
+synthesized netlist is not simulated, and no start-from-X run of it exists.
+The formal proofs cover only the units named under Formal proofs, and the
+cover points above have no cover statements.
