@@ -113,8 +113,8 @@ mode, the nearest served substitute, was not needed.
 | T2, mispredict with a checkpoint | 2 cycles | 2 cycles for all 69 mispredicts (on the last trees of the rollback and the RV64IM work, before the final merge) | `make test` (`t2_latency`) |
 | T3, error report to refetch, 48-entry shadow queue, other thread retiring | 20 cycles | 16 cycles (on the last trees of the rollback and the RV64IM work, before the final merge) | `make test` (`err_t3`) |
 | T4, single-bit flips under traffic ending correct or in a logged machine check | 99% of 2,000 | 1,988 of 2,000 (99.4%), seeds 1 to 10 of 200 flips each, with the misses listed below; measured on the tree before the last merges of the session and not repeated | `make t4` |
-| Reduced build cells | under 40,000 | 272,398 | `make synth` |
-| Worst setup slack at 2.6 ns, slow corner, before placement | 0 or more | -891 ps (reduced); the full build's synthesis did not finish | `make synth` |
+| Reduced build cells | under 40,000 | 272,398, on the RTL before the integer and FP queue rework merged | `make synth` |
+| Worst setup slack at 2.6 ns, slow corner, before placement | 0 or more | -891 ps (reduced), on the same RTL; the full build's synthesis did not finish | `make synth` |
 | RTL line and branch coverage over the test list | 90% each | not measured over the test list on this tree. On the tree before the last merges, `smoke` alone gave 94.0% of lines and 80.5% of branches, and `smoke` with the ten T4 seeds 97.8% and 88.9% (full build only) | `make coverage` |
 | Formal proofs | every proof passes | all six pass, each unbounded (k-induction with bitwuzla), in 4 to 91 s each on a lightly loaded machine; under the load of the test queue two of them took past five minutes, so CI runs them after it | `make formal` |
 | CI time from a clean clone | 30 minutes once every unit runs at the top level | not measured on this tree. The last complete clean-clone run, on the tree before, took 4,011 s. Since then builds, tests and planted faults share one job queue and unchanged objects come from the compiler cache, but two clean-clone runs of this tree on the shared machine did not finish, and the time of neither is a figure | `.ci/run` |
