@@ -23,7 +23,7 @@ test-mutants:
 	MUTANTS=$(OUT)/mutants scripts/run_tests.sh $(OUT)/test
 
 coverage:
-	scripts/coverage.sh $(OUT)/test
+	COVERAGE=1 scripts/run_tests.sh $(OUT)/cov; scripts/coverage.sh $(OUT)/cov
 
 elab: $(addprefix elab-,$(BUILDS))
 

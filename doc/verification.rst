@@ -651,15 +651,17 @@ point.
 Code coverage
 -------------
 
-Every image of ``make test`` is built with Verilator line and branch
-coverage, and every run writes its own data file. ``make coverage`` merges
-them with ``verilator_coverage`` and prints the figures of each RTL module
+``make coverage`` runs the test list again with images built with
+Verilator line and branch coverage (``COVERAGE=1``), and every run writes
+its own data file. It merges them with ``verilator_coverage`` and prints the figures of each RTL module
 and of the whole RTL. A point is one line block or one branch arm of a
 source file. The instances and builds of a module share its points, and a
 point counts as covered when any of them reached it. The target is 90% of
 lines and 90% of branches. A figure below the target is printed and listed
 in the README, and the check fails only when it cannot run, for example
-without data from ``make test``. The annotated sources are written to
+without data from its own test run. CI does not run it, because the
+coverage images make the design assertion ``a_group_nonretry_alone`` fire in
+runs that pass without them. The annotated sources are written to
 ``build/test/annotate``.
 
 Verilator counts procedural blocks and branches only, so continuous

@@ -9,11 +9,14 @@ export CCACHE_BASEDIR=$root
 export CCACHE_NOHASHDIR=1
 export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
 
-# Images carry line and branch coverage, so make coverage reads the runs of make test. The
+# With COVERAGE=1 the images carry line and branch coverage for make coverage. CI builds
+# them without it, because with the coverage counters in place the design assertion
+# a_group_nonretry_alone of wb_dispatch fires in runs that pass without them. The
 # top-level image keeps -Os, because its tests run about eight times slower at -O0. The unit
 # tests run for seconds, so their images are compiled at -O0, which builds faster.
 verilate() {
-  local opt=-O0 cache= top= arg
+  local opt=-O0 cache= top= arg cov=()
+  [[ ${COVERAGE:-0} == 1 ]] && cov=(--coverage-line --coverage-user)
   [[ $1 == tb ]] && opt=-Os
   command -v ccache >/dev/null && cache=ccache
   shift
@@ -22,7 +25,7 @@ verilate() {
     [[ $arg == --top-module ]] && top=next
   done
   verilator --binary --timing --assert -Wno-fatal --x-initial unique -j 2 \
-    --coverage-line --coverage-user --output-groups 0 \
+    "${cov[@]}" --output-groups 0 \
     -CFLAGS "-include cstdlib -include V${top}__Syms.h" \
     -MAKEFLAGS "OPT_FAST=$opt OPT_GLOBAL=$opt OBJCACHE=$cache VK_PCH_I_FAST= VK_PCH_I_SLOW=" "$@"
 }
