@@ -24,9 +24,13 @@ module wb_rat
     output logic       [     LANE_W-1:0]               o_ckpt_alloc_lane,
     output ckpt_mask_t [NUM_THREADS-1:0]               o_ckpt_valid,
     output seq_t       [NUM_THREADS-1:0][NUM_CKPT-1:0] o_ckpt_seq,
+    input  logic                                       i_ckpt_read,
+    input  tid_t                                       i_ckpt_read_tid,
+    input  ckpt_id_t                                   i_ckpt_read_id,
     input  logic                                       i_ckpt_restore,
     input  tid_t                                       i_ckpt_restore_tid,
     input  ckpt_id_t                                   i_ckpt_restore_id,
+    output logic                                       o_ckpt_bad,
     input  ckpt_mask_t [NUM_THREADS-1:0]               i_ckpt_free,
 
     // committed map copy
@@ -98,9 +102,9 @@ module wb_rat
   ckpt_mask_t [NUM_THREADS-1:0]                                 ckpt_valid_nxt;
   seq_t       [NUM_THREADS-1:0][   NUM_CKPT-1:0]                ckpt_seq_r;
   seq_t       [NUM_THREADS-1:0][   NUM_CKPT-1:0]                ckpt_seq_nxt;
-  logic                                                         restore_pend_r;
-  tid_t                                                         restore_tid_r;
-  ckpt_id_t                                                     restore_id_r;
+  tid_t                                                         restore_tid;
+  logic                                                         restore_bad;
+  logic                                                         restore_go;
   ptag_t      [NUM_DOMAINS-1:0][  ARCH_REGS-1:0]                save_tag;
   logic       [NUM_DOMAINS-1:0][  ARCH_REGS-1:0]                save_par;
   ptag_t      [NUM_DOMAINS-1:0][  ARCH_REGS-1:0]                restore_tag;
@@ -299,8 +303,8 @@ module wb_rat
       .i_we   (o_ckpt_alloc),
       .i_waddr(ckpt_row(d1_tid, free_id)),
       .i_wdata({save_par, save_tag}),
-      .i_re   (i_ckpt_restore),
-      .i_raddr(ckpt_row(i_ckpt_restore_tid, i_ckpt_restore_id)),
+      .i_re   (i_ckpt_read),
+      .i_raddr(ckpt_row(i_ckpt_read_tid, i_ckpt_read_id)),
       .o_rdata({restore_par, restore_tag})
   );
 
@@ -315,22 +319,22 @@ module wb_rat
     end
   end
 
-  // a committed-map copy is older than any branch, so it cancels a restore in flight
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ckpt_valid_r   <= '0;
-      ckpt_seq_r     <= '0;
-      restore_pend_r <= 1'b0;
-      restore_tid_r  <= '0;
-      restore_id_r   <= '0;
+      ckpt_valid_r <= '0;
+      ckpt_seq_r   <= '0;
     end else begin
-      ckpt_valid_r   <= ckpt_valid_nxt;
-      ckpt_seq_r     <= ckpt_seq_nxt;
-      restore_pend_r <= i_ckpt_restore && !i_copy_commit[i_ckpt_restore_tid];
-      restore_tid_r  <= i_ckpt_restore_tid;
-      restore_id_r   <= i_ckpt_restore_id;
+      ckpt_valid_r <= ckpt_valid_nxt;
+      ckpt_seq_r   <= ckpt_seq_nxt;
     end
   end
+
+  // The array is read in the resolution cycle, so the restore in the kill cycle finds a bad
+  // checkpoint before the maps are written. The maps are then left alone for the walk.
+  assign restore_tid = (NUM_THREADS > 1) ? i_ckpt_restore_tid : '0;
+  assign restore_bad = |restore_err;
+  assign restore_go  = i_ckpt_restore && !restore_bad;
+  assign o_ckpt_bad  = i_ckpt_restore && restore_bad;
 
   // write decoders, one per port, shared by every thread and domain
   logic [RENAME_W-1:0][ARCH_REGS-1:0] rename_dec;
@@ -382,7 +386,7 @@ module wb_rat
             end
           end
 
-          if (restore_pend_r && (restore_tid_r == tid_t'(t))) begin
+          if (restore_go && (restore_tid == tid_t'(t))) begin
             map_tag_nxt[t][d][a] = restore_tag[d][a];
             map_par_nxt[t][d][a] = restore_par[d][a];
           end
@@ -459,12 +463,12 @@ module wb_rat
     end
 
     o_err = '0;
-    if (restore_pend_r && (|restore_err)) begin
+    if (o_ckpt_bad) begin
       o_err.valid     = 1'b1;
       o_err.src       = ES_CKPT;
-      o_err.index     = 8'(restore_id_r);
+      o_err.index     = 8'(i_ckpt_restore_id);
       o_err.tid_known = 1'b1;
-      o_err.tid       = restore_tid_r;
+      o_err.tid       = restore_tid;
     end else if (map_bad) begin
       o_err.valid     = 1'b1;
       o_err.src       = ES_SPEC_MAP;
@@ -530,10 +534,23 @@ module wb_rat
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_ckpt_restore |-> i_kill[i_ckpt_restore_tid].valid);
 
-  // the restored map is written at the end of the cycle after the request
   a_no_rename_during_restore :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      restore_pend_r |-> !(i_d1_valid && (d1_tid == restore_tid_r)));
+      i_ckpt_restore |-> !(i_d1_valid && (d1_tid == restore_tid)));
+
+  // the restore uses the row that was read in the cycle before
+  a_restore_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ckpt_restore |-> $past(
+      i_ckpt_read
+  ) && ($past(
+      i_ckpt_read_tid
+  ) == i_ckpt_restore_tid) && ($past(
+      i_ckpt_read_id
+  ) == i_ckpt_restore_id));
+
+  a_no_copy_during_restore :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_ckpt_restore |-> !i_copy_commit[restore_tid]);
 
   a_no_rename_during_walk :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

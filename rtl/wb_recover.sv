@@ -18,9 +18,13 @@ module wb_recover
     // checkpoints
     input  ckpt_mask_t [NUM_THREADS-1:0]               i_ckpt_valid,
     input  seq_t       [NUM_THREADS-1:0][NUM_CKPT-1:0] i_ckpt_seq,
+    output logic                                       o_ckpt_read,
+    output tid_t                                       o_ckpt_read_tid,
+    output ckpt_id_t                                   o_ckpt_read_id,
     output logic                                       o_ckpt_restore,
     output tid_t                                       o_ckpt_restore_tid,
     output ckpt_id_t                                   o_ckpt_restore_id,
+    input  logic                                       i_ckpt_bad,
     output ckpt_mask_t [NUM_THREADS-1:0]               o_ckpt_free,
     output logic       [NUM_THREADS-1:0]               o_copy_commit,
     output logic       [NUM_THREADS-1:0]               o_inflight_release,
@@ -29,6 +33,10 @@ module wb_recover
     output logic                   o_walk_req,
     output tid_t                   o_walk_tid,
     input  logic [NUM_THREADS-1:0] i_walk_pending,
+    output logic [NUM_THREADS-1:0] o_walk_drop,
+    input  tid_t                   i_walk_tid,
+    input  seq_t                   i_walk_seq,
+    output logic [     WALK_W-1:0] o_walk_free,
 
     // errors, retry escalation and head refetch
     input err_act_t [NUM_THREADS-1:0] i_err_act,
@@ -122,6 +130,14 @@ module wb_recover
   logic       [NUM_THREADS-1:0] walk_want;
   tid_t                         walk_last_r;
 
+  // checkpoint fallback
+  logic       [NUM_THREADS-1:0] fallback;
+  logic       [NUM_THREADS-1:0] restore_ok;
+  logic       [NUM_THREADS-1:0] copy_kill;
+  logic       [NUM_THREADS-1:0] drop_r;
+  logic       [NUM_THREADS-1:0] released_r;
+  seq_t       [NUM_THREADS-1:0] released_seq_r;
+
   // post-retire rollback and check-stop
   logic       [NUM_THREADS-1:0] rb_act_r;
   seq_t       [NUM_THREADS-1:0] rb_seq_r;
@@ -151,10 +167,11 @@ module wb_recover
   logic       [NUM_THREADS-1:0] ordv_pc_r;
   logic       [     LANE_W-1:0] ordv_lane_r;
 
-  // the rob indices are not needed, the sequence numbers carry the lane
+  // the rob indices are not needed, the sequence numbers carry the lane, and a walked row
+  // starts at lane 0
   // verilator lint_off UNUSEDSIGNAL
   logic                         unread_inputs;
-  assign unread_inputs = (^i_ordv.rob) ^ (^i_br.rob);
+  assign unread_inputs = (^i_ordv.rob) ^ (^i_br.rob) ^ (^i_walk_seq[LANE_W-1:0]);
   // verilator lint_on UNUSEDSIGNAL
 
   // current kill point of each thread
@@ -286,6 +303,53 @@ module wb_recover
     end
   end
 
+  // The rows of a checkpoint copy are kept through its kill cycle, where the restore checks
+  // the checkpoint. A good one drops them in the next cycle and a bad one walks them instead.
+  // The walk then restores the maps only, because the kill cycle has already released the
+  // checkpoint's registers.
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      copy_kill[t] = mc_accept[t] || rb_accept[t] || rb_finish[t] || refetch_take[t] ||
+          (ev_accept[t] && (ev_win[t].kind == RK_COMMIT_COPY));
+      fallback[t] = ckpt_copy_r[t] && i_ckpt_bad && !copy_kill[t];
+      restore_ok[t] = ckpt_copy_r[t] && !i_ckpt_bad;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drop_r <= '0;
+      released_r <= '0;
+      released_seq_r <= '0;
+    end else begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        drop_r[t] <= restore_ok[t];
+        if (copy_kill[t] || restore_ok[t] || walk_done[t]) begin
+          released_r[t] <= 1'b0;
+        end else if (fallback[t]) begin
+          released_r[t] <= 1'b1;
+          released_seq_r[t] <= kill_r[t].seq;
+        end
+      end
+    end
+  end
+
+  // a walked lane frees its new mapping unless a checkpoint has released it
+  always_comb begin
+    for (int l = 0; l < WALK_W; l++) begin
+      o_walk_free[l] = 1'b1;
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if ((i_walk_tid == tid_t'(t) || (NUM_THREADS == 1)) && released_r[t] && !seq_older(
+                {i_walk_seq[SEQ_W-1:LANE_W], LANE_W'(l)}, released_seq_r[t]
+            )) begin
+          o_walk_free[l] = 1'b0;
+        end
+      end
+    end
+  end
+
+  assign o_walk_drop = drop_r;
+
   // commands and recovery state
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -308,7 +372,7 @@ module wb_recover
             refetch_take[t];
         kill_ext_r[t].valid <= ev_accept[t] || mc_accept[t] || rb_accept[t] || rb_finish[t] ||
             refetch_take[t];
-        kill_r[t].keep_rows <= ev_accept[t] && (ev_win[t].kind == RK_ROB_WALK) &&
+        kill_r[t].keep_rows <= ev_accept[t] && (ev_win[t].kind != RK_COMMIT_COPY) &&
             !mc_req[t] && !rb_accept[t];
         kill_ext_r[t].refetch <= (ev_accept[t] && ev_win[t].refetch) || rb_finish[t] ||
             refetch_take[t];
@@ -349,6 +413,9 @@ module wb_recover
         end else if (ev_accept[t]) begin
           walk_act_r[t] <= (ev_win[t].kind == RK_ROB_WALK);
           walk_seq_r[t] <= ev_win[t].seq;
+        end else if (fallback[t]) begin
+          walk_act_r[t] <= 1'b1;
+          walk_seq_r[t] <= kill_r[t].seq;
         end else if (walk_done[t]) begin
           walk_act_r[t] <= 1'b0;
         end
@@ -364,6 +431,9 @@ module wb_recover
   end
 
   assign o_kill = kill_r;
+  assign o_ckpt_read = i_br_valid && i_br.mispredict;
+  assign o_ckpt_read_tid = i_br.tid;
+  assign o_ckpt_read_id = br_ckpt_id[i_br.tid];
   assign o_ckpt_restore = |ckpt_copy_r;
   assign o_ckpt_restore_tid = restore_tid_r;
   assign o_ckpt_restore_id = restore_id_r;
@@ -446,7 +516,7 @@ module wb_recover
   assign o_mcheck_kill = mc_kill_r;
   assign o_err = err_r;
   assign o_evt_rollback = rb_new_r;
-  assign o_rename_block = walk_act_r | rb_act_r | rb_fin_r | ckstop_r;
+  assign o_rename_block = walk_act_r | ckpt_copy_r | rb_act_r | rb_fin_r | ckstop_r;
   assign o_retire_block = rb_act_r | rb_fin_r | ckstop_r | {NUM_THREADS{i_err_pending}};
 
   // valid stays low in the reset cycle, as the port contract requires; the
@@ -462,10 +532,11 @@ module wb_recover
   end
 
   // walk engine, one row a cycle, alternating by row; the request is gated by
-  // the pending flag itself so that the last row is never asked for twice
+  // the pending flag itself so that the last row is never asked for twice. Rows
+  // being dropped are not walked, since their pending flag is stale.
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      walk_want[t] = walk_act_r[t] && i_walk_pending[t];
+      walk_want[t] = walk_act_r[t] && i_walk_pending[t] && !drop_r[t];
     end
   end
 
@@ -504,7 +575,11 @@ module wb_recover
 
     a_restore_with_kill :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        ckpt_copy_r[t] |-> (o_kill[t].valid && !o_kill[t].keep_rows));
+        ckpt_copy_r[t] |-> (o_kill[t].valid && o_kill[t].keep_rows));
+
+    a_fallback_walks :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        fallback[t] && !ev_accept[t] |=> walk_act_r[t]);
 
     a_kill_older :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -122,7 +122,8 @@ module wb_recover_err
     end
   end
 
-  // shared and map errors
+  // shared and map errors; a bad checkpoint is only logged here, because wb_recover
+  // walks the reorder buffer instead of restoring it
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       all_rollback[t] = cluster_r;
@@ -133,7 +134,7 @@ module wb_recover_err
         named = unit_r[e].valid && (!unit_r[e].tid_known || (unit_r[e].tid == tid_t'(t)));
         case (unit_r[e].src)
           ES_IQ_PAYLOAD: all_rollback[t] |= unit_r[e].valid;
-          ES_SPEC_MAP, ES_CKPT, ES_ROB: rebuild[t] |= named;
+          ES_SPEC_MAP, ES_ROB: rebuild[t] |= named;
           ES_COMMIT_MAP: mcheck[t] |= named;
           ES_FREE_LIST, ES_SHADOW: mcheck[t] |= unit_r[e].valid;
           default: ;

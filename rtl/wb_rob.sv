@@ -23,12 +23,13 @@ module wb_rob
     input logic     [   IMM_W-1:0] i_wr_tval,
 
     // completion
-    input logic      [NUM_PORTS-1:0] i_cmpl_valid,
-    input cmpl_t     [NUM_PORTS-1:0] i_cmpl,
-    input logic                      i_fill_valid,
+    input  logic      [NUM_PORTS-1:0] i_cmpl_valid,
+    input  cmpl_t     [NUM_PORTS-1:0] i_cmpl,
+    output logic                      o_alubr_live,
+    input  logic                      i_fill_valid,
     // the fill destination goes to the wakeup bus in the top, not here
     /* verilator lint_off UNUSEDSIGNAL */
-    input lsu_fill_t                 i_fill,
+    input  lsu_fill_t                 i_fill,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // an MMIO load report makes its entry non-retryable
@@ -58,8 +59,10 @@ module wb_rob
     input  tid_t                         i_walk_tid,
     output logic                         o_walk_valid,
     output tid_t                         o_walk_tid,
+    output seq_t                         o_walk_seq,
     output walk_lane_t [     WALK_W-1:0] o_walk_lane,
     output logic       [NUM_THREADS-1:0] o_walk_pending,
+    input  logic       [NUM_THREADS-1:0] i_walk_drop,
 
     output err_rpt_t o_err
 );
@@ -169,6 +172,14 @@ module wb_rob
   logic     [NUM_THREADS-1:0]                             walk_pend_r;
   logic     [NUM_THREADS-1:0]                             walk_pend_nxt;
 
+  // counts as they stand once a thread's kept rows are dropped
+  logic     [   ROB_ROWS-1:0]                             row_drop;
+  logic     [NUM_THREADS-1:0][  ROB_CNT_W-1:0]            drop_free_nxt;
+  logic     [NUM_THREADS-1:0][  ROB_CNT_W-1:0]            drop_free_r;
+  logic     [NUM_THREADS-1:0][  ROB_CNT_W-1:0]            drop_rows_nxt;
+  logic     [NUM_THREADS-1:0][  ROB_CNT_W-1:0]            drop_rows_r;
+  logic     [  ROB_CNT_W-1:0]                             free_out;
+
   // head read
   logic     [NUM_THREADS-1:0][   RETIRE_W-1:0]            head_kill;
   logic     [NUM_THREADS-1:0][   RETIRE_W-1:0]            head_ret;
@@ -258,6 +269,7 @@ module wb_rob
         .o_head_move   (head_move[t]),
         .i_walk_step   (walk_step_thread[t]),
         .i_walk_pending(walk_pend_r[t]),
+        .i_walk_drop   (i_walk_drop[t]),
         .o_walk_top    (walk_top[t]),
         .o_walk_row    (walk_row[t])
     );
@@ -273,7 +285,11 @@ module wb_rob
       kill_row = 1'b0;
       kill_lane = '0;
       row_keep[r] = 1'b0;
+      row_drop[r] = 1'b0;
       for (int t = 0; t < NUM_THREADS; t++) begin
+        if (row_tid_r[r] == tid_t'(t)) begin
+          row_drop[r] = i_walk_drop[t];
+        end
         if ((row_tid_r[r] == tid_t'(t)) && i_kill[t].valid) begin
           kill_all = seq_killed({row_cnt_r[r], LANE_W'(0)}, i_kill[t].seq);
           kill_row = row_cnt_r[r] == i_kill[t].seq[SEQ_W-1:LANE_W];
@@ -446,8 +462,8 @@ module wb_rob
           fflags_wr_nxt[r][l] = 1'b0;
         end else begin
           live_early[r][l] = live_r[r][l] && !lane_kill[r][l];
-          walk_nxt[r][l] = (walk_r[r][l] && !walk_hit[r] && !(lane_kill[r][l] && !row_keep[r]))
-              || (live_r[r][l] && lane_kill[r][l] && row_keep[r]);
+          walk_nxt[r][l] = (walk_r[r][l] && !walk_hit[r] && !(lane_kill[r][l] && !row_keep[r])
+              && !row_drop[r]) || (live_r[r][l] && lane_kill[r][l] && row_keep[r]);
           sta_nxt[r][l] = sta_r[r][l] || ((hit & (rpt_whole | rpt_sta)) != '0);
           std_nxt[r][l] = std_r[r][l] || ((hit & (rpt_whole | rpt_std)) != '0);
           res_err_nxt[r][l] = res_err_r[r][l] || ((hit & rpt_err) != '0);
@@ -487,15 +503,20 @@ module wb_rob
     alloc_row_nxt = first_row(free_nxt);
     free_cnt_nxt = count_rows(free_nxt);
 
+    // a row that holds only walk marks is returned if the thread drops its marks next cycle
     for (int t = 0; t < NUM_THREADS; t++) begin
       logic [ROB_ROWS-1:0] owned;
+      logic [ROB_ROWS-1:0] marked;
       walk_pend_nxt[t] = 1'b0;
       for (int r = 0; r < ROB_ROWS; r++) begin
         owned[r] = busy_nxt[r]
             && (alloc_hit[r] ? (i_alloc_tid == tid_t'(t)) : (row_tid_r[r] == tid_t'(t)));
+        marked[r] = owned[r] && !alloc_hit[r] && (live_nxt[r] == '0) && (walk_nxt[r] != '0);
         walk_pend_nxt[t] |= owned[r] && (walk_nxt[r] != '0);
       end
       thread_rows_nxt[t] = count_rows(owned);
+      drop_rows_nxt[t]   = count_rows(owned & ~marked);
+      drop_free_nxt[t]   = count_rows(free_nxt | marked);
     end
   end
 
@@ -507,6 +528,8 @@ module wb_rob
       alloc_row_r <= '0;
       free_cnt_r <= ROB_CNT_W'(ROB_ROWS);
       thread_rows_r <= '0;
+      drop_free_r <= '0;
+      drop_rows_r <= '0;
       walk_pend_r <= '0;
       for (int r = 0; r < ROB_ROWS; r++) begin
         row_tid_r[r] <= '0;
@@ -520,6 +543,8 @@ module wb_rob
       alloc_row_r <= alloc_row_nxt;
       free_cnt_r <= free_cnt_nxt;
       thread_rows_r <= thread_rows_nxt;
+      drop_free_r <= drop_free_nxt;
+      drop_rows_r <= drop_rows_nxt;
       walk_pend_r <= walk_pend_nxt;
       for (int r = 0; r < ROB_ROWS; r++) begin
         if (alloc_hit[r]) begin
@@ -776,16 +801,28 @@ module wb_rob
     end
   end
 
-  // outputs
+  // outputs; the rows that a drop returns are counted free from the drop cycle, because
+  // they can be allocated from the next one, so rename sees them in time for T2
+  always_comb begin
+    free_out = free_cnt_r;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (i_walk_drop[t]) begin
+        free_out = drop_free_r[t];
+      end
+    end
+  end
+
   always_comb begin
     o_alloc_row = alloc_row_r;
-    o_free_rows = free_cnt_r - ROB_CNT_W'(i_alloc);
-    o_thread_rows = thread_rows_r;
+    o_free_rows = free_out - ROB_CNT_W'(i_alloc);
     o_walk_pending = walk_pend_r;
+    o_walk_seq = {walk_rd_cnt, LANE_W'(0)};
     o_err = err_r;
+    o_alubr_live = rpt_acc[P_ALUBR];
     for (int t = 0; t < NUM_THREADS; t++) begin
+      o_thread_rows[t] = i_walk_drop[t] ? drop_rows_r[t] : thread_rows_r[t];
       o_alloc_seq[t] = {tail_cnt[t], LANE_W'(0)};
-      o_head_row[t]  = head_row[t];
+      o_head_row[t] = head_row[t];
     end
   end
 
@@ -802,6 +839,9 @@ module wb_rob
     a_live_not_walk :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) (live_r[r] & walk_r[r]) == '0);
   end
+
+  a_one_drop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(i_walk_drop));
 
   a_free_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) free_cnt_r == ROB_CNT_W'($countones(
@@ -857,6 +897,16 @@ module wb_rob
     a_walk_pending :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_walk_req && (i_walk_tid == tid_t'(t))) |-> walk_pend_r[t]);
+
+    a_drop_not_walked :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_walk_drop[t] |-> !walk_step_thread[t]);
+
+    // the rows counted free in a drop cycle are free in the next one
+    a_drop_rows_freed :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_walk_drop[t] |=> free_cnt_r >= $past(
+        o_free_rows
+    ));
 
     a_walk_owned :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -23,6 +23,7 @@ module wb_rob_list
     // reverse walk
     input  logic                 i_walk_step,
     input  logic                 i_walk_pending,
+    input  logic                 i_walk_drop,
     output logic     [CNT_W-1:0] o_walk_top,
     output rob_row_t             o_walk_row
 );
@@ -103,9 +104,10 @@ module wb_rob_list
     top_step = i_walk_step ? walk_top_r - CNT_W'(1) : walk_top_r;
 
     // a kept kill during a walk only adds rows below the pointer, but its boundary row
-    // can be the row walked in this cycle, so the pointer is then kept on that row
+    // can be the row walked in this cycle, so the pointer is then kept on that row; rows
+    // dropped in this cycle are not walked, so their pointer is stale
     if (i_kill.valid && i_kill.keep_rows) begin
-      if (!i_walk_pending || cnt_before(top_step, keep_top)) begin
+      if (!i_walk_pending || i_walk_drop || cnt_before(top_step, keep_top)) begin
         walk_top_nxt = keep_top;
       end else begin
         walk_top_nxt = top_step;

@@ -79,9 +79,13 @@ module wb_top
   ikill_t       [NUM_THREADS-1:0]                                 kill;
   logic         [NUM_THREADS-1:0]                                 rename_block;
   logic         [NUM_THREADS-1:0]                                 retire_block;
+  logic                                                           ckpt_read;
+  tid_t                                                           ckpt_read_tid;
+  ckpt_id_t                                                       ckpt_read_id;
   logic                                                           ckpt_restore;
   tid_t                                                           ckpt_restore_tid;
   ckpt_id_t                                                       ckpt_restore_id;
+  logic                                                           ckpt_bad;
   ckpt_mask_t   [NUM_THREADS-1:0]                                 ckpt_free;
   logic         [NUM_THREADS-1:0]                                 copy_commit;
   logic         [NUM_THREADS-1:0]                                 inflight_release;
@@ -90,7 +94,11 @@ module wb_top
   logic         [NUM_THREADS-1:0]                                 walk_pending;
   logic                                                           walk_valid;
   tid_t                                                           walk_tid;
+  seq_t                                                           walk_seq;
   walk_lane_t   [     WALK_W-1:0]                                 walk_lane;
+  logic         [NUM_THREADS-1:0]                                 walk_drop;
+  logic         [     WALK_W-1:0]                                 walk_free;
+  walk_lane_t   [     WALK_W-1:0]                                 walk_free_lane;
 
   // caps
   thread_caps_t [NUM_THREADS-1:0]                                 caps;
@@ -207,6 +215,7 @@ module wb_top
   // completions and resolution with the cancel of their packet dropped
   logic         [  NUM_PORTS-1:0]                                 cmpl_valid;
   logic                                                           br_valid;
+  logic                                                           alubr_live;
   logic         [  NUM_PORTS-1:0]                                 iss_last_valid_r;
   tid_t         [  NUM_PORTS-1:0]                                 iss_last_tid_r;
   seq_t         [  NUM_PORTS-1:0]                                 iss_last_seq_r;
@@ -279,9 +288,13 @@ module wb_top
       .o_ckpt_alloc_lane (ckpt_alloc_lane),
       .o_ckpt_valid      (ckpt_valid),
       .o_ckpt_seq        (ckpt_seq),
+      .i_ckpt_read       (ckpt_read),
+      .i_ckpt_read_tid   (ckpt_read_tid),
+      .i_ckpt_read_id    (ckpt_read_id),
       .i_ckpt_restore    (ckpt_restore),
       .i_ckpt_restore_tid(ckpt_restore_tid),
       .i_ckpt_restore_id (ckpt_restore_id),
+      .o_ckpt_bad        (ckpt_bad),
       .i_ckpt_free       (ckpt_free),
       .i_copy_commit     (copy_commit),
       .i_cmap            (cmap),
@@ -315,7 +328,7 @@ module wb_top
       .i_inflight_release(inflight_release),
       .i_walk_valid      (walk_valid),
       .i_walk_tid        (walk_tid),
-      .i_walk_lane       (walk_lane),
+      .i_walk_lane       (walk_free_lane),
       .i_retire          (retire_map),
       .i_harden_cur      (harden_cur),
       .i_harden_nxt      (harden_nxt),
@@ -358,8 +371,18 @@ module wb_top
     end
   end
 
-  assign br_valid = i_br_valid && !(o_iss_cancel[P_ALUBR] && iss_last_valid_r[P_ALUBR] &&
-      (i_br.tid == iss_last_tid_r[P_ALUBR]) && (i_br.seq == iss_last_seq_r[P_ALUBR]));
+  // a resolution comes with its branch's completion on ALU/BR, so it is taken only with that
+  // completion, which the reorder buffer drops for a cancelled packet and for a branch that
+  // is killed or already retired
+  assign br_valid = i_br_valid && alubr_live;
+
+  // a walk behind a bad checkpoint frees no register that the checkpoint has released
+  always_comb begin
+    for (int l = 0; l < WALK_W; l++) begin
+      walk_free_lane[l] = walk_lane[l];
+      walk_free_lane[l].valid = walk_lane[l].valid && walk_free[l];
+    end
+  end
 
   // reorder buffer
   wb_rob u_rob (
@@ -380,6 +403,7 @@ module wb_top
       .i_wr_tval      (rob_wr_tval),
       .i_cmpl_valid   (cmpl_valid),
       .i_cmpl         (i_cmpl),
+      .o_alubr_live   (alubr_live),
       .i_fill_valid   (i_lsu_fill_valid),
       .i_fill         (i_lsu_fill),
       .i_lsu_rpt_valid(i_lsu_rpt_valid),
@@ -400,8 +424,10 @@ module wb_top
       .i_walk_tid     (walk_req_tid),
       .o_walk_valid   (walk_valid),
       .o_walk_tid     (walk_tid),
+      .o_walk_seq     (walk_seq),
       .o_walk_lane    (walk_lane),
       .o_walk_pending (walk_pending),
+      .i_walk_drop    (walk_drop),
       .o_err          (err[2])
   );
 
@@ -694,15 +720,23 @@ module wb_top
       .i_flush_reason    (flush_reason),
       .i_ckpt_valid      (ckpt_valid),
       .i_ckpt_seq        (ckpt_seq),
+      .o_ckpt_read       (ckpt_read),
+      .o_ckpt_read_tid   (ckpt_read_tid),
+      .o_ckpt_read_id    (ckpt_read_id),
       .o_ckpt_restore    (ckpt_restore),
       .o_ckpt_restore_tid(ckpt_restore_tid),
       .o_ckpt_restore_id (ckpt_restore_id),
+      .i_ckpt_bad        (ckpt_bad),
       .o_ckpt_free       (ckpt_free),
       .o_copy_commit     (copy_commit),
       .o_inflight_release(inflight_release),
       .o_walk_req        (walk_req),
       .o_walk_tid        (walk_req_tid),
       .i_walk_pending    (walk_pending),
+      .o_walk_drop       (walk_drop),
+      .i_walk_tid        (walk_tid),
+      .i_walk_seq        (walk_seq),
+      .o_walk_free       (walk_free),
       .i_err_act         (err_act),
       .i_err_pending     (err_pending),
       .i_esc_req         (esc_req),
@@ -756,5 +790,21 @@ module wb_top
       .i_evt_mcheck    (mcheck_kill),
       .i_evt_replay    (evt_replay)
   );
+
+`ifndef SYNTHESIS
+  // the resolution comes with its branch's completion on ALU/BR
+  a_br_with_cmpl :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_br_valid |-> i_cmpl_valid[P_ALUBR] && (i_cmpl[P_ALUBR].tid == i_br.tid) &&
+      (i_cmpl[P_ALUBR].seq == i_br.seq));
+
+  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_assert
+    a_mispredict_unretired :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_kill[t].valid && (o_kill[t].reason == KR_MISPREDICT) |-> seq_older(
+        retire_seq[t], o_kill[t].seq
+    ));
+  end
+`endif
 
 endmodule

@@ -87,6 +87,18 @@ module tb_cluster
   harden_ev_t fharden_q[NUM_THREADS][$];
   longint ld_hit_cyc[NUM_PTAGS];
 
+  // Test knob, off by default. The resolution of a branch that has retired is sent again, as a
+  // mispredict with its completion, on a free ALU/BR slot, which the engine must drop.
+  typedef struct {
+    cmpl_ev_t ev;
+    longint retired;
+  } stale_br_t;
+
+  int stale_br_pct = 0;
+  int stale_br_sent = 0;
+  logic stale_br_r;
+  stale_br_t stale_pool[$];
+
   // report registers behind the cancel gate
   logic [NUM_PORTS-1:0] cmpl_valid_r;
   cmpl_t [NUM_PORTS-1:0] cmpl_r;
@@ -314,6 +326,8 @@ module tb_cluster
     cmpl_fresh_r <= '0;
     br_valid_r <= 1'b0;
     br_r <= '0;
+    stale_br_r <= 1'b0;
+    stale_pool.delete();
     o_vwake_valid <= '0;
     o_vwake_tag <= '0;
     o_cluster_err <= 1'b0;
@@ -322,6 +336,38 @@ module tb_cluster
     foreach (errs.late[i])
       if (errs.late[i].state != LATE_JUDGED) errs.late[i].state = LATE_JUDGED;
     errs.cluster_err_at.delete();
+  endtask
+
+  function automatic logic stale_ready();
+    if ($urandom_range(0, 99) >= stale_br_pct) return 1'b0;
+    foreach (stale_pool[i]) if (stale_pool[i].retired >= 0) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // a retired branch's completion and resolution, turned into a mispredict to a wrong target
+  task automatic stale_send(output logic sent);
+    sent = 1'b0;
+    for (int i = 0; i < stale_pool.size(); i++) begin
+      if (stale_pool[i].retired >= 0) begin
+        cmpl_t c;
+        br_rsl_t b;
+        c = stale_pool[i].ev.cmpl;
+        c.res_err = 1'b0;
+        b = stale_pool[i].ev.br;
+        b.mispredict = 1'b1;
+        b.target = b.target + 39'h40;
+        cmpl_valid_r[P_ALUBR] <= 1'b1;
+        cmpl_r[P_ALUBR] <= c;
+        cmpl_fresh_r[P_ALUBR] <= 1'b0;
+        br_valid_r <= 1'b1;
+        br_r <= b;
+        stale_br_r <= 1'b1;
+        stale_br_sent++;
+        stale_pool.delete(i);
+        sent = 1'b1;
+        break;
+      end
+    end
   endtask
 
   // first use of a load hit's value, and the wakeup rule without load-hit speculation
@@ -592,9 +638,20 @@ module tb_cluster
             fcmap[t][lane.dst_arch] = lane.dst_tag;
           end
           note_retire(t, lane, l == 0);
+          foreach (stale_pool[i])
+            if (stale_pool[i].ev.br.tid == t && stale_pool[i].ev.br.seq == lane.seq)
+              stale_pool[i].retired = cyc;
 
         end
       end
+
+      // a rollback hands the thread's retired sequence numbers out again, a killed branch never
+      // retires, and an old entry could name a sequence number that has wrapped
+      for (int i = stale_pool.size() - 1; i >= 0; i--)
+        if (i_rt_rollback[stale_pool[i].ev.br.tid] ||
+            (stale_pool[i].retired >= 0 && cyc - stale_pool[i].retired > 64) ||
+            (stale_pool[i].retired < 0 && covered(stale_pool[i].ev.br.tid, stale_pool[i].ev.br.seq)))
+          stale_pool.delete(i);
 
       // post-retire rollback
       for (int t = 0; t < NUM_THREADS; t++)
@@ -685,8 +742,15 @@ module tb_cluster
           if (p == P_ALUBR) begin
             br_valid_r <= pending[p][pick].is_br;
             br_r <= pending[p][pick].br;
+            stale_br_r <= 1'b0;
+            if (stale_br_pct > 0 && pending[p][pick].is_br && stale_pool.size() < 16)
+              stale_pool.push_back('{ev: pending[p][pick], retired: -1});
           end
           pending[p].delete(pick);
+        end else if (p == P_ALUBR && stale_br_pct > 0 && stale_ready()) begin
+          logic sent;
+          stale_send(sent);
+          busy[p] = 1'b1;
         end else begin
           cmpl_valid_r[p] <= 1'b0;
           cmpl_r[p] <= '0;
@@ -694,6 +758,7 @@ module tb_cluster
           if (p == P_ALUBR) begin
             br_valid_r <= 1'b0;
             br_r <= '0;
+            stale_br_r <= 1'b0;
           end
         end
       end

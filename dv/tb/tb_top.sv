@@ -378,6 +378,7 @@ module tb_top;
       br_cancelled = o_iss_cancel[P_ALUBR] && br_port_prev_valid &&
           i_br.tid == br_port_prev.tid && i_br.seq == br_port_prev.seq;
       if (i_br_valid && i_br.mispredict && int'(i_br.tid) < NUM_THREADS && !br_cancelled &&
+          !u_cluster.stale_br_r &&
           !(o_kill[i_br.tid].valid && seq_killed(i_br.seq, o_kill[i_br.tid].seq))) begin
         kill_due[i_br.tid] = 1'b1;
         br_pending[i_br.tid] = i_br;
@@ -834,7 +835,7 @@ module tb_top;
           else m_seq_miss++;
         end
       end
-      if (i_br_valid && int'(i_br.tid) < NUM_THREADS &&
+      if (i_br_valid && int'(i_br.tid) < NUM_THREADS && !u_cluster.stale_br_r &&
           m_ckpt_free_at[i_br.tid].exists(int'(i_br.seq)) &&
           m_ckpt_free_at[i_br.tid][int'(i_br.seq)] < 0)
         m_ckpt_free_at[i_br.tid][int'(i_br.seq)] = cyc;
@@ -877,7 +878,7 @@ module tb_top;
       end
 
       // a mispredict report not covered by a kill starts the count
-      if (i_br_valid && i_br.mispredict && int'(i_br.tid) < NUM_THREADS &&
+      if (i_br_valid && i_br.mispredict && int'(i_br.tid) < NUM_THREADS && !u_cluster.stale_br_r &&
           !(o_kill[i_br.tid].valid && seq_killed(i_br.seq, o_kill[i_br.tid].seq))) begin
         t2_age[i_br.tid] = 0;
         t2_seq[i_br.tid] = i_br.seq;
