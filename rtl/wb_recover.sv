@@ -39,14 +39,15 @@ module wb_recover
     output logic [     WALK_W-1:0] o_walk_free,
 
     // errors, retry escalation and head refetch
-    input err_act_t [NUM_THREADS-1:0] i_err_act,
-    input logic                       i_err_pending,
-    input logic     [NUM_THREADS-1:0] i_esc_req,
-    input seq_t     [NUM_THREADS-1:0] i_esc_seq,
-    input logic     [NUM_THREADS-1:0] i_mcheck_req,
-    input logic     [NUM_THREADS-1:0] i_refetch,
-    input vaddr_t                     i_refetch_pc,
-    input seq_t     [NUM_THREADS-1:0] i_harden_cur,
+    input err_act_t [NUM_THREADS-1:0]                i_err_act,
+    input logic                                      i_err_pending,
+    input logic     [NUM_THREADS-1:0]                i_esc_req,
+    input seq_t     [NUM_THREADS-1:0]                i_esc_seq,
+    input logic     [NUM_THREADS-1:0]                i_mcheck_req,
+    input logic     [NUM_THREADS-1:0]                i_refetch,
+    input vaddr_t                                    i_refetch_pc,
+    input seq_t     [NUM_THREADS-1:0]                i_harden_cur,
+    input logic     [NUM_THREADS-1:0][ROB_CNT_W-1:0] i_thread_rows,
 
     // post-retire rollback
     output logic     [NUM_THREADS-1:0] o_rb_start,
@@ -130,47 +131,61 @@ module wb_recover
   logic       [NUM_THREADS-1:0] walk_want;
   tid_t                         walk_last_r;
 
+  // rebuild of a thread with nothing in flight
+  typedef enum logic [2:0] {
+    IR_IDLE   = 3'd0,
+    IR_DRAIN  = 3'd1,
+    IR_CHECK  = 3'd2,
+    IR_COPY   = 3'd3,
+    IR_SETTLE = 3'd4
+  } idle_rebuild_e;
+
+  idle_rebuild_e [NUM_THREADS-1:0] idle_state_r;
+  logic          [NUM_THREADS-1:0] idle_req;
+  logic          [NUM_THREADS-1:0] idle_copy;
+  logic          [NUM_THREADS-1:0] idle_block;
+
   // checkpoint fallback
-  logic       [NUM_THREADS-1:0] fallback;
-  logic       [NUM_THREADS-1:0] restore_ok;
-  logic       [NUM_THREADS-1:0] copy_kill;
-  logic       [NUM_THREADS-1:0] drop_r;
-  logic       [NUM_THREADS-1:0] released_r;
-  seq_t       [NUM_THREADS-1:0] released_seq_r;
+  logic          [NUM_THREADS-1:0] fallback;
+  logic          [NUM_THREADS-1:0] restore_ok;
+  logic          [NUM_THREADS-1:0] copy_kill;
+  logic          [NUM_THREADS-1:0] drop_r;
+  logic          [NUM_THREADS-1:0] released_r;
+  seq_t          [NUM_THREADS-1:0] released_seq_r;
 
   // post-retire rollback and check-stop
-  logic       [NUM_THREADS-1:0] rb_act_r;
-  seq_t       [NUM_THREADS-1:0] rb_seq_r;
-  vaddr_t     [NUM_THREADS-1:0] rb_pc_r;
-  logic       [NUM_THREADS-1:0] rb_start_r;
-  logic       [NUM_THREADS-1:0] rb_fin_r;
-  logic       [NUM_THREADS-1:0] rb_new_r;
-  logic       [NUM_THREADS-1:0] rb_req;
-  seq_t       [NUM_THREADS-1:0] rb_req_seq;
-  logic       [NUM_THREADS-1:0] rb_accept;
-  logic       [NUM_THREADS-1:0] rb_finish;
-  logic       [NUM_THREADS-1:0] mc_req;
-  logic       [NUM_THREADS-1:0] mc_accept;
-  logic       [NUM_THREADS-1:0] ckstop_r;
-  logic       [NUM_THREADS-1:0] mc_kill_r;
-  logic       [NUM_THREADS-1:0] nr_hit_r;
-  logic       [NUM_THREADS-1:0] inst_ext_r;
-  seq_t       [NUM_THREADS-1:0] inst_ext_seq_r;
-  logic       [NUM_THREADS-1:0] refetch_take;
-  logic       [NUM_THREADS-1:0] release_r;
-  err_rpt_t                     err_r;
+  logic          [NUM_THREADS-1:0] rb_act_r;
+  seq_t          [NUM_THREADS-1:0] rb_seq_r;
+  vaddr_t        [NUM_THREADS-1:0] rb_pc_r;
+  logic          [NUM_THREADS-1:0] rb_start_r;
+  logic          [NUM_THREADS-1:0] rb_fin_r;
+  logic          [NUM_THREADS-1:0] rb_new_r;
+  logic          [NUM_THREADS-1:0] rb_req;
+  seq_t          [NUM_THREADS-1:0] rb_req_seq;
+  logic          [NUM_THREADS-1:0] rb_accept;
+  logic          [NUM_THREADS-1:0] rb_finish;
+  logic          [NUM_THREADS-1:0] mc_req;
+  logic          [NUM_THREADS-1:0] mc_accept;
+  logic          [NUM_THREADS-1:0] ckstop_r;
+  logic          [NUM_THREADS-1:0] mc_kill_r;
+  logic          [NUM_THREADS-1:0] nr_hit_r;
+  logic          [NUM_THREADS-1:0] inst_ext_r;
+  seq_t          [NUM_THREADS-1:0] inst_ext_seq_r;
+  logic          [NUM_THREADS-1:0] refetch_take;
+  logic          [NUM_THREADS-1:0] release_r;
+  err_rpt_t                        err_r;
 
   // ordering violations
-  logic       [NUM_THREADS-1:0] ordv_live;
-  logic       [     LANE_W-1:0] ordv_first;
-  rec_event_t [NUM_THREADS-1:0] ev_ordv;
-  logic       [NUM_THREADS-1:0] ordv_pc_r;
-  logic       [     LANE_W-1:0] ordv_lane_r;
+  logic          [NUM_THREADS-1:0] ordv_live;
+  logic          [     LANE_W-1:0] ordv_first;
+  rec_event_t    [NUM_THREADS-1:0] ev_ordv;
+  logic          [NUM_THREADS-1:0] ordv_pc_r;
+  logic          [     LANE_W-1:0] ordv_lane_r;
 
   // the rob indices are not needed, the sequence numbers carry the lane, and a walked row
   // starts at lane 0
   // verilator lint_off UNUSEDSIGNAL
-  logic                         unread_inputs;
+  logic                            unread_inputs;
   assign unread_inputs = (^i_ordv.rob) ^ (^i_br.rob) ^ (^i_walk_seq[LANE_W-1:0]);
   // verilator lint_on UNUSEDSIGNAL
 
@@ -350,6 +365,40 @@ module wb_recover
 
   assign o_walk_drop = drop_r;
 
+  // A rebuild flushes the thread at its head, so a thread with no micro-op in flight, such as
+  // one whose program has ended, would keep its bad map and its error report. Rename of that
+  // thread is held for the two cycles that a group needs to reach the row count, and if the
+  // thread still has no row, the committed map, which then equals the speculative one, is
+  // copied without a kill.
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      idle_req[t] = i_err_act[t].head_flush && (i_err_act[t].reason == KR_REBUILD) &&
+          (i_thread_rows[t] == '0) && !cur_act[t] && !rb_act_r[t] && !rb_fin_r[t] &&
+          !ckstop_r[t];
+      idle_copy[t] = (idle_state_r[t] == IR_CHECK) && idle_req[t] && !copy_kill[t] &&
+          !ev_accept[t] && !mc_req[t];
+      idle_block[t] = (idle_state_r[t] == IR_DRAIN) || (idle_state_r[t] == IR_CHECK) ||
+          (idle_state_r[t] == IR_COPY);
+    end
+  end
+
+  // the settle cycles ignore the reports that the map read before its copy
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      idle_state_r <= {NUM_THREADS{IR_IDLE}};
+    end else begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        case (idle_state_r[t])
+          IR_IDLE:  if (idle_req[t]) idle_state_r[t] <= IR_DRAIN;
+          IR_DRAIN: idle_state_r[t] <= IR_CHECK;
+          IR_CHECK: idle_state_r[t] <= idle_copy[t] ? IR_COPY : IR_IDLE;
+          IR_COPY:  idle_state_r[t] <= IR_SETTLE;
+          default:  idle_state_r[t] <= IR_IDLE;
+        endcase
+      end
+    end
+  end
+
   // commands and recovery state
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -398,7 +447,8 @@ module wb_recover
           kill_ext_r[t].pc <= ev_win[t].pc;
         end
         ckpt_copy_r[t] <= ev_accept[t] && (ev_win[t].kind == RK_CKPT_COPY);
-        copy_commit_r[t] <= (ev_accept[t] && (ev_win[t].kind == RK_COMMIT_COPY)) || rb_finish[t];
+        copy_commit_r[t] <= (ev_accept[t] && (ev_win[t].kind == RK_COMMIT_COPY)) || rb_finish[t] ||
+            idle_copy[t];
         release_r[t] <= (ev_accept[t] && (ev_win[t].kind == RK_COMMIT_COPY)) || rb_accept[t] ||
             mc_accept[t];
         // a checkpoint being freed now is never named again, since its id
@@ -516,7 +566,7 @@ module wb_recover
   assign o_mcheck_kill = mc_kill_r;
   assign o_err = err_r;
   assign o_evt_rollback = rb_new_r;
-  assign o_rename_block = walk_act_r | ckpt_copy_r | rb_act_r | rb_fin_r | ckstop_r;
+  assign o_rename_block = walk_act_r | ckpt_copy_r | idle_block | rb_act_r | rb_fin_r | ckstop_r;
   assign o_retire_block = rb_act_r | rb_fin_r | ckstop_r | {NUM_THREADS{i_err_pending}};
 
   // valid stays low in the reset cycle, as the port contract requires; the

@@ -745,6 +745,7 @@ module wb_top
       .i_refetch         (refetch),
       .i_refetch_pc      (refetch_pc),
       .i_harden_cur      (harden_cur),
+      .i_thread_rows     (rob_thread_rows),
       .o_rb_start        (rb_start),
       .o_rb_seq          (rb_seq),
       .o_rb_hold         (rb_hold),

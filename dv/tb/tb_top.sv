@@ -1605,6 +1605,7 @@ module tb_top;
   `include "tests_fp.svh"
   // error, rollback and bit-flip tests
   `include "tests_err.svh"
+  `include "tests_ckpt.svh"
   `include "tests_reset.svh"
 
   // every group of four holds a branch, so its ALU lanes must start on the other
@@ -1841,6 +1842,9 @@ module tb_top;
       "err_rollback_nonretry": test_err_rollback_nonretry();
       "err_ckpt_flush": test_err_ckpt_flush();
       "err_map_walk": test_err_map_walk();
+      "err_ckpt_walk": test_err_ckpt_walk();
+      "err_ckpt_walk_flush": test_err_ckpt_walk_flush();
+      "br_retired": test_br_retired();
       "err_ckstop_regs": test_err_ckstop_regs();
       "err_fflags_group": test_err_fflags_group();
       "err_rand_mix": test_err_rand_mix();

@@ -1,0 +1,176 @@
+  // checkpoint fallback, map rebuild and stale resolution tests
+
+  int ckpt_flips;
+  int ckpt_bad_reads;
+  int ckpt_fallbacks;
+  int ckpt_walk_steps;
+  int ckpt_pend_row = -1;
+
+  // one bit of every checkpoint that thread 0 saves is inverted in the cycle after the save,
+  // and the bad restores, the walks that replace them and their rows are counted
+  task automatic ckpt_deposit(int cycles);
+    for (int i = 0; i < cycles; i++) begin
+      @(negedge i_clk);
+      if (ckpt_pend_row >= 0) begin
+        u_flip.flip_ckpt(ckpt_pend_row,
+                         $urandom_range(0, NUM_DOMAINS * ARCH_REGS * (PTAG_W + 1) - 1));
+        ckpt_flips++;
+        ckpt_pend_row = -1;
+      end
+      if (u_dut.u_rat.o_ckpt_alloc && u_dut.u_rat.o_ckpt_alloc_tid == '0)
+        ckpt_pend_row = int'(u_dut.u_rat.o_ckpt_alloc_id);
+      if (u_dut.u_rat.o_ckpt_bad) ckpt_bad_reads++;
+      if (u_dut.u_recover.fallback[0]) ckpt_fallbacks++;
+      if (u_dut.walk_valid && u_dut.walk_tid == '0 && u_dut.u_recover.released_r[0])
+        ckpt_walk_steps++;
+    end
+  endtask
+
+  // the log names a corrected checkpoint error of thread 0, one count per bad read
+  task automatic expect_ckpt_log();
+    logic [31:0] synd;
+    logic err;
+    u_apb.read(12'h040, synd, err);
+    env.check(!err && synd[0] && synd[5:2] == 4'(ES_CKPT) && synd[15] && synd[14] == 1'b0 &&
+              !synd[16], $sformatf("SYND %h, expected a corrected checkpoint error of thread 0",
+                                   synd));
+    expect_cnt(12'h050, "CNT_CE", ckpt_bad_reads);
+    expect_cnt(12'h054, "CNT_ROLLBACK", 0);
+    expect_cnt(12'h05C, "CNT_MCHECK", 0);
+  endtask
+
+  // bad checkpoints under mispredicts on thread 0 while thread 1 renames: every mispredict
+  // that reads one walks the reorder buffer instead, and both threads stay correct
+  task automatic test_err_ckpt_walk();
+    wb_prog_gen gen;
+    gen_weights_t w;
+    longint other_before;
+    err_setup();
+    ckpt_flips = 0;
+    ckpt_bad_reads = 0;
+    ckpt_fallbacks = 0;
+    ckpt_walk_steps = 0;
+    clear_programs();
+    w = mix_weights(1'b0, 1'b0);
+    w.br = 30;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      gen = new(env.prog[t]);
+      gen.gen_random(600, w);
+      env.fe_bubble_pct[t] = 10;
+    end
+    env.fe_taken_pct = 50;
+    reset_dut(8);
+    run(200);
+    other_before = env.retired[NUM_THREADS-1];
+    ckpt_deposit(8000);
+    run(200);
+    $display("checkpoint flips %0d, bad reads %0d, walks instead %0d, walk steps %0d, mispredicts %0d",
+             ckpt_flips, ckpt_bad_reads, ckpt_fallbacks, ckpt_walk_steps, env.mispredicts);
+    env.check(ckpt_fallbacks >= 20, $sformatf("only %0d walks after a bad checkpoint",
+                                              ckpt_fallbacks));
+    env.check(ckpt_walk_steps >= ckpt_fallbacks, $sformatf(
+              "%0d walk steps for %0d walks after a bad checkpoint", ckpt_walk_steps,
+              ckpt_fallbacks));
+    expect_retired(0, 3000);
+    if (NUM_THREADS > 1)
+      env.check(env.retired[1] - other_before >= 3000, $sformatf(
+                "thread 1 retired %0d micro-ops while thread 0 walked",
+                env.retired[1] - other_before));
+    expect_ckpt_log();
+  endtask
+
+  // more branches than checkpoints behind a divide whose result fails, so the head flush of
+  // the retry and the walks of the oldest branches meet with every checkpoint taken and bad
+  task automatic test_err_ckpt_walk_flush();
+    wb_prog_gen gen;
+    gen_weights_t w;
+    int start;
+    int div_idx;
+    vaddr_t div_pc;
+    longint deadline;
+    err_setup();
+    ckpt_flips = 0;
+    ckpt_bad_reads = 0;
+    ckpt_fallbacks = 0;
+    ckpt_walk_steps = 0;
+    clear_programs();
+    gen = new(env.prog[0]);
+    start = gen.here();
+    gen.li(10, 100000);
+    gen.li(11, 3);
+    div_idx = gen.here();
+    gen.div(12, 10, 11);
+    for (int k = 0; k < NUM_CKPT + 4; k++) begin
+      gen.br((k % 3 == 0) ? OP_BNE : OP_BEQ, 12, 0, 2, HINT_NOT_TAKEN);
+      gen.alu(OP_ADDI, 13 + k % 8, 12, -1, k);
+      gen.alu(OP_ADD, 21 + k % 4, 12, 13 + k % 8);
+    end
+    gen.jump_to(start);
+    if (NUM_THREADS > 1) begin
+      w = mix_weights(1'b0, 1'b0);
+      w.br = 4;
+      gen = new(env.prog[1]);
+      gen.gen_random(300, w);
+      env.fe_bubble_pct[1] = 30;
+    end
+    env.div_min = 60;
+    env.div_max = 100;
+    div_pc = env.prog[0].base + 39'(4 * div_idx);
+    reset_dut(8);
+
+    // a second failure would escalate, so the next one waits for the divide to retire
+    deadline = cyc + 10000;
+    while (cyc < deadline) begin
+      longint consumed;
+      errs.hit_pc(0, div_pc, 1, cyc);
+      while (cyc < deadline && errs.targets[$].fails > 0) ckpt_deposit(1);
+      consumed = last_retire(0);
+      while (cyc < deadline && !retired_since(0, div_pc, consumed)) ckpt_deposit(1);
+      ckpt_deposit($urandom_range(50, 300));
+    end
+    run(200);
+    $display("checkpoint flips %0d, bad reads %0d, walks instead %0d, retries %0d, mispredicts %0d",
+             ckpt_flips, ckpt_bad_reads, ckpt_fallbacks, errs.retries[0], env.mispredicts);
+    env.check(errs.retries[0] >= 8, $sformatf("only %0d retries", errs.retries[0]));
+    env.check(ckpt_fallbacks >= 8, $sformatf("only %0d walks after a bad checkpoint",
+                                             ckpt_fallbacks));
+    expect_retired(0, 800);
+    if (NUM_THREADS > 1) expect_retired(1, 3000);
+
+    // the retries log result errors, so only the counts are checked
+    expect_cnt(12'h050, "CNT_CE", ckpt_bad_reads + errs.n_res_err);
+    expect_cnt(12'h05C, "CNT_MCHECK", 0);
+  endtask
+
+  // the cluster model sends the resolution of a retired branch again, as a mispredict to a
+  // wrong target; the engine drops every one of them and logs nothing
+  task automatic test_br_retired();
+    wb_prog_gen gen;
+    gen_weights_t w;
+    int taken;
+    w = mix_weights(1'b0, 1'b0);
+    w.br = 30;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      gen = new(env.prog[t]);
+      gen.gen_random(600, w);
+      env.fe_bubble_pct[t] = 10;
+    end
+    env.fe_taken_pct = 50;
+    u_cluster.stale_br_pct = 40;
+    reset_dut(8);
+    taken = 0;
+    for (int i = 0; i < 10000; i++) begin
+      @(negedge i_clk);
+      if (u_cluster.stale_br_r && u_dut.br_valid) taken++;
+    end
+    u_cluster.stale_br_pct = 0;
+    run(100);
+    $display("stale resolutions sent %0d, taken %0d, mispredicts %0d", u_cluster.stale_br_sent,
+             taken, env.mispredicts);
+    env.check(u_cluster.stale_br_sent >= 100, $sformatf("only %0d stale resolutions sent",
+                                                        u_cluster.stale_br_sent));
+    env.check(taken == 0, $sformatf("%0d stale resolutions taken", taken));
+    for (int t = 0; t < NUM_THREADS; t++) expect_retired(t, 3000);
+    u_apb.expect_read(12'h040, 32'h0, 1'b0, "SYND");
+    expect_cnt(12'h050, "CNT_CE", 0);
+  endtask
