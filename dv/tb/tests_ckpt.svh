@@ -174,3 +174,36 @@
     u_apb.expect_read(12'h040, 32'h0, 1'b0, "SYND");
     expect_cnt(12'h050, "CNT_CE", 0);
   endtask
+
+  // A speculative-map error on a thread whose program has ended, in the cycle its last group
+  // retires. The thread has no micro-op to flush at its head, so its map is copied from the
+  // committed map, its error report stops and its window hardens, and the other thread, which
+  // shares the shadow queue, finishes.
+  task automatic test_err_map_idle();
+    int victim;
+    int entry;
+    logic [31:0] ce_first;
+    logic [31:0] ce_last;
+    logic err;
+    err_setup();
+    clear_programs();
+    victim = NUM_THREADS - 1;
+    dense_program(victim, 120);
+    if (NUM_THREADS > 1) dense_program(0, 2500);
+    reset_dut(8);
+    for (int i = 0; i < 4000 && !env.refm[victim].halted(); i++) @(posedge i_clk);
+    env.check(env.refm[victim].halted(), $sformatf("thread %0d did not finish its program", victim));
+    entry = (victim * NUM_DOMAINS + DOM_INT) * ARCH_REGS + 16;
+    u_flip.flip(SITE_SPEC_MAP, DOM_INT, entry, 6);
+    run_until_done(20000);
+    for (int t = 0; t < NUM_THREADS; t++) expect_done(t);
+    env.check(!hang_reported, "the engine stopped retiring after the map error");
+    env.check(u_dut.u_rat.map_err == '0, "a speculative map is still bad");
+    expect_synd(ES_SPEC_MAP, victim, 1'b1);
+    u_apb.read(12'h050, ce_first, err);
+    run(200);
+    u_apb.read(12'h050, ce_last, err);
+    env.check(ce_first == ce_last && ce_last <= 8, $sformatf(
+              "CNT_CE reads %0d and then %0d, the map error was not repaired", ce_first, ce_last));
+    expect_cnt(12'h05C, "CNT_MCHECK", 0);
+  endtask
