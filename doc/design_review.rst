@@ -670,3 +670,44 @@ interface specification.
        because a short on-time in which every speculative load misses had
        no hit to show it.
      - ``mem_replay_storm``
+   * - 64
+     - A mispredict whose checkpoint had a parity error found it only when
+       the map was written, two cycles after the report. By then the kill
+       had returned the killed rows, so a walk had nothing to read, and the
+       thread was rebuilt from the committed map with a head flush instead
+       of the walk that the specification asks for.
+     - medium
+     - The checkpoint is read in the report cycle and checked in the kill
+       cycle, before the maps are written. The kill of every checkpoint copy
+       keeps its rows. A good checkpoint drops them in the next cycle, and
+       the row counts that rename sees in that cycle already exclude them,
+       so T2 holds. A bad one is logged (``ES_CKPT``, corrected) and the
+       rows are walked. The kill cycle has released the checkpoint's
+       registers, so the walk restores the maps and frees only the lanes
+       older than that kill.
+     - ``err_ckpt_walk``, ``err_ckpt_walk_flush``, ``t2_latency``,
+       ``t2_mix``, assertion ``a_drop_rows_freed``
+   * - 65
+     - A speculative-map error on a thread with nothing in flight, such as
+       one whose program has ended, requested a flush at a head that never
+       came. The report stayed on and held the thread's hardening point, so
+       its shadow entries never popped, and the other thread stopped
+       retiring when the shared shadow queue had no room (T4 flip campaign,
+       seeds 7 and 10, no retire for 3,000 cycles).
+     - high
+     - Rename of such a thread is held for two cycles, and if it still has
+       no reorder-buffer row, the committed map is copied into its
+       speculative map without a kill. The thread's next head micro-op is
+       still flushed with reason rebuild.
+     - ``err_map_idle``, ``flip_campaign``
+   * - 66
+     - A branch resolution for a branch that had retired, which the
+       interface forbids, was taken as a mispredict and killed micro-ops
+       that had already retired.
+     - medium
+     - A resolution is taken only with its completion on ALU/BR, which the
+       reorder buffer takes only for a live entry. This also drops the
+       resolution of a packet cancelled in its own cycle, so that compare
+       is made once.
+     - ``br_retired``, assertions ``a_br_with_cmpl`` and
+       ``a_mispredict_unretired``

@@ -479,11 +479,20 @@ Branch resolution
        correct next PC.
 
 The resolution comes in the same cycle as the branch's completion on port
-1\. On a mispredict reported in cycle *t*, the kill and redirect go out in
+1 and names the same micro-op. The cluster sends none for a branch that is
+cancelled, killed or retired. The engine takes a resolution only together
+with that completion, so it drops one whose completion it drops (a
+cancelled packet, a micro-op killed in that cycle or before, or one that
+has retired), and such a resolution is neither logged nor counted.
+
+On a mispredict reported in cycle *t*, the kill and redirect go out in
 *t* + 1, and when the branch holds a checkpoint, a correct-path micro-op
 that the front end presents in *t* + 2 is taken in *t* + 2 if resources
 allow. Without a checkpoint, the redirect also goes out in *t* + 1, and
 the thread's decode queue is not taken until the reorder-buffer walk ends.
+A checkpoint that fails its parity check when it is read is handled as no
+checkpoint, from *t* + 2 on, and is logged as a corrected error
+(``ES_CKPT``, index the checkpoint id).
 
 Resources allow a micro-op when its thread's caps admit it, a
 reorder-buffer row and the registers it needs are free, and its scheduler
@@ -631,7 +640,9 @@ Some recoveries send two kills of the same ``seq``. The first has
      - Kills
    * - Retry or rebuild at the head
      - Reason retry or rebuild at the head instruction, then one cycle
-       later the same ``seq`` with the refetch at the head PC.
+       later the same ``seq`` with the refetch at the head PC. A rebuild
+       of a thread with no micro-op in flight sends no kill until its next
+       micro-op reaches the head.
    * - Rollback to X
      - Reason rollback at X, with ``o_rt_rollback[t]``, two cycles after
        the report. An older X within the walk sends another such kill. When the walk has ended, reason
@@ -848,6 +859,10 @@ Requests that meet
    * - A completion or branch resolution and the cancel of its packet,
        same cycle
      - The completion or resolution is dropped.
+   * - A completion or branch resolution naming a micro-op that has
+       retired or was killed
+     - Both are dropped. A completion with ``res_err`` set is still an
+       error report (see Completion and wakeup reports).
    * - A completion and the retire of an older micro-op in its row
      - Both take effect. The completed micro-op can retire from the next
        cycle.

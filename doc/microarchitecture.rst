@@ -593,10 +593,27 @@ registered, so a report in cycle *t* kills in *t* + 1.
      - reverse reorder-buffer walk, refetch at the load's PC
      - each walked new mapping
 
-A checkpoint copy reads the checkpoint array in the cycle of the kill and
-writes the maps at its end, so the thread's next D1 group, which cannot come
-before *t* + 3, reads the repaired map. The released mask reaches the free
-register queue in *t* + 1, so D0 sees the registers in *t* + 2.
+A checkpoint copy reads the checkpoint array in the report cycle *t*,
+checks its parity in the kill cycle and writes the maps at the end of that
+cycle, so the thread's next D1 group, which cannot come before *t* + 3,
+reads the repaired map. The released mask reaches the free register queue
+in *t* + 1, so D0 sees the registers in *t* + 2.
+
+The kill of a checkpoint copy keeps the killed rows with the thread, marked
+for a walk, because the checkpoint is known good only in the kill cycle. A
+good checkpoint drops the marks in *t* + 2 (``i_walk_drop`` of
+``wb_rob``), and the rows return to the pool at its end. The reorder
+buffer counts these rows in the same cycle at *t* + 1, so the free-row and
+thread-row counts that D0 reads in *t* + 2 already exclude them, and T2
+holds on a wrong path that filled the buffer or the thread's cap.
+
+A checkpoint that fails its parity check is not written into the maps. It
+is logged as a corrected error (``ES_CKPT``), and the thread walks the kept
+rows from *t* + 2 as after a mispredict without a checkpoint. The kill
+cycle has already released the checkpoint's allocation mask, so the walk
+writes the previous mappings into the speculative map but frees only the
+new mappings of lanes older than that kill, which an older walk event can
+add. No flush and no refetch follow.
 
 A group that reaches D2 in a kill cycle still writes its row, because its
 map writes in D1 are already done. Under a kill that keeps rows its lanes
@@ -612,6 +629,13 @@ walk, because the copy repairs the whole map and releases every register
 that the unwalked rows hold. An older walk continues from where the running
 walk is. A younger event is dropped, because its micro-op is already
 killed.
+
+A branch resolution is taken only in a cycle in which the reorder buffer
+takes the completion on ALU/BR, which comes with it and names the same
+micro-op. The completion is taken only for a live entry of that thread,
+row count and lane, and not for a packet cancelled in the same cycle, so a
+resolution of a cancelled, killed or retired branch is dropped with it and
+nothing is logged or counted.
 
 An ordering violation finds the first micro-op of the load's instruction
 from the ``inst_end`` flags of the load's row, which the reorder buffer reads
@@ -654,13 +678,24 @@ retires again, since the rolled-back window retires first. Any result error
 at the head of that thread before then is a machine check. A result error on
 a non-retryable micro-op is a machine check.
 
-A speculative-map, checkpoint or reorder-buffer entry parity error sets a
-rebuild request. The thread retires nothing more, and the next micro-op at
-the head is flushed with reason rebuild and refetched, which copies the
+A speculative-map or reorder-buffer entry parity error sets a rebuild
+request. The thread retires nothing more, and the next micro-op at the
+head is flushed with reason rebuild and refetched, which copies the
 committed map into the speculative map and releases the in-flight mask. A
 non-retryable micro-op at the head retires first, because it may have
 issued. An entry parity error on a non-retryable micro-op is a machine
-check.
+check. A checkpoint parity error needs no rebuild, because the walk
+replaces the checkpoint (see Recovery).
+
+A thread with no reorder-buffer row has no head to flush, and its
+speculative map then equals its committed map. When a rebuild request
+finds the thread so, ``wb_recover`` holds the thread's rename for two
+cycles, the time a group in D0 or D1 needs to reach the row count, and if
+the thread still has no row, copies the committed map into the speculative
+map without a kill. The requests of the next two cycles, which the
+classifier made from the map before the copy, are ignored. The pending
+flush at the head stays, so the thread's next head micro-op is flushed
+with reason rebuild.
 
 A committed-map error is a machine check of its thread, and a free-list or
 shadow-queue error one of both threads. The kill of a machine check starts
@@ -935,7 +970,8 @@ of the cycle in which they are seen.
        cycle, in every stage, including D0 to D2 (which hold only younger
        micro-ops). Reports of this cycle for killed micro-ops are dropped.
        ``keep_rows`` keeps the killed rows with the thread until a walk has
-       read them.
+       read them or ``walk_drop`` clears them. It is set for a walk and for
+       a checkpoint copy.
    * - ``rename_block[t]``
      - recover, dispatch
      - Thread *t* may not be picked in D0.
@@ -950,11 +986,19 @@ of the cycle in which they are seen.
    * - ``ckpt_valid``, ``ckpt_seq``
      - rat, recover
      - Live checkpoints and the sequence number of each one's branch.
+   * - ``ckpt_read``
+     - recover, rat
+     - Read checkpoint ``id`` of ``tid``, in the cycle of a mispredict
+       report, for a restore in the next cycle.
    * - ``ckpt_restore``
      - recover, rat and freelist
-     - Copy checkpoint ``id`` into the speculative maps of ``tid`` and free
-       its allocation mask. The checkpoint itself is freed by ``ckpt_free``
-       in the same cycle.
+     - Copy checkpoint ``id``, read in the cycle before, into the
+       speculative maps of ``tid`` and free its allocation mask. The
+       checkpoint itself is freed by ``ckpt_free`` in the same cycle.
+   * - ``ckpt_bad``
+     - rat, recover
+     - The restore of this cycle failed its parity check, so the maps were
+       not written.
    * - ``ckpt_free[t]``
      - recover, rat and freelist
      - Deallocate these checkpoints without freeing registers.
@@ -968,14 +1012,29 @@ of the cycle in which they are seen.
    * - ``walk_req``, ``walk_req_tid``
      - recover, rob
      - Read one row of the thread's killed-but-kept rows, youngest first.
-   * - ``walk_valid``, ``walk_lane[4]``
+   * - ``walk_valid``, ``walk_seq``, ``walk_lane[4]``
      - rob, rat and freelist
-     - One walked row, lane 0 oldest. The map takes ``prev_tag`` for each
-       valid lane, youngest lane last written first, so the oldest lane's
-       previous mapping wins. The free list frees each ``new_tag``.
+     - One walked row, lane 0 oldest, and the sequence number of its lane
+       0. The map takes ``prev_tag`` for each valid lane, youngest lane last
+       written first, so the oldest lane's previous mapping wins. The free
+       list frees each ``new_tag`` that ``walk_free`` allows.
+   * - ``walk_free[4]``
+     - recover, freelist
+     - The walked lane's new mapping is still allocated. It is clear for a
+       lane at or after the kill of a bad checkpoint, whose mask has
+       released it.
    * - ``walk_pending[t]``
      - rob, recover
      - Thread *t* still has killed rows to walk.
+   * - ``walk_drop[t]``
+     - recover, rob
+     - Clear every walk mark of thread *t*, after a good checkpoint copy.
+       The free-row and thread-row counts of ``wb_rob`` in this cycle already
+       exclude the rows that hold marks only.
+   * - ``alubr_live``
+     - rob, top
+     - The completion on ALU/BR names a live entry and is not cancelled or
+       killed in this cycle. A branch resolution is taken only with it.
    * - ``head[t]``, ``head_row[t]``
      - rob, commit
      - The oldest row of each thread, only its live, unretired lanes valid.

@@ -622,6 +622,8 @@ point.
      - ``br_nockpt``
    * - Checkpoint copy that ends a running walk
      - ``br_nested``
+   * - Mispredict on a bad checkpoint, walk instead of the copy
+     - ``err_ckpt_walk``
    * - Both threads recovering in one cycle
      - ``rand_mix``
    * - Group cut by a second branch, by a non-retryable micro-op, by an
@@ -884,6 +886,36 @@ covers it. The memory and FP scheduler payloads have no site.
        that started the rollback, with overflow set. After ``SYND_CLR`` it
        must log ``ES_COMMIT_MAP``, because the struck entry is checked in
        every cycle.
+   * - ``err_ckpt_walk``
+     - full, one-thread
+     - One bit of every checkpoint that thread 0 saves is inverted in the
+       cycle after the save, for 8,000 cycles of branch-dense random code on
+       both threads. At least 20 mispredicts must find their checkpoint bad
+       and walk instead, with at least one walked row each, thread 1 must
+       retire 3,000 micro-ops meanwhile, ``SYND`` must hold a corrected
+       ``ES_CKPT`` of thread 0 and ``CNT_CE`` one count per bad read, with
+       no rollback or machine check.
+   * - ``err_ckpt_walk_flush``
+     - full, one-thread
+     - The same inversions while more branches than checkpoints wait on a
+       divide whose result fails, so the retry flushes meet exhausted and
+       bad checkpoints, and the oldest branch of each pass mispredicts on a
+       bad one. At least eight retries and eight walks after a bad
+       checkpoint.
+   * - ``err_map_idle``
+     - full, one-thread
+     - A speculative-map flip on the last thread to finish, in the cycle its
+       program ends, while the other thread runs 2,500 dense micro-ops
+       that need the shared shadow queue. Both threads must finish, the
+       map must be good again, ``SYND`` must hold ``ES_SPEC_MAP`` of that
+       thread, and ``CNT_CE`` must stop counting.
+   * - ``br_retired``
+     - full, one-thread
+     - The cluster model sends the resolution of a retired branch again,
+       with its completion, as a mispredict to a wrong target, on 40% of
+       the free ALU/BR slots for 10,000 cycles. At least 100 are sent, the
+       engine must take none, the reference model checks every retire, and
+       nothing is logged.
    * - ``err_ckstop_regs``
      - full
      - Thread 0 check-stops holding over 100 registers in flight, and

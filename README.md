@@ -48,7 +48,7 @@ The RTL is synthesizable SystemVerilog for one 2.6 ns clock on ASAP7.
 | FP scheduler, 32 entries, two pipes, 4-cycle FMA, divide and square root on FP1 | built |
 | Load-hit speculation with poison vectors, cancel, replay and rate backoff | built |
 | Retire, hardening point twelve cycles later, store release at the hardening point, precise exceptions and interrupts | built |
-| Post-retire rollback through the shadow queue, both-thread rollback, result-error retry in single-step mode, machine check and check-stop | built, a bad checkpoint is rebuilt from the committed map rather than by the walk |
+| Post-retire rollback through the shadow queue, both-thread rollback, result-error retry in single-step mode, machine check and check-stop | built |
 | Ordering-violation flush per thread | built |
 | Parity on maps, checkpoints, free lists, shadow queue, reorder-buffer mappings and scheduler payload | built |
 | APB4 registers, caps, syndrome log, event counters | built |
@@ -128,7 +128,7 @@ Synthesis figures per unit are in `doc/physical.rst`.
 | Failing tests | The 15 runs of `dv/tests/known_failures.txt` may fail, each with its reason there: `t2_mix` seeds 1 to 3, the `reset_storm` and `reset_one_edge` runs, whose engine faults (the cancel in reset and two assertions across a one-edge reset) are fixed but were not run before landing, two `reset_rob_walk` runs whose testbench change was not run, and `mem_rand` on the no-FP build. The final tree was not run in full before landing. Two clean-clone runs on the shared machine did not finish, and the first of them stopped on a compile fault of the testbench images without the precompiled header, which is fixed. The other runs of the list passed on the trees of their own fixes, with images built without coverage, whose random start state differs. |
 | Strict T2 check in random mixes | `t2_mix` failed on one miss per seed that the T2 cause monitor could not explain, where the second integer queue had no free entry and the monitor judged room for lane 0 alone. The monitor now judges the room of the whole first instruction, including the entries that a bank fill order can leave unusable, but this was not run before landing. |
 | T4 misses | Twelve of 2,000 flips missed (`make t4`, seed and flip in parentheses). Nine end in a machine check whose PC is older than the oldest micro-op of the window: refill queue entry 0 bit 7 (1, 36), entry 4 bit 0 (4, 12), entry 5 bit 4 (4, 87) and entry 6 bit 1 (6, 27), refill queue parity of entry 5 (1, 21 and 7, 17) and entry 0 (1, 93), committed map FP entry 15 bit 0 (6, 102) and free vector parity bit 0 (7, 121). Two speculative-map flips are logged as `ES_SPEC_MAP`, but the thread then retires nothing for 3,000 cycles: entry 126 bit 4 (7, 195) and entry 80 bit 6 (10, 23). A reorder-buffer entry flip (entry 131 bit 31, seed 3, flip 57) gives thread 1 an unexpected exception with cause 0 and no logged error, so that bit is outside the entry parity. |
-| Checkpoint fallback | A bad checkpoint is rebuilt from the committed map instead of falling back to the reorder-buffer walk. The checkpoint is found bad only when it is read, after the kill has returned the killed rows, so the walk would have nothing to read. Checking the checkpoints continuously, or keeping the rows one more cycle, is needed. |
+| Rebuild behind a non-retryable head micro-op | Found by reading `wb_commit`, not run. A speculative-map or entry parity error requests a rebuild, which waits for a non-retryable micro-op at the head to retire, but retire stops while the rebuild is pending, and the micro-op issues only with an empty window, which the held hardening point keeps from emptying. The thread would stop. |
 | Reduced build over 40,000 cells | 272,398 cells by `make synth`, in the third synthesis attempt. The ready table (31,607), the free list (36,906), the memory queue (38,382), the reorder buffer (42,033), the rollback window of `wb_commit` (28,643) and each integer queue (about 25,500) are each near or over the limit alone. Layout (`make pnr`) therefore stops after synthesis, and no routing, DRC, two-corner, gate-level or start-from-X figure exists. |
 | Setup timing | Worst slack -891 ps in the reduced build, on the retire-room chain from the kill bundle through the reorder-buffer head, retire select and shadow-queue room into the shadow rows. The pick of the oldest late report in `wb_recover_err`, the worst path before, is a tree now (+59 ps). The full build's synthesis did not finish. |
 | Scheduler area | Decoded wakeup vectors shared by all entries were measured for the integer, memory and FP queues and came out larger than the per-entry tag compares (a 256- or 512-to-1 multiplexer per source), so the compares were kept and only the terms of each wakeup slot are formed once (`doc/physical.rst`). `wb_iq_fp` is 87,957 generic cells alone. The three queues share the age matrix and, in the integer queues, new bank-write, wakeup, count and parity-report modules, which the memory and FP queues do not use yet. |
@@ -141,4 +141,3 @@ Synthesis figures per unit are in `doc/physical.rst`.
 | Unprotected control state | Free-list masks and pointers, scheduler ready, valid and age bits, and reorder-buffer status bits carry no parity. |
 | Interrupt behind a non-retryable micro-op | The interrupt waits for that micro-op to issue and retire, about two window drains. |
 | A group of no-issue lanes only | It still takes a reorder-buffer row, and a no-issue branch still takes a checkpoint. |
-| Resolution of a retired branch | The engine takes a branch resolution for a branch that has already retired, although the interface forbids the cluster from sending one. Such a resolution would kill retired micro-ops. |
