@@ -17,6 +17,9 @@ module tb_rat;
   seq_t                                                         d1_seq;
   d1_lane_t   [   RENAME_W-1:0]                                 d1_lane;
   ptag_t      [   RENAME_W-1:0]                                 new_tag;
+  logic                                                         ckpt_read;
+  tid_t                                                         ckpt_read_tid;
+  ckpt_id_t                                                     ckpt_read_id;
   logic                                                         ckpt_restore;
   tid_t                                                         ckpt_restore_tid;
   ckpt_id_t                                                     ckpt_restore_id;
@@ -41,6 +44,7 @@ module tb_rat;
   logic       [     LANE_W-1:0]                                 ckpt_alloc_lane;
   ckpt_mask_t [NUM_THREADS-1:0]                                 ckpt_valid;
   seq_t       [NUM_THREADS-1:0][   NUM_CKPT-1:0]                ckpt_seq;
+  logic                                                         ckpt_bad;
   err_rpt_t                                                     err;
 
   wb_rat dut (
@@ -62,9 +66,13 @@ module tb_rat;
       .o_ckpt_alloc_lane (ckpt_alloc_lane),
       .o_ckpt_valid      (ckpt_valid),
       .o_ckpt_seq        (ckpt_seq),
+      .i_ckpt_read       (ckpt_read),
+      .i_ckpt_read_tid   (ckpt_read_tid),
+      .i_ckpt_read_id    (ckpt_read_id),
       .i_ckpt_restore    (ckpt_restore),
       .i_ckpt_restore_tid(ckpt_restore_tid),
       .i_ckpt_restore_id (ckpt_restore_id),
+      .o_ckpt_bad        (ckpt_bad),
       .i_ckpt_free       (ckpt_free),
       .i_copy_commit     (copy_commit),
       .i_cmap            (cmap),
@@ -88,6 +96,7 @@ module tb_rat;
   bit       model_pending;
   tid_t     model_pending_tid;
   ckpt_id_t model_pending_id;
+  bit       restore_bad;
   seq_t     model_seq         [NUM_THREADS];
   int       age_count;
 
@@ -144,6 +153,9 @@ module tb_rat;
     d1_seq           = '0;
     d1_lane          = '0;
     new_tag          = '0;
+    ckpt_read        = 1'b0;
+    ckpt_read_tid    = '0;
+    ckpt_read_id     = '0;
     ckpt_restore     = 1'b0;
     ckpt_restore_tid = '0;
     ckpt_restore_id  = '0;
@@ -370,6 +382,10 @@ module tb_rat;
       end
     end
 
+    if (ckpt_bad !== (ckpt_restore && restore_bad)) begin
+      fail($sformatf("ckpt_bad %b", ckpt_bad));
+    end
+
     if (!expect_err) begin
       if (err.valid !== 1'b0) begin
         fail($sformatf("unexpected error report src %0d index %0d", err.src, err.index));
@@ -441,8 +457,8 @@ module tb_rat;
         end
       end
     end
-    if (model_pending) begin
-      next_map[int'(model_pending_tid)] = model_ckpt[int'(model_pending_tid)][int'(model_pending_id)];
+    if (ckpt_restore && !restore_bad) begin
+      next_map[int'(ckpt_restore_tid)] = model_ckpt[int'(ckpt_restore_tid)][int'(ckpt_restore_id)];
     end
     for (int t = 0; t < NUM_THREADS; t++) begin
       if (copy_commit[t]) begin
@@ -469,10 +485,9 @@ module tb_rat;
       model_age[thread][free]      = age_count++;
     end
 
-    // a committed-map copy of the same thread replaces a restore in flight
-    model_pending     = ckpt_restore && !copy_commit[int'(ckpt_restore_tid)];
-    model_pending_tid = ckpt_restore_tid;
-    model_pending_id  = ckpt_restore_id;
+    if (ckpt_restore) begin
+      restore_bad = 1'b0;
+    end
 
     if (d1_valid) begin
       model_seq[thread] = model_seq[thread] + seq_t'(RENAME_W);
@@ -500,10 +515,26 @@ module tb_rat;
     end
   end
 
+  // a restore lands in the cycle after its read, with its kill and the release of younger
+  // checkpoints
   task automatic step();
     @(posedge clk);
     #1;
     clear_inputs();
+    if (model_pending) begin
+      kill[model_pending_tid].valid = 1'b1;
+      kill[model_pending_tid].seq = model_ckpt_seq[model_pending_tid][model_pending_id] + 1'b1;
+      ckpt_restore = 1'b1;
+      ckpt_restore_tid = model_pending_tid;
+      ckpt_restore_id = model_pending_id;
+      for (int c = 0; c < NUM_CKPT; c++) begin
+        if (model_live[model_pending_tid][c] &&
+            (model_age[model_pending_tid][c] >= model_age[model_pending_tid][model_pending_id])) begin
+          ckpt_free[model_pending_tid][c] = 1'b1;
+        end
+      end
+      model_pending = 1'b0;
+    end
   endtask
 
   task automatic model_reset();
@@ -526,6 +557,7 @@ module tb_rat;
       end
     end
     model_pending = 1'b0;
+    restore_bad   = 1'b0;
     age_count     = 0;
     expect_err    = 1'b0;
   endtask
@@ -594,19 +626,15 @@ module tb_rat;
     end
   endtask
 
-  // restore request with its kill and the release of younger checkpoints
+  // read in the report cycle, restore in the next one
   task automatic request_restore(int thread, int id);
-    kill[thread].valid = 1'b1;
-    kill[thread].seq   = model_ckpt_seq[thread][id] + 1'b1;
-    ckpt_restore       = 1'b1;
-    ckpt_restore_tid   = tid_t'(thread);
-    ckpt_restore_id    = ckpt_id_t'(id);
-    for (int c = 0; c < NUM_CKPT; c++) begin
-      if (model_live[thread][c] && (model_age[thread][c] >= model_age[thread][id])) begin
-        ckpt_free[thread][c] = 1'b1;
-      end
-    end
-    rename_hold[thread] = cycle + 2;
+    ckpt_read           = 1'b1;
+    ckpt_read_tid       = tid_t'(thread);
+    ckpt_read_id        = ckpt_id_t'(id);
+    model_pending       = 1'b1;
+    model_pending_tid   = tid_t'(thread);
+    model_pending_id    = ckpt_id_t'(id);
+    rename_hold[thread] = cycle + 3;
   endtask
 
   task automatic branch_group(int thread, int branch_lane, int fp);
@@ -889,13 +917,15 @@ module tb_rat;
     step();
     probe_all();
 
-    // a copy in the cycle of a restore request replaces the restore
+    // a copy in the cycle after a restore replaces the restored map
     branch_group(0, 1, 0);
     id = lowest_free(0);
     step();
     random_group(0);
     step();
     request_restore(0, id);
+    step();
+    step();
     random_cmap(0);
     copy_commit[0] = 1'b1;
     step();
@@ -1141,19 +1171,13 @@ module tb_rat;
     expect_err = 1'b0;
     step();
 
-    // restoring the checkpoint reports its row, then the map again
+    // restoring the checkpoint reports its row and leaves the map alone
     request_restore(thread, id);
     step();
+    restore_bad        = 1'b1;
     expect_err         = 1'b1;
     expected_err.src   = ES_CKPT;
     expected_err.index = 8'(id);
-    step();
-    expected_err.src   = ES_SPEC_MAP;
-    expected_err.index = 8'(arch);
-    step();
-    random_cmap(thread);
-    copy_commit[thread] = 1'b1;
-    kill[thread].valid  = 1'b1;
     step();
     expect_err = 1'b0;
     step();
