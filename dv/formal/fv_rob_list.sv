@@ -10,6 +10,7 @@ module fv_rob_list
     input logic     i_head_drained,
     input logic     i_walk_step,
     input logic     i_walk_pending,
+    input logic     i_walk_drop,
     input logic     i_watch
 );
 
@@ -39,6 +40,7 @@ module fv_rob_list
       .o_head_move   (head_move),
       .i_walk_step   (i_walk_step),
       .i_walk_pending(i_walk_pending),
+      .i_walk_drop   (i_walk_drop),
       .o_walk_top    (walk_top),
       .o_walk_row    (walk_row)
   );
