@@ -603,7 +603,7 @@ The kill of a checkpoint copy keeps the killed rows with the thread, marked
 for a walk, because the checkpoint is known good only in the kill cycle. A
 good checkpoint drops the marks in *t* + 2 (``i_walk_drop`` of
 ``wb_rob``), and the rows return to the pool at its end. The reorder
-buffer counts these rows in the same cycle at *t* + 1, so the free-row and
+buffer counts the rows that hold marks only in *t* + 1, so the free-row and
 thread-row counts that D0 reads in *t* + 2 already exclude them, and T2
 holds on a wrong path that filled the buffer or the thread's cap.
 
@@ -624,10 +624,10 @@ one row a cycle, youngest first, alternating between threads that have rows
 to walk. The thread does not rename until its walk is finished.
 
 Per thread, the older of two events wins, and an event older than the
-running recovery replaces it. A checkpoint copy or committed-map copy ends a
-walk, because the copy repairs the whole map and releases every register
-that the unwalked rows hold. An older walk continues from where the running
-walk is. A younger event is dropped, because its micro-op is already
+running recovery replaces it. A good checkpoint copy or a committed-map
+copy ends a walk, because the copy repairs the whole map and releases every
+register that the unwalked rows hold. An older walk, or a bad checkpoint,
+continues from where the running walk is. A younger event is dropped, because its micro-op is already
 killed.
 
 A branch resolution is taken only in a cycle in which the reorder buffer
