@@ -38,6 +38,8 @@ module wb_commit
     input  logic     [NUM_THREADS-1:0]               i_head_valid,
     input  rob_row_t [NUM_THREADS-1:0]               i_head_row,
     input  rob_rd_t  [NUM_THREADS-1:0][RETIRE_W-1:0] i_head,
+    input  logic     [NUM_THREADS-1:0][RETIRE_W-1:0] i_head_live,
+    input  logic     [NUM_THREADS-1:0][RETIRE_W-1:0] i_head_bad,
     input  logic     [NUM_THREADS-1:0][    XLEN-1:0] i_tval,
     output logic                                     o_retire_valid,
     output tid_t                                     o_retire_tid,
@@ -48,9 +50,12 @@ module wb_commit
     // committed maps and shadow queues
     output retire_map_t [   RETIRE_W-1:0]             o_retire_map,
     input  logic        [NUM_DOMAINS-1:0][SHADOW_W:0] i_shadow_room,
+    input  logic        [NUM_DOMAINS-1:0]             i_shadow_held_ok,
+    output logic        [NUM_THREADS-1:0]             o_room_hold,
     output seq_t        [NUM_THREADS-1:0]             o_retire_seq,
     output seq_t        [NUM_THREADS-1:0]             o_harden_cur,
     output seq_t        [NUM_THREADS-1:0]             o_harden_nxt,
+    output seq_t        [NUM_THREADS-1:0]             o_harden_ahead,
     output logic        [NUM_THREADS-1:0]             o_harden_hold,
 
     // flush requests to wb_recover
@@ -88,6 +93,8 @@ module wb_commit
   // retire point, delay line, hardening point
   seq_t         [NUM_THREADS-1:0]                   retire_seq_r;
   seq_t         [NUM_THREADS-1:0]                   retire_seq_nxt;
+  seq_t         [NUM_THREADS-1:0][    RETIRE_W-1:0] lane_point;
+  seq_t         [NUM_THREADS-1:0]                   keep_point;
   seq_t         [NUM_THREADS-1:0][HARDEN_DELAY-1:0] delay_r;
   seq_t         [NUM_THREADS-1:0]                   harden_r;
   seq_t         [NUM_THREADS-1:0]                   harden_nxt;
@@ -101,6 +108,13 @@ module wb_commit
   rob_rd_t      [NUM_THREADS-1:0]                   first_uop;
   logic         [NUM_THREADS-1:0]                   first_killed;
   logic         [NUM_THREADS-1:0][    RETIRE_W-1:0] lane_mask;
+
+  // retire lanes, taken without the kill
+  logic         [NUM_THREADS-1:0][    RETIRE_W-1:0] ret_live;
+  logic         [NUM_THREADS-1:0][    RETIRE_W-1:0] ret_clean;
+  logic         [NUM_THREADS-1:0][      LANE_W-1:0] ret_first;
+  rob_rd_t      [NUM_THREADS-1:0]                   ret_first_uop;
+  logic         [NUM_THREADS-1:0]                   ret_res_err;
 
   // exceptions and interrupts at the head
   logic         [NUM_THREADS-1:0]                   exc_take;
@@ -155,7 +169,6 @@ module wb_commit
   tid_t                                             retire_tid;
   tid_t                                             retire_last_r;
   logic         [   RETIRE_W-1:0]                   retire_mask;
-  seq_t                                             retire_last_seq;
 
   // committed fp flags
   fflags_t      [NUM_THREADS-1:0]                   fflags_r;
@@ -194,6 +207,24 @@ module wb_commit
     end
   end
 
+  // the same lanes without the kill; a thread with a kill retires nothing
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      ret_first[t]   = '0;
+      ret_res_err[t] = 1'b0;
+      for (int l = RETIRE_W - 1; l >= 0; l--) begin
+        ret_live[t][l] = i_head_live[t][l];
+        ret_clean[t][l] = ret_live[t][l] && i_head[t][l].done && !i_head[t][l].exc &&
+            !i_head[t][l].res_err && !i_head_bad[t][l];
+        ret_res_err[t] |= ret_live[t][l] && i_head[t][l].done && i_head[t][l].res_err;
+        if (ret_live[t][l]) begin
+          ret_first[t] = LANE_W'(l);
+        end
+      end
+      ret_first_uop[t] = i_head[t][ret_first[t]];
+    end
+  end
+
   // retirable prefix of each thread
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
@@ -209,7 +240,7 @@ module wb_commit
       fp_cnt = '0;
       run = 1'b1;
       for (int l = 0; l < RETIRE_W; l++) begin
-        if (lane_live[t][l] && i_head[t][l].dst_valid) begin
+        if (ret_live[t][l] && i_head[t][l].dst_valid) begin
           if (i_head[t][l].dst_fp) begin
             fp_cnt = fp_cnt + 1'b1;
           end else begin
@@ -218,11 +249,11 @@ module wb_commit
         end
         room_ok = (ROOM_W'(int_cnt) <= i_shadow_room[DOM_INT]) &&
             ((fp_cnt == '0) || (FP_EN && (ROOM_W'(fp_cnt) <= i_shadow_room[FP_DOM])));
-        nonretry_ok = !i_head[t][l].nonretry || (window_empty[t] && (first_lane[t] == LANE_W'(l)));
-        if (LANE_W'(l) >= first_lane[t]) begin
-          run = run && lane_clean[t][l] && room_ok && nonretry_ok;
+        nonretry_ok = !i_head[t][l].nonretry || (window_empty[t] && (ret_first[t] == LANE_W'(l)));
+        if (LANE_W'(l) >= ret_first[t]) begin
+          run = run && ret_clean[t][l] && room_ok && nonretry_ok;
         end
-        take[l] = run && (LANE_W'(l) >= first_lane[t]);
+        take[l] = run && (LANE_W'(l) >= ret_first[t]);
       end
 
       // whole instructions only
@@ -235,8 +266,8 @@ module wb_commit
       // a pending interrupt stops retire, except for a non-retryable micro-op
       // at the head, which may already have issued and so must not be killed
       if (i_irq[t]) begin
-        if (first_uop[t].nonretry) begin
-          lane_mask[t] &= RETIRE_W'(1) << first_lane[t];
+        if (ret_first_uop[t].nonretry) begin
+          lane_mask[t] &= RETIRE_W'(1) << ret_first[t];
         end else begin
           lane_mask[t] = '0;
         end
@@ -337,7 +368,8 @@ module wb_commit
       o_flush_reason[t] = flush_reason[t];
       trap_next[t] = trap_ready[t] && !o_flush_req[t];
       retire_ready[t] = (|lane_mask[t]) && !i_retire_block[t] && !(|trap_cand_r) &&
-          !win_full[t] && !flush_pend_r[t] && !i_ckstop[t];
+          !win_full[t] && !flush_pend_r[t] && !i_ckstop[t] && !i_kill[t].valid &&
+          (&i_shadow_held_ok);
     end
   end
 
@@ -371,25 +403,17 @@ module wb_commit
     end
   end
 
-  // youngest retired seq and accrued flags
+  // accrued flags
   always_comb begin
-    retire_last_seq = i_head[retire_tid][0].seq;
-    fflags_retired  = fflags_r[retire_tid];
+    fflags_retired = fflags_r[retire_tid];
     for (int l = 0; l < RETIRE_W; l++) begin
       if (retire_mask[l]) begin
-        retire_last_seq = i_head[retire_tid][l].seq;
         if (i_head[retire_tid][l].fflags_wr) begin
           fflags_retired = i_head[retire_tid][l].fflags;
         end else begin
           fflags_retired = fflags_retired | i_head[retire_tid][l].fflags;
         end
       end
-    end
-  end
-
-  always_comb begin
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      retire_seq_nxt[t] = retire_thread[t] ? retire_last_seq : retire_seq_r[t];
     end
   end
 
@@ -404,6 +428,21 @@ module wb_commit
     end
   end
 
+  // the new retire point is the youngest retired lane; every candidate is
+  // trimmed ahead of the late retire mask, which then only selects
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      keep_point[t] = trim(retire_seq_r[t], i_rb_start[t], trim_seq[t]);
+      retire_seq_nxt[t] = keep_point[t];
+      for (int l = 0; l < RETIRE_W; l++) begin
+        lane_point[t][l] = trim(i_head[t][l].seq, i_rb_start[t], trim_seq[t]);
+        if (retire_thread[t] && retire_mask[l]) begin
+          retire_seq_nxt[t] = lane_point[t][l];
+        end
+      end
+    end
+  end
+
   // the delay line takes this cycle's retire point, so a micro-op retired in
   // cycle r reaches H at the end of r+12; a held cycle holds H only
   always_ff @(posedge i_clk) begin
@@ -413,8 +452,8 @@ module wb_commit
       harden_r <= {NUM_THREADS{SEQ_RESET}};
     end else begin
       for (int t = 0; t < NUM_THREADS; t++) begin
-        retire_seq_r[t] <= trim(retire_seq_nxt[t], i_rb_start[t], trim_seq[t]);
-        delay_r[t][0]   <= trim(retire_seq_nxt[t], i_rb_start[t], trim_seq[t]);
+        retire_seq_r[t] <= retire_seq_nxt[t];
+        delay_r[t][0]   <= retire_seq_nxt[t];
         for (int k = 1; k < HARDEN_DELAY; k++) begin
           delay_r[t][k] <= trim(delay_r[t][k-1], i_rb_start[t], trim_seq[t]);
         end
@@ -437,6 +476,15 @@ module wb_commit
       o_harden_hold[t] = i_err_hold[t] || i_rb_hold[t] || o_esc_req[t];
       harden_nxt[t] = o_harden_hold[t] ? harden_r[t] : delay_r[t][HARDEN_DELAY-1];
       o_harden_nxt[t] = delay_r[t][HARDEN_DELAY-1];
+      o_harden_ahead[t] = trim(delay_r[t][HARDEN_DELAY-2], i_rb_start[t], trim_seq[t]);
+    end
+  end
+
+  // the room check of retire takes a superset of the hold that needs no
+  // kill, so any result error at the head of a thread with a window counts
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      o_room_hold[t] = i_err_hold[t] || i_rb_hold[t] || (ret_res_err[t] && !window_empty[t]);
     end
   end
 
@@ -595,7 +643,7 @@ module wb_commit
   always_comb begin
     for (int k = 0; k < RETIRE_W; k++) begin
       logic [LANE_W-1:0] src;
-      src = first_lane[retire_tid] + LANE_W'(k);
+      src = ret_first[retire_tid] + LANE_W'(k);
       rt_valid_nxt[k] = retire_mask[src];
       rt_lane_nxt[k].seq = i_head[retire_tid][src].seq;
       rt_lane_nxt[k].rob = {i_head_row[retire_tid], src};
@@ -623,7 +671,7 @@ module wb_commit
     if (o_retire_valid) begin
       rt_tid_r <= retire_tid;
       rt_lane_r <= rt_lane_nxt;
-      rt_first_r <= first_lane[retire_tid];
+      rt_first_r <= ret_first[retire_tid];
       rt_nonretry_r <= rt_nonretry_nxt;
       rt_fflags_wr_r <= rt_fflags_wr_nxt;
       rt_fflags_before_r <= fflags_r[retire_tid];
@@ -730,6 +778,13 @@ module wb_commit
 
   a_retire_one_thread :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(retire_thread));
+
+  a_retire_not_killed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_retire_valid |-> !i_kill[o_retire_tid].valid);
+
+  a_room_hold_covers :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_harden_hold & ~o_room_hold) == '0);
 
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_assert
     a_harden_behind_retire :

@@ -33,7 +33,6 @@ module wb_commit_window
 
   typedef struct packed {
     seq_t seq;
-    logic [RETIRE_W-1:0] valid;
     fflags_t fflags_before;
     fflags_t [RETIRE_W-1:0] fflags;
     logic [RETIRE_W-1:0] fflags_wr;
@@ -46,6 +45,8 @@ module wb_commit_window
   logic   [WIN_GROUPS-1:0]               live_r;
   logic   [WIN_GROUPS-1:0]               live_nxt;
   group_t [WIN_GROUPS-1:0]               group_r;
+  logic   [WIN_GROUPS-1:0][RETIRE_W-1:0] valid_r;
+  logic   [WIN_GROUPS-1:0]               group_we;
   vaddr_t [WIN_GROUPS-1:0][RETIRE_W-1:0] pc_r;
   logic   [     WIN_W-1:0]               head_r;
   logic   [     WIN_W-1:0]               tail_r;
@@ -81,10 +82,10 @@ module wb_commit_window
       ahead   = i_trim_seq - group_r[g].seq;
       all_cut = seq_killed(group_r[g].seq, i_trim_seq);
       for (int l = 0; l < RETIRE_W; l++) begin
-        lane_kept[g][l] = group_r[g].valid[l] && !(i_trim && (all_cut ||
+        lane_kept[g][l] = valid_r[g][l] && !(i_trim && (all_cut ||
             ((ahead < seq_t'(RETIRE_W)) && (LANE_W'(l) >= ahead[LANE_W-1:0]))));
       end
-      hardened[g] = live_r[g] && !seq_older(i_harden, last_seq(group_r[g].seq, group_r[g].valid));
+      hardened[g] = live_r[g] && !seq_older(i_harden, last_seq(group_r[g].seq, valid_r[g]));
       group_dropped[g] = live_r[g] && !hardened[g] && (lane_kept[g] == '0);
       hardened_cnt = hardened_cnt + CNT_W'(hardened[g]);
       dropped_cnt = dropped_cnt + CNT_W'(group_dropped[g]);
@@ -92,34 +93,24 @@ module wb_commit_window
   end
 
 
-  // per group: a lane at or after X, the first such lane, and the flags
-  // that a rollback to that lane restores
-  logic    [WIN_GROUPS-1:0]             cut;
-  logic    [WIN_GROUPS-1:0][LANE_W-1:0] cut_lane;
-  fflags_t [WIN_GROUPS-1:0]             cut_fflags;
-  logic    [     WIN_W-1:0]             found_idx;
+  // per group: a lane at or after X and the first such lane
+  logic [WIN_GROUPS-1:0]             cut;
+  logic [WIN_GROUPS-1:0][LANE_W-1:0] cut_lane;
+  logic [     WIN_W-1:0]             found_idx;
 
   always_comb begin
     o_found_nonretry = 1'b0;
     for (int g = 0; g < WIN_GROUPS; g++) begin
       cut[g] = 1'b0;
       cut_lane[g] = '0;
-      cut_fflags[g] = group_r[g].fflags_before;
       for (int l = RETIRE_W - 1; l >= 0; l--) begin
-        if (group_r[g].valid[l] && !lane_kept[g][l]) begin
+        if (valid_r[g][l] && !lane_kept[g][l]) begin
           cut[g] = 1'b1;
           cut_lane[g] = LANE_W'(l);
         end
       end
       for (int l = 0; l < RETIRE_W; l++) begin
-        if (lane_kept[g][l]) begin
-          if (group_r[g].fflags_wr[l]) begin
-            cut_fflags[g] = group_r[g].fflags[l];
-          end else begin
-            cut_fflags[g] = cut_fflags[g] | group_r[g].fflags[l];
-          end
-        end
-        o_found_nonretry |= live_r[g] && !hardened[g] && group_r[g].valid[l] &&
+        o_found_nonretry |= live_r[g] && !hardened[g] && valid_r[g][l] &&
             !lane_kept[g][l] && group_r[g].nonretry[l];
       end
       cut[g] = cut[g] && live_r[g] && !hardened[g];
@@ -141,7 +132,26 @@ module wb_commit_window
     found_idx = head_r + offset;
     o_found = |cut;
     o_found_pc = pc_r[found_idx][cut_lane[found_idx]];
-    o_found_fflags = cut_fflags[found_idx];
+  end
+
+  // flags that a rollback to the cut lane restores, formed for the found group only
+  always_comb begin
+    fflags_t [RETIRE_W-1:0] flags;
+    logic    [RETIRE_W-1:0] flags_wr;
+    logic    [RETIRE_W-1:0] kept;
+    flags = group_r[found_idx].fflags;
+    flags_wr = group_r[found_idx].fflags_wr;
+    kept = lane_kept[found_idx];
+    o_found_fflags = group_r[found_idx].fflags_before;
+    for (int l = 0; l < RETIRE_W; l++) begin
+      if (kept[l]) begin
+        if (flags_wr[l]) begin
+          o_found_fflags = flags[l];
+        end else begin
+          o_found_fflags = o_found_fflags | flags[l];
+        end
+      end
+    end
   end
 
   // first micro-op of the instruction at the cut, which lies in the same
@@ -159,7 +169,6 @@ module wb_commit_window
 
   always_comb begin
     push_group.seq = i_push_seq;
-    push_group.valid = i_push_valid;
     push_group.fflags_before = i_push_fflags_before;
     push_group.fflags = i_push_fflags;
     push_group.fflags_wr = i_push_fflags_wr;
@@ -196,15 +205,43 @@ module wb_commit_window
   end
 
   // a trim keeps the older lanes of the group that holds X
+  always_comb begin
+    for (int g = 0; g < WIN_GROUPS; g++) begin
+      group_we[g] = i_push && !i_trim && (tail_r == WIN_W'(g));
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     for (int g = 0; g < WIN_GROUPS; g++) begin
-      if (i_push && !i_trim && (tail_r == WIN_W'(g))) begin
-        group_r[g] <= push_group;
-        pc_r[g] <= i_push_pc;
+      if (group_we[g]) begin
+        valid_r[g] <= i_push_valid;
       end else if (i_trim) begin
-        group_r[g].valid <= lane_kept[g];
+        valid_r[g] <= lane_kept[g];
       end
     end
+  end
+
+  // records and pcs are written only by a push, one group a cycle
+  for (genvar g = 0; g < WIN_GROUPS; g++) begin : g_group
+    logic                  group_clk;
+    group_t                group_q;
+    vaddr_t [RETIRE_W-1:0] pc_q;
+
+    wb_clk_gate u_gate (
+        .i_clk    (i_clk),
+        .i_en     (group_we[g]),
+        .i_test_en(1'b0),
+        .o_gclk   (group_clk)
+    );
+
+    // entries are data and need no reset
+    always_ff @(posedge group_clk) begin
+      group_q <= push_group;
+      pc_q    <= i_push_pc;
+    end
+
+    assign group_r[g] = group_q;
+    assign pc_r[g]    = pc_q;
   end
 
   // one push can be in flight behind the retire that checks this flag

@@ -32,8 +32,11 @@ module wb_freelist
     input  retire_map_t [   RETIRE_W-1:0]                                 i_retire,
     input  seq_t        [NUM_THREADS-1:0]                                 i_harden_cur,
     input  seq_t        [NUM_THREADS-1:0]                                 i_harden_nxt,
+    input  seq_t        [NUM_THREADS-1:0]                                 i_harden_ahead,
     input  logic        [NUM_THREADS-1:0]                                 i_harden_hold,
+    input  logic        [NUM_THREADS-1:0]                                 i_room_hold,
     output logic        [NUM_DOMAINS-1:0][     SHADOW_W:0]                o_shadow_room,
+    output logic        [NUM_DOMAINS-1:0]                                 o_shadow_held_ok,
     output ptag_t       [NUM_THREADS-1:0][NUM_DOMAINS-1:0][ARCH_REGS-1:0] o_cmap,
 
     // post-retire rollback
@@ -121,8 +124,11 @@ module wb_freelist
         .i_retire          (i_retire),
         .i_harden_cur      (i_harden_cur),
         .i_harden_nxt      (i_harden_nxt),
+        .i_harden_ahead    (i_harden_ahead),
         .i_harden_hold     (i_harden_hold),
+        .i_room_hold       (i_room_hold),
         .o_shadow_room     (o_shadow_room[d]),
+        .o_shadow_held_ok  (o_shadow_held_ok[d]),
         .o_cmap            (cmap),
         .i_rb_start        (i_rb_start),
         .i_rb_seq          (i_rb_seq),

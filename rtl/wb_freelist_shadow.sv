@@ -11,8 +11,11 @@ module wb_freelist_shadow
     // hardening
     input  seq_t  [NUM_THREADS-1:0] i_harden_cur,
     input  seq_t  [NUM_THREADS-1:0] i_harden_nxt,
+    input  seq_t  [NUM_THREADS-1:0] i_harden_ahead,
     input  logic  [NUM_THREADS-1:0] i_harden_hold,
+    input  logic  [NUM_THREADS-1:0] i_room_hold,
     output logic  [     SHADOW_W:0] o_room,
+    output logic                    o_held_ok,
     output logic  [   RETIRE_W-1:0] o_free,
     output preg_t [   RETIRE_W-1:0] o_free_tag,
 
@@ -41,6 +44,8 @@ module wb_freelist_shadow
   localparam int BANK_W = 2;
   localparam int BANK_ROWS = DEPTH / NUM_BANKS;
   localparam int BANK_ROW_W = $clog2(BANK_ROWS);
+  localparam int AHEAD = 2 * POP_W;
+  localparam int AHEAD_W = $clog2(AHEAD);
 
   typedef struct packed {
     tid_t  tid;
@@ -123,6 +128,7 @@ module wb_freelist_shadow
   row_vec_t     [   WALK_W-1:0]             scan_hot;
 
   shadow_data_t [ RETIRE_W-1:0]             lane_data;
+  logic         [ RETIRE_W-1:0]             lane_par;
   logic         [ RETIRE_W-1:0][BANK_W-1:0] lane_rank;
   shadow_data_t [ RETIRE_W-1:0]             push_data;
   logic         [ RETIRE_W-1:0]             push_par;
@@ -147,6 +153,12 @@ module wb_freelist_shadow
   logic         [    POP_W-1:0]             pop;
   scount_t                                  pop_count;
   row_vec_t                                 pop_clear;
+
+  logic         [    AHEAD-1:0]             ahead_ready;
+  logic         [    AHEAD-1:0]             ahead_ready_r;
+  logic         [  AHEAD_W-1:0]             pop_step_r;
+  logic         [    POP_W-1:0]             next_ready;
+  scount_t                                  freed_early;
 
   logic                                     any_held;
   logic                                     walk_behind;
@@ -200,26 +212,29 @@ module wb_freelist_shadow
     end
   end
 
+  // parity is formed per lane ahead of the late push mask
+  for (genvar l = 0; l < RETIRE_W; l++) begin : g_push_par
+    wb_parity #(
+        .WIDTH($bits(shadow_data_t))
+    ) u_push_par (
+        .i_data  (lane_data[l]),
+        .o_parity(lane_par[l])
+    );
+  end
+
   always_comb begin
     push_data = '0;
+    push_par  = '0;
     push_hole = '0;
     for (int k = 0; k < RETIRE_W; k++) begin
       for (int l = 0; l < RETIRE_W; l++) begin
         if (i_push[l] && (int'(lane_rank[l]) == k)) begin
           push_data[k] = lane_data[l];
+          push_par[k]  = lane_par[l];
           push_hole[k] = i_ckstop[lane_data[l].tid];
         end
       end
     end
-  end
-
-  for (genvar k = 0; k < RETIRE_W; k++) begin : g_push_par
-    wb_parity #(
-        .WIDTH($bits(shadow_data_t))
-    ) u_push_par (
-        .i_data  (push_data[k]),
-        .o_parity(push_par[k])
-    );
   end
 
   // packed lanes turned to their banks, one enable per row from the tail
@@ -326,12 +341,63 @@ module wb_freelist_shadow
     end
   end
 
+  // the rows that can pop in the next cycle lie in the eight from the head,
+  // depending on this cycle's pop count; each is compared now with the point
+  // that H will take next, so the next cycle's room comes from registers.
+  // rows past the count are skipped, because a push may write them now
+  always_comb begin
+    for (int j = 0; j < AHEAD; j++) begin
+      sptr_t row;
+      tid_t tid;
+      brow_t brow;
+      logic [BANK_W-1:0] bank;
+      bank = head_r[BANK_W-1:0] + BANK_W'(j);
+      brow = bank_row(head_r, int'(bank));
+      if (j >= NUM_BANKS) begin
+        brow = (brow == brow_t'(BANK_ROWS - 1)) ? '0 : brow + 1'b1;
+      end
+      row = sptr_t'({brow, bank});
+      tid = (NUM_THREADS > 1) ? data_r[row].tid : '0;
+      ahead_ready[j] = (scount_t'(j) < count_r) && (hole_r[row] || extract[row] ||
+          stop_row[row] || !seq_older(i_harden_ahead[tid], data_r[row].seq));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ahead_ready_r <= '0;
+      pop_step_r    <= '0;
+    end else begin
+      ahead_ready_r <= ahead_ready;
+      pop_step_r    <= AHEAD_W'(pop_count);
+    end
+  end
+
+  // the leading rows that free a slot with no point held
+  always_comb begin
+    logic run;
+    for (int j = 0; j < POP_W; j++) begin
+      next_ready[j] = ahead_ready_r[pop_step_r+AHEAD_W'(j)];
+    end
+    run = (lag == '0);
+    freed_early = '0;
+    for (int j = 0; j < POP_W; j++) begin
+      run = run && next_ready[j] && !pop_held[j];
+      freed_early = freed_early + scount_t'(run);
+    end
+  end
+
   // the late hold only selects
   assign pop       = case_pop[i_harden_hold];
   assign pop_count = case_count[i_harden_hold];
-  assign o_room    = case_room[i_harden_hold];
   assign freed     = case_freed[i_harden_hold];
   assign o_free    = pop & ~pop_hole;
+
+  // retire limits its lanes by the room with no point held, and under a hold
+  // retires only if the held room still takes a whole group, so the hold
+  // stays off the lane limit
+  assign o_room    = scount_t'(DEPTH) - count_r - lag + freed_early;
+  assign o_held_ok = (i_room_hold == '0) || (case_room[i_room_hold] >= scount_t'(RETIRE_W));
 
   always_comb begin
     pop_clear = '0;
@@ -509,7 +575,14 @@ module wb_freelist_shadow
   end
 
   a_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) push_count <= o_room);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) push_count <= case_room[i_harden_hold]);
+
+  // the room from registers may fall short of the exact one, never exceed it
+  a_room_early_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_room <= case_room[0]);
+
+  a_room_hold_covers :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_harden_hold & ~i_room_hold) == '0);
 
   a_count_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r + lag <= scount_t'(DEPTH));

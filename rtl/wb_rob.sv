@@ -39,6 +39,8 @@ module wb_rob
     output logic     [NUM_THREADS-1:0]               o_head_valid,
     output rob_row_t [NUM_THREADS-1:0]               o_head_row,
     output rob_rd_t  [NUM_THREADS-1:0][RETIRE_W-1:0] o_head,
+    output logic     [NUM_THREADS-1:0][RETIRE_W-1:0] o_head_live,
+    output logic     [NUM_THREADS-1:0][RETIRE_W-1:0] o_head_bad,
     output logic     [NUM_THREADS-1:0][    XLEN-1:0] o_tval,
     input  logic                                     i_retire_valid,
     input  tid_t                                     i_retire_tid,
@@ -682,6 +684,17 @@ module wb_rob
       end
     end
   end
+
+  // retire select takes the lanes without the kill, which it applies per thread
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int l = 0; l < RETIRE_W; l++) begin
+        o_head_live[t][l] = list_valid[t] && live_r[head_row[t]][l];
+      end
+    end
+  end
+
+  assign o_head_bad = head_bad;
 
   // walk read
   always_comb begin

@@ -147,6 +147,8 @@ module wb_top
   logic         [NUM_THREADS-1:0]                                 head_valid;
   rob_row_t     [NUM_THREADS-1:0]                                 head_row;
   rob_rd_t      [NUM_THREADS-1:0][   RETIRE_W-1:0]                head;
+  logic         [NUM_THREADS-1:0][   RETIRE_W-1:0]                head_live;
+  logic         [NUM_THREADS-1:0][   RETIRE_W-1:0]                head_bad;
   logic         [NUM_THREADS-1:0][       XLEN-1:0]                head_tval;
   logic                                                           retire_valid;
   tid_t                                                           retire_tid;
@@ -157,8 +159,11 @@ module wb_top
   vaddr_t       [   RENAME_W-1:0]                                 ordv_pc;
   retire_map_t  [   RETIRE_W-1:0]                                 retire_map;
   logic         [NUM_DOMAINS-1:0][     SHADOW_W:0]                shadow_room;
+  logic         [NUM_DOMAINS-1:0]                                 shadow_held_ok;
+  logic         [NUM_THREADS-1:0]                                 room_hold;
   seq_t         [NUM_THREADS-1:0]                                 harden_cur;
   seq_t         [NUM_THREADS-1:0]                                 harden_nxt;
+  seq_t         [NUM_THREADS-1:0]                                 harden_ahead;
   logic         [NUM_THREADS-1:0]                                 harden_hold;
   seq_t         [NUM_THREADS-1:0]                                 retire_seq;
   logic         [NUM_THREADS-1:0]                                 flush_req;
@@ -319,8 +324,11 @@ module wb_top
       .i_retire          (retire_map),
       .i_harden_cur      (harden_cur),
       .i_harden_nxt      (harden_nxt),
+      .i_harden_ahead    (harden_ahead),
       .i_harden_hold     (harden_hold),
+      .i_room_hold       (room_hold),
       .o_shadow_room     (shadow_room),
+      .o_shadow_held_ok  (shadow_held_ok),
       .o_cmap            (cmap),
       .i_rb_start        (rb_start),
       .i_rb_seq          (rb_seq),
@@ -387,6 +395,8 @@ module wb_top
       .o_head_valid   (head_valid),
       .o_head_row     (head_row),
       .o_head         (head),
+      .o_head_live    (head_live),
+      .o_head_bad     (head_bad),
       .o_tval         (head_tval),
       .i_retire_valid (retire_valid),
       .i_retire_tid   (retire_tid),
@@ -571,6 +581,8 @@ module wb_top
       .i_head_valid       (head_valid),
       .i_head_row         (head_row),
       .i_head             (head),
+      .i_head_live        (head_live),
+      .i_head_bad         (head_bad),
       .i_tval             (head_tval),
       .o_retire_valid     (retire_valid),
       .o_retire_tid       (retire_tid),
@@ -579,9 +591,12 @@ module wb_top
       .i_pc_rd            (pc_rd),
       .o_retire_map       (retire_map),
       .i_shadow_room      (shadow_room),
+      .i_shadow_held_ok   (shadow_held_ok),
+      .o_room_hold        (room_hold),
       .o_retire_seq       (retire_seq),
       .o_harden_cur       (harden_cur),
       .o_harden_nxt       (harden_nxt),
+      .o_harden_ahead     (harden_ahead),
       .o_harden_hold      (harden_hold),
       .o_flush_req        (flush_req),
       .o_flush_seq        (flush_seq),

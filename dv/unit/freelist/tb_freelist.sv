@@ -40,6 +40,7 @@ module tb_freelist;
   retire_map_t [   RETIRE_W-1:0]                                 retire;
   seq_t        [NUM_THREADS-1:0]                                 harden_cur;
   seq_t        [NUM_THREADS-1:0]                                 harden_nxt;
+  seq_t        [NUM_THREADS-1:0]                                 harden_ahead;
   logic        [NUM_THREADS-1:0]                                 harden_hold;
   logic        [NUM_THREADS-1:0]                                 rb_start;
   seq_t        [NUM_THREADS-1:0]                                 rb_seq;
@@ -47,6 +48,7 @@ module tb_freelist;
   logic        [NUM_THREADS-1:0]                                 rb_busy;
   logic        [NUM_THREADS-1:0]                                 rb_done;
   logic        [NUM_DOMAINS-1:0][     SHADOW_W:0]                shadow_room;
+  logic        [NUM_DOMAINS-1:0]                                 shadow_held_ok;
   ptag_t       [NUM_THREADS-1:0][NUM_DOMAINS-1:0][ARCH_REGS-1:0] cmap;
   err_rpt_t                                                      err;
 
@@ -74,8 +76,11 @@ module tb_freelist;
       .i_retire          (retire),
       .i_harden_cur      (harden_cur),
       .i_harden_nxt      (harden_nxt),
+      .i_harden_ahead    (harden_ahead),
       .i_harden_hold     (harden_hold),
+      .i_room_hold       (harden_hold),
       .o_shadow_room     (shadow_room),
+      .o_shadow_held_ok  (shadow_held_ok),
       .o_cmap            (cmap),
       .i_rb_start        (rb_start),
       .i_rb_seq          (rb_seq),
@@ -216,6 +221,18 @@ module tb_freelist;
     return (n >= HARDEN_DELAY) ? r_hist[t][n-HARDEN_DELAY] : SEQ_MOD - 1;
   endfunction
 
+  // the point H takes in the next cycle, after a trim of this cycle
+  function automatic int ahead_of(int t, bit trim, int x);
+    int n;
+    int seq;
+    n   = r_hist[t].size();
+    seq = (n >= HARDEN_DELAY - 1) ? r_hist[t][n-HARDEN_DELAY+1] : SEQ_MOD - 1;
+    if (trim && seq_older(seq_t'(x - 1), seq_t'(seq))) begin
+      seq = (x - 1 + SEQ_MOD) % SEQ_MOD;
+    end
+    return seq;
+  endfunction
+
   function automatic int free_count(int d);
     int n;
     n = 0;
@@ -340,6 +357,7 @@ module tb_freelist;
     retire           = '0;
     harden_cur       = '0;
     harden_nxt       = '0;
+    harden_ahead     = '0;
     harden_hold      = '0;
     rb_start         = '0;
     rb_seq           = '0;
@@ -349,9 +367,10 @@ module tb_freelist;
   function automatic void idle_inputs();
     clear_inputs();
     for (int t = 0; t < n_threads; t++) begin
-      harden_cur[t]  = seq_t'(h_cur[t]);
-      harden_nxt[t]  = seq_t'(harden_of(t));
-      harden_hold[t] = 1'b1;
+      harden_cur[t]   = seq_t'(h_cur[t]);
+      harden_nxt[t]   = seq_t'(harden_of(t));
+      harden_ahead[t] = seq_t'(ahead_of(t, 1'b0, 0));
+      harden_hold[t]  = 1'b1;
     end
   endfunction
 
@@ -550,11 +569,12 @@ module tb_freelist;
     rb_check_outputs();
     clear_inputs();
     for (int t = 0; t < n_threads; t++) begin
-      kill_from[t]   = -1;
-      harden_cur[t]  = seq_t'(h_cur[t]);
-      harden_nxt[t]  = seq_t'(harden_of(t));
-      harden_hold[t] = p_hold[t];
-      h_eff[t]       = p_hold[t] ? h_cur[t] : harden_of(t);
+      kill_from[t]    = -1;
+      harden_cur[t]   = seq_t'(h_cur[t]);
+      harden_nxt[t]   = seq_t'(harden_of(t));
+      harden_ahead[t] = seq_t'(ahead_of(t, p_rb[t] && !p_ckstop[t], p_rb_seq[t]));
+      harden_hold[t]  = p_hold[t];
+      h_eff[t]        = p_hold[t] ? h_cur[t] : harden_of(t);
       if (p_ckstop[t]) begin
         p_release[t] = 1'b1;
         p_rb[t]      = 1'b0;
@@ -680,7 +700,22 @@ module tb_freelist;
     // shadow pops and room
     for (int d = 0; d < n_doms; d++) begin
       int depth_before;
+      int free_pops;
+      int room_free;
+      int room_held;
       depth_before = shadow_q[d].size();
+
+      // the room output counts the pops with no point held
+      free_pops = 0;
+      while (free_pops < RETIRE_W && free_pops < shadow_q[d].size()) begin
+        shadow_t e;
+        e = shadow_q[d][free_pops];
+        if (!e.hole && seq_older(seq_t'(harden_of(e.tid)), seq_t'(e.seq))) begin
+          break;
+        end
+        free_pops++;
+      end
+
       pops[d] = 0;
       while (pops[d] < RETIRE_W && shadow_q[d].size() > 0) begin
         shadow_t e;
@@ -698,22 +733,26 @@ module tb_freelist;
         pops[d]++;
       end
       room_seen[d] = int'(shadow_room[d]);
+      room_free = SHADOW_DEPTH - depth_before + free_pops;
+      room_held = SHADOW_DEPTH - depth_before + pops[d];
       if (rb_any_walking()) begin
-        if (room_seen[d] > SHADOW_DEPTH - depth_before + pops[d]) begin
+        if (room_seen[d] > room_free) begin
           fail($sformatf(
-               "dom %0d shadow room %0d above the free rows %0d",
+               "dom %0d shadow room %0d above the free rows %0d", d, room_seen[d], room_free));
+        end
+      end else begin
+        if (room_seen[d] != room_free) begin
+          fail($sformatf("dom %0d shadow room %0d, expected %0d", d, room_seen[d], room_free));
+        end
+        if (shadow_held_ok[d] != ((harden_hold == '0) || (room_held >= RETIRE_W))) begin
+          fail($sformatf(
+               "dom %0d held room flag %0b with room %0d under hold %b",
                d,
-               room_seen[d],
-               SHADOW_DEPTH - depth_before + pops[d]
+               shadow_held_ok[d],
+               room_held,
+               harden_hold
                ));
         end
-      end else if (room_seen[d] != SHADOW_DEPTH - depth_before + pops[d]) begin
-        fail($sformatf(
-             "dom %0d shadow room %0d, expected %0d",
-             d,
-             room_seen[d],
-             SHADOW_DEPTH - depth_before + pops[d]
-             ));
       end
     end
 
@@ -727,8 +766,9 @@ module tb_freelist;
     end
 
     // retire from the head, within the room
+    // under a hold the engine retires only if the held room takes a whole group
     if (p_retire && kill_from[p_retire_tid] != 0 && !rb_walking[p_retire_tid] &&
-        !stopped[p_retire_tid]) begin
+        !stopped[p_retire_tid] && ((harden_hold == '0) || (&shadow_held_ok))) begin
       int t;
       t = p_retire_tid;
       lane = 0;
