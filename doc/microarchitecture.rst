@@ -518,9 +518,12 @@ Retire and hardening
 ``wb_commit`` retires from one thread a cycle, alternating when both can
 retire, up to four lanes from the head row of that thread. It retires whole
 instructions only and stops at a lane that is not done, has an exception,
-a result error or an entry parity error, or is covered by a kill of the
-same cycle. It also stops when a shadow queue lacks room after the same
-cycle's pops, and retires nothing of a thread with a pending interrupt.
+a result error or an entry parity error. It also stops when a shadow queue
+lacks room after the same cycle's pops, and retires nothing of a thread with
+a pending interrupt. A thread retires nothing in a cycle in which it has a
+kill, whether or not the kill covers the head. The retire select then takes
+the head lanes without the kill compare (``o_head_live`` and ``o_head_bad``
+of ``wb_rob``), which keeps that compare off the retire path.
 
 Each thread keeps a retire point R and a hardening point H. R is the
 sequence number of the youngest retired micro-op. A 12-stage delay line
@@ -534,9 +537,22 @@ The shadow queue of each domain pops from its head while the head entry is
 a hole or has hardened, and each pop frees the entry's previous mapping.
 At four retires a cycle the queue holds exactly 48 entries, and the pop of
 a cycle makes room for the push of the same cycle. Whether H holds in a
-cycle is known late, so the pop run and the room are formed from registers
-for every combination of held and advanced hardening points, and the hold
-only selects one of them.
+cycle is known late, so the pop run is formed from registers for every
+combination of held and advanced hardening points, and the hold only
+selects one of them.
+
+Retire limits its lanes by the room with no point held, which comes from
+registers. In every cycle the eight rows from the head are compared with
+the value that H takes in the next cycle (``o_harden_ahead``, the trimmed
+stage 11 of the delay line), and the next cycle takes the four results
+that follow its own head from a registered pop count. Rows at or past the
+count are never taken, because a push of the same cycle may write them.
+This room never exceeds the exact one, and it is exact unless a row
+pushed in the previous cycle is already a hole. In a cycle with a hold,
+retire goes ahead only if the room with the held points still takes four
+entries. The hold of that check (``o_room_hold``) is a superset of the
+real one that needs no kill compare: it counts any result error at the
+head of a thread whose window is not empty, which covers an escalation.
 
 Each thread also keeps its window in ``wb_commit_window``, a ring of 16
 retire groups written from the retire trace. A group holds the first
@@ -544,6 +560,10 @@ sequence number, the lanes, each lane's PC, FP flags and non-retryable bit,
 and the thread's FP flags before the group. A group leaves when its last
 micro-op hardens. Retire of a thread stops while its ring has fewer than
 two free groups, which happens only when errors hold H for a long time.
+Only a push writes a group's record and PCs, so each group sits behind its
+own row clock gate. The lane valid bits are kept apart in plain flops,
+because a trim rewrites them in every group. The flags that a rollback
+restores are formed once, for the group found at the cut.
 
 An exception or interrupt is taken at the head once the thread's window is
 empty. ``wb_commit`` requests the flush, and the trap goes out together with

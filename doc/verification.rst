@@ -551,9 +551,13 @@ Unit testbenches
        rollbacks with extensions and held points. Parity flips in the free
        vector, refill queue, committed map (also during a walk) and shadow
        queue. The model keeps one owner per register and compares the free
-       and in-flight registers with the design every cycle. A register that
-       a walk frees may be free in the design before the walk ends, and the
-       committed map of a walking thread is compared at the walk end.
+       and in-flight registers with the design every cycle. Outside a walk
+       it also requires the shadow room to equal the room with no point
+       held, and the held-room flag to match the room with this cycle's
+       held points, and it retires under a hold only when that flag is set.
+       A register that a walk frees may be free in the design before the
+       walk ends, and the committed map of a walking thread is compared at
+       the walk end.
    * - ``tb_iq_mem``
      - ``wb_iq_mem`` and ``wb_replay`` together, with an LSU model that
        reports every load four cycles after its packet, a fill model, a

@@ -46,6 +46,7 @@ module wb_freelist_shadow
   localparam int BANK_ROW_W = $clog2(BANK_ROWS);
   localparam int AHEAD = 2 * POP_W;
   localparam int AHEAD_W = $clog2(AHEAD);
+  localparam int PICK_ROWS = 2 ** SHADOW_W;
 
   typedef struct packed {
     tid_t  tid;
@@ -149,6 +150,7 @@ module wb_freelist_shadow
   scount_t      [NUM_CASES-1:0]             case_count;
   scount_t      [NUM_CASES-1:0]             case_freed;
   scount_t      [NUM_CASES-1:0]             case_room;
+  logic         [NUM_CASES-1:0]             case_fits;
   scount_t                                  freed;
   logic         [    POP_W-1:0]             pop;
   scount_t                                  pop_count;
@@ -338,6 +340,7 @@ module wb_freelist_shadow
         case_freed[h] = case_freed[h] + scount_t'(free_run);
       end
       case_room[h] = scount_t'(DEPTH) - count_r - lag + case_freed[h];
+      case_fits[h] = case_room[h] >= scount_t'(RETIRE_W);
     end
   end
 
@@ -397,7 +400,7 @@ module wb_freelist_shadow
   // retires only if the held room still takes a whole group, so the hold
   // stays off the lane limit
   assign o_room    = scount_t'(DEPTH) - count_r - lag + freed_early;
-  assign o_held_ok = (i_room_hold == '0) || (case_room[i_room_hold] >= scount_t'(RETIRE_W));
+  assign o_held_ok = (i_room_hold == '0) || case_fits[i_room_hold];
 
   always_comb begin
     pop_clear = '0;
@@ -510,12 +513,24 @@ module wb_freelist_shadow
     end
   end
 
-  assign head_nxt  = ptr_add(head_r, pop_count);
-  assign tail_nxt  = ptr_add(tail_r, push_count);
-  assign count_nxt = count_r - pop_count + push_count;
+  // the push count is the late input, so every outcome is formed first
+  always_comb begin
+    scount_t popped;
+    popped    = count_r - pop_count;
+    tail_nxt  = tail_r;
+    count_nxt = popped;
+    for (int k = 1; k <= RETIRE_W; k++) begin
+      if (push_count == scount_t'(k)) begin
+        tail_nxt  = ptr_add(tail_r, scount_t'(k));
+        count_nxt = popped + scount_t'(k);
+      end
+    end
+  end
+
+  assign head_nxt = ptr_add(head_r, pop_count);
 
   // parity of every row in the queue or the walk buffer
-  assign check     = live_r | held_r;
+  assign check    = live_r | held_r;
 
   for (genvar e = 0; e < DEPTH; e++) begin : g_check
     wb_parity_chk #(
@@ -527,19 +542,33 @@ module wb_freelist_shadow
     );
   end
 
+  // the lowest bad row is picked in a balanced tree, because the report
+  // holds H and so reaches the retire select in the same cycle
   always_comb begin
-    o_perr       = 1'b0;
-    o_perr_walk  = 1'b0;
-    o_perr_tid   = '0;
-    o_perr_index = '0;
-    for (int e = DEPTH - 1; e >= 0; e--) begin
-      if (check[e] && row_err[e]) begin
-        o_perr       = 1'b1;
-        o_perr_walk  = held_r[e];
-        o_perr_tid   = data_r[e].tid;
-        o_perr_index = sptr_t'(e);
+    logic  found[PICK_ROWS];
+    logic  walk [PICK_ROWS];
+    tid_t  tid  [PICK_ROWS];
+    sptr_t index[PICK_ROWS];
+    for (int e = 0; e < PICK_ROWS; e++) begin
+      found[e] = (e < DEPTH) && check[e%DEPTH] && row_err[e%DEPTH];
+      walk[e]  = held_r[e%DEPTH];
+      tid[e]   = data_r[e%DEPTH].tid;
+      index[e] = sptr_t'(e % DEPTH);
+    end
+    for (int step = 1; step < PICK_ROWS; step *= 2) begin
+      for (int e = 0; e + step < PICK_ROWS; e += 2 * step) begin
+        if (!found[e]) begin
+          walk[e]  = walk[e+step];
+          tid[e]   = tid[e+step];
+          index[e] = index[e+step];
+        end
+        found[e] = found[e] || found[e+step];
       end
     end
+    o_perr       = found[0];
+    o_perr_walk  = walk[0];
+    o_perr_tid   = tid[0];
+    o_perr_index = index[0];
   end
 
   always_ff @(posedge i_clk) begin
