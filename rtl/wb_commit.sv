@@ -49,6 +49,7 @@ module wb_commit
 
     // committed maps and shadow queues
     output retire_map_t [   RETIRE_W-1:0]             o_retire_map,
+    output logic        [   RETIRE_W-1:0]             o_retire_cand,
     input  logic        [NUM_DOMAINS-1:0][SHADOW_W:0] i_shadow_room,
     input  logic        [NUM_DOMAINS-1:0]             i_shadow_held_ok,
     output logic        [NUM_THREADS-1:0]             o_room_hold,
@@ -400,6 +401,8 @@ module wb_commit
       o_retire_map[l].arch = i_head[retire_tid][l].dst_arch;
       o_retire_map[l].new_tag = i_head[retire_tid][l].new_tag;
       o_retire_map[l].prev_tag = i_head[retire_tid][l].prev_tag;
+      o_retire_cand[l] = ret_live[retire_tid][l] && i_head[retire_tid][l].dst_valid &&
+          (LANE_W'(l) >= ret_first[retire_tid]);
     end
   end
 

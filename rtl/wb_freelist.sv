@@ -30,6 +30,7 @@ module wb_freelist
 
     // retire and hardening
     input  retire_map_t [   RETIRE_W-1:0]                                 i_retire,
+    input  logic        [   RETIRE_W-1:0]                                 i_retire_cand,
     input  seq_t        [NUM_THREADS-1:0]                                 i_harden_cur,
     input  seq_t        [NUM_THREADS-1:0]                                 i_harden_nxt,
     input  seq_t        [NUM_THREADS-1:0]                                 i_harden_ahead,
@@ -54,6 +55,7 @@ module wb_freelist
   logic       [NUM_DOMAINS-1:0][   RENAME_W-1:0] alloc;
   logic       [NUM_DOMAINS-1:0][     WALK_W-1:0] walk;
   logic       [NUM_DOMAINS-1:0][   RETIRE_W-1:0] retire;
+  logic       [NUM_DOMAINS-1:0][   RETIRE_W-1:0] retire_cand;
   preg_t      [NUM_DOMAINS-1:0][   RENAME_W-1:0] tag;
   err_rpt_t   [NUM_DOMAINS-1:0]                  err;
   logic       [NUM_DOMAINS-1:0][NUM_THREADS-1:0] held_nxt;
@@ -91,6 +93,7 @@ module wb_freelist
       end
       for (int l = 0; l < RETIRE_W; l++) begin
         retire[d][l] = i_retire[l].valid && (i_retire[l].fp == (d == DOM_FP));
+        retire_cand[d][l] = i_retire_cand[l] && (i_retire[l].fp == (d == DOM_FP));
       end
     end
   end
@@ -121,6 +124,7 @@ module wb_freelist
         .i_walk_tid        (i_walk_tid),
         .i_walk_lane       (i_walk_lane),
         .i_retire_valid    (retire[d]),
+        .i_retire_cand     (retire_cand[d]),
         .i_retire          (i_retire),
         .i_harden_cur      (i_harden_cur),
         .i_harden_nxt      (i_harden_nxt),

@@ -31,6 +31,7 @@ module wb_freelist_domain
 
     // retire lanes of this domain
     input  logic        [   RETIRE_W-1:0]                i_retire_valid,
+    input  logic        [   RETIRE_W-1:0]                i_retire_cand,
     input  retire_map_t [   RETIRE_W-1:0]                i_retire,
     input  seq_t        [NUM_THREADS-1:0]                i_harden_cur,
     input  seq_t        [NUM_THREADS-1:0]                i_harden_nxt,
@@ -174,6 +175,7 @@ module wb_freelist_domain
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_push        (i_retire_valid),
+      .i_push_cand   (i_retire_cand),
       .i_retire      (i_retire),
       .i_harden_cur  (i_harden_cur),
       .i_harden_nxt  (i_harden_nxt),

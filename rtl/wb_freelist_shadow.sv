@@ -6,6 +6,7 @@ module wb_freelist_shadow
 
     // retire lanes of this domain
     input logic        [RETIRE_W-1:0] i_push,
+    input logic        [RETIRE_W-1:0] i_push_cand,
     input retire_map_t [RETIRE_W-1:0] i_retire,
 
     // hardening
@@ -198,11 +199,15 @@ module wb_freelist_shadow
     assign scan_hot[j] = rotate(walk_hot, j);
   end
 
-  // push lanes packed to the front, in lane order
+  // lanes that push if retired are packed to the front in lane order; the
+  // pushes are the first of them, so only the count waits for the push mask
   always_comb begin
+    logic [BANK_W-1:0] rank;
     push_count = '0;
+    rank = '0;
     for (int l = 0; l < RETIRE_W; l++) begin
-      lane_rank[l] = push_count[BANK_W-1:0];
+      lane_rank[l] = rank;
+      rank = rank + BANK_W'(i_push_cand[l]);
       lane_data[l] = '{
           tid: i_retire[l].tid,
           seq: i_retire[l].seq,
@@ -230,7 +235,7 @@ module wb_freelist_shadow
     push_hole = '0;
     for (int k = 0; k < RETIRE_W; k++) begin
       for (int l = 0; l < RETIRE_W; l++) begin
-        if (i_push[l] && (int'(lane_rank[l]) == k)) begin
+        if (i_push_cand[l] && (int'(lane_rank[l]) == k)) begin
           push_data[k] = lane_data[l];
           push_par[k]  = lane_par[l];
           push_hole[k] = i_ckstop[lane_data[l].tid];
@@ -602,6 +607,18 @@ module wb_freelist_shadow
       held_outside[e] = held_r[e] && (ptr_sub(sptr_t'(e), walk_r) >= walk_span);
     end
   end
+
+  logic [RETIRE_W-1:0] push_in_order;
+
+  always_comb begin
+    for (int l = 0; l < RETIRE_W; l++) begin
+      push_in_order[l] = i_push[l] == (i_push_cand[l] && (scount_t'(lane_rank[l]) < push_count));
+    end
+  end
+
+  // the pushes are the first candidates in lane order
+  a_push_first_cand :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) push_in_order == '1);
 
   a_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) push_count <= case_room[i_harden_hold]);

@@ -158,6 +158,7 @@ module wb_top
   logic         [   RENAME_W-1:0]                                 ordv_end;
   vaddr_t       [   RENAME_W-1:0]                                 ordv_pc;
   retire_map_t  [   RETIRE_W-1:0]                                 retire_map;
+  logic         [   RETIRE_W-1:0]                                 retire_cand;
   logic         [NUM_DOMAINS-1:0][     SHADOW_W:0]                shadow_room;
   logic         [NUM_DOMAINS-1:0]                                 shadow_held_ok;
   logic         [NUM_THREADS-1:0]                                 room_hold;
@@ -322,6 +323,7 @@ module wb_top
       .i_walk_tid        (walk_tid),
       .i_walk_lane       (walk_lane),
       .i_retire          (retire_map),
+      .i_retire_cand     (retire_cand),
       .i_harden_cur      (harden_cur),
       .i_harden_nxt      (harden_nxt),
       .i_harden_ahead    (harden_ahead),
@@ -590,6 +592,7 @@ module wb_top
       .o_pc_rd_row        (pc_rd_row),
       .i_pc_rd            (pc_rd),
       .o_retire_map       (retire_map),
+      .o_retire_cand      (retire_cand),
       .i_shadow_room      (shadow_room),
       .i_shadow_held_ok   (shadow_held_ok),
       .o_room_hold        (room_hold),

@@ -38,6 +38,7 @@ module tb_freelist;
   tid_t                                                          walk_tid;
   walk_lane_t  [     WALK_W-1:0]                                 walk_lane;
   retire_map_t [   RETIRE_W-1:0]                                 retire;
+  logic        [   RETIRE_W-1:0]                                 retire_cand;
   seq_t        [NUM_THREADS-1:0]                                 harden_cur;
   seq_t        [NUM_THREADS-1:0]                                 harden_nxt;
   seq_t        [NUM_THREADS-1:0]                                 harden_ahead;
@@ -74,6 +75,7 @@ module tb_freelist;
       .i_walk_tid        (walk_tid),
       .i_walk_lane       (walk_lane),
       .i_retire          (retire),
+      .i_retire_cand     (retire_cand),
       .i_harden_cur      (harden_cur),
       .i_harden_nxt      (harden_nxt),
       .i_harden_ahead    (harden_ahead),
@@ -355,6 +357,7 @@ module tb_freelist;
     walk_tid         = '0;
     walk_lane        = '0;
     retire           = '0;
+    retire_cand      = '0;
     harden_cur       = '0;
     harden_nxt       = '0;
     harden_ahead     = '0;
@@ -806,6 +809,11 @@ module tb_freelist;
           retired_n++;
         end
       end
+    end
+
+    // lanes after the retired ones may be push candidates, which are never written
+    for (int l = 0; l < RETIRE_W; l++) begin
+      retire_cand[l] = retire[l].valid || ((l >= retired_n) && ($urandom_range(1) == 1));
     end
 
     // walk frees
@@ -1862,6 +1870,10 @@ module tb_freelist;
     p_hold[0]   = 1'b1;
     step();
     if (room_seen[DOM_INT] != room_before) fail("held point popped entries");
+    step();
+    // the room counts the pops of its own cycle with no point held, so the
+    // pops of the released cycle show in the room of the cycle after
+    p_hold[0] = 1'b1;
     step();
     if (room_seen[DOM_INT] <= room_before) fail("released point popped nothing");
     for (int i = 0; i < 60; i++) begin
