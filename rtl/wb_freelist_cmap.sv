@@ -72,15 +72,6 @@ module wb_freelist_cmap
         restored_nxt[t] = '0;
       end
     end
-    for (int l = 0; l < RETIRE_W; l++) begin
-      for (int t = 0; t < NUM_THREADS; t++) begin
-        if (i_write[l] && (int'(i_retire[l].tid) == t)) begin
-          map_nxt[t][i_retire[l].arch] = i_retire[l].new_tag[PREG_W-1:0];
-          par_nxt[t][i_retire[l].arch] = write_par[l];
-        end
-      end
-    end
-
     // younger lanes first, so the oldest winning lane is written last
     for (int j = WALK_W - 1; j >= 0; j--) begin
       for (int t = 0; t < NUM_THREADS; t++) begin
@@ -89,6 +80,17 @@ module wb_freelist_cmap
           par_nxt[t][i_walk_arch[j]]          = walk_par[j];
           restored_nxt[t][i_walk_arch[j]]     = 1'b1;
           restored_seq_nxt[t][i_walk_arch[j]] = i_walk_seq[j];
+        end
+      end
+    end
+
+    // retire writes come last because their enables are late; a thread never
+    // retires while it walks, so the order never changes a value
+    for (int l = 0; l < RETIRE_W; l++) begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (i_write[l] && (int'(i_retire[l].tid) == t)) begin
+          map_nxt[t][i_retire[l].arch] = i_retire[l].new_tag[PREG_W-1:0];
+          par_nxt[t][i_retire[l].arch] = write_par[l];
         end
       end
     end
