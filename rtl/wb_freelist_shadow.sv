@@ -354,20 +354,24 @@ module wb_freelist_shadow
   // that H will take next, so the next cycle's room comes from registers.
   // rows past the count are skipped, because a push may write them now
   always_comb begin
-    for (int j = 0; j < AHEAD; j++) begin
-      sptr_t row;
-      tid_t tid;
+    logic [AHEAD/NUM_BANKS-1:0][NUM_BANKS-1:0] bank_ready;
+    for (int b = 0; b < NUM_BANKS; b++) begin
       brow_t brow;
-      logic [BANK_W-1:0] bank;
-      bank = head_r[BANK_W-1:0] + BANK_W'(j);
-      brow = bank_row(head_r, int'(bank));
-      if (j >= NUM_BANKS) begin
+      brow = bank_row(head_r, b);
+      for (int n = 0; n < AHEAD / NUM_BANKS; n++) begin
+        sptr_t row;
+        tid_t  tid;
+        row = sptr_t'({brow, BANK_W'(b)});
+        tid = (NUM_THREADS > 1) ? data_r[row].tid : '0;
+        bank_ready[n][b] = hole_r[row] || extract[row] || stop_row[row] ||
+            !seq_older(i_harden_ahead[tid], data_r[row].seq);
         brow = (brow == brow_t'(BANK_ROWS - 1)) ? '0 : brow + 1'b1;
       end
-      row = sptr_t'({brow, bank});
-      tid = (NUM_THREADS > 1) ? data_r[row].tid : '0;
-      ahead_ready[j] = (scount_t'(j) < count_r) && (hole_r[row] || extract[row] ||
-          stop_row[row] || !seq_older(i_harden_ahead[tid], data_r[row].seq));
+    end
+    for (int j = 0; j < AHEAD; j++) begin
+      logic [BANK_W-1:0] bank;
+      bank = head_r[BANK_W-1:0] + BANK_W'(j);
+      ahead_ready[j] = (scount_t'(j) < count_r) && bank_ready[j/NUM_BANKS][bank];
     end
   end
 
