@@ -6,13 +6,17 @@ module wb_freelist_shadow
 
     // retire lanes of this domain
     input logic        [RETIRE_W-1:0] i_push,
+    input logic        [RETIRE_W-1:0] i_push_cand,
     input retire_map_t [RETIRE_W-1:0] i_retire,
 
     // hardening
     input  seq_t  [NUM_THREADS-1:0] i_harden_cur,
     input  seq_t  [NUM_THREADS-1:0] i_harden_nxt,
+    input  seq_t  [NUM_THREADS-1:0] i_harden_ahead,
     input  logic  [NUM_THREADS-1:0] i_harden_hold,
+    input  logic  [NUM_THREADS-1:0] i_room_hold,
     output logic  [     SHADOW_W:0] o_room,
+    output logic                    o_held_ok,
     output logic  [   RETIRE_W-1:0] o_free,
     output preg_t [   RETIRE_W-1:0] o_free_tag,
 
@@ -41,6 +45,9 @@ module wb_freelist_shadow
   localparam int BANK_W = 2;
   localparam int BANK_ROWS = DEPTH / NUM_BANKS;
   localparam int BANK_ROW_W = $clog2(BANK_ROWS);
+  localparam int AHEAD = 2 * POP_W;
+  localparam int AHEAD_W = $clog2(AHEAD);
+  localparam int PICK_ROWS = 2 ** SHADOW_W;
 
   typedef struct packed {
     tid_t  tid;
@@ -123,6 +130,7 @@ module wb_freelist_shadow
   row_vec_t     [   WALK_W-1:0]             scan_hot;
 
   shadow_data_t [ RETIRE_W-1:0]             lane_data;
+  logic         [ RETIRE_W-1:0]             lane_par;
   logic         [ RETIRE_W-1:0][BANK_W-1:0] lane_rank;
   shadow_data_t [ RETIRE_W-1:0]             push_data;
   logic         [ RETIRE_W-1:0]             push_par;
@@ -143,10 +151,17 @@ module wb_freelist_shadow
   scount_t      [NUM_CASES-1:0]             case_count;
   scount_t      [NUM_CASES-1:0]             case_freed;
   scount_t      [NUM_CASES-1:0]             case_room;
+  logic         [NUM_CASES-1:0]             case_fits;
   scount_t                                  freed;
   logic         [    POP_W-1:0]             pop;
   scount_t                                  pop_count;
   row_vec_t                                 pop_clear;
+
+  logic         [    AHEAD-1:0]             ahead_ready;
+  logic         [    AHEAD-1:0]             ahead_ready_r;
+  logic         [  AHEAD_W-1:0]             pop_step_r;
+  logic         [    POP_W-1:0]             next_ready;
+  scount_t                                  freed_early;
 
   logic                                     any_held;
   logic                                     walk_behind;
@@ -184,11 +199,15 @@ module wb_freelist_shadow
     assign scan_hot[j] = rotate(walk_hot, j);
   end
 
-  // push lanes packed to the front, in lane order
+  // lanes that push if retired are packed to the front in lane order; the
+  // pushes are the first of them, so only the count waits for the push mask
   always_comb begin
+    logic [BANK_W-1:0] rank;
     push_count = '0;
+    rank = '0;
     for (int l = 0; l < RETIRE_W; l++) begin
-      lane_rank[l] = push_count[BANK_W-1:0];
+      lane_rank[l] = rank;
+      rank = rank + BANK_W'(i_push_cand[l]);
       lane_data[l] = '{
           tid: i_retire[l].tid,
           seq: i_retire[l].seq,
@@ -200,26 +219,29 @@ module wb_freelist_shadow
     end
   end
 
+  // parity is formed per lane ahead of the late push mask
+  for (genvar l = 0; l < RETIRE_W; l++) begin : g_push_par
+    wb_parity #(
+        .WIDTH($bits(shadow_data_t))
+    ) u_push_par (
+        .i_data  (lane_data[l]),
+        .o_parity(lane_par[l])
+    );
+  end
+
   always_comb begin
     push_data = '0;
+    push_par  = '0;
     push_hole = '0;
     for (int k = 0; k < RETIRE_W; k++) begin
       for (int l = 0; l < RETIRE_W; l++) begin
-        if (i_push[l] && (int'(lane_rank[l]) == k)) begin
+        if (i_push_cand[l] && (int'(lane_rank[l]) == k)) begin
           push_data[k] = lane_data[l];
+          push_par[k]  = lane_par[l];
           push_hole[k] = i_ckstop[lane_data[l].tid];
         end
       end
     end
-  end
-
-  for (genvar k = 0; k < RETIRE_W; k++) begin : g_push_par
-    wb_parity #(
-        .WIDTH($bits(shadow_data_t))
-    ) u_push_par (
-        .i_data  (push_data[k]),
-        .o_parity(push_par[k])
-    );
   end
 
   // packed lanes turned to their banks, one enable per row from the tail
@@ -323,15 +345,71 @@ module wb_freelist_shadow
         case_freed[h] = case_freed[h] + scount_t'(free_run);
       end
       case_room[h] = scount_t'(DEPTH) - count_r - lag + case_freed[h];
+      case_fits[h] = case_room[h] >= scount_t'(RETIRE_W);
+    end
+  end
+
+  // the rows that can pop in the next cycle lie in the eight from the head,
+  // depending on this cycle's pop count; each is compared now with the point
+  // that H will take next, so the next cycle's room comes from registers.
+  // rows past the count are skipped, because a push may write them now
+  always_comb begin
+    logic [AHEAD/NUM_BANKS-1:0][NUM_BANKS-1:0] bank_ready;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      brow_t brow;
+      brow = bank_row(head_r, b);
+      for (int n = 0; n < AHEAD / NUM_BANKS; n++) begin
+        sptr_t row;
+        tid_t  tid;
+        row = sptr_t'({brow, BANK_W'(b)});
+        tid = (NUM_THREADS > 1) ? data_r[row].tid : '0;
+        bank_ready[n][b] = hole_r[row] || extract[row] || stop_row[row] ||
+            !seq_older(i_harden_ahead[tid], data_r[row].seq);
+        brow = (brow == brow_t'(BANK_ROWS - 1)) ? '0 : brow + 1'b1;
+      end
+    end
+    for (int j = 0; j < AHEAD; j++) begin
+      logic [BANK_W-1:0] bank;
+      bank = head_r[BANK_W-1:0] + BANK_W'(j);
+      ahead_ready[j] = (scount_t'(j) < count_r) && bank_ready[j/NUM_BANKS][bank];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ahead_ready_r <= '0;
+      pop_step_r    <= '0;
+    end else begin
+      ahead_ready_r <= ahead_ready;
+      pop_step_r    <= AHEAD_W'(pop_count);
+    end
+  end
+
+  // the leading rows that free a slot with no point held
+  always_comb begin
+    logic run;
+    for (int j = 0; j < POP_W; j++) begin
+      next_ready[j] = ahead_ready_r[pop_step_r+AHEAD_W'(j)];
+    end
+    run = (lag == '0);
+    freed_early = '0;
+    for (int j = 0; j < POP_W; j++) begin
+      run = run && next_ready[j] && !pop_held[j];
+      freed_early = freed_early + scount_t'(run);
     end
   end
 
   // the late hold only selects
   assign pop       = case_pop[i_harden_hold];
   assign pop_count = case_count[i_harden_hold];
-  assign o_room    = case_room[i_harden_hold];
   assign freed     = case_freed[i_harden_hold];
   assign o_free    = pop & ~pop_hole;
+
+  // retire limits its lanes by the room with no point held, and under a hold
+  // retires only if the held room still takes a whole group, so the hold
+  // stays off the lane limit
+  assign o_room    = scount_t'(DEPTH) - count_r - lag + freed_early;
+  assign o_held_ok = (i_room_hold == '0) || case_fits[i_room_hold];
 
   always_comb begin
     pop_clear = '0;
@@ -444,12 +522,24 @@ module wb_freelist_shadow
     end
   end
 
-  assign head_nxt  = ptr_add(head_r, pop_count);
-  assign tail_nxt  = ptr_add(tail_r, push_count);
-  assign count_nxt = count_r - pop_count + push_count;
+  // the push count is the late input, so every outcome is formed first
+  always_comb begin
+    scount_t popped;
+    popped    = count_r - pop_count;
+    tail_nxt  = tail_r;
+    count_nxt = popped;
+    for (int k = 1; k <= RETIRE_W; k++) begin
+      if (push_count == scount_t'(k)) begin
+        tail_nxt  = ptr_add(tail_r, scount_t'(k));
+        count_nxt = popped + scount_t'(k);
+      end
+    end
+  end
+
+  assign head_nxt = ptr_add(head_r, pop_count);
 
   // parity of every row in the queue or the walk buffer
-  assign check     = live_r | held_r;
+  assign check    = live_r | held_r;
 
   for (genvar e = 0; e < DEPTH; e++) begin : g_check
     wb_parity_chk #(
@@ -461,19 +551,33 @@ module wb_freelist_shadow
     );
   end
 
+  // the lowest bad row is picked in a balanced tree, because the report
+  // holds H and so reaches the retire select in the same cycle
   always_comb begin
-    o_perr       = 1'b0;
-    o_perr_walk  = 1'b0;
-    o_perr_tid   = '0;
-    o_perr_index = '0;
-    for (int e = DEPTH - 1; e >= 0; e--) begin
-      if (check[e] && row_err[e]) begin
-        o_perr       = 1'b1;
-        o_perr_walk  = held_r[e];
-        o_perr_tid   = data_r[e].tid;
-        o_perr_index = sptr_t'(e);
+    logic  found[PICK_ROWS];
+    logic  walk [PICK_ROWS];
+    tid_t  tid  [PICK_ROWS];
+    sptr_t index[PICK_ROWS];
+    for (int e = 0; e < PICK_ROWS; e++) begin
+      found[e] = (e < DEPTH) && check[e%DEPTH] && row_err[e%DEPTH];
+      walk[e]  = held_r[e%DEPTH];
+      tid[e]   = data_r[e%DEPTH].tid;
+      index[e] = sptr_t'(e % DEPTH);
+    end
+    for (int step = 1; step < PICK_ROWS; step *= 2) begin
+      for (int e = 0; e + step < PICK_ROWS; e += 2 * step) begin
+        if (!found[e]) begin
+          walk[e]  = walk[e+step];
+          tid[e]   = tid[e+step];
+          index[e] = index[e+step];
+        end
+        found[e] = found[e] || found[e+step];
       end
     end
+    o_perr       = found[0];
+    o_perr_walk  = walk[0];
+    o_perr_tid   = tid[0];
+    o_perr_index = index[0];
   end
 
   always_ff @(posedge i_clk) begin
@@ -508,8 +612,27 @@ module wb_freelist_shadow
     end
   end
 
+  logic [RETIRE_W-1:0] push_in_order;
+
+  always_comb begin
+    for (int l = 0; l < RETIRE_W; l++) begin
+      push_in_order[l] = i_push[l] == (i_push_cand[l] && (scount_t'(lane_rank[l]) < push_count));
+    end
+  end
+
+  // the pushes are the first candidates in lane order
+  a_push_first_cand :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) push_in_order == '1);
+
   a_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) push_count <= o_room);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) push_count <= case_room[i_harden_hold]);
+
+  // the room from registers may fall short of the exact one, never exceed it
+  a_room_early_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_room <= case_room[0]);
+
+  a_room_hold_covers :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_harden_hold & ~i_room_hold) == '0);
 
   a_count_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r + lag <= scount_t'(DEPTH));
