@@ -6,8 +6,17 @@
   int ckpt_walk_steps;
   int ckpt_pend_row = -1;
 
-  // one bit of every checkpoint that thread 0 saves is inverted in the cycle after the save,
-  // and the bad restores, the walks that replace them and their rows are counted
+  // the bad restores, the walks that replace them and their rows, counted to the end of a test
+  always @(negedge i_clk) begin
+    if (i_rst_n) begin
+      if (u_dut.u_rat.o_ckpt_bad) ckpt_bad_reads++;
+      if (u_dut.u_recover.fallback[0]) ckpt_fallbacks++;
+      if (u_dut.walk_valid && u_dut.walk_tid == '0 && u_dut.u_recover.released_r[0])
+        ckpt_walk_steps++;
+    end
+  end
+
+  // one bit of every checkpoint that thread 0 saves is inverted in the cycle after the save
   task automatic ckpt_deposit(int cycles);
     for (int i = 0; i < cycles; i++) begin
       @(negedge i_clk);
@@ -19,10 +28,6 @@
       end
       if (u_dut.u_rat.o_ckpt_alloc && u_dut.u_rat.o_ckpt_alloc_tid == '0)
         ckpt_pend_row = int'(u_dut.u_rat.o_ckpt_alloc_id);
-      if (u_dut.u_rat.o_ckpt_bad) ckpt_bad_reads++;
-      if (u_dut.u_recover.fallback[0]) ckpt_fallbacks++;
-      if (u_dut.walk_valid && u_dut.walk_tid == '0 && u_dut.u_recover.released_r[0])
-        ckpt_walk_steps++;
     end
   endtask
 
@@ -60,6 +65,9 @@
     end
     env.fe_taken_pct = 50;
     reset_dut(8);
+    ckpt_bad_reads = 0;
+    ckpt_fallbacks = 0;
+    ckpt_walk_steps = 0;
     run(200);
     other_before = env.retired[NUM_THREADS-1];
     ckpt_deposit(8000);
@@ -117,6 +125,9 @@
     env.div_max = 100;
     div_pc = env.prog[0].base + 39'(4 * div_idx);
     reset_dut(8);
+    ckpt_bad_reads = 0;
+    ckpt_fallbacks = 0;
+    ckpt_walk_steps = 0;
 
     // a second failure would escalate, so the next one waits for the divide to retire
     deadline = cyc + 10000;
