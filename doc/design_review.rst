@@ -691,9 +691,12 @@ interface specification.
      - A speculative-map error on a thread with nothing in flight, such as
        one whose program has ended, requested a flush at a head that never
        came. The report stayed on and held the thread's hardening point, so
-       its shadow entries never popped, and the other thread stopped
-       retiring when the shared shadow queue had no room (T4 flip campaign,
-       seeds 7 and 10, no retire for 3,000 cycles).
+       its shadow entries never popped, and the other thread could stop
+       retiring when the shared shadow queue had no room. This was found by
+       reading the rebuild path after two such flips of the T4 campaign
+       stopped all retire for 3,000 cycles on an earlier tree. Those two
+       flips (seed 7 flip 195, seed 10 flip 23) do not recur on this tree,
+       with or without the fix.
      - high
      - Rename of such a thread is held for two cycles, and if it still has
        no reorder-buffer row, the committed map is copied into its
