@@ -499,9 +499,11 @@ module wb_commit
   // release is valid in every cycle out of reset, including the first
   assign o_st_rel_valid = {NUM_THREADS{i_rst_n}};
 
+  // the schedulers drop a killed entry in the kill cycle, so the head
+  // sequence number they compare against is taken without the kill
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      o_head_seq[t] = first_uop[t].seq;
+      o_head_seq[t] = ret_first_uop[t].seq;
     end
   end
 
