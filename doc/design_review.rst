@@ -116,7 +116,7 @@ Plan review
      - high
      - The reduced build also shrinks scheduler depths and checkpoints and
        must count under 40,000 cells.
-     - ``make synth`` counted the reduced build at 251,021 cells, so the
+     - ``make synth`` counted the reduced build at 267,855 cells, so the
        limit is missed. The README lists it as a known issue.
    * - 12
      - After a long wrong path the free-register queue and the thread's
@@ -670,3 +670,26 @@ interface specification.
        because a short on-time in which every speculative load misses had
        no hit to show it.
      - ``mem_replay_storm``
+   * - 64
+     - The retire lane limit took the shadow room after the hardening hold
+       had selected it, and the hold waited for the kill compare at the
+       reorder-buffer head and for the parity report of every shadow row,
+       picked in a chain of 48. The path from the kill bundle through the
+       head, the hold, the room and the retire select into the packed
+       shadow push and its parity missed the 2,600 ps clock by 755 ps in
+       the reduced build (``make synth``).
+     - high
+     - A thread retires nothing in a cycle with its own kill, and the
+       retire select reads the head lanes without the kill compare. The
+       lane limit is the room with no point held, taken from registers
+       that compare the rows at the head with the next value of H one
+       cycle early. A hold only decides whether retire goes ahead, from a
+       held room formed for every case in advance, under a hold that counts
+       any result error at the head instead of the escalation. The shadow
+       parity report is picked in a tree, the push is packed and its parity
+       formed before the retire mask arrives, and every late count only
+       selects among outcomes formed ahead of it.
+     - ``make synth`` (no retire-path endpoint below 0 ps); ``t1_two``,
+       ``t1_one``; ``tb_freelist`` (room and held-room checks every cycle);
+       assertions ``a_room_early_bound``, ``a_push_first_cand``,
+       ``a_retire_not_killed`` and ``a_room_hold_covers``

@@ -523,7 +523,10 @@ lacks room after the same cycle's pops, and retires nothing of a thread with
 a pending interrupt. A thread retires nothing in a cycle in which it has a
 kill, whether or not the kill covers the head. The retire select then takes
 the head lanes without the kill compare (``o_head_live`` and ``o_head_bad``
-of ``wb_rob``), which keeps that compare off the retire path.
+of ``wb_rob``), which keeps that compare off the retire path. The head
+sequence number that the schedulers compare for execute-at-head is taken
+from the same lanes, because a scheduler drops a killed entry in the kill
+cycle anyway.
 
 Each thread keeps a retire point R and a hardening point H. R is the
 sequence number of the youngest retired micro-op. A 12-stage delay line

@@ -140,45 +140,47 @@ Measured results
 
 Every figure below comes from one run of the ``make synth`` recipe on the
 reduced build of the RTL of this commit, with the Yosys cell count of
-``reports/asap7/wb_top_<build>/base/synth_stat.txt`` and the OpenSTA report
-``sta.rpt`` of each build. Slack is setup slack at the WC corner with an
-ideal clock and no wire load, with the reset false path described under
-Constraints.
+``reports/asap7/wb_top_reduced/base/synth_stat.txt`` and the OpenSTA report
+``sta.rpt``. Slack is setup slack at the WC corner with an ideal clock and
+no wire load, with the reset false path described under Constraints. The
+column "Before" is the same recipe on the same machine for the tree before
+the retire path was reworked (see Worst paths). The full build was not
+synthesized.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 18 18 24
+   :widths: 40 20 20 20
 
    * - Figure
      - Reduced
-     - Full
+     - Before
      - Make target
    * - cells (Yosys, ASAP7)
-     - 272,398
-     - not measured
+     - 267,855
+     - 272,059
      - ``make synth``
    * - flops (``DFFHQx4``)
-     - 27,590
-     - not measured
+     - 27,621
+     - 27,610
      - ``make synth``
    * - clock gates (``ICGx1``)
+     - 159
      - 143
-     - not measured
      - ``make synth``
    * - cell area
-     - 34,798 um²
-     - not measured
+     - 34,939 um²
+     - 35,270 um²
      - ``make synth``
    * - worst setup slack, WC
-     - −891 ps
-     - not measured
+     - −87 ps
+     - −755 ps
      - ``make synth``
    * - total negative slack, WC
-     - −1,454,512 ps
-     - not measured
+     - −348 ps
+     - −1,188,201 ps
      - ``make synth``
 
-The reduced build is 6.8 times the limit of 40,000 cells. ``make pnr`` was
+The reduced build is 6.7 times the limit of 40,000 cells. ``make pnr`` was
 last run on an earlier tree, where its own synthesis counted 251,021 cells
 and ``syn/cells.sh`` stopped the target with "cells: at or over the limit of
 40000" before floorplanning, so no layout figure exists. The Yosys check of
@@ -195,97 +197,97 @@ flow's keep size are flattened into their parent, so ``wb_rob_list`` is
 counted in ``wb_rob``, and ``wb_iq_int``, ``wb_freelist`` and the glue of
 ``wb_top`` are counted under ``wb_top`` itself.
 
-.. list-table:: ASAP7 cells per unit (``make synth``)
+.. list-table:: ASAP7 cells per unit, reduced build (``make synth``)
    :header-rows: 1
    :widths: 46 18 18 18
 
    * - Unit (instance)
      - Reduced
-     - Full
-     - Reduced share
+     - Before
+     - Share
    * - ``wb_rat`` (``u_rat``)
-     - 52,912
-     - not measured
-     - 19.4%
+     - 52,944
+     - 52,899
+     - 19.8%
    * - of which ``wb_rat_ready`` (``u_ready``)
      - 31,607
-     - not measured
-     - 11.6%
+     - 31,607
+     - 11.8%
    * - of which checkpoint array (``u_ckpt_ram``)
      - 4,236
-     - not measured
+     - 4,236
      - 1.6%
    * - free list, per domain (``g_domain[*].u_domain``)
-     - 36,906
-     - not measured
-     - 13.5%
+     - 38,377
+     - 36,823
+     - 14.3%
    * - of which shadow queue (``u_shadow``)
-     - 13,639
-     - not measured
-     - 5.0%
+     - 15,936
+     - 13,579
+     - 5.9%
    * - of which committed map (``u_cmap``)
-     - 12,191
-     - not measured
-     - 4.5%
+     - 11,403
+     - 12,206
+     - 4.3%
    * - of which masks (``u_masks``) and pool (``u_pool``)
-     - 6,065
-     - not measured
-     - 2.2%
+     - 6,027
+     - 6,027
+     - 2.3%
    * - memory queue ``wb_iq_mem`` (``u_iq_mem``)
-     - 38,382
-     - not measured
-     - 14.1%
+     - 38,331
+     - 37,177
+     - 14.3%
    * - ``wb_rob`` (``u_rob``)
-     - 42,033
-     - not measured
-     - 15.4%
+     - 41,738
+     - 41,359
+     - 15.6%
    * - of which PC array (``u_pc_ram``)
      - 8,281
-     - not measured
-     - 3.0%
+     - 8,281
+     - 3.1%
    * - of which exception record (``u_exc``)
-     - 6,684
-     - not measured
+     - 6,635
+     - 6,084
      - 2.5%
    * - ``wb_commit`` (``u_commit``)
-     - 33,789
-     - not measured
-     - 12.4%
+     - 26,756
+     - 33,909
+     - 10.0%
    * - of which rollback window (``g_window[*].u_window``)
-     - 28,643
-     - not measured
-     - 10.5%
+     - 20,765
+     - 28,763
+     - 7.8%
    * - integer queue 0 (``u_iq_int.g_queue[0].u_queue``)
-     - 25,735
-     - not measured
-     - 9.4%
+     - 26,096
+     - 26,087
+     - 9.7%
    * - integer queue 1 (``u_iq_int.g_queue[1].u_queue``)
-     - 25,295
-     - not measured
-     - 9.3%
+     - 26,137
+     - 26,084
+     - 9.8%
    * - ``wb_dispatch`` (``u_dispatch``)
-     - 4,940
-     - not measured
-     - 1.8%
+     - 4,969
+     - 4,969
+     - 1.9%
    * - ``wb_recover_err`` (``u_recover_err``)
-     - 3,468
-     - not measured
+     - 3,554
+     - 3,554
      - 1.3%
    * - ``wb_replay`` (``u_replay``)
-     - 2,144
-     - not measured
+     - 2,155
+     - 2,155
      - 0.8%
    * - ``wb_ras`` (``u_ras``)
-     - 2,207
-     - not measured
+     - 2,239
+     - 2,239
      - 0.8%
    * - ``wb_recover`` (``u_recover``)
      - 2,941
-     - not measured
+     - 2,941
      - 1.1%
    * - ``wb_top`` with the flattened modules
-     - 1,646
-     - not measured
+     - 1,618
+     - 1,863
      - 0.6%
 
 In the reduced build ``wb_rat`` alone holds more cells than the limit of
@@ -303,6 +305,19 @@ hold more than 80% of it. Most cells sit in four structures:
 * The free list keeps the committed map, the shadow queue (1,440 data flops
   with a parity bit per row) and the in-flight and checkpoint masks in
   flops, because none of them reaches the 4,096-bit macro threshold.
+
+The rollback window went from 28,763 to 20,765 cells. Its records
+and PCs are written only by a push, one group a cycle, so each group now
+sits behind a row clock gate (``wb_clk_gate``) instead of a hold
+multiplexer per bit, and the flags that a rollback restores are formed for
+the found group only. The two PC reads (rollback target and oldest
+unhardened micro-op) are read combinationally in the cycle of the request,
+so the array was not moved into ``wb_ram_1r1w``, whose read data comes a
+cycle after the address. The shadow queue grew from 13,579 to 15,936
+cells, for the registered room (a second row of each bank read at the head
+and eight sequence compares) and the packing ahead of the push mask. Its
+rows were already behind row clock gates. Its pop, walk and parity reads
+cover every row in every cycle, so they were left in flops.
 
 ``syn/unit.sh`` (one unit alone, Yosys generic cells, flops legalized to
 plain D flops) was not run for this table. Its counts are a different
@@ -373,29 +388,50 @@ to plain D flops.
 Worst paths
 -----------
 
-The oldest late report of ``wb_recover_err`` is picked in a balanced tree,
-and the worst path through that unit now meets timing with +59 ps (into
-``u_recover/walk_seq_r``). The ten worst paths of ``sta.rpt`` all start at
-the kill bundle of ``wb_recover`` (``u_recover/o_kill``) and end in a shadow
-row parity bit (``u_shadow/g_row[*].par_q``), at −891 ps. They cross the
-units in this order.
+Before the rework the ten worst paths of the reduced build all ran from
+the kill bundle of ``wb_recover`` (``u_recover/o_kill``) to a parity bit of
+the shadow rows (``u_shadow/g_row[*].par_q``), at −755 ps (−891 ps in an
+earlier run on another tree). The path crossed the head lanes of
+``wb_rob``, which are qualified by the kill, the hardening hold of
+``wb_commit``, the room of ``wb_freelist_shadow`` selected by that hold,
+the lane limit of ``wb_commit``, and the packing and parity of the shadow
+push. The shadow rows, pointers and count, the committed map and the
+reorder-buffer head counter failed behind it. The retire path was then
+changed as follows, and T1 stays at four retires a cycle (``t1_two``,
+``t1_one``).
 
-#. ``wb_rob``: the head rows are qualified by the kill.
-#. ``wb_commit``: the retire candidates and the next hardening point
-   (``o_harden_nxt``, ``o_harden_hold``) are formed.
-#. ``wb_freelist_shadow``: the head entries are compared with the hardening
-   point and the room (``o_room``) is formed.
-#. ``wb_commit``: the room limits the retire group.
-#. ``wb_freelist_shadow``: the retire group is pushed into the shadow rows.
+#. A thread retires nothing in a cycle with its own kill, so the retire
+   select reads the head lanes without the kill compare (``o_head_live``,
+   ``o_head_bad``). The schedulers' head sequence number is taken the same
+   way.
+#. The lane limit is the room with no point held, which comes from
+   registers set one cycle early (see Retire and hardening in the
+   microarchitecture). The hold only decides whether retire goes ahead,
+   from a held room formed for every case in advance.
+#. The parity report of the shadow rows, which holds H, is picked in a
+   balanced tree instead of a chain over 48 rows.
+#. The shadow push is packed from the lanes that would push, with parity
+   formed per lane, and the pointers and count of the queue and the retire
+   point are formed for every outcome ahead of the retire mask. The
+   committed-map retire writes come after the walk writes.
 
-Endpoints other than these ten were not listed in this run.
+In the final run every endpoint of the retire path meets timing. The
+nearest are the pool parity of the free list (+159 ps), the reorder-buffer
+head counter (+325 ps) and the shadow hole bits (+389 ps). Four endpoints
+still fail, all of them the free count of the memory queue
+(``u_iq_mem/o_free_cnt[3:0]``, −87 ps). Their path starts at the row
+counters of ``wb_rob``, takes the head sequence number from ``wb_commit``
+at 920 ps and spends the rest of the cycle in ``wb_iq_mem``: the compare of
+every entry with the head, the request, the age select and the free count.
+That path belongs to the memory queue and is left to it.
 
 Not run
 -------
 
-The full build's ``make synth`` run was still in technology mapping when
-this document was written, so its columns are empty and its failing paths
-are not listed. Layout of the reduced build was not started, because the
+The full build was not synthesized for this revision, so its cell count
+and its failing paths are not known. The two-thread retire select picks
+its thread from the retire masks, so in that build the shadow packing and
+lane parity still follow the thread choice. Layout of the reduced build was not started, because the
 build is over the cell limit. With it the routing, DRC and two-corner slack
 checks of ``make pnr``, the gate-level test and the start from X are
 missing, and ``syn/pnr_check.tcl`` has not yet run on a routed database.

@@ -113,8 +113,8 @@ mode, the nearest served substitute, was not needed.
 | T2, mispredict with a checkpoint | 2 cycles | 2 cycles for all 69 mispredicts (on the last trees of the rollback and the RV64IM work, before the final merge) | `make test` (`t2_latency`) |
 | T3, error report to refetch, 48-entry shadow queue, other thread retiring | 20 cycles | 16 cycles (on the last trees of the rollback and the RV64IM work, before the final merge) | `make test` (`err_t3`) |
 | T4, single-bit flips under traffic ending correct or in a logged machine check | 99% of 2,000 | 1,988 of 2,000 (99.4%), seeds 1 to 10 of 200 flips each, with the misses listed below; measured on the tree before the last merges of the session and not repeated | `make t4` |
-| Reduced build cells | under 40,000 | 272,398, on the RTL before the integer and FP queue rework merged | `make synth` |
-| Worst setup slack at 2.6 ns, slow corner, before placement | 0 or more | -891 ps (reduced), on the same RTL; the full build's synthesis did not finish | `make synth` |
+| Reduced build cells | under 40,000 | 267,855 (272,059 on the tree before the retire-path rework) | `make synth` |
+| Worst setup slack at 2.6 ns, slow corner, before placement | 0 or more | -87 ps (reduced), on four free-count bits of the memory queue; every retire-path endpoint meets timing. The full build was not synthesized | `make synth` |
 | RTL line and branch coverage over the test list | 90% each | not measured over the test list on this tree. On the tree before the last merges, `smoke` alone gave 94.0% of lines and 80.5% of branches, and `smoke` with the ten T4 seeds 97.8% and 88.9% (full build only) | `make coverage` |
 | Formal proofs | every proof passes | all six pass, each unbounded (k-induction with bitwuzla), in 4 to 91 s each on a lightly loaded machine; under the load of the test queue two of them took past five minutes, so CI runs them after it | `make formal` |
 | CI time from a clean clone | 30 minutes once every unit runs at the top level | not measured on this tree. The last complete clean-clone run, on the tree before, took 4,011 s. Since then builds, tests and planted faults share one job queue and unchanged objects come from the compiler cache, but two clean-clone runs of this tree on the shared machine did not finish, and the time of neither is a figure | `.ci/run` |
@@ -129,8 +129,8 @@ Synthesis figures per unit are in `doc/physical.rst`.
 | Strict T2 check in random mixes | `t2_mix` failed on one miss per seed that the T2 cause monitor could not explain, where the second integer queue had no free entry and the monitor judged room for lane 0 alone. The monitor now judges the room of the whole first instruction, including the entries that a bank fill order can leave unusable, but this was not run before landing. |
 | T4 misses | Twelve of 2,000 flips missed (`make t4`, seed and flip in parentheses). Nine end in a machine check whose PC is older than the oldest micro-op of the window: refill queue entry 0 bit 7 (1, 36), entry 4 bit 0 (4, 12), entry 5 bit 4 (4, 87) and entry 6 bit 1 (6, 27), refill queue parity of entry 5 (1, 21 and 7, 17) and entry 0 (1, 93), committed map FP entry 15 bit 0 (6, 102) and free vector parity bit 0 (7, 121). Two speculative-map flips are logged as `ES_SPEC_MAP`, but the thread then retires nothing for 3,000 cycles: entry 126 bit 4 (7, 195) and entry 80 bit 6 (10, 23). A reorder-buffer entry flip (entry 131 bit 31, seed 3, flip 57) gives thread 1 an unexpected exception with cause 0 and no logged error, so that bit is outside the entry parity. |
 | Checkpoint fallback | A bad checkpoint is rebuilt from the committed map instead of falling back to the reorder-buffer walk. The checkpoint is found bad only when it is read, after the kill has returned the killed rows, so the walk would have nothing to read. Checking the checkpoints continuously, or keeping the rows one more cycle, is needed. |
-| Reduced build over 40,000 cells | 272,398 cells by `make synth`, in the third synthesis attempt. The ready table (31,607), the free list (36,906), the memory queue (38,382), the reorder buffer (42,033), the rollback window of `wb_commit` (28,643) and each integer queue (about 25,500) are each near or over the limit alone. Layout (`make pnr`) therefore stops after synthesis, and no routing, DRC, two-corner, gate-level or start-from-X figure exists. |
-| Setup timing | Worst slack -891 ps in the reduced build, on the retire-room chain from the kill bundle through the reorder-buffer head, retire select and shadow-queue room into the shadow rows. The pick of the oldest late report in `wb_recover_err`, the worst path before, is a tree now (+59 ps). The full build's synthesis did not finish. |
+| Reduced build over 40,000 cells | 267,855 cells by `make synth`. The ready table (31,607), the free list (38,377), the memory queue (38,331), the reorder buffer (41,738), the rollback window of `wb_commit` (20,765, down from 28,763 with row clock gates) and each integer queue (about 26,100) are each near or over the limit alone. Layout (`make pnr`) therefore stops after synthesis, and no routing, DRC, two-corner, gate-level or start-from-X figure exists. |
+| Setup timing | Worst slack -87 ps in the reduced build, on the four low bits of the memory queue's free count (`u_iq_mem/o_free_cnt`). The path takes the head sequence number from `wb_commit` at 920 ps and spends the rest of the cycle in the memory queue's head compare, request, age select and free count. The retire path, -755 ps before, now meets timing at every endpoint (nearest +159 ps, `doc/physical.rst`). The full build was not synthesized, and its two-thread retire select still packs the shadow push after the thread choice. |
 | Scheduler area | Decoded wakeup vectors shared by all entries were measured for the integer, memory and FP queues and came out larger than the per-entry tag compares (a 256- or 512-to-1 multiplexer per source), so the compares were kept and only the terms of each wakeup slot are formed once (`doc/physical.rst`). `wb_iq_fp` is 87,957 generic cells alone. The three queues share the age matrix and, in the integer queues, new bank-write, wakeup, count and parity-report modules, which the memory and FP queues do not use yet. |
 | Scheduler free counts | The queues write through four banks. A group with two or more micro-ops for one queue can be cut while that queue's free entries sit unevenly in its banks. The memory and FP queues can also hold back a single micro-op this way, because only the integer queues report their free entries to dispatch. |
 | Planted faults | `m09` and `m35` are waived in `dv/mutants/waivers.txt`, `m35` by argument, because eqy did not finish. No survivor is open. `m06` left the table because its line is gone, and `m42` was drawn in its place. |
