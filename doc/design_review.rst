@@ -670,3 +670,22 @@ interface specification.
        because a short on-time in which every speculative load misses had
        no hit to show it.
      - ``mem_replay_storm``
+   * - 64
+     - The group check of ``wb_dispatch`` (``a_group_nonretry_alone``) fired
+       in images built with coverage counters and not in plain images
+       (``reset_apb`` seed 3 and ``rand_mix`` seed 6 on the reduced build).
+       The block that forms ``taken_nonretry_alone`` reads ``taken[1]`` in
+       its lane 0 step, before the lane 1 step assigns it, so a lone
+       non-retryable micro-op in lane 0 that follows a group of two or more
+       lanes is judged with the last group's lane 1. The plain image
+       rewrites the block as dataflow and reads the new value, while the
+       coverage counters keep the block procedural. The rename logic
+       itself never takes a second lane behind a non-retryable micro-op.
+     - low
+     - Not fixed in the RTL on this branch. Reading
+       ``pick_valid && d1_lane_nxt[1].valid`` in place of ``taken[1]``, or
+       forming ``taken`` in a loop of its own first, removes the dependence
+       on the last evaluation. Until then the coverage images fail these
+       runs and CI builds its images without coverage.
+     - ``reset_apb`` seed 3 and ``rand_mix`` seed 6, reduced build, with
+       ``COVERAGE=1``

@@ -605,47 +605,86 @@ builds (``tb_iq_fp``).
 Cover points
 ------------
 
-Each of these must be reached by the tests. The testbench has no cover
-statements yet, so each point is checked by the directed test named beside
-it. A test listed in ``dv/tests/known_failures.txt`` does not reach its
-point.
+Each of these must be reached by the tests. Each is a cover statement of
+``dv/tb/tb_cover.sv``, which is bound into ``tb_top`` and reads only the
+engine's ports and testbench state. Its events are formed at the falling
+clock edge, where the ports and the testbench models have settled, and the
+cover statements sample them at the next rising edge. The count of each
+statement is read from the merged coverage data of ``make coverage``, and
+``scripts/coverage.sh`` prints every point with its count and fails when one
+is zero. The per-thread points exist once per thread, and the two-thread
+points exist only in the builds with two threads. The directed test named
+beside each point is the one written to reach it.
 
 .. list-table::
    :header-rows: 1
-   :widths: 60 40
+   :widths: 42 30 28
 
    * - Cover point
+     - Cover statement and event
      - Test
    * - Mispredict with a checkpoint on each thread
+     - ``g_thread[t].c_mispredict_ckpt``, a mispredict kill whose branch
+       holds a checkpoint in the testbench checkpoint model
      - ``br_ckpt``
    * - Mispredict without a checkpoint, walk of several rows
+     - ``g_thread[t].c_mispredict_walk``, a mispredict kill without a
+       checkpoint that leaves two or more rows of the thread behind it
      - ``br_nockpt``
    * - Checkpoint copy that ends a running walk
+     - ``c_ckpt_ends_walk``, a mispredict kill with a checkpoint, older than
+       a walking kill of the same thread, within the walk's row count plus
+       two cycles
      - ``br_nested``
    * - Both threads recovering in one cycle
+     - ``g_two.c_both_recover``, a kill on both threads
      - ``rand_mix``
    * - Group cut by a second branch, by a non-retryable micro-op, by an
        instruction boundary
+     - ``c_cut_branch``, ``c_cut_nonretry``, ``c_cut_inst_end``, a take
+       shorter than the presented lanes whose first untaken lane is the
+       second branch, or whose lane 0 or first untaken lane is non-retryable, or whose
+       untaken lanes end no instruction
      - ``rand_mix``, ``csr_nonretry``
    * - Retire stopped by a pending interrupt
+     - ``c_irq_stops_retire``, an interrupt trap within two cycles of a
+       retire trace of that thread
      - ``irq_loop``
    * - Shadow queue full at four retires a cycle with no stall
+     - ``c_shadow_full``, 16 or more cycles in a row of four-lane retire
+       traces
      - ``t1_two``
    * - Starvation guard forcing a thread
+     - ``g_two.c_starve_forced``, a take on a thread that has waited at
+       least ``STARVE`` cycles while the other thread presented a lane
      - ``starve_guard``
    * - Divide port freed by a kill
+     - ``c_div_freed_by_kill``, the next ALU/MUL/DIV issue after a kill
+       covered a divide that had no ``i_vwake_valid[0]`` yet
      - ``br_nockpt``
    * - Cancel of a packet covered by a kill within three cycles
+     - ``c_cancel_then_kill``, an increment of the scoreboard's count of
+       such cancels
      - ``mem_miss_squash``
    * - Cancelled branch
+     - ``c_cancel_branch``, a cancel on ALU/BR of a branch packet
      - ``mem_miss_branch``
    * - Speculation turned off by the backoff and on again
+     - ``c_backoff_on_again``, a speculative first use of a load hit after
+       three or more non-speculative ones and 16 or more cycles, from the
+       first uses the replay test records
      - ``mem_replay_storm``
    * - First and performed issue of an MMIO load
+     - ``c_mmio_first``, ``c_mmio_performed``, the memory model's counts of
+       each
      - ``mem_mmio_head``
    * - Ordering-violation flush with the other thread renaming
+     - ``g_two.c_order_other_renames``, a take by the other thread within
+       12 cycles of an ordering-violation kill
      - ``mem_ordv``
    * - Retired, unreleased store dropped by a rollback
+     - ``c_store_dropped``, the store buffer model dropping a retired store
+       on a kill
      - ``mem_store_rollback``
 
 Code coverage

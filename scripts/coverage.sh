@@ -1,9 +1,10 @@
 #!/usr/bin/env bash
 # Usage: scripts/coverage.sh [test-build-dir]
-set -u
+set -uo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
 out=${1:-$root/build/test}
 cd "$root"
+status=0
 
 shopt -s nullglob
 data=("$out"/cov/*.dat)
@@ -92,8 +93,13 @@ awk -v target=90 -v annotate="$out/annotate" '
     printf "%-30s %6.1f%% %4d/%-4d %6.1f%% %4d/%-4d\n", "total", pct(lines_hit, lines), lines_hit,
       lines, pct(branches_hit, branches), branches_hit, branches
     printf "excluded: %d line and %d branch points\n", skipped["line"], skipped["branch"]
-    printf "MEASURE coverage: lines %.1f%%, branches %.1f%%, target %d%%\n", pct(lines_hit, lines),
-      pct(branches_hit, branches), target
+    if (lines == 0 || branches == 0) {
+      print "coverage: no RTL points in the data, so the check cannot run"
+      exit 1
+    }
+    printf "MEASURE coverage: lines %.1f%% (%+.1f against %d%%), branches %.1f%% (%+.1f against %d%%)\n",
+      pct(lines_hit, lines), pct(lines_hit, lines) - target, target,
+      pct(branches_hit, branches), pct(branches_hit, branches) - target, target
     if (pct(lines_hit, lines) < target || pct(branches_hit, branches) < target)
       printf "coverage below the %d%% target, uncovered points in %s\n", target, annotate
     exit broken
@@ -107,4 +113,31 @@ awk -v target=90 -v annotate="$out/annotate" '
         if (order[j] < order[i]) { swap = order[i]; order[i] = order[j]; order[j] = swap }
     return count
   }
-' dv/tests/coverage_exclusions.txt "$out/coverage.dat"
+' dv/tests/coverage_exclusions.txt "$out/coverage.dat" || status=1
+
+# cover statements of dv/tb/tb_cover.sv, each with its count over all runs and builds
+awk '
+  /^C / && index($0, "\001t\002user\001") && index($0, "\001f\002dv/tb/tb_cover.sv\001") {
+    count = $NF
+    name = $0
+    sub(/.*\001h\002/, "", name)
+    sub(/\047 [0-9]+$/, "", name)
+    sub(/\001.*/, "", name)
+    sub(/^tb_top\.u_cover\./, "", name)
+    hits[name] += count
+  }
+  END {
+    for (name in hits) {
+      printf "cover %-40s %d\n", name, hits[name]
+      points++
+      if (hits[name] == 0) missed++
+    }
+    if (points == 0) {
+      print "cover points: none in the data, so the check cannot run"
+      exit 1
+    }
+    printf "cover points: %d of %d reached\n", points - missed, points
+    exit missed > 0
+  }
+' "$out/coverage.dat" | sort || status=1
+exit $status

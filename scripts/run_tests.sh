@@ -1,11 +1,12 @@
 #!/usr/bin/env bash
-# Usage: [MUTANTS=dir] [ONLY=regex] scripts/run_tests.sh [build-dir]
+# Usage: [MUTANTS=dir] [ONLY=regex] [JOBS=n] [TOP_BUILDS=n] scripts/run_tests.sh [build-dir]
 set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
 out=${1:-$root/build/test}
 mutants=${MUTANTS:-}
 jobs=${JOBS:-$(nproc)}
-mkdir -p "$out/cov" "$out/done"
+top_builds=${TOP_BUILDS:-$jobs}
+mkdir -p "$out/cov" "$out/done" "$out/building"
 cd "$root"
 
 source scripts/verilator_env.sh
@@ -27,6 +28,7 @@ build() {
     echo "BUILD FAILED $image (see $out/$image.build.log)"
   fi
   touch "$out/done/$image"
+  rm -f "$out/building/$image"
 }
 
 # one run, its status in a file beside its log
@@ -92,7 +94,7 @@ if [[ -n $mutants ]]; then
   done < <(scripts/mutants.sh rows)
 fi
 for i in "${!runs[@]}"; do queue+=("run $i"); done
-rm -f "$out"/done/* "$out"/cov/*.dat
+rm -f "$out"/done/* "$out"/building/* "$out"/cov/*.dat
 
 logs=()
 for i in "${!runs[@]}"; do
@@ -121,6 +123,14 @@ while ((${#queue[@]} > 0)); do
       [[ -f $out/done/$kind.$list ]] || continue
       timed "run $kind.$list $test $seed" run_one "$kind" "$list" "$test" "$seed" "${logs[$arg]}" &
     elif [[ $what == build ]]; then
+      # top-level images take most memory and time, so at most TOP_BUILDS of them build at once
+      if [[ $arg == tb.* ]]; then
+        shopt -s nullglob
+        building=("$out"/building/tb.*)
+        shopt -u nullglob
+        ((${#building[@]} >= top_builds)) && continue
+        touch "$out/building/$arg"
+      fi
       timed "build $arg" build "$arg" &
     else
       timed "mutant $arg" scripts/mutants.sh one "$mutants" "$arg" &

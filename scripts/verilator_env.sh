@@ -9,14 +9,19 @@ export CCACHE_BASEDIR=$root
 export CCACHE_NOHASHDIR=1
 export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
 
-# With COVERAGE=1 the images carry line and branch coverage for make coverage. CI builds
-# them without it, because with the coverage counters in place the design assertion
-# a_group_nonretry_alone of wb_dispatch fires in runs that pass without them. The
-# top-level image keeps -Os, because its tests run about eight times slower at -O0. The unit
-# tests run for seconds, so their images are compiled at -O0, which builds faster.
+# With COVERAGE=1 the images carry line and branch coverage for make coverage, and the
+# top-level image also carries the cover statements of dv/tb/tb_cover.sv. CI builds its
+# images without coverage, because the check behind a_group_nonretry_alone of wb_dispatch
+# reads taken[1] before it assigns it, and with the coverage counters in place that stale
+# value makes the assertion fire in runs that pass without them. The top-level image keeps
+# -Os, because its tests run about eight times slower at -O0. The unit tests run for
+# seconds, so their images are compiled at -O0, which builds faster.
 verilate() {
   local opt=-O0 cache= top= arg cov=()
-  [[ ${COVERAGE:-0} == 1 ]] && cov=(--coverage-line --coverage-user)
+  if [[ ${COVERAGE:-0} == 1 ]]; then
+    cov=(--coverage-line --coverage-user)
+    [[ $1 == tb ]] && cov+=(dv/tb/tb_cover.sv)
+  fi
   [[ $1 == tb ]] && opt=-Os
   command -v ccache >/dev/null && cache=ccache
   shift
