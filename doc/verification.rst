@@ -690,22 +690,46 @@ beside each point is the one written to reach it.
 Code coverage
 -------------
 
-``make coverage`` runs the test list again with images built with
-Verilator line and branch coverage (``COVERAGE=1``), and every run writes
-its own data file. It merges them with ``verilator_coverage`` and prints the figures of each RTL module
-and of the whole RTL. A point is one line block or one branch arm of a
-source file. The instances and builds of a module share its points, and a
-point counts as covered when any of them reached it. The target is 90% of
-lines and 90% of branches. A figure below the target is printed and listed
-in the README, and the check fails only when it cannot run, for example
-without data from its own test run. CI does not run it, because the
-coverage images make the design assertion ``a_group_nonretry_alone`` fire in
-runs that pass without them. The annotated sources are written to
-``build/test/annotate``.
+``make coverage`` runs the test list again with images built with Verilator
+line and branch coverage (``COVERAGE=1``). The top-level coverage images
+also carry the cover statements of ``dv/tb/tb_cover.sv``, and the plain
+test images do not. Every run writes its own data file, and
+``scripts/coverage.sh`` merges them with ``verilator_coverage``. It prints
+the line and branch figures of each RTL module and of the whole RTL with
+their distance from the target, then every cover point with its count. A
+point is one line block or one branch arm of a source file. The instances
+and builds of a module share its points, and a point counts as covered when
+any of them reached it. The target is 90% of lines and 90% of branches. A
+figure below the target is printed and listed in the README. The check
+fails when a cover point has a count of zero and when it cannot run: no
+data from its own test run, no RTL point in the data, or an exclusion that
+matches no line. The annotated sources are written to
+``build/cov/annotate``.
 
 Verilator counts procedural blocks and branches only, so continuous
 assignments (``assign``) are outside both figures. The runs of
-``dv/tests/known_failures.txt`` are counted as far as they ran.
+``dv/tests/known_failures.txt`` are counted as far as they ran. A run whose
+checks fail still writes its data, because the testbench writes it from an
+exit handler.
+
+``scripts/run_tests.sh`` builds at most ``TOP_BUILDS`` top-level images at
+once (all of them by default), so a coverage run on a shared machine can
+build them one after another while runs and unit images go on beside them.
+
+The coverage images fail runs that pass in plain images, every time with
+``a_group_nonretry_alone`` of ``wb_dispatch`` and with no other check. The
+block that forms its operand reads ``taken[1]`` in the lane 0 step before
+the lane 1 step assigns it. The plain image turns the block into dataflow
+and reads the new value, but the coverage counters keep it procedural, and
+it then judges a lone non-retryable micro-op in lane 0 with the previous
+group's lane 1. Each of the 674 failures of ``rand_mix`` seed 6 and the 133
+of ``reset_apb`` seed 3 (reduced build) falls in a cycle that takes one lane
+right after a group of two or more. The ports never break the rule. A
+testbench of ``wb_dispatch`` alone with random groups (20,000 cycles, a
+quarter of the lanes non-retryable) fires 1,158 times with coverage and
+never without, and never either way when ``taken[1]`` is replaced by
+``pick_valid && d1_lane_nxt[1].valid``. Until that line is changed, CI
+builds its images without coverage and does not run ``make coverage``.
 
 The instrumented image initializes a different set of variables at random
 (2,782 against 2,632 in the full build), so under
@@ -716,7 +740,7 @@ seed 1 retires 5,496 and 5,486 micro-ops instead of 5,442 and 5,490).
 image with the same flags.
 
 Exclusions are listed in ``dv/tests/coverage_exclusions.txt``, one a line,
-as the file, a fragment of the source line of the excluded point and the
+as the file, the text of the first and of the last excluded line, and the
 reason, separated by tabs.
 
 Errors, rollback and bit flips

@@ -85,7 +85,7 @@ runs outside CI (see the known issues).
 | `make mutants` | planted faults of the units whose tests pass, from `dv/mutants/table.tsv` |
 | `make test-mutants` | `make test` and `make mutants` from one job queue, each planted fault after the test image it modifies |
 | `make formal` | SymbiYosys proofs of `dv/formal`: free-list ownership and refill, checkpoint masks, committed-map walk order, age-matrix order and reorder-buffer list order |
-| `make coverage` | the test list again with coverage images, then line and branch coverage of the RTL per module and in total, with the exclusions of `dv/tests/coverage_exclusions.txt` (outside CI) |
+| `make coverage` | the test list again with coverage images, whose top-level images also carry the cover statements of `dv/tb/tb_cover.sv`, then line and branch coverage of the RTL per module and in total against 90%, with the exclusions of `dv/tests/coverage_exclusions.txt`, and the count of every cover point; fails when a cover point has no count or the report cannot be made (outside CI) |
 | `make t4` | the bit-flip campaign on the full build, 200 flips per seed (outside CI) |
 | `make model` | rumur models of the retire, hardening and rollback protocol (outside CI) |
 | `make synth` | Yosys synthesis of the full and reduced builds on ASAP7 and OpenSTA at the slow corner (outside CI) |
@@ -115,7 +115,7 @@ mode, the nearest served substitute, was not needed.
 | T4, single-bit flips under traffic ending correct or in a logged machine check | 99% of 2,000 | 1,988 of 2,000 (99.4%), seeds 1 to 10 of 200 flips each, with the misses listed below; measured on the tree before the last merges of the session and not repeated | `make t4` |
 | Reduced build cells | under 40,000 | 272,398, on the RTL before the integer and FP queue rework merged | `make synth` |
 | Worst setup slack at 2.6 ns, slow corner, before placement | 0 or more | -891 ps (reduced), on the same RTL; the full build's synthesis did not finish | `make synth` |
-| RTL line and branch coverage over the test list | 90% each | not measured over the test list on this tree. On the tree before the last merges, `smoke` alone gave 94.0% of lines and 80.5% of branches, and `smoke` with the ten T4 seeds 97.8% and 88.9% (full build only) | `make coverage` |
+| RTL line and branch coverage over the test list | 90% each | 99.3% of lines and 92.8% of branches over the 22 reduced-build runs of the test list alone, in images with coverage counters (RTL modules of the reduced build only) | `make coverage` |
 | Formal proofs | every proof passes | all six pass, each unbounded (k-induction with bitwuzla), in 4 to 91 s each on a lightly loaded machine; under the load of the test queue two of them took past five minutes, so CI runs them after it | `make formal` |
 | CI time from a clean clone | 30 minutes once every unit runs at the top level | not measured on this tree. The last complete clean-clone run, on the tree before, took 4,011 s. Since then builds, tests and planted faults share one job queue and unchanged objects come from the compiler cache, but two clean-clone runs of this tree on the shared machine did not finish, and the time of neither is a figure | `.ci/run` |
 
@@ -134,7 +134,7 @@ Synthesis figures per unit are in `doc/physical.rst`.
 | Scheduler area | Decoded wakeup vectors shared by all entries were measured for the integer, memory and FP queues and came out larger than the per-entry tag compares (a 256- or 512-to-1 multiplexer per source), so the compares were kept and only the terms of each wakeup slot are formed once (`doc/physical.rst`). `wb_iq_fp` is 87,957 generic cells alone. The three queues share the age matrix and, in the integer queues, new bank-write, wakeup, count and parity-report modules, which the memory and FP queues do not use yet. |
 | Scheduler free counts | The queues write through four banks. A group with two or more micro-ops for one queue can be cut while that queue's free entries sit unevenly in its banks. The memory and FP queues can also hold back a single micro-op this way, because only the integer queues report their free entries to dispatch. |
 | Planted faults | `m09` and `m35` are waived in `dv/mutants/waivers.txt`, `m35` by argument, because eqy did not finish. No survivor is open. `m06` left the table because its line is gone, and `m42` was drawn in its place. |
-| Coverage | Images built with Verilator's coverage counters make the design assertion `a_group_nonretry_alone` of `wb_dispatch` fire in reduced and no-FP runs that pass without them (`reset_apb`, reduced build, seed 3: from cycle 6 with coverage, 0 failed without), which points at the simulator rather than the design but is not settled. CI therefore builds its images without coverage and does not run `make coverage`. No run of `make coverage` over the whole test list has finished, so the 90% figures are not shown, and `smoke` with the T4 campaign reaches 88.9% of branches, with `wb_ras` (62.5%), `wb_iq_fp_write` (64.3%) and `wb_replay_retry` (75.0%) lowest. The cover points of the verification plan have no cover statements and are checked by their directed tests only. Continuous assignments are outside Verilator's figures. |
+| Coverage | Images built with Verilator's coverage counters fail runs that pass without them, every time with the assertion `a_group_nonretry_alone` of `wb_dispatch` and with no other check (11 of the 22 reduced-build runs, for example `reset_apb` seed 3 from cycle 6). The check reads `taken[1]` in its lane 0 step before the lane 1 step assigns it. Plain images rewrite the block as dataflow and read the new value, and the coverage counters keep it procedural, so it judges a lone non-retryable micro-op in lane 0 with the previous group's lane 1. Every one of the 674 failures of `rand_mix` seed 6 and the 133 of `reset_apb` seed 3 (reduced build) is such a take, and the ports never break the rule. The fix is one RTL line (Design review, findings during design and integration), so until it lands CI builds its images without coverage and does not run `make coverage`. Continuous assignments are outside Verilator's figures. |
 | Formal scope | The shadow queue and walk buffer have no proof, because their rows are clocked through the clock-gate wrapper. Their walk bound and whole-domain ownership are checked in simulation only. |
 | Gate-level check | The synthesized netlist is not simulated, and no start-from-X run in Icarus exists, because layout stops at the cell limit. |
 | Free-register refill | Each of the four banks refills one register a cycle. If the free registers gather in fewer than four banks, fewer than four can be allocated in a cycle. |
