@@ -643,8 +643,8 @@ beside each point is the one written to reach it.
        instruction boundary
      - ``c_cut_branch``, ``c_cut_nonretry``, ``c_cut_inst_end``, a take
        shorter than the presented lanes whose first untaken lane is the
-       second branch, or whose lane 0 or first untaken lane is non-retryable, or whose
-       untaken lanes end no instruction
+       second branch, or whose lane 0 or first untaken lane is
+       non-retryable, or whose untaken lanes end no instruction
      - ``rand_mix``, ``csr_nonretry``
    * - Retire stopped by a pending interrupt
      - ``c_irq_stops_retire``, an interrupt trap within two cycles of a
@@ -1180,5 +1180,5 @@ The runs listed in ``dv/tests/known_failures.txt`` are known to fail, and
 what they check is not verified. No test rolls back through a retired MMIO
 load or holds a released store across a sequence-number wrap. The
 synthesized netlist is not simulated, and no start-from-X run of it exists.
-The formal proofs cover only the units named under Formal proofs, and the
-cover points above have no cover statements.
+The formal proofs cover only the units named under Formal proofs. The
+cover statements run only in the coverage images, which CI does not build.
