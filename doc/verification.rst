@@ -612,9 +612,11 @@ clock edge, where the ports and the testbench models have settled, and the
 cover statements sample them at the next rising edge. The count of each
 statement is read from the merged coverage data of ``make coverage``, and
 ``scripts/coverage.sh`` prints every point with its count and fails when one
-is zero. The per-thread points exist once per thread, and the two-thread
-points exist only in the builds with two threads. The directed test named
-beside each point is the one written to reach it.
+is zero. The coverage data merges the instances of a generate loop into one
+point, so the per-thread points are written out for thread 0 (``_t0``) and,
+in the builds with two threads, for thread 1 (``_t1``). The two-thread
+points exist only in those builds. The directed test named beside each
+point is the one written to reach it.
 
 .. list-table::
    :header-rows: 1
@@ -624,17 +626,19 @@ beside each point is the one written to reach it.
      - Cover statement and event
      - Test
    * - Mispredict with a checkpoint on each thread
-     - ``g_thread[t].c_mispredict_ckpt``, a mispredict kill whose branch
-       holds a checkpoint in the testbench checkpoint model
+     - ``c_mispredict_ckpt_t0``, ``g_two.c_mispredict_ckpt_t1``, a
+       mispredict kill whose branch holds a checkpoint in the testbench
+       checkpoint model
      - ``br_ckpt``
    * - Mispredict without a checkpoint, walk of several rows
-     - ``g_thread[t].c_mispredict_walk``, a mispredict kill without a
-       checkpoint that leaves two or more rows of the thread behind it
+     - ``c_mispredict_walk_t0``, ``g_two.c_mispredict_walk_t1``, a
+       mispredict kill without a checkpoint that leaves two or more rows of
+       the thread behind it
      - ``br_nockpt``
    * - Checkpoint copy that ends a running walk
      - ``c_ckpt_ends_walk``, a mispredict kill with a checkpoint, older than
-       a walking kill of the same thread, within the walk's row count plus
-       two cycles
+       a walking kill of the same thread, before the thread renames again
+       and within twice the walk's row count plus four cycles
      - ``br_nested``
    * - Both threads recovering in one cycle
      - ``g_two.c_both_recover``, a kill on both threads
@@ -647,8 +651,8 @@ beside each point is the one written to reach it.
        non-retryable, or whose untaken lanes end no instruction
      - ``rand_mix``, ``csr_nonretry``
    * - Retire stopped by a pending interrupt
-     - ``c_irq_stops_retire``, an interrupt trap within two cycles of a
-       retire trace of that thread
+     - ``c_irq_stops_retire``, an interrupt trap of a thread that retired
+       while the request was pending
      - ``irq_loop``
    * - Shadow queue full at four retires a cycle with no stall
      - ``c_shadow_full``, 16 or more cycles in a row of four-lane retire

@@ -124,6 +124,7 @@ awk '
     sub(/\047 [0-9]+$/, "", name)
     sub(/\001.*/, "", name)
     sub(/^tb_top\.u_cover\./, "", name)
+    gsub(/__DOT__/, ".", name)
     hits[name] += count
   }
   END {

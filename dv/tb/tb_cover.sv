@@ -16,11 +16,12 @@ module tb_cover
   input kill_t    [NUM_THREADS-1:0]               o_kill,
   input logic     [NUM_THREADS-1:0]               o_trap_valid,
   input trap_t    [NUM_THREADS-1:0]               o_trap,
+  input logic     [NUM_THREADS-1:0]               i_irq,
   input logic     [RETIRE_W-1:0]                  o_rt_valid,
   input tid_t                                     o_rt_tid
 );
 
-  localparam int WALK_SLACK = 2;
+  localparam int WALK_SLACK = 4;
   localparam int ORDER_WINDOW = 12;
   localparam int SHADOW_RUN = HARDEN_DELAY + 4;
   localparam int SPEC_OFF_USES = 3;
@@ -53,7 +54,7 @@ module tb_cover
   longint walk_end[NUM_THREADS];
   seq_t walk_seq[NUM_THREADS];
   longint order_end[NUM_THREADS];
-  longint last_retire[NUM_THREADS];
+  logic [NUM_THREADS-1:0] irq_retired;
   int full_retire_run;
   logic div_busy;
   tid_t div_tid;
@@ -114,8 +115,8 @@ module tb_cover
       for (int t = 0; t < NUM_THREADS; t++) begin
         walk_end[t] = -1;
         order_end[t] = -1;
-        last_retire[t] = -100;
       end
+      irq_retired = '0;
       full_retire_run = 0;
       div_busy = 1'b0;
       div_killed = 1'b0;
@@ -131,22 +132,28 @@ module tb_cover
             automatic logic [7:0] rows = tb_top.m_tail_row[t] - kill_row(o_kill[t].seq);
             if (rows >= 8'd2 && !rows[7]) begin
               ev_mispredict_walk[t] = 1'b1;
-              walk_end[t] = cyc + longint'(rows) + WALK_SLACK;
+              walk_end[t] = cyc + 2 * longint'(rows) + WALK_SLACK;
               walk_seq[t] = o_kill[t].seq;
             end
           end
         end
+
+        // the thread renames again only after its walk, and the walk alternates between threads
+        if ((o_dec_ready[t] & i_dec_valid[t]) != '0) walk_end[t] = -1;
       end
       ev_both_recover = NUM_THREADS > 1 && (o_kill[0].valid && o_kill[NUM_THREADS-1].valid);
 
       // rename groups
       for (int t = 0; t < NUM_THREADS; t++) group_cuts(t);
 
-      // interrupts and retire
-      for (int t = 0; t < NUM_THREADS; t++)
-        if (o_trap_valid[t] && o_trap[t].kind == TK_INTERRUPT && cyc - last_retire[t] <= 2)
+      // interrupts taken after the thread retired with the request pending, so retire stopped
+      // for the interrupt and the window drained
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (o_trap_valid[t] && o_trap[t].kind == TK_INTERRUPT && irq_retired[t])
           ev_irq_stops_retire = 1'b1;
-      if (o_rt_valid != '0 && int'(o_rt_tid) < NUM_THREADS) last_retire[o_rt_tid] = cyc;
+        if (o_trap_valid[t] || !i_irq[t]) irq_retired[t] = 1'b0;
+        else if (o_rt_valid != '0 && o_rt_tid == tid_t'(t)) irq_retired[t] = 1'b1;
+      end
       full_retire_run = (o_rt_valid == '1) ? full_retire_run + 1 : 0;
       ev_shadow_full = full_retire_run >= SHADOW_RUN;
 
@@ -226,19 +233,24 @@ module tb_cover
     last_spec_use = -1;
   end
 
-  // cover points of the verification plan
-  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_thread
-    c_mispredict_ckpt :
-    cover property (@(posedge i_clk) disable iff (!i_rst_n) ev_mispredict_ckpt[t]);
+  // cover points of the verification plan, written out per thread because the coverage data
+  // merges the instances of a generate loop into one point
+  c_mispredict_ckpt_t0 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) ev_mispredict_ckpt[0]);
 
-    c_mispredict_walk :
-    cover property (@(posedge i_clk) disable iff (!i_rst_n) ev_mispredict_walk[t]);
-  end
+  c_mispredict_walk_t0 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) ev_mispredict_walk[0]);
 
   c_ckpt_ends_walk :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) ev_ckpt_ends_walk);
 
   if (NUM_THREADS > 1) begin : g_two
+    c_mispredict_ckpt_t1 :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n) ev_mispredict_ckpt[NUM_THREADS-1]);
+
+    c_mispredict_walk_t1 :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n) ev_mispredict_walk[NUM_THREADS-1]);
+
     c_both_recover :
     cover property (@(posedge i_clk) disable iff (!i_rst_n) ev_both_recover);
 
@@ -300,6 +312,7 @@ bind tb_top tb_cover u_cover (
   .o_kill        (o_kill),
   .o_trap_valid  (o_trap_valid),
   .o_trap        (o_trap),
+  .i_irq         (i_irq),
   .o_rt_valid    (o_rt_valid),
   .o_rt_tid      (o_rt_tid)
 );
