@@ -720,8 +720,9 @@ exit handler.
 once (all of them by default), so a coverage run on a shared machine can
 build them one after another while runs and unit images go on beside them.
 
-The coverage images fail runs that pass in plain images, every time with
-``a_group_nonretry_alone`` of ``wb_dispatch`` and with no other check. The
+The coverage images fail runs that pass in plain images with
+``a_group_nonretry_alone`` of ``wb_dispatch`` and no other check (11 of the
+22 reduced-build runs and 14 of the 80 full-build runs of the test list). The
 block that forms its operand reads ``taken[1]`` in the lane 0 step before
 the lane 1 step assigns it. The plain image turns the block into dataflow
 and reads the new value, but the coverage counters keep it procedural, and

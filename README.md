@@ -115,7 +115,8 @@ mode, the nearest served substitute, was not needed.
 | T4, single-bit flips under traffic ending correct or in a logged machine check | 99% of 2,000 | 1,988 of 2,000 (99.4%), seeds 1 to 10 of 200 flips each, with the misses listed below; measured on the tree before the last merges of the session and not repeated | `make t4` |
 | Reduced build cells | under 40,000 | 272,398, on the RTL before the integer and FP queue rework merged | `make synth` |
 | Worst setup slack at 2.6 ns, slow corner, before placement | 0 or more | -891 ps (reduced), on the same RTL; the full build's synthesis did not finish | `make synth` |
-| RTL line and branch coverage over the test list | 90% each | 99.3% of lines and 92.8% of branches over the 22 reduced-build runs of the test list alone, in images with coverage counters (RTL modules of the reduced build only) | `make coverage` |
+| RTL line and branch coverage over the test list | 90% each | 99.9% of lines (980 of 981) and 97.4% of branches (670 of 688) over the 80 full-build and 22 reduced-build runs of the test list, in images with coverage counters. The one-thread, no-FP and no-load-speculation runs and the unit testbenches were not part of this run | `make coverage` |
+| Test-plan cover points | every point reached | 16 of 18 in the same runs. `c_ckpt_ends_walk` and `c_irq_stops_retire` had no count. The interrupt statement then required the trap within two cycles of a retire, which the twelve-cycle window drain rules out, and it has been corrected but not run again | `make coverage` |
 | Formal proofs | every proof passes | all six pass, each unbounded (k-induction with bitwuzla), in 4 to 91 s each on a lightly loaded machine; under the load of the test queue two of them took past five minutes, so CI runs them after it | `make formal` |
 | CI time from a clean clone | 30 minutes once every unit runs at the top level | not measured on this tree. The last complete clean-clone run, on the tree before, took 4,011 s. Since then builds, tests and planted faults share one job queue and unchanged objects come from the compiler cache, but two clean-clone runs of this tree on the shared machine did not finish, and the time of neither is a figure | `.ci/run` |
 
@@ -134,7 +135,7 @@ Synthesis figures per unit are in `doc/physical.rst`.
 | Scheduler area | Decoded wakeup vectors shared by all entries were measured for the integer, memory and FP queues and came out larger than the per-entry tag compares (a 256- or 512-to-1 multiplexer per source), so the compares were kept and only the terms of each wakeup slot are formed once (`doc/physical.rst`). `wb_iq_fp` is 87,957 generic cells alone. The three queues share the age matrix and, in the integer queues, new bank-write, wakeup, count and parity-report modules, which the memory and FP queues do not use yet. |
 | Scheduler free counts | The queues write through four banks. A group with two or more micro-ops for one queue can be cut while that queue's free entries sit unevenly in its banks. The memory and FP queues can also hold back a single micro-op this way, because only the integer queues report their free entries to dispatch. |
 | Planted faults | `m09` and `m35` are waived in `dv/mutants/waivers.txt`, `m35` by argument, because eqy did not finish. No survivor is open. `m06` left the table because its line is gone, and `m42` was drawn in its place. |
-| Coverage | Images built with Verilator's coverage counters fail runs that pass without them, every time with the assertion `a_group_nonretry_alone` of `wb_dispatch` and with no other check (11 of the 22 reduced-build runs, for example `reset_apb` seed 3 from cycle 6). The check reads `taken[1]` in its lane 0 step before the lane 1 step assigns it. Plain images rewrite the block as dataflow and read the new value, and the coverage counters keep it procedural, so it judges a lone non-retryable micro-op in lane 0 with the previous group's lane 1. Every one of the 674 failures of `rand_mix` seed 6 and the 133 of `reset_apb` seed 3 (reduced build) is such a take, and the ports never break the rule. The fix is one RTL line (Design review, findings during design and integration), so until it lands CI builds its images without coverage and does not run `make coverage`. Continuous assignments are outside Verilator's figures. |
+| Coverage | Images built with Verilator's coverage counters fail runs that pass without them, every time with the assertion `a_group_nonretry_alone` of `wb_dispatch` and with no other check: 11 of the 22 reduced-build runs (for example `reset_apb` seed 3 from cycle 6) and 14 of the 80 full-build runs. The check reads `taken[1]` in its lane 0 step before the lane 1 step assigns it. Plain images rewrite the block as dataflow and read the new value, and the coverage counters keep it procedural, so it judges a lone non-retryable micro-op in lane 0 with the previous group's lane 1. Every one of the 674 failures of `rand_mix` seed 6 and the 133 of `reset_apb` seed 3 (reduced build) is such a take, and the ports never break the rule. The fix is one RTL line (Design review, findings during design and integration), so until it lands CI builds its images without coverage and does not run `make coverage`. `err_map_walk` seed 1 on the full build also failed in its coverage image (cycle 1135, `SYND` 0x000181db where the rollback's result error with overflow was expected) and was not run on a plain image here. The checkpoint copy that ends a running walk was not reached, and the cover statements of thread 1 were merged with those of thread 0 in the run, which the written-out statements now avoid. Continuous assignments are outside Verilator's figures. |
 | Formal scope | The shadow queue and walk buffer have no proof, because their rows are clocked through the clock-gate wrapper. Their walk bound and whole-domain ownership are checked in simulation only. |
 | Gate-level check | The synthesized netlist is not simulated, and no start-from-X run in Icarus exists, because layout stops at the cell limit. |
 | Free-register refill | Each of the four banks refills one register a cycle. If the free registers gather in fewer than four banks, fewer than four can be allocated in a cycle. |
