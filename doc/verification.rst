@@ -733,8 +733,10 @@ right after a group of two or more. The ports never break the rule. A
 testbench of ``wb_dispatch`` alone with random groups (20,000 cycles, a
 quarter of the lanes non-retryable) fires 1,158 times with coverage and
 never without, and never either way when ``taken[1]`` is replaced by
-``pick_valid && d1_lane_nxt[1].valid``. Until that line is changed, CI
-builds its images without coverage and does not run ``make coverage``.
+``pick_valid && d1_lane_nxt[1].valid``. The plain reduced image passes the
+same two runs with exactly as many passed checks (95,387 and 455,953) and
+no failure. Until that line is changed, CI builds its images without
+coverage and does not run ``make coverage``.
 
 The instrumented image initializes a different set of variables at random
 (2,782 against 2,632 in the full build), so under
