@@ -609,70 +609,140 @@ builds (``tb_iq_fp``).
 Cover points
 ------------
 
-Each of these must be reached by the tests. The testbench has no cover
-statements yet, so each point is checked by the directed test named beside
-it. A test listed in ``dv/tests/known_failures.txt`` does not reach its
-point.
+Each of these must be reached by the tests. Each is a cover statement of
+``dv/tb/tb_cover.sv``, which is bound into ``tb_top`` and reads only the
+engine's ports and testbench state. Its events are formed at the falling
+clock edge, where the ports and the testbench models have settled, and the
+cover statements sample them at the next rising edge. The count of each
+statement is read from the merged coverage data of ``make coverage``, and
+``scripts/coverage.sh`` prints every point with its count and fails when one
+is zero. The coverage data merges the instances of a generate loop into one
+point, so the per-thread points are written out for thread 0 (``_t0``) and,
+in the builds with two threads, for thread 1 (``_t1``). The two-thread
+points exist only in those builds. The directed test named beside each
+point is the one written to reach it.
 
 .. list-table::
    :header-rows: 1
-   :widths: 60 40
+   :widths: 42 30 28
 
    * - Cover point
+     - Cover statement and event
      - Test
    * - Mispredict with a checkpoint on each thread
+     - ``c_mispredict_ckpt_t0``, ``g_two.c_mispredict_ckpt_t1``, a
+       mispredict kill whose branch holds a checkpoint in the testbench
+       checkpoint model
      - ``br_ckpt``
    * - Mispredict without a checkpoint, walk of several rows
+     - ``c_mispredict_walk_t0``, ``g_two.c_mispredict_walk_t1``, a
+       mispredict kill without a checkpoint that leaves two or more rows of
+       the thread behind it
      - ``br_nockpt``
    * - Checkpoint copy that ends a running walk
+     - ``c_ckpt_ends_walk``, a mispredict kill with a checkpoint, older than
+       a walking kill of the same thread, before the thread renames again
+       and within twice the walk's row count plus four cycles
      - ``br_nested``
    * - Mispredict on a bad checkpoint, walk instead of the copy
      - ``err_ckpt_walk``
    * - Both threads recovering in one cycle
+     - ``g_two.c_both_recover``, a kill on both threads
      - ``rand_mix``
    * - Group cut by a second branch, by a non-retryable micro-op, by an
        instruction boundary
+     - ``c_cut_branch``, ``c_cut_nonretry``, ``c_cut_inst_end``, a take
+       shorter than the presented lanes whose first untaken lane is the
+       second branch, or whose lane 0 or first untaken lane is
+       non-retryable, or whose untaken lanes end no instruction
      - ``rand_mix``, ``csr_nonretry``
    * - Retire stopped by a pending interrupt
+     - ``c_irq_stops_retire``, an interrupt trap of a thread that retired
+       while the request was pending
      - ``irq_loop``
    * - Shadow queue full at four retires a cycle with no stall
+     - ``c_shadow_full``, 16 or more cycles in a row of four-lane retire
+       traces
      - ``t1_two``
    * - Starvation guard forcing a thread
+     - ``g_two.c_starve_forced``, a take on a thread that has waited at
+       least ``STARVE`` cycles while the other thread presented a lane
      - ``starve_guard``
    * - Divide port freed by a kill
+     - ``c_div_freed_by_kill``, the next ALU/MUL/DIV issue after a kill
+       covered a divide that had no ``i_vwake_valid[0]`` yet
      - ``br_nockpt``
    * - Cancel of a packet covered by a kill within three cycles
+     - ``c_cancel_then_kill``, an increment of the scoreboard's count of
+       such cancels
      - ``mem_miss_squash``
    * - Cancelled branch
+     - ``c_cancel_branch``, a cancel on ALU/BR of a branch packet
      - ``mem_miss_branch``
    * - Speculation turned off by the backoff and on again
+     - ``c_backoff_on_again``, a speculative first use of a load hit after
+       three or more non-speculative ones and 16 or more cycles, from the
+       first uses the replay test records
      - ``mem_replay_storm``
    * - First and performed issue of an MMIO load
+     - ``c_mmio_first``, ``c_mmio_performed``, the memory model's counts of
+       each
      - ``mem_mmio_head``
    * - Ordering-violation flush with the other thread renaming
+     - ``g_two.c_order_other_renames``, a take by the other thread within
+       12 cycles of an ordering-violation kill
      - ``mem_ordv``
    * - Retired, unreleased store dropped by a rollback
+     - ``c_store_dropped``, the store buffer model dropping a retired store
+       on a kill
      - ``mem_store_rollback``
 
 Code coverage
 -------------
 
-``make coverage`` runs the test list again with images built with
-Verilator line and branch coverage (``COVERAGE=1``), and every run writes
-its own data file. It merges them with ``verilator_coverage`` and prints the figures of each RTL module
-and of the whole RTL. A point is one line block or one branch arm of a
-source file. The instances and builds of a module share its points, and a
-point counts as covered when any of them reached it. The target is 90% of
-lines and 90% of branches. A figure below the target is printed and listed
-in the README, and the check fails only when it cannot run, for example
-without data from its own test run. CI does not run it, because the
-coverage images make the design assertion ``a_group_nonretry_alone`` fire in
-runs that pass without them. The annotated sources are written to
-``build/test/annotate``.
+``make coverage`` runs the test list again with images built with Verilator
+line and branch coverage (``COVERAGE=1``). The top-level coverage images
+also carry the cover statements of ``dv/tb/tb_cover.sv``, and the plain
+test images do not. Every run writes its own data file, and
+``scripts/coverage.sh`` merges them with ``verilator_coverage``. It prints
+the line and branch figures of each RTL module and of the whole RTL with
+their distance from the target, then every cover point with its count. A
+point is one line block or one branch arm of a source file. The instances
+and builds of a module share its points, and a point counts as covered when
+any of them reached it. The target is 90% of lines and 90% of branches. A
+figure below the target is printed and listed in the README. The check
+fails when a cover point has a count of zero and when it cannot run: no
+data from its own test run, no RTL point in the data, or an exclusion that
+matches no line. The annotated sources are written to
+``build/cov/annotate``.
 
 Verilator counts procedural blocks and branches only, so continuous
 assignments (``assign``) are outside both figures. The runs of
-``dv/tests/known_failures.txt`` are counted as far as they ran.
+``dv/tests/known_failures.txt`` are counted as far as they ran. A run whose
+checks fail still writes its data, because the testbench writes it from an
+exit handler.
+
+``scripts/run_tests.sh`` builds at most ``TOP_BUILDS`` top-level images at
+once (all of them by default), so a coverage run on a shared machine can
+build them one after another while runs and unit images go on beside them.
+
+The coverage images fail runs that pass in plain images with
+``a_group_nonretry_alone`` of ``wb_dispatch`` and no other check (11 of the
+22 reduced-build runs and 14 of the 80 full-build runs of the test list). The
+block that forms its operand reads ``taken[1]`` in the lane 0 step before
+the lane 1 step assigns it. The plain image turns the block into dataflow
+and reads the new value, but the coverage counters keep it procedural, and
+it then judges a lone non-retryable micro-op in lane 0 with the previous
+group's lane 1. Each of the 674 failures of ``rand_mix`` seed 6 and the 133
+of ``reset_apb`` seed 3 (reduced build) falls in a cycle that takes one lane
+right after a group of two or more. The ports never break the rule. A
+testbench of ``wb_dispatch`` alone with random groups (20,000 cycles, a
+quarter of the lanes non-retryable) fires 1,158 times with coverage and
+never without, and never either way when ``taken[1]`` is replaced by
+``pick_valid && d1_lane_nxt[1].valid``. The plain reduced image passes the
+same two runs with exactly as many passed checks (95,387 and 455,953) and
+no failure. Until that line is changed, CI builds its images without
+coverage and does not run ``make coverage``.
 
 The instrumented image initializes a different set of variables at random
 (2,782 against 2,632 in the full build), so under
@@ -683,7 +753,7 @@ seed 1 retires 5,496 and 5,486 micro-ops instead of 5,442 and 5,490).
 image with the same flags.
 
 Exclusions are listed in ``dv/tests/coverage_exclusions.txt``, one a line,
-as the file, a fragment of the source line of the excluded point and the
+as the file, the text of the first and of the last excluded line, and the
 reason, separated by tabs.
 
 Errors, rollback and bit flips
@@ -1153,5 +1223,5 @@ The runs listed in ``dv/tests/known_failures.txt`` are known to fail, and
 what they check is not verified. No test rolls back through a retired MMIO
 load or holds a released store across a sequence-number wrap. The
 synthesized netlist is not simulated, and no start-from-X run of it exists.
-The formal proofs cover only the units named under Formal proofs, and the
-cover points above have no cover statements.
+The formal proofs cover only the units named under Formal proofs. The
+cover statements run only in the coverage images, which CI does not build.
