@@ -737,6 +737,7 @@ interface specification.
        ``t1_one``; ``tb_freelist`` (room and held-room checks every cycle);
        assertions ``a_room_early_bound``, ``a_push_first_cand``,
        ``a_retire_not_killed`` and ``a_room_hold_covers``
+   * - 68
      - The group check of ``wb_dispatch`` (``a_group_nonretry_alone``) fired
        in images built with coverage counters and not in plain images
        (``reset_apb`` seed 3 and ``rand_mix`` seed 6 on the reduced build).
