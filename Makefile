@@ -43,7 +43,7 @@ ORFS       = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile N
 PNR_ORFS   = $(ORFS) DESIGN_CONFIG=$(CURDIR)/$(PNR_OUT)/src/syn/config.mk WB_BUILD=reduced \
              WORK_HOME=$(CURDIR)/$(PNR_OUT)
 
-.PHONY: pnr
+.PHONY: pnr gate
 synth:
 	@set -e; for b in full reduced; do \
 	  mkdir -p $(SYN_OUT)/$$b; \
@@ -64,6 +64,18 @@ pnr:
 	@syn/cells.sh $(PNR_OUT)/reports/asap7/wb_top_reduced/base/synth_stat.txt $(CELL_LIMIT)
 	@$(PNR_ORFS) route >> $(PNR_OUT)/pnr.log 2>&1
 	@$(PNR_ORFS) run RUN_SCRIPT=$(CURDIR)/syn/pnr_check.tcl RUN_LOG_NAME_STEM=pnr_check
+
+# start from X in Icarus and the smoke test on the reduced build's netlist, which is
+# synthesized first when it is missing
+gate:
+	@netlist=$(SYN_OUT)/reduced/results/asap7/wb_top_reduced/base/1_2_yosys.v; \
+	if [ ! -f $$netlist ]; then \
+	  mkdir -p $(SYN_OUT)/reduced; \
+	  echo "synth reduced: $(SYN_OUT)/reduced/synth.log"; \
+	  $(ORFS) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WB_BUILD=reduced \
+	    WORK_HOME=$(CURDIR)/$(SYN_OUT)/reduced synth > $(SYN_OUT)/reduced/synth.log 2>&1 || exit 1; \
+	fi; \
+	dv/gate/run.sh $$netlist $(OUT)/gate
 
 # T4 bit-flip campaign on the full build, 200 flips per seed
 T4_SEEDS := 1 2 3 4 5 6 7 8 9 10
