@@ -264,9 +264,9 @@ module tb_gate_reset;
   endtask
 
   initial begin
-    cycle   = 0;
-    errors  = 0;
-    unknown = 0;
+    cycle          = 0;
+    errors         = 0;
+    unknown        = 0;
 
     // idle inputs, reset asserted before the first edge
     rst_n          = 1'b0;
@@ -314,8 +314,9 @@ module tb_gate_reset;
     apb_read("ID", ADDR_ID, ID_VALUE);
     apb_read("CAP_T0", ADDR_CAP_T0, CAP_RESET);
 
-    $display("gate reset: %0d unknown control bits, %0d wrong values in %0d cycles after a %0d-cycle reset",
-             unknown, errors, cycle - RESET_CYCLES, RESET_CYCLES);
+    $display(
+        "gate reset: %0d unknown control bits, %0d wrong values in %0d cycles after a %0d-cycle reset",
+        unknown, errors, cycle - RESET_CYCLES, RESET_CYCLES);
     if (unknown == 0 && errors == 0) $display("PASS gate_reset");
     else $display("FAIL gate_reset");
     $finish;

@@ -131,24 +131,24 @@ module wb_top
   // run below rather than being lost.
 
   // rename row, read by the memory trace
-  logic                     rob_wr_valid = 1'b0;
-  tid_t                     rob_wr_tid = '0;
-  rob_row_t                 rob_wr_row = '0;
-  rob_wr_t  [RENAME_W-1:0]  rob_wr = '0;
-  vaddr_t   [RENAME_W-1:0]  rob_wr_pc = '0;
+  logic                    rob_wr_valid = 1'b0;
+  tid_t                    rob_wr_tid = '0;
+  rob_row_t                rob_wr_row = '0;
+  rob_wr_t  [RENAME_W-1:0] rob_wr = '0;
+  vaddr_t   [RENAME_W-1:0] rob_wr_pc = '0;
 
   // dispatch terms, read by the T2 cause monitor
   if (1) begin : u_dispatch
-    logic     [NUM_THREADS-1:0]                can_go = '0;
-    logic     [NUM_THREADS-1:0][ RENAME_W-1:0] take = '0;
-    logic     [NUM_THREADS-1:0]                i_rename_block = '0;
-    logic     [NUM_THREADS-1:0]                rob_ok = '0;
-    logic     [  ROB_CNT_W-1:0]                i_rob_free_rows = '0;
-    logic     [NUM_DOMAINS-1:0][          2:0] i_fl_avail = '0;
-    logic     [ NUM_QUEUES-1:0][ RENAME_W-1:0] queue_fit = '0;
-    logic     [NUM_THREADS-1:0][ RENAME_W-1:0] cap_fit = '0;
-    logic                                      pick_valid = 1'b0;
-    tid_t                                      pick_tid = '0;
+    logic [NUM_THREADS-1:0]               can_go = '0;
+    logic [NUM_THREADS-1:0][RENAME_W-1:0] take = '0;
+    logic [NUM_THREADS-1:0]               i_rename_block = '0;
+    logic [NUM_THREADS-1:0]               rob_ok = '0;
+    logic [  ROB_CNT_W-1:0]               i_rob_free_rows = '0;
+    logic [NUM_DOMAINS-1:0][         2:0] i_fl_avail = '0;
+    logic [ NUM_QUEUES-1:0][RENAME_W-1:0] queue_fit = '0;
+    logic [NUM_THREADS-1:0][RENAME_W-1:0] cap_fit = '0;
+    logic                                 pick_valid = 1'b0;
+    tid_t                                 pick_tid = '0;
   end
 
   // recovery state, read by the program trace
@@ -222,7 +222,7 @@ module wb_top
   for (genvar r = 0; r < ROB_ROWS; r++) begin : g_rob_probe
     always @(negedge i_clk) begin
       if (|{u_rob.g_row[r].row_q, u_rob.g_row[r].par_q})
-        $fatal(1, "gate: the testbench wrote reorder-buffer row %0d, which the netlist does not expose", r);
+        $fatal(1, "gate: reorder-buffer row %0d written, the netlist has no such probe", r);
     end
   end
 
@@ -232,20 +232,22 @@ module wb_top
             u_freelist.g_domain[d].u_domain.u_pool.free_r, u_freelist.g_domain[d].u_domain.u_pool.free_par_r,
             u_freelist.g_domain[d].u_domain.u_pool.queue_r,
             u_freelist.g_domain[d].u_domain.u_pool.queue_par_r})
-        $fatal(1, "gate: the testbench wrote free-list state of domain %0d, which the netlist does not expose", d);
+        $fatal(1, "gate: free-list state of domain %0d written, the netlist has no such probe", d);
     end
     for (genvar e = 0; e < SHADOW_DEPTH; e++) begin : g_shadow_probe
       always @(negedge i_clk) begin
         if (|{u_freelist.g_domain[d].u_domain.u_shadow.g_row[e].data_q,
               u_freelist.g_domain[d].u_domain.u_shadow.g_row[e].par_q})
-          $fatal(1, "gate: the testbench wrote shadow row %0d of domain %0d, which the netlist does not expose",
-                 e, d);
+          $fatal(
+              1, "gate: shadow row %0d of domain %0d written, the netlist has no such probe", e, d
+          );
       end
     end
   end
 
   always @(negedge i_clk) begin
-    if (probe_written) $fatal(1, "gate: the testbench wrote map or scheduler state, which the netlist does not expose");
+    if (probe_written)
+      $fatal(1, "gate: map or scheduler state written, the netlist has no such probe");
   end
 
 endmodule
