@@ -670,3 +670,19 @@ interface specification.
        because a short on-time in which every speculative load misses had
        no hit to show it.
      - ``mem_replay_storm``
+   * - 64
+     - Started from X in Icarus, the reduced build's netlist drives
+       ``o_rt_rollback[0]`` unknown in the cycle before the first reset
+       edge, because the output comes straight from ``rb_start_r`` of
+       ``wb_recover``. The reset section of the interface specification
+       lists ``o_rt_rollback`` as low in every cycle with ``i_rst_n`` low,
+       while it lets ``o_rt_harden`` and ``o_rt_ckstop`` take their values
+       at the first edge. ``o_kill[0].refetch`` and ``o_rt_ckstop[0]`` are
+       also unknown then, which the specification allows.
+     - low
+     - None in this tree. Either ``o_rt_rollback`` is gated with
+       ``i_rst_n``, or the specification lets it take its reset value at
+       the first edge. From the first cycle after the reset edge every
+       control output is known.
+     - ``make gate`` (start from X), which prints the unknown outputs before
+       the edge without failing

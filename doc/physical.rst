@@ -390,6 +390,34 @@ units in this order.
 
 Endpoints other than these ten were not listed in this run.
 
+Gate-level check
+----------------
+
+``make gate`` simulates the reduced build's synthesis netlist
+(``1_2_yosys.v`` of ``make synth``) with the ASAP7 behavioural cell models,
+before placement, so the netlist holds no clock tree, buffers or fill cells
+and the simulation has no delays. Icarus starts it from X and checks that
+one reset edge leaves every control output known, and Verilator runs the
+top-level ``smoke`` test on it. The procedure is in the verification plan
+under Gate-level check.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Check
+     - Result
+     - Time
+   * - Start from X, Icarus
+     - pass, no unknown control bit and no wrong value in 36 cycles
+     - 165 s, most of it compiling the netlist in Icarus
+   * - ``smoke`` seed 1, Verilator
+     - not finished
+     - the first Verilator build was stopped by the out-of-memory killer of the shared machine at 2.8 GB
+
+The checked netlist holds 272,059 cells, 27,610 of them flops and 143 clock
+gates, and no macro.
+
 Not run
 -------
 
@@ -397,6 +425,7 @@ The full build's ``make synth`` run was still in technology mapping when
 this document was written, so its columns are empty and its failing paths
 are not listed. Layout of the reduced build was not started, because the
 build is over the cell limit. With it the routing, DRC and two-corner slack
-checks of ``make pnr``, the gate-level test and the start from X are
-missing, and ``syn/pnr_check.tcl`` has not yet run on a routed database.
+checks of ``make pnr`` are missing, the gate-level checks ran on the
+synthesis netlist instead of the routed one, and ``syn/pnr_check.tcl`` has
+not yet run on a routed database.
 Hold was not checked at any stage, because it needs the clock tree.
