@@ -20,9 +20,10 @@ for f in $(find rtl syn -newer "$netlist" -type f); do
 done
 
 # cell models, and the regfile models if the netlist holds macros
-models=("$cells"/stdcell/asap7sc7p5t_*_RVT_*.v)
+stdcells=("$cells"/stdcell/asap7sc7p5t_*_RVT_*.v)
+macros=()
 for m in $(grep -ohE '\bfakeregfile_[0-9]+x[0-9]+\b' "$netlist" | sort -u); do
-  models+=("$cells/$m.v")
+  macros+=("$cells/$m.v")
 done
 
 # the testbench instantiates wb_top, so the netlist top moves behind the wrapper in dv/gate
@@ -34,7 +35,7 @@ status=0
 
 # start from X in Icarus
 start=$SECONDS
-if ! iverilog -g2005 -o "$out/reset.vvp" dv/gate/tb_gate_reset.v "$netlist" "${models[@]}" \
+if ! iverilog -g2005 -o "$out/reset.vvp" dv/gate/tb_gate_reset.v "$netlist" "${stdcells[@]}" "${macros[@]}" \
     >"$out/reset.build.log" 2>&1; then
   echo "gate reset: FAIL, Icarus did not compile, see $out/reset.build.log"
   status=1
@@ -60,8 +61,13 @@ start=$SECONDS
 source scripts/verilator_env.sh
 defines=$(grep '^+define+' rtl/wb_reduced.f)
 rm -f "$out/tb/Vtb_top"
-if ! verilate gate $defines rtl/wb_pkg.sv dv/gate/wb_top.sv "$out/wb_top_netlist.v" "${models[@]}" \
-    -f dv/tb/tb.f --top-module tb_top -Wno-SPECIFYIGN -Mdir "$out/tb" >"$out/smoke.build.log" 2>&1; then
+if ! python3 dv/gate/split_cells.py "$out/wb_top_netlist.v" "$out/wb_top_split.v" "$out/cells_split.v" \
+    1000 "${stdcells[@]}" >"$out/smoke.build.log" 2>&1; then
+  echo "gate smoke: FAIL, the cell models could not be split, see $out/smoke.build.log"
+  status=1
+elif ! verilate gate $defines rtl/wb_pkg.sv dv/gate/wb_top.sv "$out/wb_top_split.v" "$out/cells_split.v" \
+    "${macros[@]}" -f dv/tb/tb.f --top-module tb_top -Wno-SPECIFYIGN -Mdir "$out/tb" \
+    >>"$out/smoke.build.log" 2>&1; then
   echo "gate smoke: FAIL, the image did not build, see $out/smoke.build.log"
   status=1
 else
