@@ -410,7 +410,7 @@ under Gate-level check.
      - Time
    * - Start from X, Icarus
      - pass, no unknown control bit and no wrong value in 36 cycles
-     - 165 s, most of it compiling the netlist in Icarus
+     - 165 to 198 s in three runs on the shared machine
    * - ``smoke`` seed 1, Verilator
      - not finished
      - the first Verilator build was stopped by the out-of-memory killer of the shared machine at 2.8 GB

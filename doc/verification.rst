@@ -1162,11 +1162,17 @@ target fails when a check fails or cannot run.
        run takes at that level.
 
 Verilator reads the cell models without ``--bbox-unsup`` or a define. It
-runs their primitive tables, connects the delayed clock and data nets of
-their timing checks to the pins, and ignores the specify blocks
-(``SPECIFYIGN``, waived on the command line because the netlist has no
-delays). The netlist has no assertions, so the smoke test on it checks only
-what the testbench sees at the ports.
+runs their primitive tables and ignores the specify blocks (``SPECIFYIGN``,
+waived on the command line because the netlist has no delays). Its inlining
+pass counts the instances of a module once for every instance, which is
+quadratic in the instances of one cell type (27,610 flops of one type in the
+reduced build), and a build of the netlist as written had not left that pass
+after 33 minutes. ``dv/gate/split_cells.py`` therefore gives every group of
+1,000 instances of a cell type its own copy of the cell model, renamed with
+the group number, together with the primitives that the copy uses. The
+model text is otherwise unchanged, and Icarus reads the netlist and the
+models as written. The netlist has no assertions, so the smoke test on it
+checks only what the testbench sees at the ports.
 
 The testbench names some engine signals by hierarchical path: the T2 cause
 monitor, the memory and program traces and the bit-flip sites. The wrapper
@@ -1185,7 +1191,7 @@ the gate build fails.
      - Time
    * - Start from X
      - pass, no unknown control bit and no wrong value in 36 cycles
-     - 165 s, most of it compiling the netlist in Icarus
+     - 165 to 198 s in three runs on the shared machine
    * - Smoke test, seed 1
      - not finished
      - the first Verilator build was stopped by the out-of-memory killer of the shared machine at 2.8 GB
