@@ -413,7 +413,7 @@ under Gate-level check.
      - 165 to 198 s in three runs on the shared machine
    * - ``smoke`` seed 1, Verilator
      - not finished
-     - the first Verilator build was stopped by the out-of-memory killer of the shared machine at 2.8 GB
+     - not known. The first Verilator build was stopped by the out-of-memory killer of the shared machine at 2.8 GB, the second had not left the inlining pass after 33 minutes, and the third, with split cell models, was still building at 6.7 GB after 20 minutes
 
 The checked netlist holds 272,059 cells, 27,610 of them flops and 143 clock
 gates, and no macro.

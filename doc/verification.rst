@@ -1194,7 +1194,7 @@ the gate build fails.
      - 165 to 198 s in three runs on the shared machine
    * - Smoke test, seed 1
      - not finished
-     - the first Verilator build was stopped by the out-of-memory killer of the shared machine at 2.8 GB
+     - not known. The first Verilator build was stopped by the out-of-memory killer of the shared machine at 2.8 GB, the second had not left the inlining pass after 33 minutes, and the third, with split cell models, was still building at 6.7 GB after 20 minutes
 
 In the cycle before the reset edge, ``o_kill[0].refetch``,
 ``o_rt_rollback[0]`` and ``o_rt_ckstop[0]`` are unknown, because they come
