@@ -412,8 +412,8 @@ under Gate-level check.
      - pass, no unknown control bit and no wrong value in 36 cycles
      - 165 to 198 s in three runs on the shared machine
    * - ``smoke`` seed 1, Verilator
-     - not finished
-     - not known. The first Verilator build was stopped by the out-of-memory killer of the shared machine at 2.8 GB, the second had not left the inlining pass after 33 minutes, and the third, with split cell models, was still building at 6.7 GB after 20 minutes
+     - not known
+     - the build did not finish, see the verification plan
 
 The checked netlist holds 272,059 cells, 27,610 of them flops and 143 clock
 gates, and no macro.

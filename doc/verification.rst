@@ -1157,9 +1157,8 @@ target fails when a check fails or cannot run.
        The wrapper is a module ``wb_top`` with the RTL's ports. It renames
        the netlist's top to ``wb_top_netlist`` and connects the testbench's
        packed structures to the netlist's flat vectors by name, because
-       their widths are equal. The image is compiled at ``-O0``, because the
-       netlist's generated code takes far longer to compile than the short
-       run takes at that level.
+       their widths are equal. The image is compiled at ``-O0`` to shorten
+       the build of the netlist's generated code.
 
 Verilator reads the cell models without ``--bbox-unsup`` or a define. It
 runs their primitive tables and ignores the specify blocks (``SPECIFYIGN``,
@@ -1193,15 +1192,20 @@ the gate build fails.
      - pass, no unknown control bit and no wrong value in 36 cycles
      - 165 to 198 s in three runs on the shared machine
    * - Smoke test, seed 1
-     - not finished
-     - not known. The first Verilator build was stopped by the out-of-memory killer of the shared machine at 2.8 GB, the second had not left the inlining pass after 33 minutes, and the third, with split cell models, was still building at 6.7 GB after 20 minutes
+     - not known
+     - the build did not finish
+
+The first Verilator build of the netlist was stopped by the out-of-memory
+killer of the shared machine at 2.8 GB, the second had not left the
+inlining pass after 33 minutes, and the third, with the split cell models,
+was still building at 6.7 GB after 20 minutes when this was written.
 
 In the cycle before the reset edge, ``o_kill[0].refetch``,
 ``o_rt_rollback[0]`` and ``o_rt_ckstop[0]`` are unknown, because they come
 straight from flops. The interface specification lets ``o_rt_ckstop`` take
 its value at the first edge, and ``refetch`` means nothing without
 ``valid``, but it lists ``o_rt_rollback`` as low in every cycle with
-``i_rst_n`` low (see the design review). Only seed 1 of ``smoke`` has run on
+``i_rst_n`` low (see the design review). Only seed 1 of ``smoke`` is run on
 the netlist. The full build has no netlist, because its synthesis has not
 finished, and no other test runs on the reduced netlist.
 
