@@ -55,19 +55,20 @@ else
   fi
 fi
 
-# smoke test of the top-level testbench on the netlist, built at -O0 because the
-# generated netlist code takes far longer to compile than its short run takes
+# Smoke test of the top-level testbench on the netlist. Every generated file includes the
+# netlist's class header of about 20 MB, so the image keeps Verilator's precompiled header and
+# goes without the compiler cache, and it is compiled at -O0 to shorten the build.
 start=$SECONDS
-source scripts/verilator_env.sh
 defines=$(grep '^+define+' rtl/wb_reduced.f)
 rm -f "$out/tb/Vtb_top"
 if ! python3 dv/gate/split_cells.py "$out/wb_top_netlist.v" "$out/wb_top_split.v" "$out/cells_split.v" \
     1000 "${stdcells[@]}" >"$out/smoke.build.log" 2>&1; then
   echo "gate smoke: FAIL, the cell models could not be split, see $out/smoke.build.log"
   status=1
-elif ! verilate gate $defines rtl/wb_pkg.sv dv/gate/wb_top.sv "$out/wb_top_split.v" "$out/cells_split.v" \
-    "${macros[@]}" -f dv/tb/tb.f --top-module tb_top -Wno-SPECIFYIGN -Mdir "$out/tb" \
-    >>"$out/smoke.build.log" 2>&1; then
+elif ! verilator --binary --timing --assert -Wno-fatal -Wno-SPECIFYIGN --x-initial unique -j 2 \
+    --output-groups 0 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 OBJCACHE=" $defines \
+    rtl/wb_pkg.sv dv/gate/wb_top.sv "$out/wb_top_split.v" "$out/cells_split.v" "${macros[@]}" \
+    -f dv/tb/tb.f --top-module tb_top -Mdir "$out/tb" >>"$out/smoke.build.log" 2>&1; then
   echo "gate smoke: FAIL, the image did not build, see $out/smoke.build.log"
   status=1
 else
