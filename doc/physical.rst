@@ -412,8 +412,9 @@ under Gate-level check.
      - pass, no unknown control bit and no wrong value in 36 cycles
      - 165 to 198 s in three runs on the shared machine
    * - ``smoke`` seed 1, Verilator
-     - not known
-     - the build did not finish, see the verification plan
+     - fail, the issued packets lose their sequence number and class (see
+       the verification plan)
+     - about 58 minutes to build, 191 s to run
 
 The checked netlist holds 272,059 cells, 27,610 of them flops and 143 clock
 gates, and no macro.

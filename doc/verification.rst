@@ -1192,13 +1192,19 @@ the gate build fails.
      - pass, no unknown control bit and no wrong value in 36 cycles
      - 165 to 198 s in three runs on the shared machine
    * - Smoke test, seed 1
-     - not known
-     - the build did not finish
+     - fail, 24,082 checks passed and 33 failed
+     - about 24 minutes of Verilator at 6.7 GB, 34 minutes of compiling on
+       two cores, 191 s of run
 
-The first Verilator build of the netlist was stopped by the out-of-memory
-killer of the shared machine at 2.8 GB, the second had not left the
-inlining pass after 33 minutes, and the third, with the split cell models,
-was still building at 6.7 GB after 20 minutes when this was written.
+From the first issue (cycle 14) the packets on the integer ports carry
+sequence number 0 and class 0 while their ROB index, PC and control field
+are right, sources are read with no live producer, and the front end sees
+14 lanes renamed in 3,000 cycles. The cause was not found, so either a race
+at the clock-gate cells in Verilator or a mismatch between the netlist and
+the RTL remains open. The run is listed in ``dv/tests/known_failures.txt``.
+Before this run, one Verilator build of the netlist was stopped by the
+out-of-memory killer of the shared machine and one had not left the
+inlining pass after 33 minutes.
 
 In the cycle before the reset edge, ``o_kill[0].refetch``,
 ``o_rt_rollback[0]`` and ``o_rt_ckstop[0]`` are unknown, because they come

@@ -136,7 +136,7 @@ Synthesis figures per unit are in `doc/physical.rst`.
 | Planted faults | `m09` and `m35` are waived in `dv/mutants/waivers.txt`, `m35` by argument, because eqy did not finish. No survivor is open. `m06` left the table because its line is gone, and `m42` was drawn in its place. |
 | Coverage | Images built with Verilator's coverage counters make the design assertion `a_group_nonretry_alone` of `wb_dispatch` fire in reduced and no-FP runs that pass without them (`reset_apb`, reduced build, seed 3: from cycle 6 with coverage, 0 failed without), which points at the simulator rather than the design but is not settled. CI therefore builds its images without coverage and does not run `make coverage`. No run of `make coverage` over the whole test list has finished, so the 90% figures are not shown, and `smoke` with the T4 campaign reaches 88.9% of branches, with `wb_ras` (62.5%), `wb_iq_fp_write` (64.3%) and `wb_replay_retry` (75.0%) lowest. The cover points of the verification plan have no cover statements and are checked by their directed tests only. Continuous assignments are outside Verilator's figures. |
 | Formal scope | The shadow queue and walk buffer have no proof, because their rows are clocked through the clock-gate wrapper. Their walk bound and whole-domain ownership are checked in simulation only. |
-| Gate-level check | `make gate` checks the reduced build's synthesis netlist, because layout stops at the cell limit and no routed netlist exists. Started from X in Icarus, one reset edge leaves every control output known and at its reset value (pass, 272,059 cells). The `smoke` test on the netlist in Verilator has not finished: the first build was stopped by the out-of-memory killer of the shared machine, the second did not leave Verilator's inlining pass in 33 minutes, and the third, with one cell-model copy per thousand instances, was still building when this tree was committed. Before the reset edge `o_rt_rollback` is unknown, which the interface specification does not allow (design review). |
+| Gate-level check | `make gate` checks the reduced build's synthesis netlist, because layout stops at the cell limit and no routed netlist exists. Started from X in Icarus, one reset edge leaves every control output known and at its reset value (pass, 272,059 cells). The `smoke` test on the netlist in Verilator fails (listed in `dv/tests/known_failures.txt`): from the first issue the integer-port packets carry sequence number 0 and class 0, and almost nothing is renamed. The cause, a simulator race at the clock-gate cells or a netlist mismatch, was not found. The image takes about an hour to build. Before the reset edge `o_rt_rollback` is unknown, which the interface specification does not allow (design review). |
 | Free-register refill | Each of the four banks refills one register a cycle. If the free registers gather in fewer than four banks, fewer than four can be allocated in a cycle. |
 | Unprotected control state | Free-list masks and pointers, scheduler ready, valid and age bits, and reorder-buffer status bits carry no parity. |
 | Interrupt behind a non-retryable micro-op | The interrupt waits for that micro-op to issue and retire, about two window drains. |
