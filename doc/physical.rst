@@ -425,6 +425,35 @@ at 920 ps and spends the rest of the cycle in ``wb_iq_mem``: the compare of
 every entry with the head, the request, the age select and the free count.
 That path belongs to the memory queue and is left to it.
 
+Gate-level check
+----------------
+
+``make gate`` simulates the reduced build's synthesis netlist
+(``1_2_yosys.v`` of ``make synth``) with the ASAP7 behavioural cell models,
+before placement, so the netlist holds no clock tree, buffers or fill cells
+and the simulation has no delays. Icarus starts it from X and checks that
+one reset edge leaves every control output known, and Verilator runs the
+top-level ``smoke`` test on it. The procedure is in the verification plan
+under Gate-level check.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Check
+     - Result
+     - Time
+   * - Start from X, Icarus
+     - pass, no unknown control bit and no wrong value in 36 cycles
+     - 165 to 198 s in three runs on the shared machine
+   * - ``smoke`` seed 1, Verilator
+     - fail, the issued packets lose their sequence number and class (see
+       the verification plan)
+     - about 58 minutes to build, 191 s to run
+
+The checked netlist holds 272,059 cells, 27,610 of them flops and 143 clock
+gates, and no macro.
+
 Not run
 -------
 
@@ -433,6 +462,7 @@ and its failing paths are not known. The two-thread retire select picks
 its thread from the retire masks, so in that build the shadow packing and
 lane parity still follow the thread choice. Layout of the reduced build was not started, because the
 build is over the cell limit. With it the routing, DRC and two-corner slack
-checks of ``make pnr``, the gate-level test and the start from X are
-missing, and ``syn/pnr_check.tcl`` has not yet run on a routed database.
+checks of ``make pnr`` are missing, the gate-level checks ran on the
+synthesis netlist instead of the routed one, and ``syn/pnr_check.tcl`` has
+not yet run on a routed database.
 Hold was not checked at any stage, because it needs the clock tree.

@@ -1216,12 +1216,118 @@ survivors without a catching test, ``waivers.txt`` the two waived survivors
 with their reasons, and ``removed.tsv`` the rows whose line is gone, each
 with its reason. The procedure is described in ``dv/mutants/README.rst``.
 
+Gate-level check
+----------------
+
+``make gate`` checks the reduced build's synthesized netlist, the file
+``build/syn/reduced/results/asap7/wb_top_reduced/base/1_2_yosys.v`` that
+``make synth`` writes, and runs the reduced half of ``make synth`` first when
+that file is missing. It takes the netlist as it finds it, so ``make synth``
+must run again after an RTL change, and every file of ``rtl/`` or ``syn/``
+newer than the netlist is named in a warning. Both checks read the ASAP7
+behavioural cell models of the platform (``platforms/asap7/verilog/stdcell``,
+the four combinational files and the sequential one) unchanged, and add the
+platform's ``fakeregfile`` models when the netlist instantiates a macro. The
+target fails when a check fails or cannot run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Check
+     - Procedure
+   * - Start from X
+     - ``dv/gate/tb_gate_reset.v`` is plain Verilog, run in Icarus. Every
+       flop and latch of the netlist starts at X. Every input is held at its
+       idle value (valid bits, ``i_psel``, ``i_penable`` and ``i_irq`` low,
+       data zero), and ``i_rst_n`` is low for exactly one rising edge, which
+       the interface specification gives as a complete reset. In the first
+       cycle with ``i_rst_n`` high and the 31 cycles after it, every bit of
+       the control outputs must be 0 or 1, and each unknown bit is printed
+       with its port name. The control outputs are ``o_dec_ready``,
+       ``o_iss_valid``, ``o_iss_cancel``, ``o_st_rel_valid``, the ``valid``
+       and ``refetch`` bits of ``o_kill``, ``o_trap_valid``, ``o_rt_valid``,
+       ``o_rt_rollback``, ``o_rt_ckstop``, ``o_pready`` and ``o_pslverr``.
+       In the same cycles the idle engine must show the reset values of the
+       specification: no issue, cancel, kill, trap, retire or rollback, no
+       check-stop, store release valid, H and ``o_rt_harden`` at 1023 and
+       ``o_fflags`` at 0. ``ID`` and ``CAP_T0`` are then read over APB and
+       must return 0x5742_0100 and 0x2840 with PREADY and without PSLVERR.
+       Control outputs that are unknown before the reset edge are printed
+       but do not fail the check. Port widths of the testbench that differ
+       from the netlist's fail the build.
+   * - Smoke test
+     - The top-level testbench of ``dv/tb`` is built by Verilator with
+       ``dv/gate/wb_top.sv`` in place of the RTL top and runs ``smoke`` with
+       seed 1 to its end, with the reference model checking every retire.
+       The wrapper is a module ``wb_top`` with the RTL's ports. It renames
+       the netlist's top to ``wb_top_netlist`` and connects the testbench's
+       packed structures to the netlist's flat vectors by name, because
+       their widths are equal. The image is compiled at ``-O0`` to shorten
+       the build of the netlist's generated code.
+
+Verilator reads the cell models without ``--bbox-unsup`` or a define. It
+runs their primitive tables and ignores the specify blocks (``SPECIFYIGN``,
+waived on the command line because the netlist has no delays). Its inlining
+pass counts the instances of a module once for every instance, which is
+quadratic in the instances of one cell type (27,610 flops of one type in the
+reduced build), and a build of the netlist as written had not left that pass
+after 33 minutes. ``dv/gate/split_cells.py`` therefore gives every group of
+1,000 instances of a cell type its own copy of the cell model, renamed with
+the group number, together with the primitives that the copy uses. The
+model text is otherwise unchanged, and Icarus reads the netlist and the
+models as written. The netlist has no assertions, so the smoke test on it
+checks only what the testbench sees at the ports.
+
+The testbench names some engine signals by hierarchical path: the T2 cause
+monitor, the memory and program traces and the bit-flip sites. The wrapper
+holds a placeholder at each of these paths, set to zero. A test that reads
+one gets zero, and a test that writes one (a bit flip) stops with an error,
+so only tests that use the ports alone give a result on the netlist. A new
+hierarchical reference in ``dv/tb`` needs a placeholder in the wrapper, or
+the gate build fails.
+
+.. list-table:: Results of ``make gate`` on the reduced build (272,059 cells)
+   :header-rows: 1
+   :widths: 22 30 48
+
+   * - Check
+     - Result
+     - Time
+   * - Start from X
+     - pass, no unknown control bit and no wrong value in 36 cycles
+     - 165 to 198 s in three runs on the shared machine
+   * - Smoke test, seed 1
+     - fail, 24,082 checks passed and 33 failed
+     - about 24 minutes of Verilator at 6.7 GB, 34 minutes of compiling on
+       two cores, 191 s of run
+
+From the first issue (cycle 14) the packets on the integer ports carry
+sequence number 0 and class 0 while their ROB index, PC and control field
+are right, sources are read with no live producer, and the front end sees
+14 lanes renamed in 3,000 cycles. The cause was not found, so either a race
+at the clock-gate cells in Verilator or a mismatch between the netlist and
+the RTL remains open. The run is listed in ``dv/tests/known_failures.txt``.
+Before this run, one Verilator build of the netlist was stopped by the
+out-of-memory killer of the shared machine and one had not left the
+inlining pass after 33 minutes.
+
+In the cycle before the reset edge, ``o_kill[0].refetch``,
+``o_rt_rollback[0]`` and ``o_rt_ckstop[0]`` are unknown, because they come
+straight from flops. The interface specification lets ``o_rt_ckstop`` take
+its value at the first edge, and ``refetch`` means nothing without
+``valid``, but it lists ``o_rt_rollback`` as low in every cycle with
+``i_rst_n`` low (see the design review). Only seed 1 of ``smoke`` is run on
+the netlist. The full build has no netlist, because its synthesis has not
+finished, and no other test runs on the reduced netlist.
+
 Not verified
 ------------
 
 The runs listed in ``dv/tests/known_failures.txt`` are known to fail, and
 what they check is not verified. No test rolls back through a retired MMIO
-load or holds a released store across a sequence-number wrap. The
-synthesized netlist is not simulated, and no start-from-X run of it exists.
-The formal proofs cover only the units named under Formal proofs. The
-cover statements run only in the coverage images, which CI does not build.
+load or holds a released store across a sequence-number wrap. Of the
+synthesized netlists only the reduced build's is simulated, with the checks
+under Gate-level check. The formal proofs cover only the units named under
+Formal proofs. The cover statements run only in the coverage images, which
+CI does not build.

@@ -145,7 +145,7 @@ Synthesis figures per unit are in `doc/physical.rst`.
 | Planted faults | `m09` and `m35` are waived in `dv/mutants/waivers.txt`, `m35` by argument, because eqy did not finish. No survivor is open. `m06` left the table because its line is gone, and `m42` was drawn in its place. |
 | Coverage | Images built with Verilator's coverage counters fail runs that pass without them, every time with the assertion `a_group_nonretry_alone` of `wb_dispatch` and with no other check: 11 of the 22 reduced-build runs (for example `reset_apb` seed 3 from cycle 6) and 14 of the 80 full-build runs. The check reads `taken[1]` in its lane 0 step before the lane 1 step assigns it. Plain images rewrite the block as dataflow and read the new value, and the coverage counters keep it procedural, so it judges a lone non-retryable micro-op in lane 0 with the previous group's lane 1. Every one of the 674 failures of `rand_mix` seed 6 and the 133 of `reset_apb` seed 3 (reduced build) is such a take, and the ports never break the rule. The fix is one RTL line (Design review, findings during design and integration), so until it lands CI builds its images without coverage and does not run `make coverage`. `err_map_walk` seed 1 on the full build also failed in its coverage image (cycle 1135, `SYND` 0x000181db where the rollback's result error with overflow was expected) and was not run on a plain image here. The checkpoint copy that ends a running walk was not reached, and the cover statements of thread 1 were merged with those of thread 0 in the run, which the written-out statements now avoid. Continuous assignments are outside Verilator's figures. |
 | Formal scope | The shadow queue and walk buffer have no proof, because their rows are clocked through the clock-gate wrapper. Their walk bound and whole-domain ownership are checked in simulation only. |
-| Gate-level check | The synthesized netlist is not simulated, and no start-from-X run in Icarus exists, because layout stops at the cell limit. |
+| Gate-level check | `make gate` checks the reduced build's synthesis netlist, because layout stops at the cell limit and no routed netlist exists. Started from X in Icarus, one reset edge leaves every control output known and at its reset value (pass, 272,059 cells). The `smoke` test on the netlist in Verilator fails (listed in `dv/tests/known_failures.txt`): from the first issue the integer-port packets carry sequence number 0 and class 0, and almost nothing is renamed. The cause, a simulator race at the clock-gate cells or a netlist mismatch, was not found. The image takes about an hour to build. Before the reset edge `o_rt_rollback` is unknown, which the interface specification does not allow (design review). |
 | Free-register refill | Each of the four banks refills one register a cycle. If the free registers gather in fewer than four banks, fewer than four can be allocated in a cycle. |
 | Unprotected control state | Free-list masks and pointers, scheduler ready, valid and age bits, and reorder-buffer status bits carry no parity. |
 | Interrupt behind a non-retryable micro-op | The interrupt waits for that micro-op to issue and retire, about two window drains. |
