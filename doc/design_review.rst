@@ -766,9 +766,8 @@ interface specification.
        at the first edge. ``o_kill[0].refetch`` and ``o_rt_ckstop[0]`` are
        also unknown then, which the specification allows.
      - low
-     - None in this tree. Either ``o_rt_rollback`` is gated with
-       ``i_rst_n``, or the specification lets it take its reset value at
-       the first edge. From the first cycle after the reset edge every
-       control output is known.
+     - ``o_rt_rollback`` is gated with ``i_rst_n`` in ``wb_top``. From the
+       first cycle after the reset edge every control output is known.
      - ``make gate`` (start from X), which prints the unknown outputs before
-       the edge without failing
+       the edge without failing. It was run on the netlist before the gate
+       and not again after it

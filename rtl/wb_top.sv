@@ -645,7 +645,8 @@ module wb_top
   );
 
   assign o_rt_harden = o_st_rel_seq;
-  assign o_rt_rollback = rb_start;
+  // low through reset, also before the first reset edge
+  assign o_rt_rollback = rb_start & {NUM_THREADS{i_rst_n}};
   assign o_rt_rollback_seq = rb_seq;
   assign o_rt_ckstop = ckstop;
 
