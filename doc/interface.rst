@@ -489,12 +489,10 @@ Resources allow a micro-op when its thread's caps admit it, a
 reorder-buffer row and the registers it needs are free, and its scheduler
 has an entry that no micro-op renamed before it has taken. An ALU micro-op
 can be placed in either integer scheduler, so for it both must have such
-an entry. Each integer scheduler (24 entries, or 12 in the reduced build)
-takes the first micro-op of a group that goes to it whenever it has such an
-entry. A group that puts two or more micro-ops into one scheduler can be
-cut after the first of them while that scheduler's free entries are spread
-unevenly over its four write banks. The memory and FP schedulers can hold
-back even a single micro-op for the same reason.
+an entry. Every scheduler takes the first micro-op of a group that goes to
+it whenever it has such an entry. A group that puts two or more micro-ops
+into one scheduler can be cut after the first of them while that
+scheduler's free entries are spread unevenly over its four write banks.
 
 Load-store unit
 ---------------

@@ -44,14 +44,16 @@ Units
        queue can share: ``wb_iq_bank_write`` (lane steering, entry picks
        and counts), ``wb_iq_wake`` (wakeup match), ``wb_iq_age`` (age
        matrix and select), ``wb_iq_count`` (thread counts) and
-       ``wb_iq_par_report`` (payload parity report).
+       ``wb_iq_par_report`` (payload parity report). The memory and FP
+       queues use the same modules.
    * - ``wb_iq_mem``
      - Memory scheduler, two ports, split store-address and store-data
        issue, load report tracking, execute-at-head gating of fences and
-       MMIO loads.
+       MMIO loads. Its bank images are formed in ``wb_iq_mem_write``.
    * - ``wb_iq_fp``
      - FP scheduler of 32 entries in four write banks, pipes FP0 and FP1,
-       divide tracking on FP1.
+       divide tracking on FP1. Its bank images are formed in
+       ``wb_iq_fp_write``.
    * - ``wb_replay``
      - Load shadows, speculative and hit wakeups of loads, poison broadcast,
        replay rate backoff. The single-micro-op retry state is in
@@ -374,14 +376,13 @@ A fence is execute-at-head from dispatch, as is any micro-op with
 
 Writes do not pass through a four-way lane multiplexer per entry. The
 entries are interleaved over four banks (entry *e* is in bank *e* mod 4),
-and the *n*-th micro-op written in a cycle goes to bank (*w* + *n*) mod 4,
-where the pointer *w* advances by the number of writes. Each bank picks its
-lowest free entry, so every entry has exactly one write source. Because
-the writes fill the banks in turn, the free count given to D0 is the
-number of writes that this order can place before it meets a full bank,
-the minimum over banks *b* of 4 x free(*b*) + ((*b* - *w*) mod 4). It equals
-the number of free entries when the banks are balanced and is lower when
-one bank is full.
+and the banks are steered and counted by ``wb_iq_bank_write`` as in the
+integer queues. The *n*-th valid lane goes to the bank of rank *n*, and
+each bank writes its lowest free entry. An entry counts as taken while it
+is valid or its micro-op is in the payload or packet stage, both for the
+pick and for the ranks and counts. The queue reports ``o_free_entries``
+and the room ``o_free_cnt`` to D0, which uses them as it uses the integer
+queues' counts, so a single memory micro-op needs only a free entry.
 
 Each source compares its tag with every wakeup slot, except that the
 address sources skip ``W_FDIV``, because an address is always an integer
@@ -396,22 +397,17 @@ stage is not written by a new micro-op, even if a parity drop freed it.
 FP scheduler
 ------------
 
-``wb_iq_fp`` holds 32 entries in four banks of eight. Each bank has one
-write bus, so an entry is written from one source and no entry carries a
-multiplexer over the four rename lanes. In D2 the *n*-th valid lane goes to
-the bank of rank *n*, and each bank writes its lowest free entry. Banks are
-ranked by free entries, most first and the lower index on a tie. The ranks,
-the entry picks and the free count are flops computed in the previous cycle
-from the entries held after that cycle's writes. That cycle's frees are
-left out to keep the select path away from them, so the count can read low
-for one cycle.
-
-With *m* the free entries of the fullest bank, the free count given to
-dispatch is the sum over the banks of min(free, *m* + 1). Because lanes
-always go to the banks with the most room, any sequence of groups whose
-lanes add up to no more than this count can be written, so dispatch uses
-it as it uses the integer queues' counts. It is below the number of free
-entries only while the banks are uneven, and it reaches every entry.
+``wb_iq_fp`` holds 32 entries in four banks of eight (bank *b* holds
+entries 8\ *b* to 8\ *b* + 7). Each bank has one write bus, so an entry
+is written from one source and no entry carries a multiplexer over the
+four rename lanes. Steering, picks and counts come from
+``wb_iq_bank_write`` as in the integer queues. The entries it treats as
+held are registered from the previous cycle's valid entries and writes,
+and that cycle's frees are left out to keep the select path away from
+them. The counts can therefore read low for one cycle, and an entry is
+written again two cycles after it leaves at the earliest. The queue
+reports ``o_free_entries`` and the room ``o_free_cnt`` to D0, so a single
+FP micro-op needs only a free entry.
 
 FP0 selects the oldest ready micro-op of any class but ``CL_FDIV``, then
 FP1 the oldest of the rest, so the oldest ready micro-op always issues. The

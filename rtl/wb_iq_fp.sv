@@ -10,6 +10,7 @@ module wb_iq_fp
     input  logic    [   RENAME_W-1:0]               i_wr_valid,
     input  iq_uop_t [   RENAME_W-1:0]               i_wr_uop,
     output logic    [   IQ_CNT_W-1:0]               o_free_cnt,
+    output logic    [   IQ_CNT_W-1:0]               o_free_entries,
     output logic    [NUM_THREADS-1:0][IQ_CNT_W-1:0] o_thread_cnt,
 
     // wakeup, FP0 and FP1
@@ -45,14 +46,6 @@ module wb_iq_fp
   // only source 0 can name an integer register, so sources 1 and 2 watch the FP slots alone
   function automatic logic [NUM_WAKE-1:0] src_wake_en(int s);
     return (s == 0) ? (WAKE_INT_EN | WAKE_FP_EN) : WAKE_FP_EN;
-  endfunction
-
-  function automatic logic wake_hit(wake_t [NUM_WAKE-1:0] wake, int s, ptag_t tag);
-    return wake_live(wake, src_wake_en(s), tag);
-  endfunction
-
-  function automatic poison_t wake_poison(wake_t [NUM_WAKE-1:0] wake, int s, ptag_t tag);
-    return wake_poison_of(wake, src_wake_en(s) & WAKE_POISON_EN, tag);
   endfunction
 
   function automatic iss_pkt_t pkt_of(iq_fp_body_t body);
@@ -94,6 +87,9 @@ module wb_iq_fp
   logic         [      DEPTH-1:0]              poisoned;
   logic         [      DEPTH-1:0]              done;
   logic         [      DEPTH-1:0]              bad_free;
+  logic         [      DEPTH-1:0][NUM_SRC-1:0] src_hit;
+  logic         [      DEPTH-1:0][NUM_SRC-1:0] src_killed;
+  poison_t      [      DEPTH-1:0][NUM_SRC-1:0] src_woken;
 
   // write
   logic         [   RENAME_W-1:0][  DEPTH-1:0] wr_lane;
@@ -152,13 +148,16 @@ module wb_iq_fp
   logic                                        div_done;
 
   // error report
-  logic                                        err_r;
-  logic         [        IDX_W:0]              err_index_r;
+  logic         [    NUM_SEL-1:0][  IDX_W-1:0] rd_index;
+  logic                                        err;
+  logic         [        IDX_W:0]              err_index;
 
   // counts
-  logic         [NUM_THREADS-1:0][  CNT_W-1:0] thread_cnt_r;
-  logic         [NUM_THREADS-1:0][  DEPTH-1:0] thread_nxt;
+  logic         [NUM_THREADS-1:0][  CNT_W-1:0] thread_cnt;
+  tid_t         [      DEPTH-1:0]              tid_r;
+  tid_t         [      DEPTH-1:0]              tid_nxt;
   logic         [      CNT_W-1:0]              free_cnt;
+  logic         [      CNT_W-1:0]              free_entries;
 
   // lane steering and write images
   wb_iq_fp_write u_write (
@@ -176,7 +175,8 @@ module wb_iq_fp
       .o_bank_entry  (bank_entry),
       .o_bank_ready  (bank_ready),
       .o_bank_poison (bank_poison),
-      .o_free_cnt    (free_cnt)
+      .o_free_cnt    (free_cnt),
+      .o_free_entries(free_entries)
   );
 
   // payload rows, clock gated, each fed by its bank's write bus
@@ -310,20 +310,31 @@ module wb_iq_fp
     assign rd_pass[p] = rd_valid_r[p] && !rd_par_err[p] && !rd_killed[p] && !rd_poisoned[p];
   end
 
+  // payload parity report, registered with the packet
+  always_comb begin
+    for (int p = 0; p < NUM_SEL; p++) begin
+      rd_index[p] = index_of(rd_grant_r[p]);
+    end
+  end
+
+  wb_iq_par_report #(
+      .DEPTH  (DEPTH),
+      .NUM_SEL(NUM_SEL)
+  ) u_par_report (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_err  (rd_par_err),
+      .i_index(rd_index),
+      .o_err  (err),
+      .o_index(err_index)
+  );
+
   // issue packet register
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pkt_valid_r <= '0;
-      err_r <= 1'b0;
-      err_index_r <= '0;
     end else begin
       pkt_valid_r <= rd_pass;
-      err_r <= |rd_par_err;
-      err_index_r <= rd_par_err[0] ? {1'b0, index_of(
-          rd_grant_r[0]
-      )} : {1'b1, index_of(
-          rd_grant_r[1]
-      )};
     end
   end
 
@@ -415,6 +426,37 @@ module wb_iq_fp
     end
   end
 
+  // wakeup matches, source 0 against every slot and sources 1 and 2 against the FP slots
+  for (genvar s = 0; s < NUM_SRC; s++) begin : g_src_wake
+    ptag_t   [DEPTH-1:0] tag;
+    logic    [DEPTH-1:0] hit;
+    logic    [DEPTH-1:0] hit_killed;
+    poison_t [DEPTH-1:0] woken;
+
+    always_comb begin
+      for (int e = 0; e < DEPTH; e++) begin
+        tag[e] = entry_r[e].body.src[s];
+        src_hit[e][s] = hit[e];
+        src_killed[e][s] = hit_killed[e];
+        src_woken[e][s] = woken[e];
+      end
+    end
+
+    wb_iq_wake #(
+        .NUM_TAGS(DEPTH),
+        .WAKE_EN (src_wake_en(s)),
+        .INT_ONLY(1'b0)
+    ) u_wake (
+        .i_wake        (i_wake),
+        .i_poison_kill (i_poison_kill),
+        .i_poison_clear(i_poison_clear),
+        .i_tag         (tag),
+        .o_hit         (hit),
+        .o_killed      (hit_killed),
+        .o_poison      (woken)
+    );
+  end
+
   // sources, poison, issue state and backoff
   if (LOAD_SPEC_EN) begin : g_spec
     logic        [DEPTH-1:0]              issued_q;
@@ -446,10 +488,9 @@ module wb_iq_fp
             // an unused source field may hold any tag, so it must not pick up poison
             ready_nxt[e][s]  = 1'b1;
             poison_nxt[e][s] = '0;
-          end else if (wake_hit(i_wake, s, entry_r[e].body.src[s])) begin
-            ready_nxt[e][s] = !(|(wake_poison(i_wake, s, entry_r[e].body.src[s]) & i_poison_kill));
-            poison_nxt[e][s] = ready_nxt[e][s] ?
-                wake_poison(i_wake, s, entry_r[e].body.src[s]) & ~i_poison_clear : '0;
+          end else if (src_hit[e][s]) begin
+            ready_nxt[e][s]  = !src_killed[e][s];
+            poison_nxt[e][s] = ready_nxt[e][s] ? src_woken[e][s] : '0;
           end else if (|(poison_q[e][s] & i_poison_kill)) begin
             ready_nxt[e][s]  = 1'b0;
             poison_nxt[e][s] = '0;
@@ -510,8 +551,7 @@ module wb_iq_fp
           if (wr_any[e]) begin
             ready_nxt[e][s] = bank_ready[e/BANK_DEPTH][s];
           end else begin
-            ready_nxt[e][s] = ready_r[e][s] || !entry_r[e].body.src_valid[s] ||
-                wake_hit(i_wake, s, entry_r[e].body.src[s]);
+            ready_nxt[e][s] = ready_r[e][s] || !entry_r[e].body.src_valid[s] || src_hit[e][s];
           end
         end
       end
@@ -522,7 +562,9 @@ module wb_iq_fp
     assign poison_r = '0;
 
     logic unused;
-    assign unused = ^{i_poison_kill, i_poison_clear, bank_poison, sel_drop, sel_poison, pkt_grant_r};
+    assign unused = ^{
+      i_poison_kill, i_poison_clear, bank_poison, sel_drop, sel_poison, pkt_grant_r, src_killed, src_woken
+    };
   end
 
   always_ff @(posedge i_clk) begin
@@ -548,30 +590,31 @@ module wb_iq_fp
     end
   end
 
-  // occupancy of the next cycle
+  // thread counts of the next cycle
   always_comb begin
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      for (int e = 0; e < DEPTH; e++) begin
-        thread_nxt[t][e] = valid_nxt[e] && ((wr_any[e] ? bank_entry[e/BANK_DEPTH].body.tid
-                                                         : entry_r[e].body.tid) == tid_t'(t));
-      end
+    for (int e = 0; e < DEPTH; e++) begin
+      tid_r[e]   = entry_r[e].body.tid;
+      tid_nxt[e] = wr_any[e] ? bank_entry[e/BANK_DEPTH].body.tid : entry_r[e].body.tid;
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      thread_cnt_r <= '0;
-    end else begin
-      for (int t = 0; t < NUM_THREADS; t++) begin
-        thread_cnt_r[t] <= CNT_W'($countones(thread_nxt[t]));
-      end
-    end
-  end
+  wb_iq_count #(
+      .DEPTH(DEPTH)
+  ) u_count (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_valid     (valid_r),
+      .i_tid       (tid_r),
+      .i_valid_nxt (valid_nxt),
+      .i_tid_nxt   (tid_nxt),
+      .o_thread_cnt(thread_cnt)
+  );
 
   always_comb begin
     o_free_cnt = IQ_CNT_W'(free_cnt);
+    o_free_entries = IQ_CNT_W'(free_entries);
     for (int t = 0; t < NUM_THREADS; t++) begin
-      o_thread_cnt[t] = IQ_CNT_W'(thread_cnt_r[t]);
+      o_thread_cnt[t] = IQ_CNT_W'(thread_cnt[t]);
     end
   end
 
@@ -579,23 +622,11 @@ module wb_iq_fp
   always_comb begin
     o_err = '0;
     o_err.src = ES_IQ_PAYLOAD;
-    o_err.valid = err_r;
-    o_err.index = {2'(Q_FP), err_index_r[IDX_W], 5'(err_index_r[IDX_W-1:0])};
+    o_err.valid = err;
+    o_err.index = {2'(Q_FP), err_index[IDX_W], 5'(err_index[IDX_W-1:0])};
   end
 
 `ifndef SYNTHESIS
-  logic [NUM_THREADS-1:0][CNT_W-1:0] thread_cnt_chk;
-
-  always_comb begin
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      logic [DEPTH-1:0] mine;
-      for (int e = 0; e < DEPTH; e++) begin
-        mine[e] = valid_r[e] && (entry_r[e].body.tid == tid_t'(t));
-      end
-      thread_cnt_chk[t] = CNT_W'($countones(mine));
-    end
-  end
-
   a_ports_distinct :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (grant[0] & grant[1]) == '0)
   else $error("both FP ports selected one entry");
@@ -646,12 +677,11 @@ module wb_iq_fp
   else $error("FP1 selected while a divide holds it");
 
   a_free_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(free_cnt) <= $countones(~valid_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (free_cnt <= free_entries) && (int'(free_entries) <= $countones(
+      ~valid_r
+  )))
   else $error("FP free count above the free entries");
-
-  a_thread_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) thread_cnt_r == thread_cnt_chk)
-  else $error("FP thread count does not match the valid bits");
 
   a_write_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (wr_any & valid_r) == '0)

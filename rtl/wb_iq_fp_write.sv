@@ -1,10 +1,9 @@
 module wb_iq_fp_write
   import wb_pkg::*;
 #(
-    localparam int DEPTH      = IQ_FP_DEPTH,
-    localparam int BANKS      = IQ_FP_BANKS,
-    localparam int BANK_DEPTH = IQ_FP_BANK_DEPTH,
-    localparam int CNT_W      = IQ_FP_CNT_W
+    localparam int DEPTH = IQ_FP_DEPTH,
+    localparam int BANKS = IQ_FP_BANKS,
+    localparam int CNT_W = IQ_FP_CNT_W
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -32,80 +31,143 @@ module wb_iq_fp_write
     output logic         [BANKS-1:0][NUM_SRC-1:0] o_bank_ready,
     output poison_t      [BANKS-1:0][NUM_SRC-1:0] o_bank_poison,
 
-    output logic [CNT_W-1:0] o_free_cnt
+    // room of the bank fill order, and free entries
+    output logic [CNT_W-1:0] o_free_cnt,
+    output logic [CNT_W-1:0] o_free_entries
 );
 
-  localparam int BANK_W = $clog2(BANKS);
-  localparam int BANK_CNT_W = $clog2(BANK_DEPTH + 1);
   localparam int PAR_W = $bits(iq_fp_body_t) + 1;
+
+  // the pc is not kept
+  typedef struct packed {
+    tid_t                  tid;
+    rob_idx_t              rob;
+    seq_t                  seq;
+    uop_class_e            cls;
+    logic [CTRL_W-1:0]     ctrl;
+    logic [IMM_W-1:0]      imm;
+    logic [NUM_SRC-1:0]    src_valid;
+    ptag_t [NUM_SRC-1:0]   src;
+    logic [NUM_SRC-1:0]    src_ready;
+    poison_t [NUM_SRC-1:0] src_poison;
+    logic                  dst_valid;
+    ptag_t                 dst;
+    logic                  at_head;
+  } lane_t;
 
   // only source 0 can name an integer register, so sources 1 and 2 watch the FP slots alone
   function automatic logic [NUM_WAKE-1:0] src_wake_en(int s);
     return (s == 0) ? (WAKE_INT_EN | WAKE_FP_EN) : WAKE_FP_EN;
   endfunction
 
-  function automatic logic wake_hit(wake_t [NUM_WAKE-1:0] wake, int s, ptag_t tag);
-    return wake_live(wake, src_wake_en(s), tag);
-  endfunction
+  logic    [RENAME_W-1:0]              lane_go;
+  lane_t   [RENAME_W-1:0]              lane;
+  lane_t   [   BANKS-1:0]              bank_lane;
+  logic    [   BANKS-1:0][NUM_SRC-1:0] bank_hit;
+  logic    [   BANKS-1:0][NUM_SRC-1:0] bank_killed;
+  poison_t [   BANKS-1:0][NUM_SRC-1:0] bank_woken;
+  logic    [   DEPTH-1:0]              view;
+  logic    [   DEPTH-1:0]              view_r;
 
-  function automatic poison_t wake_poison(wake_t [NUM_WAKE-1:0] wake, int s, ptag_t tag);
-    return wake_poison_of(wake, src_wake_en(s) & WAKE_POISON_EN, tag);
-  endfunction
-
-  // bank state for this cycle's writes, taken from flops
-  logic    [   BANKS-1:0][BANK_DEPTH-1:0] pick_r;
-  logic    [   BANKS-1:0][    BANK_W-1:0] pos_r;
-  logic    [   CNT_W-1:0]                 free_cnt_r;
-
-  // lane steering
-  logic    [RENAME_W-1:0][    BANK_W-1:0] rank;
-  logic    [RENAME_W-1:0]                 lane_go;
-  logic    [   BANKS-1:0][  RENAME_W-1:0] bank_lane;
-  logic    [   BANKS-1:0]                 bank_we;
-  iq_uop_t [   BANKS-1:0]                 bank_uop;
-
-  // the n-th valid lane goes to the bank of rank n, a killed lane keeps its place
   always_comb begin
-    logic [BANK_W-1:0] count;
-    count = '0;
     for (int l = 0; l < RENAME_W; l++) begin
-      rank[l] = count;
       lane_go[l] = i_wr_valid[l] && !kill_hit(i_kill, i_wr_uop[l].tid, i_wr_uop[l].seq);
-      count += BANK_W'(i_wr_valid[l]);
+      lane[l].tid = i_wr_uop[l].tid;
+      lane[l].rob = i_wr_uop[l].rob;
+      lane[l].seq = i_wr_uop[l].seq;
+      lane[l].cls = i_wr_uop[l].cls;
+      lane[l].ctrl = i_wr_uop[l].ctrl;
+      lane[l].imm = i_wr_uop[l].imm;
+      lane[l].src_valid = i_wr_uop[l].src_valid;
+      lane[l].src = i_wr_uop[l].src;
+      lane[l].src_ready = i_wr_uop[l].src_ready;
+      lane[l].src_poison = i_wr_uop[l].src_poison;
+      lane[l].dst_valid = i_wr_uop[l].dst_valid;
+      lane[l].dst = i_wr_uop[l].dst;
+      lane[l].at_head = i_wr_uop[l].at_head;
+    end
+  end
+
+  // Picks, ranks and counts leave out this cycle's frees, so the select path stays out of
+  // their flops. An entry that leaves is written again two cycles later at the earliest.
+  assign view = i_valid | o_wr_any;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      view_r <= '0;
+    end else begin
+      view_r <= view;
+    end
+  end
+
+  // lane to bank steering and free entry picks, bank b holds entries 8b to 8b + 7
+  wb_iq_bank_write #(
+      .DEPTH     (DEPTH),
+      .NUM_WR    (RENAME_W),
+      .NUM_BANKS (BANKS),
+      .WIDTH     ($bits(lane_t)),
+      .INTERLEAVE(1'b0)
+  ) u_bank_write (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_wr_valid (i_wr_valid),
+      .i_wr_en    (lane_go),
+      .i_wr_data  (lane),
+      .i_valid    (view_r),
+      .i_valid_nxt(view),
+      .o_wr_lane  (o_wr_lane),
+      .o_wr_any   (o_wr_any),
+      .o_bank_data(bank_lane),
+      .o_room     (o_free_cnt),
+      .o_free     (o_free_entries)
+  );
+
+  // wakeups of the write cycle on the bank images
+  for (genvar s = 0; s < NUM_SRC; s++) begin : g_src_wake
+    ptag_t   [BANKS-1:0] tag;
+    logic    [BANKS-1:0] hit;
+    logic    [BANKS-1:0] killed;
+    poison_t [BANKS-1:0] woken;
+
+    always_comb begin
+      for (int b = 0; b < BANKS; b++) begin
+        tag[b] = bank_lane[b].src[s];
+        bank_hit[b][s] = hit[b];
+        bank_killed[b][s] = killed[b];
+        bank_woken[b][s] = woken[b];
+      end
     end
 
-    for (int b = 0; b < BANKS; b++) begin
-      for (int l = 0; l < RENAME_W; l++) begin
-        bank_lane[b][l] = i_wr_valid[l] && (rank[l] == pos_r[b]);
-      end
-      bank_we[b] = |(bank_lane[b] & lane_go);
-    end
+    wb_iq_wake #(
+        .NUM_TAGS(BANKS),
+        .WAKE_EN (src_wake_en(s)),
+        .INT_ONLY(1'b0)
+    ) u_wake (
+        .i_wake        (i_wake),
+        .i_poison_kill (i_poison_kill),
+        .i_poison_clear(i_poison_clear),
+        .i_tag         (tag),
+        .o_hit         (hit),
+        .o_killed      (killed),
+        .o_poison      (woken)
+    );
   end
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     logic parity;
 
-    wb_iq_mux #(
-        .DEPTH(RENAME_W),
-        .WIDTH($bits(iq_uop_t))
-    ) u_lane_mux (
-        .i_sel (bank_lane[b]),
-        .i_data(i_wr_uop),
-        .o_data(bank_uop[b])
-    );
-
     always_comb begin
-      o_bank_entry[b].body.tid = bank_uop[b].tid;
-      o_bank_entry[b].body.rob = bank_uop[b].rob;
-      o_bank_entry[b].body.seq = bank_uop[b].seq;
-      o_bank_entry[b].body.cls = bank_uop[b].cls;
-      o_bank_entry[b].body.ctrl = bank_uop[b].ctrl;
-      o_bank_entry[b].body.imm = bank_uop[b].imm;
-      o_bank_entry[b].body.src_valid = bank_uop[b].src_valid;
-      o_bank_entry[b].body.src = bank_uop[b].src;
-      o_bank_entry[b].body.dst_valid = bank_uop[b].dst_valid;
-      o_bank_entry[b].body.dst = bank_uop[b].dst;
-      o_bank_entry[b].at_head = bank_uop[b].at_head;
+      o_bank_entry[b].body.tid = bank_lane[b].tid;
+      o_bank_entry[b].body.rob = bank_lane[b].rob;
+      o_bank_entry[b].body.seq = bank_lane[b].seq;
+      o_bank_entry[b].body.cls = bank_lane[b].cls;
+      o_bank_entry[b].body.ctrl = bank_lane[b].ctrl;
+      o_bank_entry[b].body.imm = bank_lane[b].imm;
+      o_bank_entry[b].body.src_valid = bank_lane[b].src_valid;
+      o_bank_entry[b].body.src = bank_lane[b].src;
+      o_bank_entry[b].body.dst_valid = bank_lane[b].dst_valid;
+      o_bank_entry[b].body.dst = bank_lane[b].dst;
+      o_bank_entry[b].at_head = bank_lane[b].at_head;
       o_bank_entry[b].parity = parity;
     end
 
@@ -120,144 +182,49 @@ module wb_iq_fp_write
     if (LOAD_SPEC_EN) begin : g_spec
       always_comb begin
         for (int s = 0; s < NUM_SRC; s++) begin
-          if (!bank_uop[b].src_valid[s]) begin
+          if (!bank_lane[b].src_valid[s]) begin
             o_bank_ready[b][s]  = 1'b1;
             o_bank_poison[b][s] = '0;
-          end else if (wake_hit(i_wake, s, bank_uop[b].src[s])) begin
-            o_bank_ready[b][s] = !(|(wake_poison(i_wake, s, bank_uop[b].src[s]) & i_poison_kill));
-            o_bank_poison[b][s] = o_bank_ready[b][s] ?
-                wake_poison(i_wake, s, bank_uop[b].src[s]) & ~i_poison_clear : '0;
+          end else if (bank_hit[b][s]) begin
+            o_bank_ready[b][s]  = !bank_killed[b][s];
+            o_bank_poison[b][s] = o_bank_ready[b][s] ? bank_woken[b][s] : '0;
           end else begin
-            o_bank_ready[b][s] = bank_uop[b].src_ready[s]
-                                 && !(|(bank_uop[b].src_poison[s] & i_poison_kill));
+            o_bank_ready[b][s] = bank_lane[b].src_ready[s]
+                                 && !(|(bank_lane[b].src_poison[s] & i_poison_kill));
             o_bank_poison[b][s] = o_bank_ready[b][s] ?
-                bank_uop[b].src_poison[s] & ~i_poison_clear : '0;
+                bank_lane[b].src_poison[s] & ~i_poison_clear : '0;
           end
         end
       end
     end else begin : g_no_spec
       always_comb begin
         for (int s = 0; s < NUM_SRC; s++) begin
-          o_bank_ready[b][s] = !bank_uop[b].src_valid[s] || bank_uop[b].src_ready[s] ||
-              wake_hit(i_wake, s, bank_uop[b].src[s]);
+          o_bank_ready[b][s] = !bank_lane[b].src_valid[s] || bank_lane[b].src_ready[s] ||
+              bank_hit[b][s];
           o_bank_poison[b][s] = '0;
         end
       end
     end
   end
 
-  // entry write enables, each bank writes only its own rows
-  always_comb begin
-    for (int b = 0; b < BANKS; b++) begin
-      for (int k = 0; k < BANK_DEPTH; k++) begin
-        o_wr_any[b*BANK_DEPTH+k] = bank_we[b] && pick_r[b][k];
-        for (int l = 0; l < RENAME_W; l++) begin
-          o_wr_lane[l][b*BANK_DEPTH+k] = bank_lane[b][l] && lane_go[l] && pick_r[b][k];
-        end
-      end
-    end
-  end
-
-  // bank state for the next cycle. frees of this cycle are left out to keep the select path
-  // out of these flops, which only makes the count low for one cycle.
-  logic [     DEPTH-1:0]                 view;
-  logic [     BANKS-1:0][BANK_CNT_W-1:0] bank_free;
-  logic [     BANKS-1:0][BANK_DEPTH-1:0] pick_nxt;
-  logic [     BANKS-1:0][    BANK_W-1:0] pos_nxt;
-  logic [BANK_CNT_W-1:0]                 min_free;
-  logic [     CNT_W-1:0]                 free_cnt_nxt;
-
-  always_comb begin
-    view = i_valid | o_wr_any;
-    for (int b = 0; b < BANKS; b++) begin
-      logic [BANK_DEPTH-1:0] open;
-      logic [BANK_DEPTH-1:0] below;
-      open = ~view[b*BANK_DEPTH+:BANK_DEPTH];
-      bank_free[b] = BANK_CNT_W'($countones(open));
-      below = '0;
-      for (int k = 0; k < BANK_DEPTH; k++) begin
-        pick_nxt[b][k] = open[k] && !(|below);
-        below[k] = open[k];
-      end
-    end
-
-    // banks ranked by free entries, most first, lower index on a tie
-    for (int b = 0; b < BANKS; b++) begin
-      pos_nxt[b] = '0;
-      for (int c = 0; c < BANKS; c++) begin
-        if (c != b) begin
-          pos_nxt[b] += BANK_W'((bank_free[c] > bank_free[b])
-                                || ((bank_free[c] == bank_free[b]) && (c < b)));
-        end
-      end
-    end
-
-    // with lanes always placed in the banks that have the most room, any sequence of groups
-    // that totals no more than this count fits
-    min_free = bank_free[0];
-    for (int b = 1; b < BANKS; b++) begin
-      if (bank_free[b] < min_free) begin
-        min_free = bank_free[b];
-      end
-    end
-    free_cnt_nxt = '0;
-    for (int b = 0; b < BANKS; b++) begin
-      free_cnt_nxt += (bank_free[b] > min_free) ? CNT_W'(min_free) + CNT_W'(1) : CNT_W'(min_free);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      free_cnt_r <= CNT_W'(DEPTH);
-      for (int b = 0; b < BANKS; b++) begin
-        pick_r[b] <= BANK_DEPTH'(1);
-        pos_r[b]  <= BANK_W'(b);
-      end
-    end else begin
-      free_cnt_r <= free_cnt_nxt;
-      pick_r <= pick_nxt;
-      pos_r <= pos_nxt;
-    end
-  end
-
-  assign o_free_cnt = free_cnt_r;
-
   // fields the scheduler does not keep
   logic unused;
   always_comb begin
     unused = 1'b0;
-    for (int b = 0; b < BANKS; b++) begin
-      unused ^= ^bank_uop[b].pc;
-      if (!LOAD_SPEC_EN) begin
-        unused ^= ^{bank_uop[b].src_poison, i_poison_kill, i_poison_clear};
-      end
+    for (int l = 0; l < RENAME_W; l++) begin
+      unused ^= ^i_wr_uop[l].pc;
+    end
+    if (!LOAD_SPEC_EN) begin
+      unused ^= ^{bank_lane, bank_killed, bank_woken, i_poison_kill, i_poison_clear};
     end
   end
 
 `ifndef SYNTHESIS
-  a_write_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
-      i_wr_valid
-  ) <= int'(free_cnt_r))
-  else $error("write of more lanes than the free count allows");
-
-  for (genvar b = 0; b < BANKS; b++) begin : g_bank_chk
-    a_pick_free :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) bank_we[b] |-> $onehot(
-        pick_r[b]
-    ) && ((pick_r[b] & i_valid[b*BANK_DEPTH+:BANK_DEPTH]) == '0))
-    else $error("bank %0d writes without a free entry", b);
-
-    a_one_lane :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(bank_lane[b]))
-    else $error("two lanes steered to bank %0d", b);
-  end
+  a_view_covers :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_valid & ~view_r) == '0)
+  else $error("an occupied entry is missing from the write view");
 
   for (genvar l = 0; l < RENAME_W; l++) begin : g_lane_chk
-    a_lane_placed :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) lane_go[l] |-> $onehot(o_wr_lane[l]))
-    else $error("lane %0d found no entry", l);
-
     a_int_source_first :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_valid[l] |->
         (!i_wr_uop[l].src_valid[1] || i_wr_uop[l].src[1][PTAG_W-1])

@@ -14,6 +14,7 @@ module wb_iq_mem
     input  logic    [   RENAME_W-1:0]               i_wr_valid,
     input  iq_uop_t [   RENAME_W-1:0]               i_wr_uop,
     output logic    [   IQ_CNT_W-1:0]               o_free_cnt,
+    output logic    [   IQ_CNT_W-1:0]               o_free_entries,
     output logic    [NUM_THREADS-1:0][IQ_CNT_W-1:0] o_thread_cnt,
 
     // wakeup and poison
@@ -41,10 +42,6 @@ module wb_iq_mem
 
   localparam int NUM_SEL = NUM_MEM_PORTS;
   localparam int NUM_BANKS = RENAME_W;
-  localparam int BANK_W = $clog2(NUM_BANKS);
-  localparam int BANK_DEPTH = DEPTH / NUM_BANKS;
-  localparam int BANK_CNT_W = $clog2(BANK_DEPTH + 1);
-  localparam int CAP_W = BANK_CNT_W + BANK_W + 1;
 
   // part index of the per-entry issue state
   localparam int PART_A = 0;
@@ -119,16 +116,17 @@ module wb_iq_mem
   logic         [     NUM_PART-1:0][      DEPTH-1:0][NUM_SRC-1:0] part_srcs;
   poison_t      [        DEPTH-1:0]                               req_poison;
   logic         [        DEPTH-1:0]                               cancelled;
-
-  wake_t        [     NUM_WAKE-1:0]                               wake_ok;
+  logic         [        DEPTH-1:0][    NUM_SRC-1:0]              src_hit;
+  logic         [        DEPTH-1:0][    NUM_SRC-1:0]              src_killed;
+  poison_t      [        DEPTH-1:0][    NUM_SRC-1:0]              src_woken;
 
   // write state
-  logic         [       BANK_W-1:0]                               wr_ptr_nxt;
   iq_mem_body_t [    NUM_BANKS-1:0]                               bank_body;
   logic         [    NUM_BANKS-1:0]                               bank_parity;
   logic         [    NUM_BANKS-1:0][    NUM_SRC-1:0]              bank_ready;
   poison_t      [    NUM_BANKS-1:0][    NUM_SRC-1:0]              bank_poison;
-  logic         [        DEPTH-1:0]                               alloc_ok;
+  logic         [        DEPTH-1:0]                               taken;
+  logic         [        DEPTH-1:0]                               taken_nxt;
   logic         [        DEPTH-1:0]                               wr_any;
   logic         [     RENAME_W-1:0][      DEPTH-1:0]              lane_wr;
 
@@ -162,8 +160,9 @@ module wb_iq_mem
   logic         [      NUM_SEL-1:0]                               iss_pkill;
   logic         [      NUM_SEL-1:0]                               confirm;
   logic         [      NUM_SEL-1:0]                               cancel_r;
-  logic                                                           err_r;
-  logic         [          IDX_W:0]                               err_index_r;
+  logic         [      NUM_SEL-1:0][      IDX_W-1:0]              rd_index;
+  logic                                                           err;
+  logic         [          IDX_W:0]                               err_index;
 
   // load reports
   ring_t        [NUM_MEM_PORTS-1:0][LSU_RPT_LAT-1:0]              ring_r;
@@ -173,9 +172,11 @@ module wb_iq_mem
   logic         [        DEPTH-1:0]                               rpt_mmio;
 
   // counts
-  logic         [     IQ_CNT_W-1:0]                               free_cnt_r;
-  logic         [  NUM_THREADS-1:0][      CNT_W-1:0]              thread_cnt_r;
-  logic         [  NUM_THREADS-1:0][      DEPTH-1:0]              thread_nxt;
+  logic         [        CNT_W-1:0]                               room;
+  logic         [        CNT_W-1:0]                               free_entries;
+  logic         [  NUM_THREADS-1:0][      CNT_W-1:0]              thread_cnt;
+  tid_t         [        DEPTH-1:0]                               tid_r;
+  tid_t         [        DEPTH-1:0]                               tid_nxt;
 
   // sources and poison of each part
   always_comb begin
@@ -221,8 +222,9 @@ module wb_iq_mem
     end
   end
 
-  // write steering into the banks
-  assign alloc_ok = ~valid_r & ~busy[PART_A] & ~busy[PART_D];
+  // write steering into the banks, an entry still in the pipeline is not free
+  assign taken = valid_r | busy[PART_A] | busy[PART_D];
+  assign taken_nxt = valid_nxt | busy_nxt;
 
   wb_iq_mem_write #(
       .DEPTH(DEPTH)
@@ -235,14 +237,16 @@ module wb_iq_mem
       .i_wake        (i_wake),
       .i_poison_kill (i_poison_kill),
       .i_poison_clear(i_poison_clear),
-      .i_alloc_ok    (alloc_ok),
-      .o_wr_ptr_nxt  (wr_ptr_nxt),
+      .i_taken       (taken),
+      .i_taken_nxt   (taken_nxt),
       .o_wr_any      (wr_any),
       .o_lane_wr     (lane_wr),
       .o_bank_body   (bank_body),
       .o_bank_parity (bank_parity),
       .o_bank_ready  (bank_ready),
-      .o_bank_poison (bank_poison)
+      .o_bank_poison (bank_poison),
+      .o_room        (room),
+      .o_free        (free_entries)
   );
 
   // entry rows, clock gated and fed by their own bank only
@@ -264,21 +268,47 @@ module wb_iq_mem
     assign entry_r[e] = entry_q;
   end
 
-  // ready bits, every source every cycle
-  assign wake_ok = wake_alive(i_wake, i_poison_kill);
+  // wakeup matches, one set of slot terms per source
+  for (genvar s = 0; s < NUM_SRC; s++) begin : g_src_wake
+    ptag_t   [DEPTH-1:0] tag;
+    logic    [DEPTH-1:0] hit;
+    logic    [DEPTH-1:0] hit_killed;
+    poison_t [DEPTH-1:0] woken;
 
+    always_comb begin
+      for (int e = 0; e < DEPTH; e++) begin
+        tag[e] = entry_r[e].body.src[s];
+        src_hit[e][s] = hit[e];
+        src_killed[e][s] = hit_killed[e];
+        src_woken[e][s] = woken[e];
+      end
+    end
+
+    wb_iq_wake #(
+        .NUM_TAGS(DEPTH),
+        .WAKE_EN (mem_src_wake_en(s)),
+        .INT_ONLY(1'b0)
+    ) u_wake (
+        .i_wake        (i_wake),
+        .i_poison_kill (i_poison_kill),
+        .i_poison_clear(i_poison_clear),
+        .i_tag         (tag),
+        .o_hit         (hit),
+        .o_killed      (hit_killed),
+        .o_poison      (woken)
+    );
+  end
+
+  // ready bits, every source every cycle
   always_comb begin
     for (int e = 0; e < DEPTH; e++) begin
       for (int s = 0; s < NUM_SRC; s++) begin
         if (wr_any[e]) begin
           ready_nxt[e][s]  = bank_ready[e%NUM_BANKS][s];
           poison_nxt[e][s] = bank_poison[e%NUM_BANKS][s];
-        end else if (entry_r[e].body.src_valid[s] && wake_live(
-                wake_ok, mem_src_wake_en(s), entry_r[e].body.src[s]
-            )) begin
-          ready_nxt[e][s] = 1'b1;
-          poison_nxt[e][s] =
-              wake_poison_of(wake_ok, mem_src_wake_en(s), entry_r[e].body.src[s]) & ~i_poison_clear;
+        end else if (entry_r[e].body.src_valid[s] && src_hit[e][s] && !src_killed[e][s]) begin
+          ready_nxt[e][s]  = 1'b1;
+          poison_nxt[e][s] = src_woken[e][s];
         end else if (|(poison_r[e][s] & i_poison_kill)) begin
           ready_nxt[e][s]  = 1'b0;
           poison_nxt[e][s] = '0;
@@ -347,7 +377,7 @@ module wb_iq_mem
     // verilator lint_off UNUSEDSIGNAL
     logic unused_poison;
     // verilator lint_on UNUSEDSIGNAL
-    assign unused_poison = ^{poison_nxt, cancelled, sel_poison, i_poison_clear};
+    assign unused_poison = ^{poison_nxt, cancelled, sel_poison, i_poison_clear, src_woken};
   end
 
   // select, every port takes every class
@@ -429,20 +459,31 @@ module wb_iq_mem
     assign rd_live[p] = rd_valid_r[p] && !rd_par_err[p] && !rd_killed[p] && !rd_pkill[p];
   end
 
+  // payload parity report, registered with the packet
+  always_comb begin
+    for (int p = 0; p < NUM_SEL; p++) begin
+      rd_index[p] = index_of(rd_grant_r[p]);
+    end
+  end
+
+  wb_iq_par_report #(
+      .DEPTH  (DEPTH),
+      .NUM_SEL(NUM_SEL)
+  ) u_par_report (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_err  (rd_par_err),
+      .i_index(rd_index),
+      .o_err  (err),
+      .o_index(err_index)
+  );
+
   // issue packet register
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pkt_valid_r <= '0;
-      err_r <= 1'b0;
-      err_index_r <= '0;
     end else begin
       pkt_valid_r <= rd_live;
-      err_r <= |rd_par_err;
-      err_index_r <= rd_par_err[0] ? {1'b0, index_of(
-          rd_grant_r[0]
-      )} : {1'b1, index_of(
-          rd_grant_r[1]
-      )};
     end
   end
 
@@ -570,53 +611,31 @@ module wb_iq_mem
     end
   end
 
-  logic [IQ_CNT_W-1:0] free_room;
-
-  // room and occupancy of the next cycle
-  // writes fill the banks in turn, so room is what that order can place before a bank is full
+  // thread counts of the next cycle
   always_comb begin
-    logic [CAP_W-1:0] room;
-    logic [CAP_W-1:0] bank_room;
-    logic [DEPTH-1:0] open;
-    logic [BANK_CNT_W-1:0] bank_free;
-
-    open = ~valid_nxt & ~busy_nxt;
-    room = CAP_W'(DEPTH);
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      bank_free = '0;
-      for (int j = 0; j < BANK_DEPTH; j++) begin
-        bank_free += BANK_CNT_W'(open[j*NUM_BANKS+b]);
-      end
-      bank_room = (CAP_W'(bank_free) << BANK_W) + CAP_W'(BANK_W'(BANK_W'(b) - wr_ptr_nxt));
-      room = (bank_room < room) ? bank_room : room;
-    end
-
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      for (int e = 0; e < DEPTH; e++) begin
-        thread_nxt[t][e] = valid_nxt[e]
-            && ((wr_any[e] ? bank_body[e%NUM_BANKS].tid : entry_r[e].body.tid) == tid_t'(t));
-      end
-    end
-
-    free_room = IQ_CNT_W'(room);
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      free_cnt_r   <= IQ_CNT_W'(DEPTH);
-      thread_cnt_r <= '0;
-    end else begin
-      free_cnt_r <= free_room;
-      for (int t = 0; t < NUM_THREADS; t++) begin
-        thread_cnt_r[t] <= CNT_W'($countones(thread_nxt[t]));
-      end
+    for (int e = 0; e < DEPTH; e++) begin
+      tid_r[e]   = entry_r[e].body.tid;
+      tid_nxt[e] = wr_any[e] ? bank_body[e%NUM_BANKS].tid : entry_r[e].body.tid;
     end
   end
 
+  wb_iq_count #(
+      .DEPTH(DEPTH)
+  ) u_count (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_valid     (valid_r),
+      .i_tid       (tid_r),
+      .i_valid_nxt (valid_nxt),
+      .i_tid_nxt   (tid_nxt),
+      .o_thread_cnt(thread_cnt)
+  );
+
   always_comb begin
-    o_free_cnt = free_cnt_r;
+    o_free_cnt = IQ_CNT_W'(room);
+    o_free_entries = IQ_CNT_W'(free_entries);
     for (int t = 0; t < NUM_THREADS; t++) begin
-      o_thread_cnt[t] = IQ_CNT_W'(thread_cnt_r[t]);
+      o_thread_cnt[t] = IQ_CNT_W'(thread_cnt[t]);
     end
   end
 
@@ -624,24 +643,11 @@ module wb_iq_mem
   always_comb begin
     o_err = '0;
     o_err.src = ES_IQ_PAYLOAD;
-    o_err.valid = err_r;
-    o_err.index = {2'(Q_MEM), err_index_r[IDX_W], 5'(err_index_r[IDX_W-1:0])};
+    o_err.valid = err;
+    o_err.index = {2'(Q_MEM), err_index[IDX_W], 5'(err_index[IDX_W-1:0])};
   end
-
 
 `ifndef SYNTHESIS
-  logic [NUM_THREADS-1:0][CNT_W-1:0] thread_cnt_chk;
-
-  always_comb begin
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      logic [DEPTH-1:0] mine;
-      for (int e = 0; e < DEPTH; e++) begin
-        mine[e] = valid_r[e] && (entry_r[e].body.tid == tid_t'(t));
-      end
-      thread_cnt_chk[t] = CNT_W'($countones(mine));
-    end
-  end
-
   a_ports_distinct :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (grant[0] & grant[1]) == '0)
   else $error("both memory ports selected one entry");
@@ -679,14 +685,11 @@ module wb_iq_mem
   end
 
   a_free_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) free_cnt_r <= IQ_CNT_W'($countones(
-      ~valid_r
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (int'(room) <= int'(free_entries)) && (int'(free_entries) <= $countones(
+      ~taken
   )))
   else $error("free count above the free entries");
-
-  a_thread_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) thread_cnt_r == thread_cnt_chk)
-  else $error("thread count does not match the valid bits");
 
   a_write_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (wr_any & (valid_r | busy[0] | busy[1])) == '0)

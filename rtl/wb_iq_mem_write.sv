@@ -3,7 +3,7 @@ module wb_iq_mem_write
 #(
     parameter  int DEPTH     = IQ_MEM_DEPTH,
     localparam int NUM_BANKS = RENAME_W,
-    localparam int BANK_W    = $clog2(NUM_BANKS)
+    localparam int CNT_W     = $clog2(DEPTH + 1)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -19,109 +19,156 @@ module wb_iq_mem_write
     input poison_t                i_poison_kill,
     input poison_t                i_poison_clear,
 
-    input logic [DEPTH-1:0] i_alloc_ok,
+    // entries held or in flight now and in the next cycle
+    input logic [DEPTH-1:0] i_taken,
+    input logic [DEPTH-1:0] i_taken_nxt,
 
-    output logic         [   BANK_W-1:0]              o_wr_ptr_nxt,
     output logic         [    DEPTH-1:0]              o_wr_any,
     output logic         [ RENAME_W-1:0][  DEPTH-1:0] o_lane_wr,
     output iq_mem_body_t [NUM_BANKS-1:0]              o_bank_body,
     output logic         [NUM_BANKS-1:0]              o_bank_parity,
     output logic         [NUM_BANKS-1:0][NUM_SRC-1:0] o_bank_ready,
-    output poison_t      [NUM_BANKS-1:0][NUM_SRC-1:0] o_bank_poison
+    output poison_t      [NUM_BANKS-1:0][NUM_SRC-1:0] o_bank_poison,
+
+    // room of the bank fill order, and free entries
+    output logic [CNT_W-1:0] o_room,
+    output logic [CNT_W-1:0] o_free
 );
 
-  localparam int BANK_DEPTH = DEPTH / NUM_BANKS;
-  localparam int RANK_W = $clog2(RENAME_W + 1);
+  // the pc is not sent on memory ports
+  typedef struct packed {
+    tid_t                  tid;
+    rob_idx_t              rob;
+    seq_t                  seq;
+    uop_class_e            cls;
+    logic [CTRL_W-1:0]     ctrl;
+    logic [IMM_W-1:0]      imm;
+    logic [NUM_SRC-1:0]    src_valid;
+    ptag_t [NUM_SRC-1:0]   src;
+    logic [NUM_SRC-1:0]    src_ready;
+    poison_t [NUM_SRC-1:0] src_poison;
+    logic                  dst_valid;
+    ptag_t                 dst;
+    logic                  at_head;
+  } lane_t;
 
-  logic    [ RENAME_W-1:0]             wr_en;
-  logic    [ RENAME_W-1:0][BANK_W-1:0] lane_bank;
-  logic    [   BANK_W-1:0]             wr_ptr_r;
-  logic    [NUM_BANKS-1:0][LANE_W-1:0] bank_lane;
-  iq_uop_t [NUM_BANKS-1:0]             bank_uop;
-  wake_t   [ NUM_WAKE-1:0]             wake_ok;
-  logic    [NUM_BANKS-1:0]             bank_wr;
-  logic    [NUM_BANKS-1:0][ DEPTH-1:0] bank_pick;
+  logic    [ RENAME_W-1:0]              wr_en;
+  lane_t   [ RENAME_W-1:0]              lane;
+  lane_t   [NUM_BANKS-1:0]              bank_lane;
+  ptag_t   [NUM_BANKS-1:0][NUM_SRC-1:0] bank_tag;
+  logic    [NUM_BANKS-1:0][NUM_SRC-1:0] bank_hit;
+  logic    [NUM_BANKS-1:0][NUM_SRC-1:0] bank_killed;
+  poison_t [NUM_BANKS-1:0][NUM_SRC-1:0] bank_woken;
 
-  // write steering, the n-th writing lane goes to bank (pointer + n)
+  // lanes as written
   always_comb begin
-    logic [RANK_W-1:0] rank;
-    rank = '0;
     for (int l = 0; l < RENAME_W; l++) begin
       wr_en[l] = i_wr_valid[l] && !kill_hit(i_kill, i_wr_uop[l].tid, i_wr_uop[l].seq);
-      lane_bank[l] = BANK_W'(wr_ptr_r + BANK_W'(rank));
-      rank += RANK_W'(wr_en[l]);
-    end
-    o_wr_ptr_nxt = BANK_W'(wr_ptr_r + BANK_W'(rank));
-
-    bank_wr = '0;
-    bank_lane = '0;
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      for (int l = 0; l < RENAME_W; l++) begin
-        if (wr_en[l] && (lane_bank[l] == BANK_W'(b))) begin
-          bank_wr[b]   = 1'b1;
-          bank_lane[b] = LANE_W'(l);
-        end
-      end
+      lane[l].tid = i_wr_uop[l].tid;
+      lane[l].rob = i_wr_uop[l].rob;
+      lane[l].seq = i_wr_uop[l].seq;
+      lane[l].cls = i_wr_uop[l].cls;
+      lane[l].ctrl = i_wr_uop[l].ctrl;
+      lane[l].imm = i_wr_uop[l].imm;
+      lane[l].src_valid = i_wr_uop[l].src_valid;
+      lane[l].src = i_wr_uop[l].src;
+      lane[l].src_ready = i_wr_uop[l].src_ready;
+      lane[l].src_poison = i_wr_uop[l].src_poison;
+      lane[l].dst_valid = i_wr_uop[l].dst_valid;
+      lane[l].dst = i_wr_uop[l].dst;
+      lane[l].at_head = i_wr_uop[l].at_head;
     end
   end
 
-  // lowest free entry of each bank
+  // lane to bank steering and free entry picks, entry e in bank e mod 4
+  wb_iq_bank_write #(
+      .DEPTH     (DEPTH),
+      .NUM_WR    (RENAME_W),
+      .NUM_BANKS (NUM_BANKS),
+      .WIDTH     ($bits(lane_t)),
+      .INTERLEAVE(1'b1)
+  ) u_bank_write (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_wr_valid (i_wr_valid),
+      .i_wr_en    (wr_en),
+      .i_wr_data  (lane),
+      .i_valid    (i_taken),
+      .i_valid_nxt(i_taken_nxt),
+      .o_wr_lane  (o_lane_wr),
+      .o_wr_any   (o_wr_any),
+      .o_bank_data(bank_lane),
+      .o_room     (o_room),
+      .o_free     (o_free)
+  );
+
+  // wakeups of the D2 cycle on the bank images
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
-      logic found;
-      found = 1'b0;
-      bank_pick[b] = '0;
-      for (int j = 0; j < BANK_DEPTH; j++) begin
-        if (i_alloc_ok[j*NUM_BANKS+b] && !found) begin
-          bank_pick[b][j*NUM_BANKS+b] = 1'b1;
-          found = 1'b1;
-        end
-      end
-    end
-
-    o_wr_any = '0;
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      o_wr_any |= bank_wr[b] ? bank_pick[b] : '0;
-    end
-    for (int l = 0; l < RENAME_W; l++) begin
-      o_lane_wr[l] = wr_en[l] ? bank_pick[lane_bank[l]] : '0;
+      bank_tag[b] = bank_lane[b].src;
     end
   end
 
-  // bank images, with the D2 cycle's wakeups and poison applied
-  assign wake_ok = wake_alive(i_wake, i_poison_kill);
+  for (genvar s = 0; s < NUM_SRC; s++) begin : g_src_wake
+    ptag_t   [NUM_BANKS-1:0] tag;
+    logic    [NUM_BANKS-1:0] hit;
+    logic    [NUM_BANKS-1:0] killed;
+    poison_t [NUM_BANKS-1:0] woken;
 
+    always_comb begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        tag[b] = bank_tag[b][s];
+        bank_hit[b][s] = hit[b];
+        bank_killed[b][s] = killed[b];
+        bank_woken[b][s] = woken[b];
+      end
+    end
+
+    wb_iq_wake #(
+        .NUM_TAGS(NUM_BANKS),
+        .WAKE_EN (mem_src_wake_en(s)),
+        .INT_ONLY(1'b0)
+    ) u_wake (
+        .i_wake        (i_wake),
+        .i_poison_kill (i_poison_kill),
+        .i_poison_clear(i_poison_clear),
+        .i_tag         (tag),
+        .o_hit         (hit),
+        .o_killed      (killed),
+        .o_poison      (woken)
+    );
+  end
+
+  // bank images, the store data source may be an FP register
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     logic parity;
 
-    assign bank_uop[b] = i_wr_uop[bank_lane[b]];
-
     always_comb begin
-      o_bank_body[b].tid = bank_uop[b].tid;
-      o_bank_body[b].rob = bank_uop[b].rob;
-      o_bank_body[b].seq = bank_uop[b].seq;
-      o_bank_body[b].cls = bank_uop[b].cls;
-      o_bank_body[b].ctrl = bank_uop[b].ctrl;
-      o_bank_body[b].imm = bank_uop[b].imm;
-      o_bank_body[b].src_valid = bank_uop[b].src_valid;
-      o_bank_body[b].src = bank_uop[b].src;
-      o_bank_body[b].dst_valid = bank_uop[b].dst_valid;
-      o_bank_body[b].dst = bank_uop[b].dst;
-      o_bank_body[b].at_head = bank_uop[b].at_head || (bank_uop[b].cls == CL_FENCE);
+      o_bank_body[b].tid = bank_lane[b].tid;
+      o_bank_body[b].rob = bank_lane[b].rob;
+      o_bank_body[b].seq = bank_lane[b].seq;
+      o_bank_body[b].cls = bank_lane[b].cls;
+      o_bank_body[b].ctrl = bank_lane[b].ctrl;
+      o_bank_body[b].imm = bank_lane[b].imm;
+      o_bank_body[b].src_valid = bank_lane[b].src_valid;
+      o_bank_body[b].src = bank_lane[b].src;
+      o_bank_body[b].dst_valid = bank_lane[b].dst_valid;
+      o_bank_body[b].dst = bank_lane[b].dst;
+      o_bank_body[b].at_head = bank_lane[b].at_head || (bank_lane[b].cls == CL_FENCE);
       o_bank_parity[b] = parity;
 
       for (int s = 0; s < NUM_SRC; s++) begin
-        if (!bank_uop[b].src_valid[s]) begin
+        if (!bank_lane[b].src_valid[s]) begin
           o_bank_ready[b][s]  = 1'b1;
           o_bank_poison[b][s] = '0;
-        end else if (wake_live(wake_ok, mem_src_wake_en(s), bank_uop[b].src[s])) begin
-          o_bank_ready[b][s] = 1'b1;
-          o_bank_poison[b][s] =
-              wake_poison_of(wake_ok, mem_src_wake_en(s), bank_uop[b].src[s]) & ~i_poison_clear;
+        end else if (bank_hit[b][s] && !bank_killed[b][s]) begin
+          o_bank_ready[b][s]  = 1'b1;
+          o_bank_poison[b][s] = bank_woken[b][s];
         end else begin
-          o_bank_ready[b][s] = bank_uop[b].src_ready[s]
-                             && !(|(bank_uop[b].src_poison[s] & i_poison_kill));
-          o_bank_poison[b][s] = o_bank_ready[b][s] ? bank_uop[b].src_poison[s] & ~i_poison_clear : '0;
+          o_bank_ready[b][s] = bank_lane[b].src_ready[s]
+                             && !(|(bank_lane[b].src_poison[s] & i_poison_kill));
+          o_bank_poison[b][s] = o_bank_ready[b][s] ?
+              bank_lane[b].src_poison[s] & ~i_poison_clear : '0;
         end
       end
     end
@@ -134,27 +181,10 @@ module wb_iq_mem_write
     );
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      wr_ptr_r <= '0;
-    end else begin
-      wr_ptr_r <= o_wr_ptr_nxt;
-    end
-  end
-
-
   // the pc is not sent on memory ports
   // verilator lint_off UNUSEDSIGNAL
   logic unused_pc;
   // verilator lint_on UNUSEDSIGNAL
   assign unused_pc = ^i_wr_uop;
-
-`ifndef SYNTHESIS
-  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_room_chk
-    a_write_room :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) bank_wr[b] |-> (bank_pick[b] != '0))
-    else $error("write into full bank %0d", b);
-  end
-`endif
 
 endmodule

@@ -436,6 +436,7 @@ module wb_top
         .i_wr_valid    (iq_wr_valid[Q_FP]),
         .i_wr_uop      (iq_wr_uop),
         .o_free_cnt    (iq_free[Q_FP]),
+        .o_free_entries(iq_free_entries[Q_FP]),
         .o_thread_cnt  (iq_thread_cnt[Q_FP]),
         .i_wake        (wake),
         .o_wake        (fp_wake),
@@ -450,6 +451,7 @@ module wb_top
     );
   end else begin : g_no_fp
     assign iq_free[Q_FP] = '0;
+    assign iq_free_entries[Q_FP] = '0;
     assign iq_thread_cnt[Q_FP] = '0;
     assign fp_wake = '0;
     assign o_iss_valid[P_FP1:P_FP0] = '0;
@@ -460,10 +462,6 @@ module wb_top
     logic fp_unused;
     assign fp_unused = ^iq_wr_valid[Q_FP];
   end
-
-  // the memory and FP queues report only the room of their fill order
-  assign iq_free_entries[Q_MEM] = iq_free[Q_MEM];
-  assign iq_free_entries[Q_FP]  = iq_free[Q_FP];
 
   // memory scheduler
   poison_slot_t                     poison_slot;
@@ -479,6 +477,7 @@ module wb_top
       .i_wr_valid     (iq_wr_valid[Q_MEM]),
       .i_wr_uop       (iq_wr_uop),
       .o_free_cnt     (iq_free[Q_MEM]),
+      .o_free_entries (iq_free_entries[Q_MEM]),
       .o_thread_cnt   (iq_thread_cnt[Q_MEM]),
       .i_wake         (wake),
       .i_poison_kill  (poison_kill),
