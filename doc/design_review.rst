@@ -384,7 +384,7 @@ interface specification.
      - The free count given to D0 is the room of the bank fill order, not
        the number of free entries. This applies to the integer, memory and
        FP queues.
-     - assertion ``a_write_room`` in the memory and FP queues;
+     - assertion ``a_write_room`` of ``wb_iq_bank_write``;
        ``tb_iq_mem`` random runs, which write up to the free count every
        cycle; the full-queue case of ``tb_iq_fp``
    * - 37
@@ -670,3 +670,22 @@ interface specification.
        because a short on-time in which every speculative load misses had
        no hit to show it.
      - ``mem_replay_storm``
+   * - 64
+     - The memory queue wrote through a rotating bank pointer and the FP
+       queue through its own copy of the ranked banks, and neither reported
+       its free entries. Dispatch therefore held back even a single memory
+       or FP micro-op while the free entries of its queue sat unevenly in
+       the banks.
+     - medium
+     - Both queues steer, pick and count through ``wb_iq_bank_write`` and
+       report ``o_free_entries`` beside the room, so one lane needs only a
+       free entry, as in the integer queues. The memory queue counts an
+       entry as taken while its micro-op is still in the payload or packet
+       stage. The FP queue leaves the frees of the current cycle out of its
+       counts, as before. Wakeups are matched in ``wb_iq_wake``, so the
+       memory queue now takes poison only from the slots of
+       ``WAKE_POISON_EN``, the only slots that carry any.
+     - ``tb_iq_mem`` and ``tb_iq_fp`` random runs, which write one lane on
+       a free entry where the room is zero; assertions ``a_write_room``,
+       ``a_bank_room`` and ``a_queue_room``; ``mem_rand``, ``fp_rand``,
+       ``cap_stress``

@@ -117,7 +117,6 @@ module wb_iq_mem
   poison_t      [        DEPTH-1:0]                               req_poison;
   logic         [        DEPTH-1:0]                               cancelled;
   logic         [        DEPTH-1:0][    NUM_SRC-1:0]              src_hit;
-  logic         [        DEPTH-1:0][    NUM_SRC-1:0]              src_killed;
   poison_t      [        DEPTH-1:0][    NUM_SRC-1:0]              src_woken;
 
   // write state
@@ -272,22 +271,25 @@ module wb_iq_mem
   for (genvar s = 0; s < NUM_SRC; s++) begin : g_src_wake
     ptag_t   [DEPTH-1:0] tag;
     logic    [DEPTH-1:0] hit;
+    // a killed slot wakes nothing here, so this output is always 0
+    // verilator lint_off UNUSEDSIGNAL
     logic    [DEPTH-1:0] hit_killed;
+    // verilator lint_on UNUSEDSIGNAL
     poison_t [DEPTH-1:0] woken;
 
     always_comb begin
       for (int e = 0; e < DEPTH; e++) begin
         tag[e] = entry_r[e].body.src[s];
         src_hit[e][s] = hit[e];
-        src_killed[e][s] = hit_killed[e];
         src_woken[e][s] = woken[e];
       end
     end
 
     wb_iq_wake #(
-        .NUM_TAGS(DEPTH),
-        .WAKE_EN (mem_src_wake_en(s)),
-        .INT_ONLY(1'b0)
+        .NUM_TAGS (DEPTH),
+        .WAKE_EN  (mem_src_wake_en(s)),
+        .INT_ONLY (1'b0),
+        .KILL_DROP(1'b1)
     ) u_wake (
         .i_wake        (i_wake),
         .i_poison_kill (i_poison_kill),
@@ -306,7 +308,7 @@ module wb_iq_mem
         if (wr_any[e]) begin
           ready_nxt[e][s]  = bank_ready[e%NUM_BANKS][s];
           poison_nxt[e][s] = bank_poison[e%NUM_BANKS][s];
-        end else if (entry_r[e].body.src_valid[s] && src_hit[e][s] && !src_killed[e][s]) begin
+        end else if (entry_r[e].body.src_valid[s] && src_hit[e][s]) begin
           ready_nxt[e][s]  = 1'b1;
           poison_nxt[e][s] = src_woken[e][s];
         end else if (|(poison_r[e][s] & i_poison_kill)) begin

@@ -57,7 +57,6 @@ module wb_iq_mem_write
   lane_t   [NUM_BANKS-1:0]              bank_lane;
   ptag_t   [NUM_BANKS-1:0][NUM_SRC-1:0] bank_tag;
   logic    [NUM_BANKS-1:0][NUM_SRC-1:0] bank_hit;
-  logic    [NUM_BANKS-1:0][NUM_SRC-1:0] bank_killed;
   poison_t [NUM_BANKS-1:0][NUM_SRC-1:0] bank_woken;
 
   // lanes as written
@@ -112,22 +111,25 @@ module wb_iq_mem_write
   for (genvar s = 0; s < NUM_SRC; s++) begin : g_src_wake
     ptag_t   [NUM_BANKS-1:0] tag;
     logic    [NUM_BANKS-1:0] hit;
+    // a killed slot wakes nothing here, so this output is always 0
+    // verilator lint_off UNUSEDSIGNAL
     logic    [NUM_BANKS-1:0] killed;
+    // verilator lint_on UNUSEDSIGNAL
     poison_t [NUM_BANKS-1:0] woken;
 
     always_comb begin
       for (int b = 0; b < NUM_BANKS; b++) begin
         tag[b] = bank_tag[b][s];
         bank_hit[b][s] = hit[b];
-        bank_killed[b][s] = killed[b];
         bank_woken[b][s] = woken[b];
       end
     end
 
     wb_iq_wake #(
-        .NUM_TAGS(NUM_BANKS),
-        .WAKE_EN (mem_src_wake_en(s)),
-        .INT_ONLY(1'b0)
+        .NUM_TAGS (NUM_BANKS),
+        .WAKE_EN  (mem_src_wake_en(s)),
+        .INT_ONLY (1'b0),
+        .KILL_DROP(1'b1)
     ) u_wake (
         .i_wake        (i_wake),
         .i_poison_kill (i_poison_kill),
@@ -161,7 +163,7 @@ module wb_iq_mem_write
         if (!bank_lane[b].src_valid[s]) begin
           o_bank_ready[b][s]  = 1'b1;
           o_bank_poison[b][s] = '0;
-        end else if (bank_hit[b][s] && !bank_killed[b][s]) begin
+        end else if (bank_hit[b][s]) begin
           o_bank_ready[b][s]  = 1'b1;
           o_bank_poison[b][s] = bank_woken[b][s];
         end else begin

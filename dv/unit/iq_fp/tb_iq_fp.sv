@@ -29,6 +29,7 @@ module tb_iq_fp;
 
   // responses
   logic     [   IQ_CNT_W-1:0]               free_cnt;
+  logic     [   IQ_CNT_W-1:0]               free_entries;
   logic     [NUM_THREADS-1:0][IQ_CNT_W-1:0] thread_cnt;
   wake_t    [            1:0]               fp_wake;
   logic     [            1:0]               iss_valid;
@@ -50,6 +51,7 @@ module tb_iq_fp;
       .i_wr_valid    (wr_valid),
       .i_wr_uop      (wr_uop),
       .o_free_cnt    (free_cnt),
+      .o_free_entries(free_entries),
       .o_thread_cnt  (thread_cnt),
       .i_wake        (wake),
       .o_wake        (fp_wake),
@@ -358,6 +360,10 @@ module tb_iq_fp;
     if (int'(free_cnt) > IQ_FP_DEPTH - live_count(-1)) begin
       fail($sformatf(
            "free count %0d above the %0d free entries", free_cnt, IQ_FP_DEPTH - live_count(-1)));
+    end
+    if ((int'(free_entries) > IQ_FP_DEPTH - live_count(-1)) || (free_entries < free_cnt)) begin
+      fail($sformatf("%0d free entries reported, room %0d, model %0d", free_entries, free_cnt,
+                     IQ_FP_DEPTH - live_count(-1)));
     end
 
     // select, oldest eligible first, FP0 never takes a divide
@@ -1138,10 +1144,13 @@ module tb_iq_fp;
     if (written != IQ_FP_DEPTH)
       fail($sformatf("%0d entries written, expected %0d", written, IQ_FP_DEPTH));
     if (free_cnt != '0) fail($sformatf("free count %0d in a full queue", free_cnt));
+    if (free_entries != '0) fail($sformatf("%0d free entries in a full queue", free_entries));
     ext_producer(gate, 1, 1'b0);
     drain(100);
     repeat (2) step();
     if (int'(free_cnt) != IQ_FP_DEPTH) fail($sformatf("free count %0d when empty", free_cnt));
+    if (int'(free_entries) != IQ_FP_DEPTH)
+      fail($sformatf("%0d free entries when empty", free_entries));
     end_test("fill");
   endtask
 
@@ -1163,6 +1172,8 @@ module tb_iq_fp;
       thread = rand_range(0, NUM_THREADS - 1);
       lanes  = rand_range(0, RENAME_W);
       if (lanes > int'(free_cnt)) lanes = int'(free_cnt);
+      // one lane needs only a free entry
+      if (free_cnt == '0 && free_entries != '0 && rand_range(0, 1) == 1) lanes = 1;
       for (int l = 0; l < lanes; l++) begin
         req_t r;
         int pick;

@@ -82,6 +82,7 @@ module tb_iq_mem;
   // responses
   wake_t    [     NUM_WAKE-1:0]                 wake;
   logic     [     IQ_CNT_W-1:0]                 free_cnt;
+  logic     [     IQ_CNT_W-1:0]                 free_entries;
   logic     [  NUM_THREADS-1:0][IQ_CNT_W-1:0]   thread_cnt;
   logic     [NUM_MEM_PORTS-1:0]                 iss_valid;
   iss_pkt_t [NUM_MEM_PORTS-1:0]                 iss_pkt;
@@ -108,6 +109,7 @@ module tb_iq_mem;
       .i_wr_valid     (wr_valid),
       .i_wr_uop       (wr_uop),
       .o_free_cnt     (free_cnt),
+      .o_free_entries (free_entries),
       .o_thread_cnt   (thread_cnt),
       .i_wake         (wake),
       .i_poison_kill  (poison_kill),
@@ -717,6 +719,9 @@ module tb_iq_mem;
     if (free_cnt != IQ_CNT_W'(IQ_MEM_DEPTH)) begin
       fail($sformatf("%s: free count %0d after the drain", name, free_cnt));
     end
+    if (free_entries != IQ_CNT_W'(IQ_MEM_DEPTH)) begin
+      fail($sformatf("%s: %0d free entries after the drain", name, free_entries));
+    end
     for (int t = 0; t < NUM_THREADS; t++) begin
       if (thread_cnt[t] != '0) begin
         fail($sformatf("%s: thread %0d count %0d after the drain", name, t, thread_cnt[t]));
@@ -1039,6 +1044,10 @@ module tb_iq_mem;
       n = rand_range(1, RENAME_W);
       if (n > int'(free_cnt)) begin
         n = int'(free_cnt);
+      end
+      // one lane needs only a free entry
+      if ((n == 0) && (free_entries != '0)) begin
+        n = 1;
       end
       for (int l = 0; l < n; l++) begin
         int r;
