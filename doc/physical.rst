@@ -311,9 +311,18 @@ measure and do not compare with the ASAP7 counts above.
 Memory queue wakeup
 -------------------
 
-``syn/unit.sh wb_iq_mem reduced`` counts 47,509 cells, and 34,989 with
-``wb_iq_age`` and ``wb_iq_mem_write`` kept as black boxes. About 16,600 of
-these are the wakeup of the entries. The tag compares that set the ready
+The memory queue matches its wakeups in ``wb_iq_wake``, one instance per
+source for the entries and one per source for the bank images in
+``wb_iq_mem_write``. A slot whose poison is killed wakes nothing there
+(``KILL_DROP``), so each source needs only the hit and the poison and no
+killed flag. ``syn/unit.sh wb_iq_mem reduced`` counts 45,316 cells with
+the shared modules and 46,454 on the tree just before them (see Single-unit
+counts). An intermediate version that kept the killed flag of the integer
+queues counted 48,580.
+
+On an earlier tree ``syn/unit.sh wb_iq_mem reduced`` counted 47,509 cells,
+and 34,989 with ``wb_iq_age`` and ``wb_iq_mem_write`` kept as black boxes.
+About 16,600 of these were the wakeup of the entries. The tag compares that set the ready
 bits take about 8,700, and the selection of each source's poison from the
 matching wakeup about 7,800. A variant that decodes every wakeup tag into
 one vector per source kind, shared by all entries, and reads each source's
@@ -341,6 +350,16 @@ measured by synthesizing it again with every wakeup slot disabled.
        free entries, lane numbers encoded once in the age matrix, no FP
        slots without FP
      - 51,248
+   * - The same design on the tree before the memory and FP queues moved
+       onto the shared modules
+     - 51,531
+   * - After that move, with ``wb_iq_queue`` unchanged and the
+       ``KILL_DROP`` parameter of ``wb_iq_wake`` left clear
+     - 51,375
+
+The last two rows differ only through the synthesis of the unchanged
+logic of ``wb_iq_wake`` in a new form, so the 156 cells between them are
+not a design change.
 
 A decoded wakeup vector per slot was synthesized the same way on a block of
 24 sources, 10 slots and 96 registers with 8 poison bits. The tag compares
@@ -354,19 +373,35 @@ Single-unit counts
 
 The FP scheduler is not part of the reduced build, so it is measured alone
 with ``syn/unit.sh``, which counts Yosys generic cells with flops legalized
-to plain D flops.
+to plain D flops. The table gives the three queues before and after they
+were built on the shared scheduler modules (``wb_iq_bank_write``,
+``wb_iq_wake``, ``wb_iq_count`` and ``wb_iq_par_report``), each unit with
+every module below it. The FP queue had already used the ranked banks and
+the and-or multiplexers of the shared modules, so its count did not move.
 
 .. list-table:: Generic cells of one unit (``syn/unit.sh``)
    :header-rows: 1
-   :widths: 30 14 18 38
+   :widths: 20 12 14 14 40
 
    * - Unit
      - Build
-     - Cells
+     - Before
+     - After
      - Command
-   * - ``wb_iq_fp`` with ``wb_iq_fp_write`` and ``wb_iq_age``
+   * - ``wb_iq_mem``
+     - reduced
+     - 46,454
+     - 45,316
+     - ``syn/unit.sh wb_iq_mem reduced``
+   * - ``wb_iq_int``
+     - reduced
+     - 51,531
+     - 51,375
+     - ``syn/unit.sh wb_iq_int reduced``
+   * - ``wb_iq_fp``
      - full
-     - 87,957
+     - 94,011
+     - FP_AFTER
      - ``syn/unit.sh wb_iq_fp full``
 
 

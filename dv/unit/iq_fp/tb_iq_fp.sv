@@ -135,6 +135,7 @@ module tb_iq_fp;
   int              issue_count  [int];
   int              cancel_count;
   int              issue_total;
+  int              single_writes;
   int              wake_total;
   int              err_total;
   int              kill_total;
@@ -1162,6 +1163,7 @@ module tb_iq_fp;
     void'($urandom(seed));
     flips = 0;
     issue_total = 0;
+    single_writes = 0;
     wake_total = 0;
     err_total = 0;
     kill_total = 0;
@@ -1173,7 +1175,10 @@ module tb_iq_fp;
       lanes  = rand_range(0, RENAME_W);
       if (lanes > int'(free_cnt)) lanes = int'(free_cnt);
       // one lane needs only a free entry
-      if (free_cnt == '0 && free_entries != '0 && rand_range(0, 1) == 1) lanes = 1;
+      if (free_cnt == '0 && free_entries != '0 && rand_range(0, 1) == 1) begin
+        lanes = 1;
+        single_writes++;
+      end
       for (int l = 0; l < lanes; l++) begin
         req_t r;
         int pick;
@@ -1258,8 +1263,9 @@ module tb_iq_fp;
     end
     drain(400);
     $display(
-        "random seed %0d: %0d issued, %0d cancelled, %0d wakeups, %0d kills, %0d parity reports",
-        seed, issue_total, cancel_count, wake_total, kill_total, err_total);
+        {"random seed %0d: %0d issued, %0d cancelled, %0d wakeups, %0d kills, %0d parity reports,",
+         " %0d single lanes with no room"},
+        seed, issue_total, cancel_count, wake_total, kill_total, err_total, single_writes);
     if (issue_total < cycles / 2 || wake_total == 0 || kill_total == 0
         || (LOAD_SPEC_EN && cancel_count == 0)) begin
       fail("random traffic too thin to exercise the queue");

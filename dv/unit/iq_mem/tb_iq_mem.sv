@@ -191,6 +191,7 @@ module tb_iq_mem;
   int          failed;
   int          total_cancels;
   int          total_issues;
+  int          single_writes;
   int          err_reports;
   err_rpt_t    last_err;
 
@@ -1048,6 +1049,7 @@ module tb_iq_mem;
       // one lane needs only a free entry
       if ((n == 0) && (free_entries != '0)) begin
         n = 1;
+        single_writes++;
       end
       for (int l = 0; l < n; l++) begin
         int r;
@@ -1079,6 +1081,7 @@ module tb_iq_mem;
     replay_limit = 8'd12;
     replay_backoff = 8'd2;
     writes_on = 1'b1;
+    single_writes = 0;
     for (int c = 0; c < cycles; c++) begin
       random_cycle();
     end
@@ -1086,7 +1089,8 @@ module tb_iq_mem;
     pct_kill = 0;
     window_pct = 100;
     drain($sformatf("random seed %0d", seed), 3000);
-    $display("random seed %0d: %0d issues, %0d cancels", seed, total_issues, total_cancels);
+    $display("random seed %0d: %0d issues, %0d cancels, %0d single lanes with no room", seed,
+             total_issues, total_cancels, single_writes);
     if (total_issues == 0) begin
       fail("random traffic issued nothing");
     end
