@@ -386,9 +386,13 @@ queues' counts, so a single memory micro-op needs only a free entry.
 
 Each source compares its tag with every wakeup slot, except that the
 address sources skip ``W_FDIV``, because an address is always an integer
-register and the FP divider writes only FP registers. The D2 write applies the cycle's wakeups, poison kills
-and clears to the sources it writes, as the entry update does for entries already held, so
-no wakeup or kill is lost between the ready table read and the write.
+register and the FP divider writes only FP registers. A slot whose poison
+meets ``poison_kill`` in its own cycle wakes nothing, and poison is taken
+only from the slots of ``WAKE_POISON_EN`` (``wb_iq_wake`` with
+``KILL_DROP`` set). The D2 write applies the cycle's wakeups, poison kills
+and clears to the sources it writes, as the entry update does for entries
+already held, so no wakeup or kill is lost between the ready table read
+and the write.
 Every stage applies the kills of its cycle: a killed entry is freed, a
 killed select or payload stage is dropped, and a killed packet is not
 issued. An entry that is selected, in its payload stage or in its packet

@@ -377,7 +377,11 @@ to plain D flops. The table gives the three queues before and after they
 were built on the shared scheduler modules (``wb_iq_bank_write``,
 ``wb_iq_wake``, ``wb_iq_count`` and ``wb_iq_par_report``), each unit with
 every module below it. The FP queue had already used the ranked banks and
-the and-or multiplexers of the shared modules, so its count did not move.
+the and-or multiplexers of the shared modules, and its logic did not
+change. Its first count after the move, before the ``KILL_DROP`` parameter
+was added to ``wb_iq_wake``, was 94,011 again, so differences of a few
+percent between these counts can come from the synthesis of the same logic
+in another form.
 
 .. list-table:: Generic cells of one unit (``syn/unit.sh``)
    :header-rows: 1
@@ -401,7 +405,7 @@ the and-or multiplexers of the shared modules, so its count did not move.
    * - ``wb_iq_fp``
      - full
      - 94,011
-     - FP_AFTER
+     - 90,897
      - ``syn/unit.sh wb_iq_fp full``
 
 

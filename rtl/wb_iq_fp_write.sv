@@ -88,8 +88,8 @@ module wb_iq_fp_write
     end
   end
 
-  // Picks, ranks and counts leave out this cycle's frees, so the select path stays out of
-  // their flops. An entry that leaves is written again two cycles later at the earliest.
+  // picks, ranks and counts leave out this cycle's frees to keep the select path out of
+  // their flops, so an entry that leaves is written again two cycles later at the earliest
   assign view = i_valid | o_wr_any;
 
   always_ff @(posedge i_clk) begin

@@ -35,7 +35,7 @@ module wb_iq_mem_write
     output logic [CNT_W-1:0] o_free
 );
 
-  // the pc is not sent on memory ports
+  // lane fields the queue keeps
   typedef struct packed {
     tid_t                  tid;
     rob_idx_t              rob;
@@ -141,7 +141,7 @@ module wb_iq_mem_write
     );
   end
 
-  // bank images, the store data source may be an FP register
+  // bank images
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     logic parity;
 

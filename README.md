@@ -131,7 +131,7 @@ Synthesis figures per unit are in `doc/physical.rst`.
 | Checkpoint fallback | A bad checkpoint is rebuilt from the committed map instead of falling back to the reorder-buffer walk. The checkpoint is found bad only when it is read, after the kill has returned the killed rows, so the walk would have nothing to read. Checking the checkpoints continuously, or keeping the rows one more cycle, is needed. |
 | Reduced build over 40,000 cells | 272,398 cells by `make synth`, in the third synthesis attempt. The ready table (31,607), the free list (36,906), the memory queue (38,382), the reorder buffer (42,033), the rollback window of `wb_commit` (28,643) and each integer queue (about 25,500) are each near or over the limit alone. Layout (`make pnr`) therefore stops after synthesis, and no routing, DRC, two-corner, gate-level or start-from-X figure exists. |
 | Setup timing | Worst slack -891 ps in the reduced build, on the retire-room chain from the kill bundle through the reorder-buffer head, retire select and shadow-queue room into the shadow rows. The pick of the oldest late report in `wb_recover_err`, the worst path before, is a tree now (+59 ps). The full build's synthesis did not finish. |
-| Scheduler area | Decoded wakeup vectors shared by all entries were measured for the integer, memory and FP queues and came out larger than the per-entry tag compares (a 256- or 512-to-1 multiplexer per source), so the compares were kept and only the terms of each wakeup slot are formed once (`doc/physical.rst`). `wb_iq_fp` is FP_AFTER generic cells alone (`syn/unit.sh wb_iq_fp full`). The three queues share the age matrix and the bank-write, wakeup, count and parity-report modules. |
+| Scheduler area | Decoded wakeup vectors shared by all entries were measured for the integer, memory and FP queues and came out larger than the per-entry tag compares (a 256- or 512-to-1 multiplexer per source), so the compares were kept and only the terms of each wakeup slot are formed once (`doc/physical.rst`). `wb_iq_fp` is 90,897 generic cells alone (`syn/unit.sh wb_iq_fp full`). The three queues share the age matrix and the bank-write, wakeup, count and parity-report modules. |
 | Scheduler free counts | The queues write through four banks. A group with two or more micro-ops for one queue can be cut while that queue's free entries sit unevenly in its banks. A single micro-op needs only a free entry in every queue. The counts of the FP queue see a freed entry one cycle later than those of the other queues, to keep the select path out of them. |
 | Planted faults | `m09` and `m35` are waived in `dv/mutants/waivers.txt`, `m35` by argument, because eqy did not finish. No survivor is open. `m06` left the table because its line is gone, and `m42` was drawn in its place. |
 | Coverage | Images built with Verilator's coverage counters make the design assertion `a_group_nonretry_alone` of `wb_dispatch` fire in reduced and no-FP runs that pass without them (`reset_apb`, reduced build, seed 3: from cycle 6 with coverage, 0 failed without), which points at the simulator rather than the design but is not settled. CI therefore builds its images without coverage and does not run `make coverage`. No run of `make coverage` over the whole test list has finished, so the 90% figures are not shown, and `smoke` with the T4 campaign reaches 88.9% of branches, with `wb_ras` (62.5%), `wb_iq_fp_write` (64.3%) and `wb_replay_retry` (75.0%) lowest. The cover points of the verification plan have no cover statements and are checked by their directed tests only. Continuous assignments are outside Verilator's figures. |
