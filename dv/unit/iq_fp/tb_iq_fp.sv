@@ -136,6 +136,9 @@ module tb_iq_fp;
   int              cancel_count;
   int              issue_total;
   int              single_writes;
+  int              room_seen     [2];
+  int              free_seen     [2];
+  int              lanes_sent    [2];
   int              wake_total;
   int              err_total;
   int              kill_total;
@@ -1168,17 +1171,29 @@ module tb_iq_fp;
     err_total = 0;
     kill_total = 0;
     cancel_count = 0;
+    room_seen = '{0, 0};
+    free_seen = '{0, 0};
+    lanes_sent = '{0, 0};
     for (int c = 0; c < cycles; c++) begin
       int thread;
       int lanes;
+      int pipe;
+      // groups are sized as dispatch sizes them, from counts two cycles old less the lanes
+      // written since: more lanes need the room, one lane needs only a free entry
       thread = rand_range(0, NUM_THREADS - 1);
-      lanes  = rand_range(0, RENAME_W);
-      if (lanes > int'(free_cnt)) lanes = int'(free_cnt);
-      // one lane needs only a free entry
-      if (free_cnt == '0 && free_entries != '0 && rand_range(0, 1) == 1) begin
+      lanes = rand_range(0, RENAME_W);
+      pipe = lanes_sent[0] + lanes_sent[1];
+      if (room_seen[0] < pipe + lanes) lanes = (room_seen[0] > pipe) ? room_seen[0] - pipe : 0;
+      if (lanes == 0 && free_seen[0] > pipe && rand_range(0, 1) == 1) begin
         lanes = 1;
         single_writes++;
       end
+      room_seen[0] = room_seen[1];
+      free_seen[0] = free_seen[1];
+      lanes_sent[0] = lanes_sent[1];
+      room_seen[1] = int'(free_cnt);
+      free_seen[1] = int'(free_entries);
+      lanes_sent[1] = lanes;
       for (int l = 0; l < lanes; l++) begin
         req_t r;
         int pick;

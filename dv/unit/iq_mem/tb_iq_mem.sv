@@ -192,6 +192,11 @@ module tb_iq_mem;
   int          total_cancels;
   int          total_issues;
   int          single_writes;
+
+  // counts of the last two cycles and the lanes written in them, as dispatch sees them
+  int          room_seen   [2];
+  int          free_seen   [2];
+  int          lanes_sent  [2];
   int          err_reports;
   err_rpt_t    last_err;
 
@@ -1034,20 +1039,24 @@ module tb_iq_mem;
     end_test("kill_stages");
   endtask
 
+  // groups are sized as dispatch sizes them, from counts two cycles old less the lanes
+  // written since: more lanes need the room, one lane needs only a free entry
   task automatic random_cycle();
     int thread;
     int n;
+    int pipe;
     thread = rand_range(0, NUM_THREADS - 1);
     if ((rand_range(0, 99) < pct_kill) && (order[thread].size() != 0)) begin
       kill_from(thread, uops[order[thread][rand_range(0, order[thread].size() - 1)]].seq);
     end
+    n = 0;
+    pipe = lanes_sent[0] + lanes_sent[1];
     if (writes_on && (rand_range(0, 99) < pct_write)) begin
       n = rand_range(1, RENAME_W);
-      if (n > int'(free_cnt)) begin
-        n = int'(free_cnt);
+      if (room_seen[0] < pipe + n) begin
+        n = (room_seen[0] > pipe) ? room_seen[0] - pipe : 0;
       end
-      // one lane needs only a free entry
-      if ((n == 0) && (free_entries != '0)) begin
+      if ((n == 0) && (free_seen[0] > pipe)) begin
         n = 1;
         single_writes++;
       end
@@ -1065,6 +1074,12 @@ module tb_iq_mem;
         end
       end
     end
+    room_seen[0]  = room_seen[1];
+    free_seen[0]  = free_seen[1];
+    lanes_sent[0] = lanes_sent[1];
+    room_seen[1]  = int'(free_cnt);
+    free_seen[1]  = int'(free_entries);
+    lanes_sent[1] = n;
     step();
   endtask
 
@@ -1082,6 +1097,9 @@ module tb_iq_mem;
     replay_backoff = 8'd2;
     writes_on = 1'b1;
     single_writes = 0;
+    room_seen = '{0, 0};
+    free_seen = '{0, 0};
+    lanes_sent = '{0, 0};
     for (int c = 0; c < cycles; c++) begin
       random_cycle();
     end
