@@ -685,7 +685,7 @@ interface specification.
        counts, as before. Wakeups are matched in ``wb_iq_wake``, so the
        memory queue now takes poison only from the slots of
        ``WAKE_POISON_EN``, the only slots that carry any.
-     - ``tb_iq_mem`` and ``tb_iq_fp`` random runs, which write one lane on
-       a free entry where the room is zero; assertions ``a_write_room``,
+     - ``tb_iq_mem`` and ``tb_iq_fp`` random runs, which size their groups
+       from counts two cycles old as dispatch does; assertions ``a_write_room``,
        ``a_bank_room`` and ``a_queue_room``; ``mem_rand``, ``fp_rand``,
        ``cap_stress``

@@ -574,9 +574,10 @@ Unit testbenches
        (``kill_stages``). Random traffic on two seeds with kills, misses,
        bank conflicts, MMIO loads, fences and stores, drained to an empty
        queue with the room and the free entries back at the depth. The
-       random groups fill the queue up to the room and write a single lane
-       on a free entry where the room is zero. Built for the full,
-       one-thread and reduced builds.
+       random groups are sized as dispatch sizes them, from the counts of
+       two cycles before less the lanes written since, so a group of more
+       lanes needs the room and a single lane only a free entry. Built for
+       the full, one-thread and reduced builds.
    * - ``tb_iq_fp``
      - Compares every issue, cancel, FP wakeup, error report and thread
        count with its own model of the FP scheduler, cycle by cycle. Age
@@ -589,9 +590,9 @@ Unit testbenches
        (``div_after_reset``), and random traffic of mixed classes with
        random tags in unused source fields and integer tags only in source
        0. Each cycle it checks that the room is within the free entries
-       and the free entries within the model's empty entries, and its
-       random traffic writes a single lane on a free entry where the room
-       is zero. Its environment models the ready table, the
+       and the free entries within the model's empty entries. Its random
+       groups are sized as in ``tb_iq_mem``, from counts two cycles old.
+       Its environment models the ready table, the
        load reports (hit, miss with refill or replay), the divide reports
        and external producers on every slot. ``+FAULT=<name>`` breaks the
        scheduler on purpose (``fdiv_busy``, ``no_cancel``, ``no_wake``,

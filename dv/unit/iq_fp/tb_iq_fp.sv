@@ -1277,10 +1277,10 @@ module tb_iq_fp;
       step();
     end
     drain(400);
-    $display(
-        {"random seed %0d: %0d issued, %0d cancelled, %0d wakeups, %0d kills, %0d parity reports,",
-         " %0d single lanes with no room"},
-        seed, issue_total, cancel_count, wake_total, kill_total, err_total, single_writes);
+    $display("random seed %0d: %0d issued, %0d cancelled, %0d wakeups, %0d kills", seed,
+             issue_total, cancel_count, wake_total, kill_total);
+    $display("random seed %0d: %0d parity reports, %0d single lanes with no room", seed, err_total,
+             single_writes);
     if (issue_total < cycles / 2 || wake_total == 0 || kill_total == 0
         || (LOAD_SPEC_EN && cancel_count == 0)) begin
       fail("random traffic too thin to exercise the queue");
