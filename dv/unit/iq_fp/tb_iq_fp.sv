@@ -29,6 +29,7 @@ module tb_iq_fp;
 
   // responses
   logic     [   IQ_CNT_W-1:0]               free_cnt;
+  logic     [   IQ_CNT_W-1:0]               free_entries;
   logic     [NUM_THREADS-1:0][IQ_CNT_W-1:0] thread_cnt;
   wake_t    [            1:0]               fp_wake;
   logic     [            1:0]               iss_valid;
@@ -50,6 +51,7 @@ module tb_iq_fp;
       .i_wr_valid    (wr_valid),
       .i_wr_uop      (wr_uop),
       .o_free_cnt    (free_cnt),
+      .o_free_entries(free_entries),
       .o_thread_cnt  (thread_cnt),
       .i_wake        (wake),
       .o_wake        (fp_wake),
@@ -133,6 +135,10 @@ module tb_iq_fp;
   int              issue_count  [int];
   int              cancel_count;
   int              issue_total;
+  int              single_writes;
+  int              room_seen     [2];
+  int              free_seen     [2];
+  int              lanes_sent    [2];
   int              wake_total;
   int              err_total;
   int              kill_total;
@@ -358,6 +364,10 @@ module tb_iq_fp;
     if (int'(free_cnt) > IQ_FP_DEPTH - live_count(-1)) begin
       fail($sformatf(
            "free count %0d above the %0d free entries", free_cnt, IQ_FP_DEPTH - live_count(-1)));
+    end
+    if ((int'(free_entries) > IQ_FP_DEPTH - live_count(-1)) || (free_entries < free_cnt)) begin
+      fail($sformatf("%0d free entries reported, room %0d, model %0d", free_entries, free_cnt,
+                     IQ_FP_DEPTH - live_count(-1)));
     end
 
     // select, oldest eligible first, FP0 never takes a divide
@@ -1138,10 +1148,13 @@ module tb_iq_fp;
     if (written != IQ_FP_DEPTH)
       fail($sformatf("%0d entries written, expected %0d", written, IQ_FP_DEPTH));
     if (free_cnt != '0) fail($sformatf("free count %0d in a full queue", free_cnt));
+    if (free_entries != '0) fail($sformatf("%0d free entries in a full queue", free_entries));
     ext_producer(gate, 1, 1'b0);
     drain(100);
     repeat (2) step();
     if (int'(free_cnt) != IQ_FP_DEPTH) fail($sformatf("free count %0d when empty", free_cnt));
+    if (int'(free_entries) != IQ_FP_DEPTH)
+      fail($sformatf("%0d free entries when empty", free_entries));
     end_test("fill");
   endtask
 
@@ -1153,16 +1166,34 @@ module tb_iq_fp;
     void'($urandom(seed));
     flips = 0;
     issue_total = 0;
+    single_writes = 0;
     wake_total = 0;
     err_total = 0;
     kill_total = 0;
     cancel_count = 0;
+    room_seen = '{0, 0};
+    free_seen = '{0, 0};
+    lanes_sent = '{0, 0};
     for (int c = 0; c < cycles; c++) begin
       int thread;
       int lanes;
+      int pipe;
+      // groups are sized as dispatch sizes them, from counts two cycles old less the lanes
+      // written since: more lanes need the room, one lane needs only a free entry
       thread = rand_range(0, NUM_THREADS - 1);
-      lanes  = rand_range(0, RENAME_W);
-      if (lanes > int'(free_cnt)) lanes = int'(free_cnt);
+      lanes = rand_range(0, RENAME_W);
+      pipe = lanes_sent[0] + lanes_sent[1];
+      if (room_seen[0] < pipe + lanes) lanes = (room_seen[0] > pipe) ? room_seen[0] - pipe : 0;
+      if (lanes == 0 && free_seen[0] > pipe && rand_range(0, 1) == 1) begin
+        lanes = 1;
+        single_writes++;
+      end
+      room_seen[0] = room_seen[1];
+      free_seen[0] = free_seen[1];
+      lanes_sent[0] = lanes_sent[1];
+      room_seen[1] = int'(free_cnt);
+      free_seen[1] = int'(free_entries);
+      lanes_sent[1] = lanes;
       for (int l = 0; l < lanes; l++) begin
         req_t r;
         int pick;
@@ -1246,9 +1277,10 @@ module tb_iq_fp;
       step();
     end
     drain(400);
-    $display(
-        "random seed %0d: %0d issued, %0d cancelled, %0d wakeups, %0d kills, %0d parity reports",
-        seed, issue_total, cancel_count, wake_total, kill_total, err_total);
+    $display("random seed %0d: %0d issued, %0d cancelled, %0d wakeups, %0d kills", seed,
+             issue_total, cancel_count, wake_total, kill_total);
+    $display("random seed %0d: %0d parity reports, %0d single lanes with no room", seed, err_total,
+             single_writes);
     if (issue_total < cycles / 2 || wake_total == 0 || kill_total == 0
         || (LOAD_SPEC_EN && cancel_count == 0)) begin
       fail("random traffic too thin to exercise the queue");

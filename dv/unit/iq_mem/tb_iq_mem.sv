@@ -82,6 +82,7 @@ module tb_iq_mem;
   // responses
   wake_t    [     NUM_WAKE-1:0]                 wake;
   logic     [     IQ_CNT_W-1:0]                 free_cnt;
+  logic     [     IQ_CNT_W-1:0]                 free_entries;
   logic     [  NUM_THREADS-1:0][IQ_CNT_W-1:0]   thread_cnt;
   logic     [NUM_MEM_PORTS-1:0]                 iss_valid;
   iss_pkt_t [NUM_MEM_PORTS-1:0]                 iss_pkt;
@@ -108,6 +109,7 @@ module tb_iq_mem;
       .i_wr_valid     (wr_valid),
       .i_wr_uop       (wr_uop),
       .o_free_cnt     (free_cnt),
+      .o_free_entries (free_entries),
       .o_thread_cnt   (thread_cnt),
       .i_wake         (wake),
       .i_poison_kill  (poison_kill),
@@ -189,6 +191,12 @@ module tb_iq_mem;
   int          failed;
   int          total_cancels;
   int          total_issues;
+  int          single_writes;
+
+  // counts of the last two cycles and the lanes written in them, as dispatch sees them
+  int          room_seen   [2];
+  int          free_seen   [2];
+  int          lanes_sent  [2];
   int          err_reports;
   err_rpt_t    last_err;
 
@@ -717,6 +725,9 @@ module tb_iq_mem;
     if (free_cnt != IQ_CNT_W'(IQ_MEM_DEPTH)) begin
       fail($sformatf("%s: free count %0d after the drain", name, free_cnt));
     end
+    if (free_entries != IQ_CNT_W'(IQ_MEM_DEPTH)) begin
+      fail($sformatf("%s: %0d free entries after the drain", name, free_entries));
+    end
     for (int t = 0; t < NUM_THREADS; t++) begin
       if (thread_cnt[t] != '0) begin
         fail($sformatf("%s: thread %0d count %0d after the drain", name, t, thread_cnt[t]));
@@ -1028,17 +1039,26 @@ module tb_iq_mem;
     end_test("kill_stages");
   endtask
 
+  // groups are sized as dispatch sizes them, from counts two cycles old less the lanes
+  // written since: more lanes need the room, one lane needs only a free entry
   task automatic random_cycle();
     int thread;
     int n;
+    int pipe;
     thread = rand_range(0, NUM_THREADS - 1);
     if ((rand_range(0, 99) < pct_kill) && (order[thread].size() != 0)) begin
       kill_from(thread, uops[order[thread][rand_range(0, order[thread].size() - 1)]].seq);
     end
+    n = 0;
+    pipe = lanes_sent[0] + lanes_sent[1];
     if (writes_on && (rand_range(0, 99) < pct_write)) begin
       n = rand_range(1, RENAME_W);
-      if (n > int'(free_cnt)) begin
-        n = int'(free_cnt);
+      if (room_seen[0] < pipe + n) begin
+        n = (room_seen[0] > pipe) ? room_seen[0] - pipe : 0;
+      end
+      if ((n == 0) && (free_seen[0] > pipe)) begin
+        n = 1;
+        single_writes++;
       end
       for (int l = 0; l < n; l++) begin
         int r;
@@ -1054,6 +1074,12 @@ module tb_iq_mem;
         end
       end
     end
+    room_seen[0]  = room_seen[1];
+    free_seen[0]  = free_seen[1];
+    lanes_sent[0] = lanes_sent[1];
+    room_seen[1]  = int'(free_cnt);
+    free_seen[1]  = int'(free_entries);
+    lanes_sent[1] = n;
     step();
   endtask
 
@@ -1070,6 +1096,10 @@ module tb_iq_mem;
     replay_limit = 8'd12;
     replay_backoff = 8'd2;
     writes_on = 1'b1;
+    single_writes = 0;
+    room_seen = '{0, 0};
+    free_seen = '{0, 0};
+    lanes_sent = '{0, 0};
     for (int c = 0; c < cycles; c++) begin
       random_cycle();
     end
@@ -1077,7 +1107,8 @@ module tb_iq_mem;
     pct_kill = 0;
     window_pct = 100;
     drain($sformatf("random seed %0d", seed), 3000);
-    $display("random seed %0d: %0d issues, %0d cancels", seed, total_issues, total_cancels);
+    $display("random seed %0d: %0d issues, %0d cancels, %0d single lanes with no room", seed,
+             total_issues, total_cancels, single_writes);
     if (total_issues == 0) begin
       fail("random traffic issued nothing");
     end

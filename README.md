@@ -141,6 +141,9 @@ Synthesis figures per unit are in `doc/physical.rst`.
 | Scheduler area | Decoded wakeup vectors shared by all entries were measured for the integer, memory and FP queues and came out larger than the per-entry tag compares (a 256- or 512-to-1 multiplexer per source), so the compares were kept and only the terms of each wakeup slot are formed once (`doc/physical.rst`). `wb_iq_fp` is 87,957 generic cells alone. The three queues share the age matrix and, in the integer queues, new bank-write, wakeup, count and parity-report modules, which the memory and FP queues do not use yet. |
 | Scheduler free counts | The queues write through four banks. A group with two or more micro-ops for one queue can be cut while that queue's free entries sit unevenly in its banks. The memory and FP queues can also hold back a single micro-op this way, because only the integer queues report their free entries to dispatch. |
 | Planted faults | `m09` and `m35` are waived in `dv/mutants/waivers.txt`, `m35` by argument, because eqy did not finish. No survivor is open. `m06`, `m02` and `m34` left the table because their lines are gone, and `m42`, `m43` and `m44` were drawn in their place. `m43` and `m44` have not been run. |
+| Scheduler area | Decoded wakeup vectors shared by all entries were measured for the integer, memory and FP queues and came out larger than the per-entry tag compares (a 256- or 512-to-1 multiplexer per source), so the compares were kept and only the terms of each wakeup slot are formed once (`doc/physical.rst`). `wb_iq_fp` is 90,897 generic cells alone (`syn/unit.sh wb_iq_fp full`). The three queues share the age matrix and the bank-write, wakeup, count and parity-report modules. |
+| Scheduler free counts | The queues write through four banks. A group with two or more micro-ops for one queue can be cut while that queue's free entries sit unevenly in its banks. A single micro-op needs only a free entry in every queue. The counts of the FP queue see a freed entry one cycle later than those of the other queues, to keep the select path out of them. |
+| Planted faults | `m09` and `m35` are waived in `dv/mutants/waivers.txt`, `m35` by argument, because eqy did not finish. No survivor is open. `m06` left the table because its line is gone, and `m42` was drawn in its place. |
 | Coverage | Images built with Verilator's coverage counters make the design assertion `a_group_nonretry_alone` of `wb_dispatch` fire in reduced and no-FP runs that pass without them (`reset_apb`, reduced build, seed 3: from cycle 6 with coverage, 0 failed without), which points at the simulator rather than the design but is not settled. CI therefore builds its images without coverage and does not run `make coverage`. No run of `make coverage` over the whole test list has finished, so the 90% figures are not shown, and `smoke` with the T4 campaign reaches 88.9% of branches, with `wb_ras` (62.5%), `wb_iq_fp_write` (64.3%) and `wb_replay_retry` (75.0%) lowest. The cover points of the verification plan have no cover statements and are checked by their directed tests only. Continuous assignments are outside Verilator's figures. |
 | Planted faults | `m09` and `m35` are waived in `dv/mutants/waivers.txt`, `m35` by argument, because eqy did not finish. No survivor is open. `m06` left the table because its line is gone, and `m42` was drawn in its place. |
 | Coverage | Images built with Verilator's coverage counters fail runs that pass without them, every time with the assertion `a_group_nonretry_alone` of `wb_dispatch` and with no other check: 11 of the 22 reduced-build runs (for example `reset_apb` seed 3 from cycle 6) and 14 of the 80 full-build runs. The check reads `taken[1]` in its lane 0 step before the lane 1 step assigns it. Plain images rewrite the block as dataflow and read the new value, and the coverage counters keep it procedural, so it judges a lone non-retryable micro-op in lane 0 with the previous group's lane 1. Every one of the 674 failures of `rand_mix` seed 6 and the 133 of `reset_apb` seed 3 (reduced build) is such a take, and the ports never break the rule. The fix is one RTL line (Design review, findings during design and integration), so until it lands CI builds its images without coverage and does not run `make coverage`. `err_map_walk` seed 1 on the full build also failed in its coverage image (cycle 1135, `SYND` 0x000181db where the rollback's result error with overflow was expected) and was not run on a plain image here. The checkpoint copy that ends a running walk was not reached, and the cover statements of thread 1 were merged with those of thread 0 in the run, which the written-out statements now avoid. Continuous assignments are outside Verilator's figures. |
