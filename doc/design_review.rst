@@ -749,11 +749,8 @@ interface specification.
        coverage counters keep the block procedural. The rename logic
        itself never takes a second lane behind a non-retryable micro-op.
      - low
-     - Not fixed in the RTL on this branch. Reading
-       ``pick_valid && d1_lane_nxt[1].valid`` in place of ``taken[1]``, or
-       forming ``taken`` in a loop of its own first, removes the dependence
-       on the last evaluation. Until then the coverage images fail these
-       runs and CI builds its images without coverage.
+     - The check reads ``pick_valid && d1_lane_nxt[1].valid`` in place of
+       ``taken[1]``, so it no longer depends on the last evaluation.
      - ``reset_apb`` seed 3 and ``rand_mix`` seed 6, reduced build, with
        ``COVERAGE=1``
    * - 69

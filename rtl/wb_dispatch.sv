@@ -525,7 +525,8 @@ module wb_dispatch
       if (taken[l]) begin
         taken_ends_inst = d1_lane_nxt[l].uop.inst_end;
       end
-      if (taken[l] && d1_lane_nxt[l].uop.nonretry && ((l != 0) || taken[1])) begin
+      if (taken[l] && d1_lane_nxt[l].uop.nonretry &&
+          ((l != 0) || (pick_valid && d1_lane_nxt[1].valid))) begin
         taken_nonretry_alone = 1'b0;
       end
       taken_int += PIPE_W'(taken[l] && d1_lane_nxt[l].uop.dst.valid && !d1_lane_nxt[l].uop.dst.fp);
