@@ -625,7 +625,7 @@ module tb_top;
     logic branch;
     logic sched;
     logic dst;
-    vaddr_t pc;
+    dec_uop_t uop;
     longint killed_at;
     longint retired_at;
   } t2_uop_t;
@@ -643,6 +643,7 @@ module tb_top;
   logic [RENAME_W-1:0] m_d1_take[NUM_THREADS];
   dec_uop_t m_d1_uop[NUM_THREADS][RENAME_W];
   longint m_seq_miss;
+  bit m_seq_enforce;
   logic [7:0] m_rob_cap[NUM_THREADS];
   logic [7:0] m_iq_cap[NUM_THREADS];
   logic [7:0] m_starve_limit;
@@ -794,7 +795,7 @@ module tb_top;
               m.branch = m_d1_uop[t][l].cls == CL_BR;
               m.sched = uop_sched(m_d1_uop[t][l]);
               m.dst = uop_dst(m_d1_uop[t][l]);
-              m.pc = m_d1_uop[t][l].pc;
+              m.uop = m_d1_uop[t][l];
               m.killed_at = -1;
               m.retired_at = -1;
               m_live[t][k] = m;
@@ -830,8 +831,22 @@ module tb_top;
         if (o_iss_valid[p] && int'(o_iss_pkt[p].tid) < NUM_THREADS) begin
           automatic int t = int'(o_iss_pkt[p].tid);
           automatic int k = int'(o_iss_pkt[p].seq);
-          if (m_live[t].exists(k) && m_live[t][k].pc == o_iss_pkt[p].pc) m_live[t][k].sched = 1'b0;
-          else m_seq_miss++;
+          // the pc travels on ports ALU0 to ALU/MUL/DIV only and is zero on the others
+          if (m_live[t].exists(k) && m_live[t][k].uop.cls == o_iss_pkt[p].cls &&
+              m_live[t][k].uop.ctrl == o_iss_pkt[p].ctrl &&
+              m_live[t][k].uop.imm == o_iss_pkt[p].imm &&
+              o_iss_pkt[p].pc == ((p <= P_ALUMD) ? m_live[t][k].uop.pc : '0))
+            m_live[t][k].sched = 1'b0;
+          else begin
+            m_seq_miss++;
+            if (m_seq_enforce)
+              env.fail($sformatf("issue port %0d t%0d seq %0d pc %h cls %0d matches no renamed micro-op%s",
+                                 p, t, o_iss_pkt[p].seq, o_iss_pkt[p].pc, o_iss_pkt[p].cls,
+                                 m_live[t].exists(k) ?
+                                 $sformatf(" (renamed there: pc %h cls %0d ctrl %h imm %h)",
+                                           m_live[t][k].uop.pc, m_live[t][k].uop.cls,
+                                           m_live[t][k].uop.ctrl, m_live[t][k].uop.imm) : ""));
+          end
         end
       end
       if (i_br_valid && int'(i_br.tid) < NUM_THREADS &&
@@ -1605,6 +1620,7 @@ module tb_top;
   // error, rollback and bit-flip tests
   `include "tests_err.svh"
   `include "tests_reset.svh"
+  `include "tests_walk.svh"
 
   // every group of four holds a branch, so its ALU lanes must start on the other
   // integer queue (ALU1 and ALU/MD ports), which then takes two of every three
@@ -1848,6 +1864,7 @@ module tb_top;
       "starve_idle": test_starve_idle();
       "br_steer": test_br_steer();
       "starve_hold": test_starve_hold();
+      "walk_after_long_run": test_walk_after_long_run();
       default:
       if (name.len() > 3 && name.substr(0, 2) == "rv_") test_rv_prog(name.substr(3, name.len() - 1));
       else env.fail($sformatf("unknown test %s", name));

@@ -61,6 +61,7 @@
     int value;
     if ($value$plusargs("miss_pct=%d", value)) env.mem.miss_pct = value;
     if ($value$plusargs("bank_pct=%d", value)) env.mem.bank_pct = value;
+    if ($value$plusargs("jitter_pct=%d", value)) env.cmpl_jitter_pct = value;
   endtask
 
   task automatic mem_report();
@@ -212,14 +213,20 @@
     gen.li(11, 3);
     top = gen.here();
     for (int i = 0; i < 120; i++) begin
+      // the branch resolves three or six cycles after the first multiply, so the wrong-path
+      // loads issued right behind it report before the kill
       gen.mul(12, 10, 11);
+      if ($urandom_range(0, 1) != 0) gen.mul(12, 12, 11);
       branch = gen.here();
       gen.br(OP_BLT, 12, 13, 1, HINT_RANDOM);
-      for (int k = $urandom_range(0, 4); k > 0; k--) gen.li(14 + k, $urandom());
+      for (int k = $urandom_range(2, 3); k > 0; k--) begin
+        gen.ld(5, 0, 512 + 8 * $urandom_range(0, 31));
+        gen.alu(OP_ADD, 6, 5, 7);
+        gen.alu(OP_XOR, 9, 5, 3);
+      end
       gen.hot_addr(base, imm);
-      gen.ld(5, base, imm);
-      gen.alu(OP_ADD, 6, 5, 7);
-      gen.alu(OP_ADD, 8, 6, 5);
+      gen.ld(14, base, imm);
+      gen.alu(OP_ADD, 8, 14, 6);
       gen.st(0, 8, 512 + 8 * $urandom_range(0, 31));
       gen.patch_branch(branch, gen.here());
       gen.alu(OP_ADDI, 10, 10, -1, $urandom_range(1, 99));
@@ -233,14 +240,26 @@
       env.fe_bubble_pct[1] = 20;
     end
     env.fe_taken_pct = 50;
-    env.mem.miss_pct = 60;
+    // completion jitter also delays branch resolutions, and so the kill, by one to six cycles
+    env.cmpl_jitter_pct = 30;
+    env.mem.miss_pct = 70;
     env.mem.bank_pct = 10;
     env.mem.fill_min = 4;
     env.mem.fill_max = 20;
+    m_seq_enforce = 1'b1;
     mem_plusargs();
     reset_dut(8);
+    // at this miss rate the reset REPLAY setting would keep speculation off for most of
+    // the run, and with it every cancel, so the backoff is left to mem_replay_storm
+    begin
+      logic err;
+      u_apb.write(12'h024, 32'h0, 4'b0011, err);
+      env.check(!err, "REPLAY write raised PSLVERR");
+    end
     run(20000);
     mem_report();
+    $display("MEASURE miss squash: %0d cancelled packets covered by a kill within three cycles",
+             cancel_then_kill);
     env.check(env.mispredicts >= 300, $sformatf("only %0d mispredicts", env.mispredicts));
     env.check(env.mem.fills_killed >= 20, $sformatf("only %0d pending fills dropped by kills",
                                                     env.mem.fills_killed));
@@ -277,6 +296,7 @@
     env.fe_taken_pct = 50;
     env.mem.miss_pct = 50;
     env.mem.bank_pct = 10;
+    m_seq_enforce = 1'b1;
     mem_plusargs();
     reset_dut(8);
     run(20000);
