@@ -267,9 +267,13 @@ its reason.
        cancel may occur.
    * - ``mem_miss_squash``
      - full
-     - Loads miss on the wrong path of a mispredicting older branch, so their
-       dependents are cancelled and killed within a few cycles and pending
-       fills are dropped.
+     - Two or three loads right behind a branch that waits on one or two
+       multiplies, each load with two direct dependents, at 70% misses and
+       10% bank conflicts. Completion jitter (30%) also delays the branch
+       resolution. ``REPLAY`` is written to 0, so speculation stays on. The
+       wrong-path loads miss while the branch mispredicts, so at least five
+       cancelled packets must be covered by a kill within three cycles, and
+       pending fills are dropped.
    * - ``mem_miss_branch``
      - full
      - Branches compare loaded values. A branch woken by a load that misses
@@ -334,6 +338,19 @@ its reason.
    * - ``fp_rand``
      - full, one-thread
      - Random FP, integer, load and store mix on both threads.
+   * - ``walk_after_long_run``
+     - full, one-thread
+     - Ten reorder-buffer walks on each walking thread, alternately a
+       mispredict behind a divide that holds every checkpoint and an
+       ordering violation of a load that passes a store whose address waits
+       on a divide. Before each walk the thread runs 600 to 1,200
+       independent micro-ops with no kill, so that most walks start 136 to
+       248 rows after the previous one, more than half the range of the
+       8-bit row count. The wrong path writes every data register and the
+       correct path reads them all. Thread 0 walks alone while thread 1
+       runs random work, then every thread walks. At least three walks of
+       each kind per thread must fall in that range, and no other kill may
+       occur.
    * - ``rv_sort``, ``rv_checksum``, ``rv_muldiv``, ``rv_branchy``,
        ``rv_calls``, ``rv_straight``
      - full, one-thread
@@ -358,7 +375,11 @@ causes only.
 The monitor keeps its own rename model for this. Sequence numbers follow
 the interface rule (a row of four per group, a kill trims the counter to
 the row after its last kept lane), and every issue packet is matched
-against it. A branch holds a checkpoint if fewer than the per-thread number
+against it by thread and sequence number, with its class, control and
+immediate, and with its PC on ports 0 to 3 (the other ports carry a PC of
+zero). The number of packets without a match is printed, and in
+``walk_after_long_run``, ``mem_miss_squash`` and ``mem_miss_branch`` each
+one fails the test. A branch holds a checkpoint if fewer than the per-thread number
 were live when it was renamed. A checkpoint, lane or register is counted
 three cycles beyond the event that frees it, a retired register until
 hardening, and a killed lane's row and register for the depth of the
@@ -622,6 +643,9 @@ point.
      - ``br_nockpt``
    * - Checkpoint copy that ends a running walk
      - ``br_nested``
+   * - Walk, after a mispredict without a checkpoint and after an ordering
+       violation, more than half the row range after the previous walk
+     - ``walk_after_long_run``
    * - Both threads recovering in one cycle
      - ``rand_mix``
    * - Group cut by a second branch, by a non-retryable micro-op, by an

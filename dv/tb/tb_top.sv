@@ -835,9 +835,11 @@ module tb_top;
           if (m_live[t].exists(k) && m_live[t][k].uop.cls == o_iss_pkt[p].cls &&
               m_live[t][k].uop.ctrl == o_iss_pkt[p].ctrl &&
               m_live[t][k].uop.imm == o_iss_pkt[p].imm &&
-              o_iss_pkt[p].pc == ((p <= P_ALUMD) ? m_live[t][k].uop.pc : '0))
-            m_live[t][k].sched = 1'b0;
-          else begin
+              o_iss_pkt[p].pc == ((p <= P_ALUMD) ? m_live[t][k].uop.pc : '0)) begin
+            // memory and FP entries can issue again after a report, so they stay counted until
+            // retire or kill, which keeps the room an upper bound
+            if (p <= P_ALUMD) m_live[t][k].sched = 1'b0;
+          end else begin
             m_seq_miss++;
             if (m_seq_enforce)
               env.fail($sformatf("issue port %0d t%0d seq %0d pc %h cls %0d matches no renamed micro-op%s",
