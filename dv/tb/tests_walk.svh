@@ -60,10 +60,24 @@
     end
   end
 
-  // independent adds over the data registers, each reading one written eleven earlier
-  function automatic void walk_run(wb_prog_gen gen, int n);
-    for (int i = 0; i < n; i++)
-      gen.alu(OP_ADDI, 1 + i % WALK_DATA_REGS, 1 + (i + 5) % WALK_DATA_REGS, -1, $urandom_range(1, 4095));
+  // rows of independent adds over the data registers, each add reading the register written
+  // eleven adds earlier. Each instruction is four micro-ops, which rename takes whole, so the
+  // run takes exactly one reorder-buffer row per instruction even when groups are cut.
+  function automatic void walk_run(wb_prog_gen gen, int rows);
+    tb_inst_t inst;
+    int i;
+    i = 0;
+    for (int row = 0; row < rows; row++) begin
+      inst.n = RENAME_W;
+      inst.hint = HINT_RANDOM;
+      inst.uop = '0;
+      for (int k = 0; k < RENAME_W; k++) begin
+        inst.uop[k] = wb_prog_gen::mk(CL_ALU, OP_ADDI, 1 + i % WALK_DATA_REGS,
+                                      1 + (i + 5) % WALK_DATA_REGS, -1, $urandom_range(1, 4095));
+        i++;
+      end
+      gen.p.insts.push_back(inst);
+    end
   endfunction
 
   // every data register read before it is written again
@@ -116,15 +130,16 @@
     gen = new(env.prog[t]);
     for (int r = 1; r <= WALK_DATA_REGS; r++) gen.li(r, $urandom_range(1, 32'h7fff_ffff));
     for (int e = 0; e < WALK_EPISODES; e++) begin
+      // the rest of an episode adds about 30 rows (mispredict) or 20 rows (ordering)
       if ((e + t) % 2 == 0) begin
-        walk_run(gen, 4 * (rows[e] - 18) + $urandom_range(0, 3));
+        walk_run(gen, rows[e] - 30);
         walk_mispredict(gen);
       end else begin
-        walk_run(gen, 4 * (rows[e] - 8) + $urandom_range(0, 3));
+        walk_run(gen, rows[e] - 20);
         walk_order(gen, (e * 7 + t) % 32);
       end
     end
-    walk_run(gen, 64);
+    walk_run(gen, 16);
     gen.halt();
   endfunction
 
