@@ -343,10 +343,11 @@ its reason.
      - Ten reorder-buffer walks on each walking thread, alternately a
        mispredict behind a divide that holds every checkpoint and an
        ordering violation of a load that passes a store whose address waits
-       on a divide. Before each walk the thread runs 600 to 1,200
-       independent micro-ops with no kill, so that most walks start 136 to
-       248 rows after the previous one, more than half the range of the
-       8-bit row count. The wrong path writes every data register and the
+       on a divide. Before each walk the thread runs 145 to 280
+       instructions of four independent adds with no kill. Rename takes an
+       instruction whole, so each takes exactly one row, and most walks
+       start 136 to 248 rows after the previous one, more than half the
+       range of the 8-bit row count. The wrong path writes every data register and the
        correct path reads them all. Thread 0 walks alone while thread 1
        runs random work, then every thread walks. At least three walks of
        each kind per thread must fall in that range, and no other kill may
