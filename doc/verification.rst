@@ -347,11 +347,11 @@ its reason.
        instructions of four independent adds with no kill. Rename takes an
        instruction whole, so each takes exactly one row, and most walks
        start 136 to 248 rows after the previous one, more than half the
-       range of the 8-bit row count. The wrong path writes every data register and the
-       correct path reads them all. Thread 0 walks alone while thread 1
-       runs random work, then every thread walks. At least three walks of
-       each kind per thread must fall in that range, and no other kill may
-       occur.
+       range of the 8-bit row count. The wrong path writes every data
+       register and the correct path reads them all. Thread 0 walks alone
+       while thread 1 runs random work, then every thread walks. At least
+       three walks of each kind per thread must fall in that range, and no
+       other kill may occur.
    * - ``rv_sort``, ``rv_checksum``, ``rv_muldiv``, ``rv_branchy``,
        ``rv_calls``, ``rv_straight``
      - full, one-thread
@@ -380,8 +380,10 @@ against it by thread and sequence number, with its class, control and
 immediate, and with its PC on ports 0 to 3 (the other ports carry a PC of
 zero). The number of packets without a match is printed, and in
 ``walk_after_long_run``, ``mem_miss_squash`` and ``mem_miss_branch`` each
-one fails the test. A branch holds a checkpoint if fewer than the per-thread number
-were live when it was renamed. A checkpoint, lane or register is counted
+one fails the test. A packet on ports 0 to 3 frees its scheduler entry in
+the model, and a memory or FP micro-op keeps its entry until it retires or
+is killed, because it can issue again. A branch holds a checkpoint if
+fewer than the per-thread number were live when it was renamed. A checkpoint, lane or register is counted
 three cycles beyond the event that frees it, a retired register until
 hardening, and a killed lane's row and register for the depth of the
 reorder buffer plus eight cycles, so that a walk can reach them. Room is
