@@ -209,14 +209,14 @@ module wb_commit_window
 
   // one push can be in flight behind the retire that checks this flag
   assign o_full = count_r >= CNT_W'(WIN_GROUPS - 2);
-  // the oldest unhardened lane; a head group that hardens in this cycle
-  // leaves the next group in front
+  // the oldest unhardened lane; the groups that harden in this cycle leave the next
+  // group in front, and after a hold of the hardening point they can be several
   logic [ WIN_W-1:0] oldest_idx;
   seq_t              oldest_ahead;
   logic [LANE_W-1:0] oldest_lane;
 
   always_comb begin
-    oldest_idx   = hardened[head_r] ? (head_r + WIN_W'(1)) : head_r;
+    oldest_idx   = head_r + WIN_W'(hardened_cnt);
     oldest_ahead = i_harden + 1'b1 - group_r[oldest_idx].seq;
     oldest_lane  = (oldest_ahead < seq_t'(RETIRE_W)) ? oldest_ahead[LANE_W-1:0] : '0;
   end

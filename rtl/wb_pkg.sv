@@ -370,6 +370,12 @@ package wb_pkg;
     ptag_t prev_tag;
   } rob_wr_t;
 
+  // check bits stored beside each reorder-buffer entry
+  localparam int ROB_CHK_MAP = 0;
+  localparam int ROB_CHK_CTL = 1;
+  localparam int ROB_CHK_NR = 2;
+  localparam int ROB_CHK_W = 3;
+
   // reorder buffer entry as read at the head and in a walk
   typedef struct packed {
     logic valid;

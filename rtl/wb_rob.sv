@@ -68,6 +68,7 @@ module wb_rob
   localparam int NUM_RPT = NUM_PORTS + 1;
   localparam int RPT_FILL = NUM_PORTS;
   localparam int PAR_W = 2 + ARCH_W + 2 * PTAG_W;
+  localparam int CTL_W = 3 + CAUSE_W;
   localparam int ERR_IDX_W = 8;
   localparam int NUM_ERR_SRC = WALK_W + NUM_THREADS * RETIRE_W;
 
@@ -126,14 +127,14 @@ module wb_rob
   /* verilator lint_off UNUSEDSIGNAL */
   rob_wr_t  [   RENAME_W-1:0]                             pay_r            [ROB_ROWS];
   /* verilator lint_on UNUSEDSIGNAL */
-  logic     [   RENAME_W-1:0]                             par_r            [ROB_ROWS];
+  logic     [   RENAME_W-1:0][  ROB_CHK_W-1:0]            par_r            [ROB_ROWS];
 
   // kill per row
   logic     [   ROB_ROWS-1:0]                             row_keep;
   logic     [   RENAME_W-1:0]                             lane_kill        [ROB_ROWS];
 
   // row write
-  logic     [   RENAME_W-1:0]                             wr_par;
+  logic     [   RENAME_W-1:0][  ROB_CHK_W-1:0]            wr_par;
   logic     [   ROB_ROWS-1:0]                             wr_hit;
 
   // completion reports
@@ -175,6 +176,12 @@ module wb_rob
   rob_rd_t  [NUM_THREADS-1:0][   RETIRE_W-1:0]            head_rd;
   logic     [NUM_THREADS-1:0][   RETIRE_W-1:0][PAR_W-1:0] head_word;
   logic     [NUM_THREADS-1:0][   RETIRE_W-1:0]            head_par;
+  logic     [NUM_THREADS-1:0][   RETIRE_W-1:0]            head_map_bad;
+  logic     [NUM_THREADS-1:0][   RETIRE_W-1:0][CTL_W-1:0] head_ctl;
+  logic     [NUM_THREADS-1:0][   RETIRE_W-1:0]            head_ctl_par;
+  logic     [NUM_THREADS-1:0][   RETIRE_W-1:0]            head_ctl_bad;
+  logic     [NUM_THREADS-1:0][   RETIRE_W-1:0]            head_nr_copy;
+  logic     [NUM_THREADS-1:0][   RETIRE_W-1:0]            head_nr_bad;
   logic     [NUM_THREADS-1:0][   RETIRE_W-1:0]            head_bad;
 
   // walk read
@@ -383,7 +390,8 @@ module wb_rob
       .o_tval     (o_tval)
   );
 
-  // parity of the mapping fields
+  // parity of the mapping fields and of the control fields read at the head, and a copy of
+  // nonretry, so that a bad entry can still be told apart as non-retryable
   for (genvar l = 0; l < RENAME_W; l++) begin : g_wr_par
     wb_parity #(
         .WIDTH(PAR_W)
@@ -391,8 +399,17 @@ module wb_rob
         .i_data({
           i_wr[l].dst_valid, i_wr[l].dst_fp, i_wr[l].dst_arch, i_wr[l].new_tag, i_wr[l].prev_tag
         }),
-        .o_parity(wr_par[l])
+        .o_parity(wr_par[l][ROB_CHK_MAP])
     );
+
+    wb_parity #(
+        .WIDTH(CTL_W)
+    ) u_ctl_par (
+        .i_data  ({i_wr[l].inst_end, i_wr[l].nonretry, i_wr[l].exc, i_wr[l].cause}),
+        .o_parity(wr_par[l][ROB_CHK_CTL])
+    );
+
+    assign wr_par[l][ROB_CHK_NR] = i_wr[l].nonretry;
   end
 
   // entry next state
@@ -574,8 +591,8 @@ module wb_rob
         .o_gclk   (row_clk)
     );
 
-    rob_wr_t [RENAME_W-1:0] row_q;
-    logic    [RENAME_W-1:0] par_q;
+    rob_wr_t [RENAME_W-1:0]                row_q;
+    logic    [RENAME_W-1:0][ROB_CHK_W-1:0] par_q;
 
     always_ff @(posedge row_clk) begin
       row_q <= i_wr;
@@ -615,9 +632,11 @@ module wb_rob
       .o_rdata(o_ordv_pc)
   );
 
+  // a lane that is no longer live ahead of the load has retired, and counts as an
+  // instruction end, so a flipped end bit in it cannot move the refetch into retired code
   always_comb begin
     for (int l = 0; l < RENAME_W; l++) begin
-      o_ordv_end[l] = pay_r[i_ordv_row][l].inst_end;
+      o_ordv_end[l] = pay_r[i_ordv_row][l].inst_end || !live_r[i_ordv_row][l];
     end
   end
 
@@ -655,7 +674,13 @@ module wb_rob
           pay_r[row][l].new_tag,
           pay_r[row][l].prev_tag
         };
-        head_par[t][l] = par_r[row][l];
+        head_par[t][l] = par_r[row][l][ROB_CHK_MAP];
+        head_ctl[t][l] = {
+          pay_r[row][l].inst_end, pay_r[row][l].nonretry, pay_r[row][l].exc, pay_r[row][l].cause
+        };
+        head_ctl_par[t][l] = par_r[row][l][ROB_CHK_CTL];
+        head_nr_copy[t][l] = par_r[row][l][ROB_CHK_NR] || mmio_r[row][l];
+        head_nr_bad[t][l] = pay_r[row][l].nonretry != par_r[row][l][ROB_CHK_NR];
       end
     end
   end
@@ -667,8 +692,18 @@ module wb_rob
       ) u_chk (
           .i_data  (head_word[t][l]),
           .i_parity(head_par[t][l]),
-          .o_err   (head_bad[t][l])
+          .o_err   (head_map_bad[t][l])
       );
+
+      wb_parity_chk #(
+          .WIDTH(CTL_W)
+      ) u_ctl_chk (
+          .i_data  (head_ctl[t][l]),
+          .i_parity(head_ctl_par[t][l]),
+          .o_err   (head_ctl_bad[t][l])
+      );
+
+      assign head_bad[t][l] = head_map_bad[t][l] || head_ctl_bad[t][l] || head_nr_bad[t][l];
     end
   end
 
@@ -678,6 +713,10 @@ module wb_rob
       for (int l = 0; l < RETIRE_W; l++) begin
         o_head[t][l] = head_rd[t][l];
         o_head[t][l].par_err = head_rd[t][l].valid && head_bad[t][l];
+        // a single flip that fails the control parity leaves the copy of nonretry intact
+        if (head_ctl_bad[t][l]) begin
+          o_head[t][l].nonretry = head_nr_copy[t][l];
+        end
         o_head_valid[t] |= head_rd[t][l].valid;
       end
     end
@@ -700,7 +739,7 @@ module wb_rob
         pay_r[walk_rd_row][l].new_tag,
         pay_r[walk_rd_row][l].prev_tag
       };
-      walk_par[l] = par_r[walk_rd_row][l];
+      walk_par[l] = par_r[walk_rd_row][l][ROB_CHK_MAP];
     end
   end
 
@@ -871,6 +910,10 @@ module wb_rob
       a_retire_done :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
         head_ret[t][l] |-> o_head[t][l].valid && o_head[t][l].done);
+
+      a_retire_checked :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        head_ret[t][l] |-> !o_head[t][l].par_err);
     end
   end
 `endif

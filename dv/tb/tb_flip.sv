@@ -70,8 +70,8 @@ module tb_flip
           tb_top.u_dut.u_rob.g_row[r].row_q[row_entry%RENAME_W][row_bit] =
               ~tb_top.u_dut.u_rob.g_row[r].row_q[row_entry%RENAME_W][row_bit];
         else if (row_site == SITE_ROB_PAR)
-          tb_top.u_dut.u_rob.g_row[r].par_q[row_entry%RENAME_W] =
-              ~tb_top.u_dut.u_rob.g_row[r].par_q[row_entry%RENAME_W];
+          tb_top.u_dut.u_rob.g_row[r].par_q[row_entry%RENAME_W][row_bit] =
+              ~tb_top.u_dut.u_rob.g_row[r].par_q[row_entry%RENAME_W][row_bit];
       end
     end
   end
@@ -128,12 +128,37 @@ module tb_flip
       if (heads_ready()) begin
         for (int t = 0; t < NUM_THREADS; t++) begin
           int l = first_head_lane(t);
-          flip_row(SITE_ROB_PAR, 0, int'(tb_top.u_dut.u_rob.o_head_row[t]) * RENAME_W + l, 0);
+          flip_row(SITE_ROB_PAR, 0, int'(tb_top.u_dut.u_rob.o_head_row[t]) * RENAME_W + l,
+                   ROB_CHK_MAP);
           flipped++;
         end
       end
     end
   endtask
+
+  // one bit of the first live head entry of thread t, in a cycle where that entry is
+  // unflagged and its nonretry bit is as asked
+  task automatic flip_head(int t, int s, int b, bit nonretry, int max_cycles, output bit flipped);
+    flipped = 1'b0;
+    for (int i = 0; i < max_cycles && !flipped; i++) begin
+      int l;
+      @(negedge i_clk);
+      l = first_head_lane(t);
+      if (l >= 0 && !tb_top.u_dut.u_rob.o_head[t][l].par_err &&
+          tb_top.u_dut.u_rob.o_head[t][l].nonretry == nonretry) begin
+        flip_row(s, 0, int'(tb_top.u_dut.u_rob.o_head_row[t]) * RENAME_W + l, b);
+        flipped = 1'b1;
+      end
+    end
+  endtask
+
+  // bit position of the one field set in a mask
+  function automatic int rob_field_bit(rob_wr_t mask);
+    for (int b = 0; b < $bits(rob_wr_t); b++) begin
+      if (mask[b]) return b;
+    end
+    return -1;
+  endfunction
 
   function automatic int first_head_lane(int t);
     for (int l = 0; l < RETIRE_W; l++) begin

@@ -1845,6 +1845,8 @@ module tb_top;
       "err_rand_mix": test_err_rand_mix();
       "flip_campaign": test_flip_campaign();
       "flip_rob_heads": test_flip_rob_heads();
+      "flip_rob_ctl": test_flip_rob_ctl();
+      "flip_free_mcheck": test_flip_free_mcheck();
       "starve_idle": test_starve_idle();
       "br_steer": test_br_steer();
       "starve_hold": test_starve_hold();

@@ -922,6 +922,98 @@
     expect_cnt(12'h05C, "CNT_MCHECK", 0);
   endtask
 
+  // each control field of a head entry and each new check bit, one per segment: the entry
+  // is reported, thread 0 is flushed at its head and every thread finishes. Last, nonretry
+  // flipped in a non-retryable head entry must still end in a machine check.
+  task automatic test_flip_rob_ctl();
+    rob_wr_t mask[4];
+    string name[6];
+    int site[6];
+    int bit_idx[6];
+    bit flipped;
+    wb_prog_gen gen;
+    mask[0] = '0;
+    mask[0].exc = 1'b1;
+    mask[1] = '0;
+    mask[1].cause = cause_t'(1);
+    mask[2] = '0;
+    mask[2].inst_end = 1'b1;
+    mask[3] = '0;
+    mask[3].nonretry = 1'b1;
+    name = '{"exc", "cause bit 0", "inst_end", "nonretry", "control parity", "nonretry copy"};
+    for (int k = 0; k < 4; k++) begin
+      site[k] = SITE_ROB;
+      bit_idx[k] = u_flip.rob_field_bit(mask[k]);
+    end
+    site[4] = SITE_ROB_PAR;
+    bit_idx[4] = ROB_CHK_CTL;
+    site[5] = SITE_ROB_PAR;
+    bit_idx[5] = ROB_CHK_NR;
+
+    for (int k = 0; k < 6; k++) begin
+      err_setup();
+      for (int t = 0; t < NUM_THREADS; t++) dense_program(t, 600);
+      reset_dut(8);
+      run(120);
+      u_flip.flip_head(0, site[k], bit_idx[k], 1'b0, 200, flipped);
+      env.check(flipped, $sformatf("%s: no head entry of thread 0 to flip", name[k]));
+      run_until_done(6000);
+      for (int t = 0; t < NUM_THREADS; t++) expect_done(t);
+      $display("%s flipped in a head entry of thread 0: %0d machine checks", name[k],
+               errs.mchecks[0]);
+      expect_synd(ES_ROB, 0, 1'b1);
+      expect_cnt(12'h050, "CNT_CE", 1);
+      expect_cnt(12'h05C, "CNT_MCHECK", 0);
+    end
+
+    // non-retryable entries at the head of thread 0
+    err_setup();
+    errs.mcheck_ok[0] = 1'b1;
+    clear_programs();
+    gen = new(env.prog[0]);
+    for (int i = 0; i < 300; i++) begin
+      if (i % 10 == 5) gen.csr(1 + i % 7, 2 + i % 5, 12'h340);
+      else gen.alu(OP_ADDI, 1 + i % 29, 0, -1, i);
+    end
+    gen_epilogue(gen);
+    env.fe_bubble_pct[0] = 0;
+    if (NUM_THREADS > 1) dense_program(1, 600);
+    reset_dut(8);
+    run(60);
+    u_flip.flip_head(0, SITE_ROB, bit_idx[3], 1'b1, 400, flipped);
+    env.check(flipped, "no non-retryable head entry of thread 0 to flip");
+    run_until_done(6000);
+    env.check(errs.mchecks[0] == 1, $sformatf("%0d machine checks after nonretry flipped in a non-retryable entry",
+                                              errs.mchecks[0]));
+    if (NUM_THREADS > 1) expect_done(1);
+    expect_synd(ES_ROB, 0, 1'b1);
+  endtask
+
+  // a free-vector parity flip holds the hardening point until both threads check-stop,
+  // so several retire groups harden in one cycle when it moves again; the monitor checks
+  // that each machine check still names the oldest micro-op of its window
+  task automatic test_flip_free_mcheck();
+    logic [31:0] synd;
+    logic err;
+    for (int n = 0; n < 8; n++) begin
+      err_setup();
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        errs.mcheck_ok[t] = 1'b1;
+        dense_program(t, 800);
+      end
+      reset_dut(4);
+      run($urandom_range(100, 300));
+      u_flip.flip(SITE_FREE_PAR, DOM_INT, 0, $urandom_range(0, 3));
+      run_until_done(4000);
+      for (int t = 0; t < NUM_THREADS; t++)
+        env.check(errs.mchecks[t] == 1, $sformatf("flip %0d: %0d machine checks of thread %0d",
+                                                  n, errs.mchecks[t], t));
+      u_apb.read(12'h040, synd, err);
+      env.check(!err && synd[0] && synd[5:2] == 4'(ES_FREE_LIST),
+                $sformatf("flip %0d: SYND %h, expected the free list", n, synd));
+    end
+  endtask
+
   // a check-stopped thread gives back its in-flight registers
   task automatic test_err_ckstop_regs();
     wb_prog_gen gen;

@@ -1083,7 +1083,7 @@ package wb_tb_pkg;
       SITE_SHADOW: st = '{"shadow queue", ES_SHADOW, NUM_DOMAINS, SHADOW_DEPTH, SHADOW_ENTRY_W};
       SITE_SHADOW_PAR: st = '{"shadow queue parity", ES_SHADOW, NUM_DOMAINS, SHADOW_DEPTH, 1};
       SITE_ROB: st = '{"reorder-buffer entry", ES_ROB, 1, ROB_ENTRIES, $bits(rob_wr_t)};
-      SITE_ROB_PAR: st = '{"reorder-buffer parity", ES_ROB, 1, ROB_ENTRIES, 1};
+      SITE_ROB_PAR: st = '{"reorder-buffer check bits", ES_ROB, 1, ROB_ENTRIES, ROB_CHK_W};
       default: st = '{"scheduler payload", ES_IQ_PAYLOAD, 2, IQ_INT_DEPTH, IQ_ENTRY_W};
     endcase
     return st;
