@@ -670,3 +670,30 @@ interface specification.
        because a short on-time in which every speculative load misses had
        no hit to show it.
      - ``mem_replay_storm``
+   * - 64
+     - The entry parity of the reorder buffer covered only the mapping
+       fields. A flip of ``exc`` in a live entry (entry 131 bit 31 in the
+       T4 campaign) made thread 1 take an exception with cause 0 and
+       logged nothing, and a flip of ``inst_end``, ``nonretry`` or
+       ``cause`` could split an instruction at retire, drop the wait for an
+       empty window or change a trap cause. A flipped ``inst_end`` in a
+       retired lane could also move an ordering-violation refetch into
+       retired code.
+     - high
+     - A second parity bit covers ``inst_end``, ``nonretry``, ``exc`` and
+       ``cause`` and is checked at the head with the same reaction as the
+       mapping parity. A copy of ``nonretry`` gives the bit when the
+       control parity fails, so a non-retryable entry is still
+       machine-checked. The ordering-violation lookup reads a lane that is
+       no longer live as an instruction end.
+     - ``flip_rob_ctl``, ``flip_rob_heads``, ``flip_campaign``
+   * - 65
+     - A machine check after a free-list, refill-queue or committed-map
+       error named a PC older than the oldest micro-op of the window. The
+       error report holds the hardening point, and when it moves again
+       several retire groups harden in one cycle, but the window skipped
+       only the first of them when it picked the oldest group.
+     - medium
+     - The window picks the group after all groups that harden in the
+       cycle.
+     - ``flip_free_mcheck``, ``flip_campaign``

@@ -615,7 +615,9 @@ killed.
 
 An ordering violation finds the first micro-op of the load's instruction
 from the ``inst_end`` flags of the load's row, which the reorder buffer reads
-in the report cycle. The retire port of the PC array is busy in every cycle,
+in the report cycle. A lane ahead of the load that is no longer live has
+retired and is read as an instruction end, so that a flipped ``inst_end``
+in a retired entry cannot move the refetch into retired code. The retire port of the PC array is busy in every cycle,
 so the reorder buffer keeps a second copy of the PC array for this lookup,
 and its read data gives the refetch PC in the kill cycle.
 
@@ -851,10 +853,33 @@ T3, a report in cycle *r* starts the rollback in *r* + 2 (see Errors, retry
 and rollback), so the walk of a full window ends by *r* + 15 and leaves
 five cycles for the map copy and the refetch.
 
-A mapping held in the reorder buffer carries parity from rename. An entry
-whose parity fails at the head does not retire, and the thread is flushed at
-its head and its committed map copied, so a flipped mapping never reaches
-the committed map.
+Every reorder-buffer entry carries three check bits from rename, stored in
+its row beside the payload.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Check bit
+     - Content
+   * - mapping parity
+     - Even parity over ``dst_valid``, ``dst_fp``, ``dst_arch``,
+       ``new_tag`` and ``prev_tag``. Checked at the head and in walks.
+   * - control parity
+     - Even parity over ``inst_end``, ``nonretry``, ``exc`` and ``cause``.
+       Checked at the head.
+   * - nonretry copy
+     - A second copy of ``nonretry``. A mismatch is an entry error.
+
+An entry that fails any of them at the head does not retire, and the thread
+is flushed at its head and its committed map copied, so a flipped mapping
+never reaches the committed map and a flipped control bit never raises a
+trap or splits an instruction. When the control parity fails, the copy gives
+``nonretry``, because a single flip leaves it intact, so an entry that may
+have issued at the head is still machine-checked. A walk checks only the
+mapping parity, because it reads no control field. The payload also holds
+``valid``, ``done`` and ``cls``, which nothing reads (the status flops hold
+valid and done), so synthesis removes them and they need no check.
 
 Unit details
 ------------

@@ -727,9 +727,11 @@ the rules below.
        instruction end, and every packet the thread issues retires in that
        retire group.
    * - Machine check
-     - Expected by the test, cause 63, the PC of the oldest unretired
-       instruction, ``o_rt_ckstop`` high from the next cycle, no retire of
-       the thread afterwards, the other thread finishes its program.
+     - Expected by the test, cause 63, the PC of the oldest micro-op of the
+       thread's window as the monitor holds it (H < ``seq`` <= R), or of
+       the last retired micro-op when the window is empty,
+       ``o_rt_ckstop`` high from the next cycle, no retire of the thread
+       afterwards, the other thread finishes its program.
    * - Syndrome and counters
      - ``SYND`` source, thread and thread-known bits and the event counters
        read over APB at the end of each directed test.
@@ -759,8 +761,8 @@ segments, so 2,000 flips take several seeds. ``make t4`` runs seeds 1 to
 10 of 200 flips each and prints the total.
 
 A random flip seldom meets the head of a thread. ``flip_rob_heads``
-therefore inverts the parity bit of the first live head entry of every
-thread in one cycle, picking a cycle in which no head entry is
+therefore inverts the mapping parity bit of the first live head entry of
+every thread in one cycle, picking a cycle in which no head entry is
 non-retryable. Only one entry error can be reported in a cycle, so the
 second must be reported in a later cycle. The test expects both threads to
 be flushed and to finish, ``CNT_CE`` to count one report per thread, and
@@ -788,9 +790,10 @@ be flushed and to finish, ``CNT_CE`` to count one report per thread, and
    * - Shadow queue, its parity
      - ``ES_SHADOW``
      - machine check of both threads
-   * - Reorder-buffer entry, its parity
+   * - Reorder-buffer entry, its three check bits
      - ``ES_ROB``
-     - flush at the head, correct state
+     - flush at the head, correct state, or a machine check for a
+       non-retryable entry
    * - Scheduler payload (integer queues)
      - ``ES_IQ_PAYLOAD``
      - rollback of both threads, correct state
@@ -907,6 +910,23 @@ covers it. The memory and FP scheduler payloads have no site.
      - full
      - A parity error in the head entry of both threads in one cycle: two
        reports in successive cycles, both threads flushed and finished.
+   * - ``flip_rob_ctl``
+     - full
+     - One segment per field: ``exc``, ``cause`` bit 0, ``inst_end`` and
+       ``nonretry`` of the first live head entry of thread 0, then its
+       control parity and its ``nonretry`` copy, each in an entry that is
+       not non-retryable. Each must be logged as ``ES_ROB`` of thread 0,
+       ``CNT_CE`` 1, no machine check, and both threads finish. Last,
+       ``nonretry`` cleared in a non-retryable head entry (a CSR access)
+       must end in a machine check of thread 0 with ``ES_ROB`` logged.
+   * - ``flip_free_mcheck``
+     - full
+     - Eight segments, each with one free-vector parity flip under dense
+       four-wide traffic on both threads. The report holds the hardening
+       point until both threads check-stop, so several retire groups harden
+       in one cycle afterwards. Each thread must take exactly one machine
+       check, with the PC that the monitor expects, and ``SYND`` must name
+       ``ES_FREE_LIST``.
 
 Protocol models
 ---------------

@@ -50,7 +50,7 @@ The RTL is synthesizable SystemVerilog for one 2.6 ns clock on ASAP7.
 | Retire, hardening point twelve cycles later, store release at the hardening point, precise exceptions and interrupts | built |
 | Post-retire rollback through the shadow queue, both-thread rollback, result-error retry in single-step mode, machine check and check-stop | built, a bad checkpoint is rebuilt from the committed map rather than by the walk |
 | Ordering-violation flush per thread | built |
-| Parity on maps, checkpoints, free lists, shadow queue, reorder-buffer mappings and scheduler payload | built |
+| Parity on maps, checkpoints, free lists, shadow queue, reorder-buffer entries and scheduler payload | built |
 | APB4 registers, caps, syndrome log, event counters | built |
 
 ## Builds
