@@ -221,8 +221,10 @@ module wb_commit_window
     oldest_lane  = (oldest_ahead < seq_t'(RETIRE_W)) ? oldest_ahead[LANE_W-1:0] : '0;
   end
 
-  assign o_empty = count_r == hardened_cnt;
-  assign o_oldest_pc = pc_r[oldest_idx][oldest_lane];
+  // the group pushed in this cycle retired in the last one, so a machine-check kill in this
+  // cycle covers it, and it is the oldest when every older group hardens
+  assign o_empty = (count_r == hardened_cnt) && !(i_push && !i_trim);
+  assign o_oldest_pc = (count_r == hardened_cnt) ? i_push_pc[0] : pc_r[oldest_idx][oldest_lane];
 
 `ifndef SYNTHESIS
   a_no_overflow :

@@ -999,6 +999,7 @@
       err_setup();
       for (int t = 0; t < NUM_THREADS; t++) begin
         errs.mcheck_ok[t] = 1'b1;
+        env.fe_enable[t] = 1'b1;
         dense_program(t, 800);
       end
       reset_dut(4);
