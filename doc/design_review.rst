@@ -688,12 +688,18 @@ interface specification.
        no longer live as an instruction end.
      - ``flip_rob_ctl``, ``flip_rob_heads``, ``flip_campaign``
    * - 65
-     - A machine check after a free-list, refill-queue or committed-map
-       error named a PC older than the oldest micro-op of the window. The
-       error report holds the hardening point, and when it moves again
-       several retire groups harden in one cycle, but the window skipped
-       only the first of them when it picked the oldest group.
+     - A machine check named a PC one micro-op older than the oldest
+       micro-op of the window, after free-vector, refill-queue and
+       committed-map flips (seven of 2,000 T4 flips). The window takes a
+       retire group one cycle after its retire, and a machine check in that
+       cycle kills the group, which is retired and unhardened, but the
+       window counted as empty and the trap named the last micro-op before
+       the group. Reading the window also showed that after a hold of the
+       hardening point several groups can harden in one cycle, while the
+       window skipped only the first of them when it picked the oldest
+       group. No run was seen to hit that case.
      - medium
-     - The window picks the group after all groups that harden in the
-       cycle.
-     - ``flip_free_mcheck``, ``flip_campaign``
+     - The group pushed in the cycle of the machine check is the oldest
+       when every older group hardens, and the window picks the group after
+       all groups that harden in the cycle.
+     - ``make t4``, ``flip_free_mcheck``

@@ -921,12 +921,10 @@ covers it. The memory and FP scheduler payloads have no site.
        must end in a machine check of thread 0 with ``ES_ROB`` logged.
    * - ``flip_free_mcheck``
      - full
-     - Eight segments, each with one free-vector parity flip under dense
-       four-wide traffic on both threads. The report holds the hardening
-       point until both threads check-stop, so several retire groups harden
-       in one cycle afterwards. Each thread must take exactly one machine
-       check, with the PC that the monitor expects, and ``SYND`` must name
-       ``ES_FREE_LIST``.
+     - Eight segments, each with one free-vector parity flip 100 to 300
+       cycles after reset under dense four-wide traffic on both threads.
+       Each thread must take exactly one machine check, with the PC that
+       the monitor expects, and ``SYND`` must name ``ES_FREE_LIST``.
 
 Protocol models
 ---------------

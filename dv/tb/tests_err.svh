@@ -989,9 +989,9 @@
     expect_synd(ES_ROB, 0, 1'b1);
   endtask
 
-  // a free-vector parity flip holds the hardening point until both threads check-stop,
-  // so several retire groups harden in one cycle when it moves again; the monitor checks
-  // that each machine check still names the oldest micro-op of its window
+  // a free-vector parity flip under dense traffic machine-checks both threads, and the
+  // monitor checks that each trap names the oldest micro-op of its thread's window, as
+  // the interface gives it
   task automatic test_flip_free_mcheck();
     logic [31:0] synd;
     logic err;
