@@ -112,7 +112,7 @@ mode, the nearest served substitute, was not needed.
 | T1, one-thread build | 3.4 retired per cycle | 4.000 (on the last trees of the rollback and the RV64IM work, before the final merge) | `make test` (`t1_one`, one-thread build) |
 | T2, mispredict with a checkpoint | 2 cycles | 2 cycles for all 69 mispredicts (on the last trees of the rollback and the RV64IM work, before the final merge) | `make test` (`t2_latency`) |
 | T3, error report to refetch, 48-entry shadow queue, other thread retiring | 20 cycles | 16 cycles (on the last trees of the rollback and the RV64IM work, before the final merge) | `make test` (`err_t3`) |
-| T4, single-bit flips under traffic ending correct or in a logged machine check | 99% of 2,000 | 1,988 of 2,000 (99.4%), seeds 1 to 10 of 200 flips each, on this branch before the last fix of the machine-check PC. Seven of the twelve misses are PCs that this fix addresses, but the campaign was not run again on the final tree | `make t4` |
+| T4, single-bit flips under traffic ending correct or in a logged machine check | 99% of 2,000 | 1,995 of 2,000 (99.75%), seeds 1 to 10 of 200 flips each, on the final tree of this branch, run two and three seeds at a time on an image built as `make t4` builds it. Every miss is a speculative-map hang (below). Reorder-buffer entries 140 and check bits 142 flips, all corrected | `make t4` |
 | Reduced build cells | under 40,000 | 272,398, on the RTL before the integer and FP queue rework merged | `make synth` |
 | Worst setup slack at 2.6 ns, slow corner, before placement | 0 or more | -891 ps (reduced), on the same RTL; the full build's synthesis did not finish | `make synth` |
 | RTL line and branch coverage over the test list | 90% each | not measured over the test list on this tree. On the tree before the last merges, `smoke` alone gave 94.0% of lines and 80.5% of branches, and `smoke` with the ten T4 seeds 97.8% and 88.9% (full build only) | `make coverage` |
@@ -127,7 +127,7 @@ Synthesis figures per unit are in `doc/physical.rst`.
 | --- | --- |
 | Failing tests | The 15 runs of `dv/tests/known_failures.txt` may fail, each with its reason there: `t2_mix` seeds 1 to 3, the `reset_storm` and `reset_one_edge` runs, whose engine faults (the cancel in reset and two assertions across a one-edge reset) are fixed but were not run before landing, two `reset_rob_walk` runs whose testbench change was not run, and `mem_rand` on the no-FP build. The final tree was not run in full before landing. Two clean-clone runs on the shared machine did not finish, and the first of them stopped on a compile fault of the testbench images without the precompiled header, which is fixed. The other runs of the list passed on the trees of their own fixes, with images built without coverage, whose random start state differs. |
 | Strict T2 check in random mixes | `t2_mix` failed on one miss per seed that the T2 cause monitor could not explain, where the second integer queue had no free entry and the monitor judged room for lane 0 alone. The monitor now judges the room of the whole first instruction, including the entries that a bank fill order can leave unusable, but this was not run before landing. |
-| T4 misses | Twelve of 2,000 flips missed in the ten runs of `make t4` on this branch before the last fix of the machine-check PC (seed and flip in parentheses). Seven end in a machine check whose PC is one micro-op older than the oldest micro-op of the window, which the window now fixes by taking the group it receives in the cycle of the machine check: refill queue entry 5 bit 2 (4, 74) and entry 6 bit 5 (9, 125), free vector FP bit 15 (2, 32) and bit 170 (8, 89), free vector parity integer bit 0 (6, 17 and 9, 149) and FP bit 2 (8, 153). Five speculative-map flips are logged as `ES_SPEC_MAP`, but the thread then retires nothing for 3,000 cycles, a fault fixed on another branch: map entry 11 bit 8 (5, 111), entry 9 bit 5 (9, 124) and entry 70 bit 0 (10, 41), and the parity of entries 51 (2, 191) and 33 (8, 15). The tree before this branch showed the same hang at entry 126 bit 4 (7, 195) and entry 80 bit 6 (10, 23). |
+| T4 misses | Five of 2,000 flips missed in the ten runs of `make t4` on this branch (seed and flip in parentheses). Each is a speculative-map flip logged as `ES_SPEC_MAP`, after which the thread retires nothing for 3,000 cycles, a fault fixed on another branch: map entry 11 bit 8 (5, 111), entry 9 bit 5 (9, 124) and entry 70 bit 0 (10, 41), and the parity of entries 51 (2, 191) and 33 (8, 15). The tree before this branch showed the same hang at entry 126 bit 4 (7, 195) and entry 80 bit 6 (10, 23). The machine-check PC misses and the reorder-buffer exception flip of that tree are fixed (design review rows 64 and 65). |
 | Unchecked reorder-buffer payload bits | The payload copies of `valid`, `done` and `cls` carry no check. Nothing reads them (the status flops hold valid and done, and retire does not use the class), so a flip changes no state, and synthesis removes them. |
 | Refill-queue entries without a register | Every refill-queue entry is checked, also one that holds no free register, so a flip in such an entry ends in a machine check of both threads rather than being ignored. |
 | Checkpoint fallback | A bad checkpoint is rebuilt from the committed map instead of falling back to the reorder-buffer walk. The checkpoint is found bad only when it is read, after the kill has returned the killed rows, so the walk would have nothing to read. Checking the checkpoints continuously, or keeping the rows one more cycle, is needed. |
