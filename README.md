@@ -112,7 +112,7 @@ mode, the nearest served substitute, was not needed.
 | T1, one-thread build | 3.4 retired per cycle | 4.000 (on the last trees of the rollback and the RV64IM work, before the final merge) | `make test` (`t1_one`, one-thread build) |
 | T2, mispredict with a checkpoint | 2 cycles | 2 cycles for all 69 mispredicts (on the last trees of the rollback and the RV64IM work, before the final merge) | `make test` (`t2_latency`) |
 | T3, error report to refetch, 48-entry shadow queue, other thread retiring | 20 cycles | 16 cycles (on the last trees of the rollback and the RV64IM work, before the final merge) | `make test` (`err_t3`) |
-| T4, single-bit flips under traffic ending correct or in a logged machine check | 99% of 2,000 | 1,995 of 2,000 (99.75%), seeds 1 to 10 of 200 flips each, on the final tree of this branch, run two and three seeds at a time on an image built as `make t4` builds it. Every miss is a speculative-map hang (below). Reorder-buffer entries 140 and check bits 142 flips, all corrected | `make t4` |
+| T4, single-bit flips under traffic ending correct or in a logged machine check | 99% of 2,000 | 1,995 of 2,000 (99.75%), seeds 1 to 10 of 200 flips each, on the final tree of this branch, run two and three seeds at a time on an image built as `make t4` builds it. Every miss is a speculative-map hang (below). The 140 reorder-buffer entry flips and 142 check-bit flips were all corrected | `make t4` |
 | Reduced build cells | under 40,000 | 272,398, on the RTL before the integer and FP queue rework merged | `make synth` |
 | Worst setup slack at 2.6 ns, slow corner, before placement | 0 or more | -891 ps (reduced), on the same RTL; the full build's synthesis did not finish | `make synth` |
 | RTL line and branch coverage over the test list | 90% each | not measured over the test list on this tree. On the tree before the last merges, `smoke` alone gave 94.0% of lines and 80.5% of branches, and `smoke` with the ten T4 seeds 97.8% and 88.9% (full build only) | `make coverage` |
