@@ -787,3 +787,36 @@ interface specification.
        from counts two cycles old as dispatch does; assertions ``a_write_room``,
        ``a_bank_room`` and ``a_queue_room``; ``mem_rand``, ``fp_rand``,
        ``cap_stress``
+   * - 71
+     - The entry parity of the reorder buffer covered only the mapping
+       fields. A flip of ``exc`` in a live entry (entry 131 bit 31 in the
+       T4 campaign) made thread 1 take an exception with cause 0 and
+       logged nothing, and a flip of ``inst_end``, ``nonretry`` or
+       ``cause`` could split an instruction at retire, drop the wait for an
+       empty window or change a trap cause. A flipped ``inst_end`` in a
+       retired lane could also move an ordering-violation refetch into
+       retired code.
+     - high
+     - A second parity bit covers ``inst_end``, ``nonretry``, ``exc`` and
+       ``cause`` and is checked at the head with the same reaction as the
+       mapping parity. A copy of ``nonretry`` gives the bit when the
+       control parity fails, so a non-retryable entry is still
+       machine-checked. The ordering-violation lookup reads a lane that is
+       no longer live as an instruction end.
+     - ``flip_rob_ctl``, ``flip_rob_heads``, ``flip_campaign``
+   * - 72
+     - A machine check named a PC one micro-op older than the oldest
+       micro-op of the window, after free-vector, refill-queue and
+       committed-map flips (seven of 2,000 T4 flips). The window takes a
+       retire group one cycle after its retire, and a machine check in that
+       cycle kills the group, which is retired and unhardened, but the
+       window counted as empty and the trap named the last micro-op before
+       the group. Reading the window also showed that after a hold of the
+       hardening point several groups can harden in one cycle, while the
+       window skipped only the first of them when it picked the oldest
+       group. No run was seen to hit that case.
+     - medium
+     - The group pushed in the cycle of the machine check is the oldest
+       when every older group hardens, and the window picks the group after
+       all groups that harden in the cycle.
+     - ``make t4``, ``flip_free_mcheck``

@@ -50,7 +50,7 @@ The RTL is synthesizable SystemVerilog for one 2.6 ns clock on ASAP7.
 | Retire, hardening point twelve cycles later, store release at the hardening point, precise exceptions and interrupts | built |
 | Post-retire rollback through the shadow queue, both-thread rollback, result-error retry in single-step mode, machine check and check-stop | built |
 | Ordering-violation flush per thread | built |
-| Parity on maps, checkpoints, free lists, shadow queue, reorder-buffer mappings and scheduler payload | built |
+| Parity on maps, checkpoints, free lists, shadow queue, reorder-buffer entries and scheduler payload | built |
 | APB4 registers, caps, syndrome log, event counters | built |
 
 ## Builds
@@ -116,6 +116,7 @@ mode, the nearest served substitute, was not needed.
 | Reduced build cells | under 40,000 | 267,855 (272,059 on the tree before the retire-path rework) | `make synth` |
 | Worst setup slack at 2.6 ns, slow corner, before placement | 0 or more | -87 ps (reduced), on four free-count bits of the memory queue; every retire-path endpoint meets timing. The full build was not synthesized | `make synth` |
 | RTL line and branch coverage over the test list | 90% each | not measured over the test list on this tree. On the tree before the last merges, `smoke` alone gave 94.0% of lines and 80.5% of branches, and `smoke` with the ten T4 seeds 97.8% and 88.9% (full build only) | `make coverage` |
+| T4, single-bit flips under traffic ending correct or in a logged machine check | 99% of 2,000 | 1,995 of 2,000 (99.75%), seeds 1 to 10 of 200 flips each, on the final tree of this branch, run two and three seeds at a time on an image built as `make t4` builds it. Every miss is a speculative-map hang (below). The 140 reorder-buffer entry flips and 142 check-bit flips were all corrected | `make t4` |
 | Reduced build cells | under 40,000 | 272,398, on the RTL before the integer and FP queue rework merged | `make synth` |
 | Worst setup slack at 2.6 ns, slow corner, before placement | 0 or more | -891 ps (reduced), on the same RTL; the full build's synthesis did not finish | `make synth` |
 | RTL line and branch coverage over the test list | 90% each | 99.9% of lines (980 of 981) and 97.4% of branches (670 of 688) over the 80 full-build and 22 reduced-build runs of the test list, in images with coverage counters. The one-thread, no-FP and no-load-speculation runs and the unit testbenches were not part of this run | `make coverage` |
@@ -133,6 +134,10 @@ Synthesis figures per unit are in `doc/physical.rst`.
 | Strict T2 check in random mixes | `t2_mix` failed on one miss per seed that the T2 cause monitor could not explain, where the second integer queue had no free entry and the monitor judged room for lane 0 alone. The monitor now judges the room of the whole first instruction, including the entries that a bank fill order can leave unusable, but this was not run before landing. |
 | T4 misses | Twelve of 2,000 flips missed (`make t4`, seed and flip in parentheses). Nine end in a machine check whose PC is older than the oldest micro-op of the window: refill queue entry 0 bit 7 (1, 36), entry 4 bit 0 (4, 12), entry 5 bit 4 (4, 87) and entry 6 bit 1 (6, 27), refill queue parity of entry 5 (1, 21 and 7, 17) and entry 0 (1, 93), committed map FP entry 15 bit 0 (6, 102) and free vector parity bit 0 (7, 121). Two speculative-map flips are logged as `ES_SPEC_MAP`, but the thread then retires nothing for 3,000 cycles: entry 126 bit 4 (7, 195) and entry 80 bit 6 (10, 23). A reorder-buffer entry flip (entry 131 bit 31, seed 3, flip 57) gives thread 1 an unexpected exception with cause 0 and no logged error, so that bit is outside the entry parity. |
 | Rebuild behind a non-retryable head micro-op | Found by reading `wb_commit`, not run. A speculative-map or entry parity error requests a rebuild, which waits for a non-retryable micro-op at the head to retire, but retire stops while the rebuild is pending, and the micro-op issues only with an empty window, which the held hardening point keeps from emptying. The thread would stop. |
+| T4 misses | Five of 2,000 flips missed in the ten runs of `make t4` on this branch (seed and flip in parentheses). Each is a speculative-map flip logged as `ES_SPEC_MAP`, after which the thread retires nothing for 3,000 cycles, a fault fixed on another branch: map entry 11 bit 8 (5, 111), entry 9 bit 5 (9, 124) and entry 70 bit 0 (10, 41), and the parity of entries 51 (2, 191) and 33 (8, 15). The tree before this branch showed the same hang at entry 126 bit 4 (7, 195) and entry 80 bit 6 (10, 23). The machine-check PC misses and the reorder-buffer exception flip of that tree are fixed (design review rows 64 and 65). |
+| Unchecked reorder-buffer payload bits | The payload copies of `valid`, `done` and `cls` carry no check. Nothing reads them (the status flops hold valid and done, and retire does not use the class), so a flip changes no state, and synthesis removes them. |
+| Refill-queue entries without a register | Every refill-queue entry is checked, also one that holds no free register, so a flip in such an entry ends in a machine check of both threads rather than being ignored. |
+| Checkpoint fallback | A bad checkpoint is rebuilt from the committed map instead of falling back to the reorder-buffer walk. The checkpoint is found bad only when it is read, after the kill has returned the killed rows, so the walk would have nothing to read. Checking the checkpoints continuously, or keeping the rows one more cycle, is needed. |
 | Reduced build over 40,000 cells | 272,398 cells by `make synth`, in the third synthesis attempt. The ready table (31,607), the free list (36,906), the memory queue (38,382), the reorder buffer (42,033), the rollback window of `wb_commit` (28,643) and each integer queue (about 25,500) are each near or over the limit alone. Layout (`make pnr`) therefore stops after synthesis, and no routing, DRC, two-corner, gate-level or start-from-X figure exists. |
 | Setup timing | Worst slack -891 ps in the reduced build, on the retire-room chain from the kill bundle through the reorder-buffer head, retire select and shadow-queue room into the shadow rows. The pick of the oldest late report in `wb_recover_err`, the worst path before, is a tree now (+59 ps). The full build's synthesis did not finish. |
 | Checkpoint fallback | A bad checkpoint is rebuilt from the committed map instead of falling back to the reorder-buffer walk. The checkpoint is found bad only when it is read, after the kill has returned the killed rows, so the walk would have nothing to read. Checking the checkpoints continuously, or keeping the rows one more cycle, is needed. |
