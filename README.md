@@ -89,6 +89,7 @@ runs outside CI (see the known issues).
 | `make t4` | the bit-flip campaign on the full build, 200 flips per seed (outside CI) |
 | `make model` | rumur models of the retire, hardening and rollback protocol (outside CI) |
 | `make synth` | Yosys synthesis of the full and reduced builds on ASAP7 and OpenSTA at the slow corner (outside CI) |
+| `make gate` | start from X in Icarus and the `smoke` test in Verilator on the reduced build's synthesis netlist, after `make synth` (outside CI) |
 | `make pnr` | the OpenROAD flow on the reduced build, which stops after synthesis while the build is over 40,000 cells (outside CI) |
 
 Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with bitwuzla and rumur are needed, and
