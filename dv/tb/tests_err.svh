@@ -889,11 +889,12 @@
                                               errs.mchecks[0]));
     if (NUM_THREADS > 1) expect_done(1);
 
-    // the late report that started the rollback is logged first and the map error overflows
-    // it, so the log is cleared and must catch the bad entry, which is checked in every cycle
+    // the late report that started the rollback is logged first, and the map error, a machine
+    // check, replaces it with overflow set; the log is then cleared and must catch the bad
+    // entry again, which is checked in every cycle
     u_apb.read(12'h040, data, err);
-    env.check(!err && data[0] && data[1] && data[5:2] == 4'(ES_RESULT),
-              $sformatf("SYND %h, expected the rollback's result error with overflow", data));
+    env.check(!err && data[0] && data[1] && data[5:2] == 4'(ES_COMMIT_MAP),
+              $sformatf("SYND %h, expected the committed-map error with overflow", data));
     u_apb.write(12'h044, 32'd1, 4'b0001, err);
     run(4);
     expect_synd(ES_COMMIT_MAP, 0, 1'b1);
