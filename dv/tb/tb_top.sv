@@ -1864,6 +1864,7 @@ module tb_top;
       "err_ckpt_walk_flush": test_err_ckpt_walk_flush();
       "br_retired": test_br_retired();
       "err_map_idle": test_err_map_idle();
+      "err_map_nonretry": test_err_map_nonretry();
       "err_ckstop_regs": test_err_ckstop_regs();
       "err_fflags_group": test_err_fflags_group();
       "err_rand_mix": test_err_rand_mix();

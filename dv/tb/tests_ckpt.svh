@@ -218,3 +218,96 @@
               "CNT_CE reads %0d and then %0d, the map error was not repaired", ce_first, ce_last));
     expect_cnt(12'h05C, "CNT_MCHECK", 0);
   endtask
+
+  // A speculative-map error of thread 0 while a CSR write sits at its head, once while the window
+  // drains and once while it is empty. The rebuild flushes a CSR that cannot have issued and lets
+  // one that may have issued retire first. The counter in x1 changes every pass, so a CSR that
+  // ran twice returns the wrong old value at retire.
+  task automatic test_err_map_nonretry();
+    wb_prog_gen gen;
+    gen_weights_t w;
+    int top;
+    int entry;
+    int flips[2];
+    int lane;
+    int repair_max;
+    longint retired_before;
+    longint other_before;
+    longint deadline;
+    logic [31:0] ce;
+    logic err;
+    err_setup();
+    clear_programs();
+
+    // x16 is never written, so only the rebuild repairs its map entry
+    gen = new(env.prog[0]);
+    gen.li(1, 1);
+    top = gen.here();
+    gen.alu(OP_ADDI, 1, 1, -1, 1);
+    gen.csr(17, 1, 0);
+    for (int i = 0; i < 10; i++) gen.alu(OP_ADDI, 2 + i % 12, 17, -1, i);
+    gen.mul(14, 17, 1);
+    gen.alu(OP_ADD, 15, 14, 2);
+    gen.jump_to(top);
+    if (NUM_THREADS > 1) begin
+      w = mix_weights(1'b0, 1'b0);
+      gen = new(env.prog[1]);
+      gen.gen_random(600, w);
+      env.fe_bubble_pct[1] = 10;
+    end
+    env.fe_bubble_pct[0] = 0;
+    reset_dut(8);
+    run(300);
+
+    flips = '{0, 0};
+    repair_max = 0;
+    entry = DOM_INT * ARCH_REGS + 16;
+    if (NUM_THREADS > 1) other_before = env.retired[1];
+    deadline = cyc + 30000;
+    while (cyc < deadline && !hang_reported && (flips[0] < 4 || flips[1] < 4)) begin
+      int phase;
+      int waited;
+
+      // CSR at the head, window state not yet seen often enough
+      @(negedge i_clk);
+      lane = u_flip.first_head_lane(0);
+      if (lane < 0 || !u_dut.u_rob.o_head[0][lane].nonretry) continue;
+      phase = int'(u_dut.u_commit.window_empty[0]);
+      if (flips[phase] >= 4 || u_dut.u_rat.map_err[0]) continue;
+
+      // flip at the next falling edge, counted by the window state there
+      u_flip.flip(SITE_SPEC_MAP, DOM_INT, entry, $urandom_range(0, PTAG_W - 1));
+      phase = int'(u_dut.u_commit.window_empty[0]);
+      flips[phase]++;
+      retired_before = env.retired[0];
+
+      // repaired, and thread 0 retires past the CSR again
+      waited = 0;
+      while (waited < 2000 && (u_dut.u_rat.map_err[0] || env.retired[0] < retired_before + 20)) begin
+        @(negedge i_clk);
+        waited++;
+      end
+      env.check(waited < 2000, $sformatf(
+                "thread 0 stopped after a map error with its window %s (map error %b, %0d retired)",
+                phase ? "empty" : "draining", u_dut.u_rat.map_err[0],
+                env.retired[0] - retired_before));
+      if (waited >= 2000) break;
+      if (waited > repair_max) repair_max = waited;
+      run($urandom_range(20, 200));
+    end
+    run(200);
+    $display("map errors at a CSR head: %0d while draining, %0d while empty, worst recovery %0d cycles, CSRs retired %0d",
+             flips[0], flips[1], repair_max, env.csr_retired);
+    env.check(flips[0] >= 4 && flips[1] >= 4, $sformatf(
+              "only %0d map errors while draining and %0d while empty", flips[0], flips[1]));
+    env.check(!hang_reported, "the engine stopped retiring after a map error");
+    env.check(u_dut.u_rat.map_err == '0, "a speculative map is still bad");
+    if (NUM_THREADS > 1)
+      env.check(env.retired[1] - other_before >= 3000, $sformatf(
+                "thread 1 retired %0d micro-ops while thread 0 rebuilt", env.retired[1] - other_before));
+    expect_synd(ES_SPEC_MAP, 0, 1'b1);
+    u_apb.read(12'h050, ce, err);
+    env.check(!err && ce >= 32'(flips[0] + flips[1]), $sformatf("CNT_CE reads %0d after %0d map errors",
+                                                           ce, flips[0] + flips[1]));
+    expect_cnt(12'h05C, "CNT_MCHECK", 0);
+  endtask
