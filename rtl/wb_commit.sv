@@ -138,6 +138,7 @@ module wb_commit
   logic         [NUM_THREADS-1:0]                   head_par_nr;
   logic         [NUM_THREADS-1:0]                   err_act;
   logic         [NUM_THREADS-1:0]                   err_flush;
+  logic         [NUM_THREADS-1:0]                   nr_wait;
   logic         [NUM_THREADS-1:0]                   rebuild_act;
   logic         [NUM_THREADS-1:0]                   flush_pend_r;
   kill_reason_e [NUM_THREADS-1:0]                   flush_pend_reason_r;
@@ -264,9 +265,10 @@ module wb_commit
         lane_mask[t][l] = take[l] && end_seen;
       end
 
-      // a pending interrupt stops retire, except for a non-retryable micro-op
-      // at the head, which may already have issued and so must not be killed
-      if (i_irq[t]) begin
+      // a pending interrupt or head flush stops retire, except for a
+      // non-retryable micro-op at the head, which may already have issued and
+      // so must not be killed
+      if (i_irq[t] || flush_pend_r[t]) begin
         if (ret_first_uop[t].nonretry) begin
           lane_mask[t] &= RETIRE_W'(1) << ret_first[t];
         end else begin
@@ -318,15 +320,21 @@ module wb_commit
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
+      // a non-retryable head can have issued only with the window empty, and
+      // the window cannot fill while it is the head; one that raised an
+      // exception had no side effect
+      nr_wait[t] = first_uop[t].nonretry && !head_par[t] && window_empty[t] &&
+          !(first_uop[t].done && first_uop[t].exc);
+
       // a result error is retried or escalated, a bad entry or a bad map is
-      // rebuilt; neither waits for the window, but a rebuild waits for a
-      // non-retryable micro-op to retire, because it may have issued
+      // rebuilt; neither waits for the window, but a rebuild lets a
+      // non-retryable micro-op that may have issued retire first
       err_act[t] = head_err[t] && head_live[t] && !first_killed[t] && !i_retire_block[t] &&
           !flush_hold_r[t] && !i_ckstop[t];
       err_flush[t] = err_act[t] && (i_retry[t] || (i_escalate[t] && window_empty[t]));
       rebuild_act[t] = !head_err[t] && (head_par[t] || flush_pend_r[t]) && !head_par_nr[t] &&
-          !(first_uop[t].nonretry && !head_par[t]) && head_live[t] && !first_killed[t] &&
-          !i_retire_block[t] && !flush_hold_r[t] && !i_ckstop[t];
+          !nr_wait[t] && head_live[t] && !first_killed[t] && !i_retire_block[t] &&
+          !flush_hold_r[t] && !i_ckstop[t];
       trap_ready[t] = ((exc_take[t] || irq_take[t]) && !head_err[t] && !head_par[t] &&
           !flush_pend_r[t] && window_empty[t] && !i_retire_block[t] && !flush_hold_r[t] &&
           !i_ckstop[t]) || err_flush[t] || rebuild_act[t];
@@ -369,8 +377,7 @@ module wb_commit
       o_flush_reason[t] = flush_reason[t];
       trap_next[t] = trap_ready[t] && !o_flush_req[t];
       retire_ready[t] = (|lane_mask[t]) && !i_retire_block[t] && !(|trap_cand_r) &&
-          !win_full[t] && !flush_pend_r[t] && !i_ckstop[t] && !i_kill[t].valid &&
-          (&i_shadow_held_ok);
+          !win_full[t] && !i_ckstop[t] && !i_kill[t].valid && (&i_shadow_held_ok);
     end
   end
 
@@ -803,6 +810,11 @@ module wb_commit
     ) |-> !seq_older(
         harden_r[t], $past(harden_r[t])
     ));
+
+    a_rebuild_spares_nonretry :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_flush_req[t] && rebuild_act[t] |->
+        !(first_uop[t].nonretry && window_empty[t] && !(first_uop[t].done && first_uop[t].exc)));
 
     a_trap_window_empty :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
