@@ -820,3 +820,17 @@ interface specification.
        when every older group hardens, and the window picks the group after
        all groups that harden in the cycle.
      - ``make t4``, ``flip_free_mcheck``
+   * - 73
+     - A speculative-map or entry parity error with a non-retryable
+       micro-op at the head stopped the thread. The rebuild waited for the
+       micro-op to retire, retire waited for the rebuild, and the micro-op
+       could not issue, because the error report holds the hardening point
+       and the window never emptied. A non-retryable head that raised an
+       exception could neither trap nor retire under a pending rebuild.
+     - high
+     - The rebuild waits only while the window is empty and the micro-op
+       has no exception, because only then can it have issued. In that case
+       it retires alone under the pending rebuild, as under a pending
+       interrupt, and the flush falls on the next head. Otherwise it is
+       flushed.
+     - ``err_map_nonretry``

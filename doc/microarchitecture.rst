@@ -706,10 +706,15 @@ a non-retryable micro-op is a machine check.
 A speculative-map or reorder-buffer entry parity error sets a rebuild
 request. The thread retires nothing more, and the next micro-op at the
 head is flushed with reason rebuild and refetched, which copies the
-committed map into the speculative map and releases the in-flight mask. A
-non-retryable micro-op at the head retires first, because it may have
-issued. An entry parity error on a non-retryable micro-op is a machine
-check. A checkpoint parity error needs no rebuild, because the walk
+committed map into the speculative map and releases the in-flight mask.
+
+A non-retryable micro-op issues only at the head of its thread with the
+window empty, and nothing enters the window while it stays at the head.
+With a non-empty window it has not issued, so the rebuild flushes it like
+any other micro-op. With an empty window it may have issued, so it retires
+alone despite the pending rebuild, and the flush falls on the next head
+micro-op. One that raised an exception had no side effect and is flushed.
+An entry parity error on a non-retryable micro-op is a machine check. A checkpoint parity error needs no rebuild, because the walk
 replaces the checkpoint (see Recovery).
 
 A thread with no reorder-buffer row has no head to flush, and its

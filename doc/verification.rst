@@ -1020,6 +1020,18 @@ covers it. The memory and FP scheduler payloads have no site.
        that need the shared shadow queue. Both threads must finish, the
        map must be good again, ``SYND`` must hold ``ES_SPEC_MAP`` of that
        thread, and ``CNT_CE`` must stop counting.
+   * - ``err_map_nonretry``
+     - full, one-thread
+     - Thread 0 loops over a CSR write whose source counts the passes, and
+       thread 1 runs random code. A speculative-map flip of thread 0 (an
+       entry no instruction writes) is deposited while the CSR write is at
+       the head, four times with the window draining and four times with it
+       empty. After each flip the map must be good again and thread 0 must
+       retire 20 micro-ops within 2,000 cycles. A CSR write that ran twice
+       returns the wrong old value, which the reference model finds at
+       retire. Thread 1 must retire 3,000 micro-ops, ``SYND`` must hold
+       ``ES_SPEC_MAP`` of thread 0 and ``CNT_CE`` at least one count per
+       flip, with no machine check.
    * - ``br_retired``
      - full, one-thread
      - The cluster model sends the resolution of a retired branch again,

@@ -275,10 +275,11 @@
       phase = int'(u_dut.u_commit.window_empty[0]);
       if (flips[phase] >= 4 || u_dut.u_rat.map_err[0]) continue;
 
-      // flip at the next falling edge, counted by the window state there
+      // flip at the next falling edge, counted by the head and window there
       u_flip.flip(SITE_SPEC_MAP, DOM_INT, entry, $urandom_range(0, PTAG_W - 1));
+      lane = u_flip.first_head_lane(0);
       phase = int'(u_dut.u_commit.window_empty[0]);
-      flips[phase]++;
+      if (lane >= 0 && u_dut.u_rob.o_head[0][lane].nonretry) flips[phase]++;
       retired_before = env.retired[0];
 
       // repaired, and thread 0 retires past the CSR again
