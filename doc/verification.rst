@@ -1024,9 +1024,9 @@ covers it. The memory and FP scheduler payloads have no site.
      - full, one-thread
      - Thread 0 loops over a CSR write whose source counts the passes, and
        thread 1 runs random code. A speculative-map flip of thread 0 (an
-       entry no instruction writes) is deposited while the CSR write is at
-       the head, four times with the window draining and four times with it
-       empty. After each flip the map must be good again and thread 0 must
+       entry no instruction writes) is deposited whenever the CSR write is
+       at the head, for 6,000 cycles, at least four times each with the
+       window draining and with it empty. After each flip the map must be good again and thread 0 must
        retire 20 micro-ops within 2,000 cycles. A CSR write that ran twice
        returns the wrong old value, which the reference model finds at
        retire. Thread 1 must retire 3,000 micro-ops, ``SYND`` must hold

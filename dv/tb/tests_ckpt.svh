@@ -219,10 +219,10 @@
     expect_cnt(12'h05C, "CNT_MCHECK", 0);
   endtask
 
-  // A speculative-map error of thread 0 while a CSR write sits at its head, once while the window
-  // drains and once while it is empty. The rebuild flushes a CSR that cannot have issued and lets
-  // one that may have issued retire first. The counter in x1 changes every pass, so a CSR that
-  // ran twice returns the wrong old value at retire.
+  // Speculative-map errors of thread 0 whenever a CSR write sits at its head, for 6,000 cycles,
+  // with the window draining and with it empty. The rebuild flushes a CSR that cannot have issued
+  // and lets one that may have issued retire first. The counter in x1 changes every pass, so a CSR
+  // that ran twice returns the wrong old value at retire.
   task automatic test_err_map_nonretry();
     wb_prog_gen gen;
     gen_weights_t w;
@@ -263,17 +263,16 @@
     repair_max = 0;
     entry = DOM_INT * ARCH_REGS + 16;
     if (NUM_THREADS > 1) other_before = env.retired[1];
-    deadline = cyc + 30000;
-    while (cyc < deadline && !hang_reported && (flips[0] < 4 || flips[1] < 4)) begin
+    deadline = cyc + 6000;
+    while (cyc < deadline && !hang_reported) begin
       int phase;
       int waited;
 
-      // CSR at the head, window state not yet seen often enough
+      // CSR at the head
       @(negedge i_clk);
       lane = u_flip.first_head_lane(0);
       if (lane < 0 || !u_dut.u_rob.o_head[0][lane].nonretry) continue;
-      phase = int'(u_dut.u_commit.window_empty[0]);
-      if (flips[phase] >= 4 || u_dut.u_rat.map_err[0]) continue;
+      if (u_dut.u_rat.map_err[0]) continue;
 
       // flip at the next falling edge, counted by the head and window there
       u_flip.flip(SITE_SPEC_MAP, DOM_INT, entry, $urandom_range(0, PTAG_W - 1));

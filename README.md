@@ -133,7 +133,6 @@ Synthesis figures per unit are in `doc/physical.rst`.
 | Failing tests | The 15 runs of `dv/tests/known_failures.txt` may fail, each with its reason there: `t2_mix` seeds 1 to 3, the `reset_storm` and `reset_one_edge` runs, whose engine faults (the cancel in reset and two assertions across a one-edge reset) are fixed but were not run before landing, two `reset_rob_walk` runs whose testbench change was not run, and `mem_rand` on the no-FP build. The final tree was not run in full before landing. Two clean-clone runs on the shared machine did not finish, and the first of them stopped on a compile fault of the testbench images without the precompiled header, which is fixed. The other runs of the list passed on the trees of their own fixes, with images built without coverage, whose random start state differs. |
 | Strict T2 check in random mixes | `t2_mix` failed on one miss per seed that the T2 cause monitor could not explain, where the second integer queue had no free entry and the monitor judged room for lane 0 alone. The monitor now judges the room of the whole first instruction, including the entries that a bank fill order can leave unusable, but this was not run before landing. |
 | T4 misses | Twelve of 2,000 flips missed (`make t4`, seed and flip in parentheses). Nine end in a machine check whose PC is older than the oldest micro-op of the window: refill queue entry 0 bit 7 (1, 36), entry 4 bit 0 (4, 12), entry 5 bit 4 (4, 87) and entry 6 bit 1 (6, 27), refill queue parity of entry 5 (1, 21 and 7, 17) and entry 0 (1, 93), committed map FP entry 15 bit 0 (6, 102) and free vector parity bit 0 (7, 121). Two speculative-map flips are logged as `ES_SPEC_MAP`, but the thread then retires nothing for 3,000 cycles: entry 126 bit 4 (7, 195) and entry 80 bit 6 (10, 23). A reorder-buffer entry flip (entry 131 bit 31, seed 3, flip 57) gives thread 1 an unexpected exception with cause 0 and no logged error, so that bit is outside the entry parity. |
-| Rebuild behind a non-retryable head micro-op | Found by reading `wb_commit`, not run. A speculative-map or entry parity error requests a rebuild, which waits for a non-retryable micro-op at the head to retire, but retire stops while the rebuild is pending, and the micro-op issues only with an empty window, which the held hardening point keeps from emptying. The thread would stop. |
 | T4 misses | Five of 2,000 flips missed in the ten runs of `make t4` on this branch (seed and flip in parentheses). Each is a speculative-map flip logged as `ES_SPEC_MAP`, after which the thread retires nothing for 3,000 cycles, a fault fixed on another branch: map entry 11 bit 8 (5, 111), entry 9 bit 5 (9, 124) and entry 70 bit 0 (10, 41), and the parity of entries 51 (2, 191) and 33 (8, 15). The tree before this branch showed the same hang at entry 126 bit 4 (7, 195) and entry 80 bit 6 (10, 23). The machine-check PC misses and the reorder-buffer exception flip of that tree are fixed (design review rows 64 and 65). |
 | Unchecked reorder-buffer payload bits | The payload copies of `valid`, `done` and `cls` carry no check. Nothing reads them (the status flops hold valid and done, and retire does not use the class), so a flip changes no state, and synthesis removes them. |
 | Refill-queue entries without a register | Every refill-queue entry is checked, also one that holds no free register, so a flip in such an entry ends in a machine check of both threads rather than being ignored. |
