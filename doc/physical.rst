@@ -138,60 +138,82 @@ macro timing is used at WC and BC.
 Measured results
 ----------------
 
-Every figure below comes from one run of the ``make synth`` recipe on the
-reduced build of the RTL of this commit, with the Yosys cell count of
-``reports/asap7/wb_top_reduced/base/synth_stat.txt`` and the OpenSTA report
-``sta.rpt``. Slack is setup slack at the WC corner with an ideal clock and
-no wire load, with the reset false path described under Constraints. The
-column "Before" is the same recipe on the same machine for the tree before
-the retire path was reworked (see Worst paths). The full build was not
-synthesized.
+Every figure below comes from one run of the ``make synth`` recipe, with
+the Yosys cell count of ``reports/asap7/wb_top_<build>/base/synth_stat.txt``
+and the OpenSTA report ``sta.rpt``. Slack is setup slack at the WC corner
+with an ideal clock and no wire load, with the reset false path described
+under Constraints. The columns "Reduced" and "Full" are the RTL of this
+tree before its last change to ``wb_commit`` (the rebuild behind a
+non-retryable head micro-op, which was not synthesized). The column
+"Reduced, retire rework" is the reduced build with only the rework of the
+retire path described under Worst paths, and "Before" the tree before that
+rework, both on the same machine.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 20 20 20
+   :widths: 28 18 18 18 18
 
    * - Figure
      - Reduced
+     - Full
+     - Reduced, retire rework
      - Before
-     - Make target
    * - cells (Yosys, ASAP7)
+     - 265,931
+     - 866,435
      - 267,855
-     - 272,059
-     - ``make synth``
+     - 272,059 (full 857,924)
    * - flops (``DFFHQx4``)
+     - 27,719
+     - 65,923
      - 27,621
      - 27,610
-     - ``make synth``
    * - clock gates (``ICGx1``)
      - 159
+     - 288
+     - 159
      - 143
-     - ``make synth``
    * - cell area
+     - 34,937 um²
+     - 110,081 um²
      - 34,939 um²
      - 35,270 um²
-     - ``make synth``
    * - worst setup slack, WC
+     - −443 ps
+     - −1,082 ps
      - −87 ps
-     - −755 ps
-     - ``make synth``
+     - −755 ps (full −1,488 ps)
    * - total negative slack, WC
+     - −6,364 ps
+     - −85,551 ps
      - −348 ps
-     - −1,188,201 ps
-     - ``make synth``
+     - −1,188,201 ps (full −19,875,032 ps)
 
-The reduced build is 6.7 times the limit of 40,000 cells. ``make pnr`` was
+The reduced build is 6.6 times the limit of 40,000 cells. ``make pnr`` was
 last run on an earlier tree, where its own synthesis counted 251,021 cells
 and ``syn/cells.sh`` stopped the target with "cells: at or over the limit of
 40000" before floorplanning, so no layout figure exists. The Yosys check of
 the reduced build (``synth_check.txt``) reports no problem, so it found no
 combinational loop, undriven or multiply driven net.
 
+The worst paths of both builds now end in the room, free count and bank
+pointers of the memory queue's bank write (``u_iq_mem/u_write/u_bank_write``).
+They start at the head row of the reorder buffer list, pass the head
+sequence number through ``wb_commit`` (about 850 ps), and then the memory
+queue's head compare, part requests, age select and the next-cycle
+occupancy that the bank write counts. The queue counts an entry freed by
+this cycle's issue in this cycle's room. Counting it one cycle later, as the
+FP queue does, takes the select off the path. That change was not made.
+In the full build the ready table of ``wb_rat_ready`` (145,724 cells), the
+reorder buffer (71,200), the in-flight and checkpoint masks (53,565 and
+40,242) and ``wb_rat`` (51,486) are the largest modules.
+
 Cells by unit
 -------------
 
 The table takes the module hierarchy that ``make synth`` keeps
-(``SYNTH_HIERARCHICAL``) from the same ``synth_stat.txt``. Every figure
+(``SYNTH_HIERARCHICAL``) from the ``synth_stat.txt`` of the runs in the
+columns "Reduced, retire rework" and "Before" above. Every figure
 counts ASAP7 cells of the unit with all its submodules. Modules under the
 flow's keep size are flattened into their parent, so ``wb_rob_list`` is
 counted in ``wb_rob``, and ``wb_iq_int``, ``wb_freelist`` and the glue of
