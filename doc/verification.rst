@@ -455,7 +455,8 @@ stores then wait on a divide for their data while the younger load of each
 doubleword runs ahead, and the first ordering violation starts a walk with
 the walk pointer still where reset left it. The row counters are 8 bits,
 so that pointer is more than half the counter range behind the new top
-row.
+row. Whether the program reaches that case depends on the timing of the
+violation, so ``walk_after_long_run`` takes it with directed walks.
 
 ``scripts/rv_progs.sh`` builds the programs into ``build/rv`` each time
 ``make test`` runs, and runs each ELF on spike with ``--isa=rv64im -l
