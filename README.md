@@ -111,7 +111,7 @@ mode, the nearest served substitute, was not needed.
 | T1, two threads, full build | 3.6 retired per cycle | 4.000 | `make test` (`t1_two`) |
 | T1, one thread, full build | 3.4 retired per cycle | 4.000 | `make test` (`t1_one`) |
 | T1, one-thread build | 3.4 retired per cycle | 4.000 | `make test` (`t1_one`, one-thread build) |
-| T2, mispredict with a checkpoint | 2 cycles | 2 cycles for all 70 mispredicts (one-thread build) | `make test` (`t2_latency`) |
+| T2, mispredict with a checkpoint | 2 cycles | 2 cycles for all 70 mispredicts (full and one-thread builds) | `make test` (`t2_latency`) |
 | T3, error report to refetch, 48-entry shadow queue, other thread retiring | 20 cycles | 16 cycles | `make test` (`err_t3`) |
 | T4, single-bit flips under traffic ending correct or in a logged machine check | 99% of 2,000 | 2,000 of 2,000 (100%), seeds 1 to 10 of 200 flips each, on the merged tree before its last change to `wb_commit` | `make t4` |
 | Reduced build cells | under 40,000 | 265,931 | `make synth` |
@@ -121,7 +121,7 @@ mode, the nearest served substitute, was not needed.
 | Test-plan cover points | every point reached | 16 of 18 in the same runs. `c_ckpt_ends_walk` and `c_irq_stops_retire` had no count; the interrupt statement was wrong then and has been corrected but not run again | `make coverage` |
 | Formal proofs | every proof passes | all six pass, each unbounded (k-induction with bitwuzla) | `make formal` |
 | Start from X of the reduced netlist | every control output known after reset | every control output known and at its reset value in the 36 cycles after a one-edge reset (netlist of the tree before this one's merges) | `make gate` |
-| CI time from a clean clone | 30 minutes once every unit runs at the top level | CI_TIME | `.ci/run` |
+| CI time from a clean clone | 30 minutes once every unit runs at the top level | 5,500 s in one clean-clone run of the merged tree before its last change to `wb_commit`, on a shared machine that ran two synthesis jobs and testbench builds beside it (lint alone took 1,215 s there). The last run on record of the tree before took 3,154 s | `.ci/run` |
 
 T1, T2 and T3 come from the runs of `make test` in the clean-clone run of
 `.ci/run` on the merged tree. The synthesis figures are the RTL of this
@@ -138,7 +138,7 @@ tree before its last change to `wb_commit`, and per-unit figures are in
 | Reduced build over 40,000 cells | 265,931 cells by `make synth` (full build 866,435), in the fourth synthesis attempt. The ready table (31,188 cells of its own), the rollback window of `wb_commit` (20,331), the reorder buffer (19,061 of its own, with two PC arrays of about 8,300 each), `wb_rat` (17,186), the shadow queue (15,831) and each integer queue (about 14,000 of its own, with its wakeup) are the largest. Layout (`make pnr`) therefore stops after synthesis, and no routing, DRC or two-corner figure exists. |
 | Gate-level check | `make gate` checks the reduced build's synthesis netlist, because no routed netlist exists. Started from X in Icarus, one reset edge leaves every control output known and at its reset value. The `smoke` test on the netlist in Verilator fails (listed in `dv/tests/known_failures.txt`): from the first issue the integer-port packets carry sequence number 0 and class 0, and almost nothing is renamed. The cause, a simulator race at the clock-gate cells or a mismatch between netlist and RTL, was not found. The netlist image takes about an hour to build. Both checks ran on the netlist of the tree before this one's merges. |
 | Coverage outside CI | The coverage images took 33 minutes (reduced) and 68 minutes (full) to build on the shared machine, so CI builds plain images and `make coverage` runs outside it. The coverage-only failures of `a_group_nonretry_alone` came from the check reading the previous group's lane 1, which is fixed in the check, but the coverage images were not run again. Continuous assignments are outside Verilator's figures. |
-| CI time | CI_NOTE |
+| CI time | Over the 30-minute aim. The run on record of the tree before took 3,154 s, most of it in building the five top-level images and one top-level image per planted fault of the top-level tests. The 5,500 s of the merged tree's run were measured beside other work and are not a figure of the flow. |
 | Scheduler area | Decoded wakeup vectors shared by all entries were measured for the integer, memory and FP queues and came out larger than the per-entry tag compares (a 256- or 512-to-1 multiplexer per source), so the compares were kept and only the terms of each wakeup slot are formed once (`doc/physical.rst`). `wb_iq_fp` is 90,897 generic cells alone (`syn/unit.sh wb_iq_fp full`). The three queues share the age matrix and the bank-write, wakeup, count and parity-report modules. |
 | Scheduler free counts | The queues write through four banks. A group with two or more micro-ops for one queue can be cut while that queue's free entries sit unevenly in its banks. A single micro-op needs only a free entry in every queue. The counts of the FP queue see a freed entry one cycle later than those of the other queues. |
 | Planted faults | `m09` and `m35` are waived in `dv/mutants/waivers.txt`, `m35` by argument, because eqy did not finish. `m02`, `m06`, `m34` and `m40` left the table because their lines are gone, and `m42` to `m45` were drawn in their place. |
