@@ -124,8 +124,8 @@ mode, the nearest served substitute, was not needed.
 | CI time from a clean clone | 30 minutes once every unit runs at the top level | 5,500 s in one clean-clone run of the merged tree before its last change to `wb_commit`, on a shared machine that ran two synthesis jobs and testbench builds beside it (lint alone took 1,215 s there). The last run on record of the tree before took 3,154 s | `.ci/run` |
 
 T1, T2 and T3 come from the runs of `make test` in the clean-clone run of
-`.ci/run` on the merged tree. The synthesis figures are the RTL of this
-tree before its last change to `wb_commit`, and per-unit figures are in
+`.ci/run` on the merged tree before its last change to `wb_commit`. The
+synthesis figures are of the same RTL, and per-unit figures are in
 `doc/physical.rst`.
 
 ## Known issues
