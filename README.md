@@ -132,7 +132,7 @@ synthesis figures are of the same RTL, and per-unit figures are in
 
 | Item | Reason |
 | --- | --- |
-| Failing tests | The runs of `dv/tests/known_failures.txt` may fail, each with its reason there: `t2_mix` seeds 1 to 3 on the full build, `reset_one_edge` and `reset_rob_walk` on the no-load-speculation build, not run on this tree, and `smoke` on the reduced netlist. |
+| Failing tests | The runs of `dv/tests/known_failures.txt` may fail, each with its reason there: `t2_mix` seeds 1 to 3 on the full build and `smoke` on the reduced netlist. |
 | Strict T2 check in random mixes | `t2_mix` seeds 1 to 3 fail on one to three mispredicts each that the T2 cause monitor cannot explain (seed 2 passed in the last run of the merged tree). With `+t2debug` the dispatch shows the thread unable to go and the other thread picked while the reorder buffer, the caps and the free registers have room, so the monitor finds integer-queue room that the dispatch does not. Which of the two is wrong was not settled. |
 | Setup timing | Worst slack -443 ps in the reduced build and -1,082 ps in the full build, in the fourth synthesis attempt. Both worst paths run from the reorder-buffer head through the head sequence number of `wb_commit` into the memory queue's head compare, select and bank-write room, because the memory queue counts the entries freed by this cycle's issue in this cycle's room since it moved onto the shared bank-write module. Counting them a cycle later, as the FP queue does, would take the select off the path, and was not done. The retire path, -891 ps before, meets timing at every endpoint. |
 | Reduced build over 40,000 cells | 265,931 cells by `make synth` (full build 866,435), in the fourth synthesis attempt. The ready table (31,188 cells of its own), the rollback window of `wb_commit` (20,331), the reorder buffer (19,061 of its own, with two PC arrays of about 8,300 each), `wb_rat` (17,186), the shadow queue (15,831) and each integer queue (about 14,000 of its own, with its wakeup) are the largest. Layout (`make pnr`) therefore stops after synthesis, and no routing, DRC or two-corner figure exists. |
