@@ -35,47 +35,18 @@ module wb_iq_mem_write
     output logic [CNT_W-1:0] o_free
 );
 
-  // lane fields the queue keeps
-  typedef struct packed {
-    tid_t                  tid;
-    rob_idx_t              rob;
-    seq_t                  seq;
-    uop_class_e            cls;
-    logic [CTRL_W-1:0]     ctrl;
-    logic [IMM_W-1:0]      imm;
-    logic [NUM_SRC-1:0]    src_valid;
-    ptag_t [NUM_SRC-1:0]   src;
-    logic [NUM_SRC-1:0]    src_ready;
-    poison_t [NUM_SRC-1:0] src_poison;
-    logic                  dst_valid;
-    ptag_t                 dst;
-    logic                  at_head;
-  } lane_t;
-
-  logic    [ RENAME_W-1:0]              wr_en;
-  lane_t   [ RENAME_W-1:0]              lane;
-  lane_t   [NUM_BANKS-1:0]              bank_lane;
-  ptag_t   [NUM_BANKS-1:0][NUM_SRC-1:0] bank_tag;
-  logic    [NUM_BANKS-1:0][NUM_SRC-1:0] bank_hit;
-  poison_t [NUM_BANKS-1:0][NUM_SRC-1:0] bank_woken;
+  logic     [ RENAME_W-1:0]              wr_en;
+  iq_lane_t [ RENAME_W-1:0]              lane;
+  iq_lane_t [NUM_BANKS-1:0]              bank_lane;
+  ptag_t    [NUM_BANKS-1:0][NUM_SRC-1:0] bank_tag;
+  logic     [NUM_BANKS-1:0][NUM_SRC-1:0] bank_hit;
+  poison_t  [NUM_BANKS-1:0][NUM_SRC-1:0] bank_woken;
 
   // lanes as written
   always_comb begin
     for (int l = 0; l < RENAME_W; l++) begin
       wr_en[l] = i_wr_valid[l] && !kill_hit(i_kill, i_wr_uop[l].tid, i_wr_uop[l].seq);
-      lane[l].tid = i_wr_uop[l].tid;
-      lane[l].rob = i_wr_uop[l].rob;
-      lane[l].seq = i_wr_uop[l].seq;
-      lane[l].cls = i_wr_uop[l].cls;
-      lane[l].ctrl = i_wr_uop[l].ctrl;
-      lane[l].imm = i_wr_uop[l].imm;
-      lane[l].src_valid = i_wr_uop[l].src_valid;
-      lane[l].src = i_wr_uop[l].src;
-      lane[l].src_ready = i_wr_uop[l].src_ready;
-      lane[l].src_poison = i_wr_uop[l].src_poison;
-      lane[l].dst_valid = i_wr_uop[l].dst_valid;
-      lane[l].dst = i_wr_uop[l].dst;
-      lane[l].at_head = i_wr_uop[l].at_head;
+      lane[l]  = iq_lane_of(i_wr_uop[l]);
     end
   end
 
@@ -84,7 +55,7 @@ module wb_iq_mem_write
       .DEPTH     (DEPTH),
       .NUM_WR    (RENAME_W),
       .NUM_BANKS (NUM_BANKS),
-      .WIDTH     ($bits(lane_t)),
+      .WIDTH     ($bits(iq_lane_t)),
       .INTERLEAVE(1'b1)
   ) u_bank_write (
       .i_clk      (i_clk),

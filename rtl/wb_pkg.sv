@@ -354,6 +354,23 @@ package wb_pkg;
     logic at_head;
   } iq_uop_t;
 
+  // the same micro-op without its pc, as the memory and FP queues bank it
+  typedef struct packed {
+    tid_t tid;
+    rob_idx_t rob;
+    seq_t seq;
+    uop_class_e cls;
+    logic [CTRL_W-1:0] ctrl;
+    logic [IMM_W-1:0] imm;
+    logic [NUM_SRC-1:0] src_valid;
+    ptag_t [NUM_SRC-1:0] src;
+    logic [NUM_SRC-1:0] src_ready;
+    poison_t [NUM_SRC-1:0] src_poison;
+    logic dst_valid;
+    ptag_t dst;
+    logic at_head;
+  } iq_lane_t;
+
   // reorder buffer entry as written in D2
   typedef struct packed {
     logic valid;
@@ -561,6 +578,27 @@ package wb_pkg;
   endfunction
 
   // a kill of this cycle covers the micro-op
+  // the pc is left behind
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic iq_lane_t iq_lane_of(iq_uop_t uop);
+    iq_lane_t lane;
+    lane.tid = uop.tid;
+    lane.rob = uop.rob;
+    lane.seq = uop.seq;
+    lane.cls = uop.cls;
+    lane.ctrl = uop.ctrl;
+    lane.imm = uop.imm;
+    lane.src_valid = uop.src_valid;
+    lane.src = uop.src;
+    lane.src_ready = uop.src_ready;
+    lane.src_poison = uop.src_poison;
+    lane.dst_valid = uop.dst_valid;
+    lane.dst = uop.dst;
+    lane.at_head = uop.at_head;
+    return lane;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
   function automatic logic kill_hit(ikill_t [NUM_THREADS-1:0] kill, tid_t tid, seq_t seq);
     logic hit;
     hit = 1'b0;
