@@ -219,6 +219,11 @@ cycle, because the engine decides on what is presented in each cycle.
      - The micro-op has side effects outside the core (a CSR write with side
        effects, a fence). It is renamed alone, executes at the head, and
        retires only with its thread's window empty.
+   * - ``pc_used``
+     - 1
+     - The micro-op reads its own PC (a branch, a jump, AUIPC). It is issued
+       on ALU/BR, the only port whose packet carries the PC. Every
+       ``CL_BR`` micro-op must set it.
    * - ``exc``, ``cause``
      - 1, 6
      - Decode exception and its cause. The micro-op is not issued and traps
@@ -315,9 +320,9 @@ Ports are numbered ALU0 (0), ALU/BR (1), ALU1 (2), ALU/MUL/DIV (3), MEM0
    * - ``o_iss_pkt[p]``
      - out
      - ``iss_pkt_t``: thread, ROB index, sequence number, class, part
-       (whole, store address or store data), control, immediate, PC (ports
-       0 to 3 only, zero elsewhere), three sources with valid bits and the
-       destination with its valid bit.
+       (whole, store address or store data), control, immediate, PC (port
+       ALU/BR only, undefined elsewhere), three sources with valid bits and
+       the destination with its valid bit.
    * - ``o_iss_cancel[p]``
      - out
      - The packet that port *p* issued in the previous cycle is cancelled.
@@ -336,7 +341,7 @@ order and on either port, and ``src_valid`` of each packet names only that
 part's sources. The address sources of a memory micro-op must be integer
 registers, and only ``src[1]`` may be an FP register (the data of an FP
 store). Loads and fences are ``PART_WHOLE``. ``dst_valid`` is set
-only for a load, and ``pc`` is 0. A load can issue again after a bank
+only for a load. A load can issue again after a bank
 conflict or a first MMIO report (see Load-store unit). A fence, a
 ``nonretry`` micro-op and an MMIO load issue only while they are the oldest
 unretired micro-op of their thread and its window is empty.

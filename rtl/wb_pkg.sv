@@ -215,6 +215,7 @@ package wb_pkg;
     aop_t [NUM_SRC-1:0] src;
     aop_t dst;
     logic nonretry;
+    logic pc_used;
     logic exc;
     cause_t cause;
   } dec_uop_t;

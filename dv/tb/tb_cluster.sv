@@ -404,6 +404,12 @@ module tb_cluster
     fflags_t flags;
     logic bad;
 
+    // the pc travels on ALU/BR only, so the other integer ports take it from the renamed lane
+    if (port != P_ALUBR && port <= P_ALUMD) begin
+      pkt.pc = '0;
+      if (tb_top.m_live[pkt.tid].exists(int'(pkt.seq))) pkt.pc = tb_top.m_live[pkt.tid][int'(pkt.seq)].uop.pc;
+    end
+
     tid = pkt.tid;
     kind = LSU_HIT;
     mmio = 1'b0;

@@ -832,11 +832,11 @@ module tb_top;
         if (o_iss_valid[p] && int'(o_iss_pkt[p].tid) < NUM_THREADS) begin
           automatic int t = int'(o_iss_pkt[p].tid);
           automatic int k = int'(o_iss_pkt[p].seq);
-          // the pc travels on ports ALU0 to ALU/MUL/DIV only and is zero on the others
+          // the pc is defined on ALU/BR only
           if (m_live[t].exists(k) && m_live[t][k].uop.cls == o_iss_pkt[p].cls &&
               m_live[t][k].uop.ctrl == o_iss_pkt[p].ctrl &&
               m_live[t][k].uop.imm == o_iss_pkt[p].imm &&
-              o_iss_pkt[p].pc == ((p <= P_ALUMD) ? m_live[t][k].uop.pc : '0)) begin
+              (p != P_ALUBR || o_iss_pkt[p].pc == m_live[t][k].uop.pc)) begin
             // memory and FP entries can issue again after a report, so they stay counted until
             // retire or kill, which keeps the room an upper bound
             if (p <= P_ALUMD) m_live[t][k].sched = 1'b0;

@@ -18,6 +18,7 @@ package wb_rv_pkg;
     u.ctrl = flags;
     u.ctrl[3:0] = op;
     u.ctrl[CTRL_RV] = 1'b1;
+    u.pc_used = (cls == CL_BR) || ((cls == CL_ALU) && (op == RV_AUIPC));
     return u;
   endfunction
 

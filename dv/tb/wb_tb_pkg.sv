@@ -525,6 +525,7 @@ package wb_tb_pkg;
       dec_uop_t u;
       u = '0;
       u.cls = cls;
+      u.pc_used = (cls == CL_BR);
       u.ctrl = {8'd0, op};
       u.imm = imm;
       u.dst.valid = (rd >= 0);
