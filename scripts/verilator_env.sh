@@ -1,36 +1,50 @@
 # Every generated file is compiled on its own through ccache, so an image that differs from
 # one already built in a single module recompiles only that module's files. With the
-# precompiled header the cache missed on every generated file, so it is left out. Without it
-# the prototype of the DPI import of exit() must follow <cstdlib>, and the testbench classes
-# must be complete in the main file, so <cstdlib> and the symbol table header are included
-# first in every file.
+# precompiled header the cache missed on every generated file, so it is left out, and the
+# two header files that the build would still make (about 9 s of CPU time each) are left
+# empty. Without it the prototype of the DPI import of exit() must follow <cstdlib>, and the
+# testbench classes must be complete in the main file, so <cstdlib> and the symbol table
+# header are included first in every file.
 export CCACHE_DIR=${CCACHE_DIR:-$root/build/ccache}
 export CCACHE_BASEDIR=$root
 export CCACHE_NOHASHDIR=1
 export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
 
-# With COVERAGE=1 the images carry line and branch coverage for make coverage, and the
-# top-level image also carries the cover statements of dv/tb/tb_cover.sv. CI builds its
-# images without coverage, because the check behind a_group_nonretry_alone of wb_dispatch
-# reads taken[1] before it assigns it, and with the coverage counters in place that stale
-# value makes the assertion fire in runs that pass without them. The top-level image keeps
-# -Os, because its tests run about eight times slower at -O0. The unit tests run for
-# seconds, so their images are compiled at -O0, which builds faster.
+# Every image carries line and branch coverage, and the top-level image also carries the
+# cover statements of dv/tb/tb_cover.sv, so the test runs give the coverage report. The
+# top-level image is compiled at -Os, because its tests run about eight times slower at -O0,
+# except for its long coroutines (see below). The unit tests run for seconds, so their
+# images are compiled at -O0.
 verilate() {
-  local opt=-O0 cache= top= arg cov=()
-  if [[ ${COVERAGE:-0} == 1 ]]; then
-    cov=(--coverage-line --coverage-user)
-    [[ $1 == tb ]] && cov+=(dv/tb/tb_cover.sv)
-  fi
-  [[ $1 == tb ]] && opt=-Os
+  local opt=-O0 cache= top= dir= arg extra=()
+  [[ $1 == tb ]] && opt=-Os extra=(dv/tb/tb_cover.sv)
   command -v ccache >/dev/null && cache=ccache
   shift
   for arg in "$@"; do
     [[ $top == next ]] && top=$arg
+    [[ $dir == next ]] && dir=$arg
     [[ $arg == --top-module ]] && top=next
+    [[ $arg == -Mdir ]] && dir=next
   done
-  verilator --binary --timing --assert -Wno-fatal --x-initial unique -j 2 \
-    "${cov[@]}" --output-groups 0 \
-    -CFLAGS "-include cstdlib -include V${top}__Syms.h" \
-    -MAKEFLAGS "OPT_FAST=$opt OPT_GLOBAL=$opt OBJCACHE=$cache VK_PCH_I_FAST= VK_PCH_I_SLOW=" "$@"
+  verilator --main --exe --timing --assert -Wno-fatal --x-initial unique -j 2 \
+    --coverage-line --coverage-user --output-groups 0 \
+    -CFLAGS "-include cstdlib -include V${top}__Syms.h" "$@" "${extra[@]}" || return
+
+  # The body of the top-level tests becomes one coroutine of over 100,000 lines, whose file
+  # takes gcc more than nine minutes of CPU time at -Os and under one minute at -O0. It waits
+  # on clock edges for most of a run, so a file with a coroutine over 10,000 lines is
+  # compiled at -O0.
+  {
+    echo "OPT_FAST = $opt"
+    echo "OPT_GLOBAL = $opt"
+    echo "OBJCACHE = $cache"
+    echo "VK_PCH_I_FAST ="
+    echo "VK_PCH_I_SLOW ="
+    printf 'V%s__pch.h.fast.gch V%s__pch.h.slow.gch:\n\ttouch $@\n' "$top" "$top"
+    awk '/^VlCoroutine .*\{$/ { start = FNR }
+      /^}$/ && start { if (FNR - start > 10000) long[FILENAME] = 1; start = 0 }
+      END { for (name in long) { sub(/.*\//, "", name); sub(/\.cpp$/, ".o", name); print name ": OPT_FAST = -O0" } }' \
+      "$dir"/*.cpp
+  } >"$dir/opt.mk"
+  make -C "$dir" -f "V$top.mk" -f opt.mk -j 2 "V$top"
 }
