@@ -22,8 +22,9 @@ test:
 test-mutants:
 	MUTANTS=$(OUT)/mutants scripts/run_tests.sh $(OUT)/test
 
+# line, branch and cover-point counts of the last make test or make test-mutants
 coverage:
-	COVERAGE=1 scripts/run_tests.sh $(OUT)/cov; scripts/coverage.sh $(OUT)/cov
+	scripts/coverage.sh $(OUT)/test
 
 elab: $(addprefix elab-,$(BUILDS))
 

@@ -100,8 +100,10 @@ awk -v target=90 -v annotate="$out/annotate" '
     printf "MEASURE coverage: lines %.1f%% (%+.1f against %d%%), branches %.1f%% (%+.1f against %d%%)\n",
       pct(lines_hit, lines), pct(lines_hit, lines) - target, target,
       pct(branches_hit, branches), pct(branches_hit, branches) - target, target
-    if (pct(lines_hit, lines) < target || pct(branches_hit, branches) < target)
+    if (pct(lines_hit, lines) < target || pct(branches_hit, branches) < target) {
       printf "coverage below the %d%% target, uncovered points in %s\n", target, annotate
+      broken = 1
+    }
     exit broken
   }
 

@@ -72,20 +72,21 @@ reduced build's tests need. The shadow queue stays 48 entries.
 ## Use
 
 The test command is `make -j 5 lint; make -j 5 elab; make test-mutants;
-make -j 6 formal`. `.ci/run` installs its packages, runs lint and
-elaboration beside the job queue of `make test-mutants`, then the proofs,
-prints the time of each and fails if any of them failed. `make coverage`
-runs outside CI (see the known issues).
+make coverage; make -j 6 formal`. `.ci/run` installs its packages, runs
+lint and elaboration beside the job queue of `make test-mutants`, then the
+coverage report on the data of those runs and the proofs. It prints the time
+of each step and the wall and CPU time of the whole run, and fails if any
+step failed.
 
 | Target | What it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on every build |
 | `make elab` | Yosys reads every build and fails on a latch, a loop, an undriven or a multiply driven net |
-| `make test` | unit testbenches of `wb_rat`, `wb_freelist`, `wb_ras`, `wb_iq_int`, `wb_iq_mem` and `wb_iq_fp`, the RV64IM programs of `dv/tests/cases` with their Spike logs (`scripts/rv_progs.sh`), and the top-level tests of `dv/tb/tests.txt`; the runs of `dv/tests/known_failures.txt` may fail |
+| `make test` | unit testbenches of `wb_rat`, `wb_freelist`, `wb_ras`, `wb_iq_int`, `wb_iq_mem` and `wb_iq_fp`, the RV64IM programs of `dv/tests/cases` with their Spike logs (`scripts/rv_progs.sh`), and the top-level tests of `dv/tb/tests.txt`; the runs of `dv/tests/known_failures.txt` may fail; every image carries line, branch and cover-point coverage |
 | `make mutants` | planted faults of the units whose tests pass, from `dv/mutants/table.tsv` |
 | `make test-mutants` | `make test` and `make mutants` from one job queue, each planted fault after the test image it modifies |
 | `make formal` | SymbiYosys proofs of `dv/formal`: free-list ownership and refill, checkpoint masks, committed-map walk order, age-matrix order and reorder-buffer list order |
-| `make coverage` | the test list again with coverage images, whose top-level images also carry the cover statements of `dv/tb/tb_cover.sv`, then line and branch coverage of the RTL per module and in total against 90%, with the exclusions of `dv/tests/coverage_exclusions.txt`, and the count of every cover point; fails when a cover point has no count or the report cannot be made (outside CI) |
+| `make coverage` | line and branch coverage of the RTL per module and in total against 90%, from the data of the last `make test`, with the exclusions of `dv/tests/coverage_exclusions.txt`, and the count of every cover point of `dv/tb/tb_cover.sv`; fails below 90%, when a cover point has no count or when the report cannot be made |
 | `make t4` | the bit-flip campaign on the full build, 200 flips per seed (outside CI) |
 | `make model` | rumur models of the retire, hardening and rollback protocol (outside CI) |
 | `make synth` | Yosys synthesis of the full and reduced builds on ASAP7 and OpenSTA at the slow corner (outside CI) |
