@@ -735,57 +735,38 @@ point is the one written to reach it.
 Code coverage
 -------------
 
-``make coverage`` runs the test list again with images built with Verilator
-line and branch coverage (``COVERAGE=1``). The top-level coverage images
-also carry the cover statements of ``dv/tb/tb_cover.sv``, and the plain
-test images do not. Every run writes its own data file, and
-``scripts/coverage.sh`` merges them with ``verilator_coverage``. It prints
-the line and branch figures of each RTL module and of the whole RTL with
-their distance from the target, then every cover point with its count. A
-point is one line block or one branch arm of a source file. The instances
+Every simulation image of ``make test`` carries Verilator line and branch
+coverage, and the top-level image also carries the cover statements of
+``dv/tb/tb_cover.sv``. There is no separate coverage build, so the runs of
+the test list also give the coverage report. Every run writes its own data
+file into ``build/test/cov``. ``make coverage`` merges the files of the last
+``make test`` or ``make test-mutants`` with ``verilator_coverage`` and
+prints the line and branch figures of each RTL module and of the whole RTL
+with their distance from the target, then every cover point with its count.
+The annotated sources are written to ``build/test/annotate``.
+
+A point is one line block or one branch arm of a source file. The instances
 and builds of a module share its points, and a point counts as covered when
-any of them reached it. The target is 90% of lines and 90% of branches. A
-figure below the target is printed and listed in the README. The check
-fails when a cover point has a count of zero and when it cannot run: no
-data from its own test run, no RTL point in the data, or an exclusion that
-matches no line. The annotated sources are written to
-``build/cov/annotate``.
+any of them reached it. The target is 90% of lines and 90% of branches.
+``make coverage`` fails when either figure is below the target, when a
+cover point has a count of zero, and when the report cannot be made: no
+data from a test run, no RTL point in the data, or an exclusion that
+matches no line.
 
 Verilator counts procedural blocks and branches only, so continuous
 assignments (``assign``) are outside both figures. The runs of
 ``dv/tests/known_failures.txt`` are counted as far as they ran. A run whose
 checks fail still writes its data, because the testbench writes it from an
-exit handler.
+exit handler. The planted faults run in copies of the repository and add
+nothing to the data.
 
-``scripts/run_tests.sh`` builds at most ``TOP_BUILDS`` top-level images at
-once (all of them by default), so a coverage run on a shared machine can
-build them one after another while runs and unit images go on beside them.
-
-The coverage images fail runs that pass in plain images with
-``a_group_nonretry_alone`` of ``wb_dispatch`` and no other check (11 of the
-22 reduced-build runs and 14 of the 80 full-build runs of the test list). The
-block that forms its operand reads ``taken[1]`` in the lane 0 step before
-the lane 1 step assigns it. The plain image turns the block into dataflow
-and reads the new value, but the coverage counters keep it procedural, and
-it then judges a lone non-retryable micro-op in lane 0 with the previous
-group's lane 1. Each of the 674 failures of ``rand_mix`` seed 6 and the 133
-of ``reset_apb`` seed 3 (reduced build) falls in a cycle that takes one lane
-right after a group of two or more. The ports never break the rule. A
-testbench of ``wb_dispatch`` alone with random groups (20,000 cycles, a
-quarter of the lanes non-retryable) fires 1,158 times with coverage and
-never without, and never either way when ``taken[1]`` is replaced by
-``pick_valid && d1_lane_nxt[1].valid``. The plain reduced image passes the
-same two runs with exactly as many passed checks (95,387 and 455,953) and
-no failure. Until that line is changed, CI builds its images without
-coverage and does not run ``make coverage``.
-
-The instrumented image initializes a different set of variables at random
-(2,782 against 2,632 in the full build), so under
-``+verilator+rand+reset+2`` some state starts from other values. A top-level run is therefore not
-cycle for cycle the same as in a plain build of the same seed (``smoke``
-seed 1 retires 5,496 and 5,486 micro-ops instead of 5,442 and 5,490).
-``tb_freelist`` gave the same results either way. ``make t4`` builds its
-image with the same flags.
+The check behind ``a_group_nonretry_alone`` of ``wb_dispatch`` once read
+the previous group's lane 1 in the instrumented images, where the coverage
+counters keep its block procedural, and fired in runs that passed in plain
+images. It now reads lane 1 of the taken group directly, and the two runs
+that failed most often with the old check pass in the instrumented reduced
+image with no failed check: ``rand_mix`` seed 6 (453,770 passed checks)
+and ``reset_apb`` seed 3 (97,251).
 
 Exclusions are listed in ``dv/tests/coverage_exclusions.txt``, one a line,
 as the file, the text of the first and of the last excluded line, and the
@@ -1386,6 +1367,110 @@ its value at the first edge, and ``refetch`` means nothing without
 the netlist. The full build has no netlist, because its synthesis has not
 finished, and no other test runs on the reduced netlist.
 
+Continuous integration
+----------------------
+
+CI runs ``.ci/run`` on a clean clone. It installs its packages, starts
+``make lint`` and ``make elab`` at low priority beside the job queue of
+``make test-mutants``, then runs ``make coverage`` on the data of those runs
+and ``make formal``. It prints the log and the time of each step, then the
+CPU time and the wall time of the whole run, and fails when any step failed.
+A missing tool, image, program or report fails the step that needs it.
+
+``scripts/run_tests.sh`` keeps one queue of image builds, runs and planted
+faults. Each file list has one top-level image, built once and used by all
+of its runs, and each unit testbench has one image per file list. A run
+waits only for its own image, and a planted fault waits for the image that
+it modifies. ``JOBS`` sets how many jobs run at once (all cores by default)
+and ``TOP_BUILDS`` how many of them may build a top-level image.
+
+Verilator splits its output into many files, and each file is compiled on
+its own through ccache, so a change in one module recompiles only the files
+that hold its code. The
+planted fault ``m10`` of ``wb_dispatch`` changed 2 of the 108 generated
+files of the full build and none of the headers, so a top-level planted
+fault costs its Verilator run, two compiles and the link. The top-level
+image is compiled at ``-Os`` and the unit images at ``-O0``. The one
+exception is the body of the top-level tests, which Verilator turns into a
+single coroutine of 112,606 lines in the full build (104,566 in the reduced
+build). gcc needs more than nine minutes of CPU time for its file at ``-Os``,
+against 51 s at ``-O0``, and it waits on clock edges for most of a run, so a
+file that holds a coroutine over 10,000 lines is compiled at ``-O0``.
+
+.. list-table:: Build figures
+   :header-rows: 1
+   :widths: 52 16 16 16
+
+   * - Step
+     - CPU time
+     - Wall time
+     - Load
+   * - Verilator alone, reduced top-level image without coverage
+     - 30 s
+     - 32 s
+     - 3
+   * - Verilator alone, full top-level image without coverage
+     - 75 s
+     - 133 s
+     - 12
+   * - Verilator alone, reduced top-level image with coverage
+     - 51 s
+     - 182 s
+     - 38
+   * - gcc, test body of the reduced image (8.7 MB) at ``-O0``
+     - 51 s
+     - 143 s
+     - 12 to 26
+   * - gcc, the same file at ``-O1``, stopped unfinished
+     - over 253 s
+     - over 1,380 s
+     - 20 to 43
+   * - gcc, the same file at ``-Os``, stopped unfinished
+     - over 567 s
+     - over 2,390 s
+     - 20 to 43
+   * - gcc, a 1.9 MB file of RTL of the reduced image at ``-Os``
+     - 25.1 s
+     - 122 s
+     - 35
+   * - gcc, the same file at ``-O1``
+     - 18.1 s
+     - 101 s
+     - 35
+   * - gcc, the same file at ``-O0``
+     - 9.2 s
+     - 53 s
+     - 35
+   * - gcc, one of the two unused precompiled header files
+     - 9.3 s
+     - 47 s
+     - 35
+   * - Reduced top-level image with coverage, empty compiler cache
+     - 887 s
+     - 2,295 s
+     - 31 to 43
+   * - The same image again from the filled cache, in the job queue
+     - not measured
+     - 229 s
+     - 35
+   * - Unit image of ``tb_ras`` on the reduced build, empty compiler cache
+     - 60 s
+     - 248 s
+     - 35
+   * - ``smoke`` on the reduced image with coverage
+     - 2.7 s
+     - 16 s
+     - 35
+
+The figures were measured on the shared eight-core machine with
+``/usr/bin/time``, while other work kept its load average (the Load column)
+far above the eight cores, so the wall times are long against the CPU times.
+
+No whole run of ``.ci/run`` has been timed with these settings.
+
+Every run of ``dv/tb/tests.txt`` and every unit testbench runs in CI, and no
+two of them are the same run of one image.
+
 Not verified
 ------------
 
@@ -1394,5 +1479,4 @@ what they check is not verified. No test rolls back through a retired MMIO
 load or holds a released store across a sequence-number wrap. Of the
 synthesized netlists only the reduced build's is simulated, with the checks
 under Gate-level check. The formal proofs cover only the units named under
-Formal proofs. The cover statements run only in the coverage images, which
-CI does not build.
+Formal proofs.
