@@ -1449,10 +1449,10 @@ file that holds a coroutine over 10,000 lines is compiled at ``-O0``.
      - 887 s
      - 2,295 s
      - 31 to 43
-   * - The same image again from the filled cache, in the job queue
-     - not measured
-     - 229 s
-     - 35
+   * - The same image again from the filled cache
+     - 57 s
+     - 450 s
+     - 35 to 40
    * - Unit image of ``tb_ras`` on the reduced build, empty compiler cache
      - 60 s
      - 248 s
