@@ -366,12 +366,16 @@ Every top-level test measures, for each mispredict report in cycle *t*, the
 cycle of the first correct-path lane taken on that thread, and prints the
 histogram. A mispredict whose path is not renamed in *t* + 2 gets one cause,
 judged in *t* + 2 in this order: the branch had no checkpoint, another kill
-or trap on the thread, the other thread's turn (it was killed in *t* + 1
-too, or the starvation guard could force it), the front end presented no
-lane, or the testbench shows no room for the first lane. In ``rand_mix``
-and ``t2_latency`` any other miss fails the test, including a miss lost to
-the other thread when neither of those applies. The other tests print the
-causes only.
+or trap on the thread, the front end presented no lane, and then the
+resource that the first presented instruction may lack (the thread's
+reorder-buffer or scheduler cap, a reorder-buffer row, a scheduler entry,
+free registers). Only when all of these have room can the other thread's
+take excuse the miss, and only when that thread was killed in *t* + 1 too
+or the starvation guard could force it, because thread select otherwise
+prefers the thread killed in the previous cycle. In ``t2_mix`` and
+``t2_latency`` any other miss fails the test. The other tests print the
+causes only. With ``+t2debug`` an unexplained miss also prints the
+dispatch state of that cycle.
 
 The monitor keeps its own rename model for this. Sequence numbers follow
 the interface rule (a row of four per group, a kill trims the counter to
@@ -391,7 +395,8 @@ judged against the caps as written over APB, the rows of the reorder
 buffer, one integer queue's depth for all scheduler entries together, and
 the integer registers outside the committed maps and the shadow queue,
 less eight. Every bound is an upper bound of the design's use, so the
-check only errs towards excusing a miss.
+check only errs towards excusing a miss. The scheduler bound holds for
+either integer queue, as an ALU micro-op needs an entry in both.
 
 Reset checks
 ------------

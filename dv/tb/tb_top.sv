@@ -617,7 +617,10 @@ module tb_top;
     T2C_KILL,
     T2C_OTHER,
     T2C_FRONT_END,
-    T2C_ROOM,
+    T2C_CAP,
+    T2C_ROW,
+    T2C_QUEUE,
+    T2C_REG,
     T2C_NONE,
     T2C_NUM
   } t2_cause_e;
@@ -695,8 +698,9 @@ module tb_top;
     end
   endfunction
 
-  // room for the first presented lane of thread t
-  function automatic logic m_room(int t);
+  // the resource that the first presented instruction of thread t may lack, T2C_NONE when
+  // every one of them has room
+  function automatic t2_cause_e m_stall(int t);
     int rows[NUM_THREADS];
     int sched[NUM_THREADS];
     int regs[NUM_THREADS];
@@ -739,10 +743,13 @@ module tb_top;
 
     // a bank fill order can leave this many free entries unusable for more than one lane
     if (need_sched > 1 && slack == 0) slack = 3 * (IQ_INT_DEPTH / 4 - 1);
-    return (rows[t] + 1) * RENAME_W <= int'(m_rob_cap[t]) && all_rows + 1 <= ROB_ROWS &&
-        (need_sched == 0 || (sched[t] + need_sched <= int'(m_iq_cap[t]) &&
-                             all_sched + need_sched + slack <= IQ_INT_DEPTH)) &&
-        (need_regs == 0 || all_regs + 2 * RENAME_W <= FREE_INT_REGS);
+    if ((rows[t] + 1) * RENAME_W > int'(m_rob_cap[t]) ||
+        (need_sched > 0 && sched[t] + need_sched > int'(m_iq_cap[t])))
+      return T2C_CAP;
+    if (all_rows + 1 > ROB_ROWS) return T2C_ROW;
+    if (need_sched > 0 && all_sched + need_sched + slack > IQ_INT_DEPTH) return T2C_QUEUE;
+    if (need_regs > 0 && all_regs + 2 * RENAME_W > FREE_INT_REGS) return T2C_REG;
+    return T2C_NONE;
   endfunction
 
   always @(posedge i_clk) begin
@@ -869,16 +876,18 @@ module tb_top;
         if (t2_age[t] == 2) begin
           automatic t2_cause_e cause;
           automatic int other = (t + 1) % NUM_THREADS;
-          // the other thread may take the cycle only when it was killed in t + 1 too or the
-          // starvation guard can force it; the wait counted here bounds the guard's count
           if (!t2_has_ckpt[t]) cause = T2C_NO_CKPT;
           else if (o_kill[t].valid || o_trap_valid[t]) cause = T2C_KILL;
-          else if (NUM_THREADS > 1 && (o_dec_ready[other] & i_dec_valid[other]) != '0)
-            cause = (t2_other_kill[t] || m_wait[other] >= int'(m_starve_limit)) ? T2C_OTHER :
-                T2C_NONE;
           else if (!i_dec_valid[t][0]) cause = T2C_FRONT_END;
-          else if (!m_room(t)) cause = T2C_ROOM;
-          else cause = T2C_NONE;
+          else cause = m_stall(t);
+
+          // Thread select prefers the thread killed in t + 1 whenever it has room, so the other
+          // thread's take excuses the miss only when both were killed then or the starvation
+          // guard can force it. The wait counted here bounds the guard's count.
+          if (cause == T2C_NONE && NUM_THREADS > 1 &&
+              (o_dec_ready[other] & i_dec_valid[other]) != '0 &&
+              (t2_other_kill[t] || m_wait[other] >= int'(m_starve_limit)))
+            cause = T2C_OTHER;
           t2_cause_hist[cause]++;
           if (cause == T2C_NONE && $test$plusargs("t2debug"))
             env.note($sformatf("t2debug t%0d can_go %b take %b block %b rob_ok %b free_rows %0d avail %h qfit %h capfit %h pick %0d/%0d walk %b",
@@ -970,9 +979,10 @@ module tb_top;
       $display("T2 histogram (cycles 0..7+): %0d %0d %0d %0d %0d %0d %0d %0d", t2_hist[0],
                t2_hist[1], t2_hist[2], t2_hist[3], t2_hist[4], t2_hist[5], t2_hist[6], t2_hist[7]);
     if (env.t2_count > 0) begin
-      $display("T2 misses of t + 2 by cause: no checkpoint %0d, another kill %0d, other thread's turn %0d, front end %0d, cap or full resource %0d, unexplained %0d",
+      $display("T2 misses of t + 2 by cause: no checkpoint %0d, another kill %0d, other thread's turn %0d, front end %0d, cap %0d, no ROB row %0d, no queue entry %0d, no free register %0d, unexplained %0d",
                t2_cause_hist[T2C_NO_CKPT], t2_cause_hist[T2C_KILL], t2_cause_hist[T2C_OTHER],
-               t2_cause_hist[T2C_FRONT_END], t2_cause_hist[T2C_ROOM], t2_cause_hist[T2C_NONE]);
+               t2_cause_hist[T2C_FRONT_END], t2_cause_hist[T2C_CAP], t2_cause_hist[T2C_ROW],
+               t2_cause_hist[T2C_QUEUE], t2_cause_hist[T2C_REG], t2_cause_hist[T2C_NONE]);
       $display("T2 rename model: %0d issue packets with no matching renamed micro-op", m_seq_miss);
     end
   endtask
