@@ -957,9 +957,15 @@ covers it. The memory and FP scheduler payloads have no site.
        ``ES_UNKNOWN_TAG``, and thread 1 finishes.
    * - ``err_t3``
      - full
-     - T3: a report on the oldest entry of a full shadow queue in its last
-       window cycle to the refetch, at most 20 cycles, thread 1 retiring
-       meanwhile. Prints ``MEASURE T3``.
+     - T3: thread 0 retires independent 1-cycle micro-ops, each with a
+       destination. A report is sent 12 cycles after the retire of lane 0
+       of a group that closes eight cycles in a row of four-lane retires,
+       so it names the oldest entry of the window. The window at the report
+       is counted from the retire trace as every destination retired in
+       the 12 cycles from the named one. Every attempt must refetch within
+       20 cycles of the report, with thread 1 retiring meanwhile, and one
+       of up to eight attempts must count exactly 48 entries. Prints
+       ``MEASURE T3`` for that attempt.
    * - ``err_older_walk``
      - full
      - An older report of the same thread during the running rollback

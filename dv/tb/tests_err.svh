@@ -515,11 +515,53 @@
   endtask
 
   // T3: report on the oldest entry of a full shadow queue to the refetch, other thread retiring
+  // lane 0 of the last thread 0 group known to have retired, when it and the seven groups
+  // before it each retired four micro-ops with a destination in consecutive cycles
+  function automatic int steady_group();
+    int last;
+    int first;
+    longint r;
+    last = errs.history[0].size() - 1;
+    if (last < 32) return -1;
+    r = errs.history[0][last].retire_cycle;
+    for (int g = 0; g < 8; g++) begin
+      first = last - 4 * g - 3;
+      if (errs.history[0][first].retire_cycle != r - g ||
+          errs.history[0][first-1].retire_cycle == r - g)
+        return -1;
+      for (int l = 0; l < 4; l++)
+        if (errs.history[0][first+l].retire_cycle != r - g || !errs.history[0][first+l].dst_valid)
+          return -1;
+    end
+    return last - 3;
+  endfunction
+
+  // shadow entries of thread 0 in the window at a report in cycle present that names the micro-op
+  // retired in cycle r, counted from the retire trace: every destination retired in r .. r + 11
+  function automatic int window_at(longint r, longint present);
+    int n;
+    n = 0;
+    foreach (errs.history[0][i])
+      if (errs.history[0][i].dst_valid && errs.history[0][i].retire_cycle >= r &&
+          errs.history[0][i].retire_cycle < present)
+        n++;
+    return n;
+  endfunction
+
+  // The report goes out HARDEN_DELAY cycles after the group it names retires, so it names the
+  // oldest entry of the window. A group is picked only behind a steady run of full retires, and
+  // a report whose window is short of 48 is counted and followed by another attempt.
   task automatic test_err_t3();
+    localparam int ATTEMPTS = 8;
+    int pick;
     int id;
     int occupancy;
+    int full;
     longint other_before;
+    longint other_during;
     longint t3;
+    longint t3_full;
+    retired_uop_t named;
     wb_prog_gen gen;
     err_setup();
     clear_programs();
@@ -537,31 +579,55 @@
     end
     reset_dut(8);
     run(600);
-    id = errs.arm_late(0, HARDEN_DELAY);
-    for (int i = 0; i < 200 && errs.late[id].state != LATE_SCHEDULED; i++) @(posedge i_clk);
-    while (cyc + 3 < errs.late[id].present) @(posedge i_clk);
+
+    full = 0;
+    t3_full = -1;
+    for (int n = 0; n < ATTEMPTS && full == 0; n++) begin
+      pick = -1;
+      for (int c = 0; c < 2000 && pick < 0; c++) begin
+        @(posedge i_clk);
+        pick = steady_group();
+      end
+      if (pick < 0) begin
+        env.fail($sformatf("attempt %0d: no steady run of full retire groups", n));
+        break;
+      end
+      named = errs.history[0][pick];
+      id = errs.late_at(0, named, named.retire_cycle + HARDEN_DELAY);
+      while (cyc + 3 < errs.late[id].present) @(posedge i_clk);
+      if (NUM_THREADS > 1) env.fe_enable[1] = 1'b1;
+      wait_sent(id, 20);
+      other_before = (NUM_THREADS > 1) ? env.retired[1] : 0;
+      while (cyc < errs.late[id].present + 1) @(posedge i_clk);
+      occupancy = window_at(named.retire_cycle, errs.late[id].present);
+      for (int i = 0; i < 200 && errs.last_refetch_cycle[0] < errs.late[id].present; i++)
+        @(posedge i_clk);
+      other_during = ((NUM_THREADS > 1) ? env.retired[1] : 0) - other_before;
+      t3 = errs.last_refetch_cycle[0] - errs.late[id].present;
+      $display("T3 attempt %0d: t0 seq %0d retired in cycle %0d, reported in %0d with %0d shadow entries, refetch after %0d cycles, thread 1 retired %0d meanwhile",
+               n, named.seq, named.retire_cycle, errs.late[id].present, occupancy, t3,
+               other_during);
+      if (errs.last_refetch_cycle[0] < errs.late[id].present) begin
+        env.fail($sformatf("T3 attempt %0d: no rollback refetch within 200 cycles", n));
+        break;
+      end
+      env.check(t3 <= 20, $sformatf("T3 %0d cycles with %0d shadow entries, limit 20", t3,
+                                    occupancy));
+      env.check(occupancy <= SHADOW_DEPTH, $sformatf("T3 window held %0d shadow entries", occupancy));
+      if (NUM_THREADS > 1)
+        env.check(other_during > 0, $sformatf("attempt %0d: thread 1 retired nothing during the rollback", n));
+      if (occupancy == SHADOW_DEPTH) begin
+        full++;
+        t3_full = t3;
+      end
+      if (NUM_THREADS > 1) env.fe_enable[1] = 1'b0;
+      run(400);
+    end
+    if (full > 0) $display("MEASURE T3 %0d", t3_full);
+    else $display("MEASURE T3 none (no report with a full window of %0d)", SHADOW_DEPTH);
+    env.check(full > 0, $sformatf("no report in %0d attempts met a full window of %0d entries",
+                                  ATTEMPTS, SHADOW_DEPTH));
     if (NUM_THREADS > 1) env.fe_enable[1] = 1'b1;
-    wait_sent(id, 20);
-    other_before = (NUM_THREADS > 1) ? env.retired[1] : 0;
-    occupancy = errs.late[id].window;
-    for (int i = 0; i < 200 && errs.last_refetch_cycle[0] < errs.late[id].present; i++)
-      @(posedge i_clk);
-    t3 = errs.last_refetch_cycle[0] - errs.late[id].present;
-    $display("shadow entries with a destination at the report: %0d, named t0 seq %0d retired in cycle %0d, reported in cycle %0d",
-             occupancy, errs.late[id].seq, errs.late[id].retire_cycle, errs.late[id].present);
-    if (errs.last_refetch_cycle[0] < errs.late[id].present) begin
-      $display("MEASURE T3 none (no rollback refetch within 200 cycles)");
-      env.fail("T3: no rollback refetch after the report");
-    end else begin
-      $display("MEASURE T3 %0d", t3);
-      env.check(t3 <= 20, $sformatf("T3 %0d cycles, limit 20", t3));
-    end
-    env.check(occupancy >= 44, $sformatf("T3 window held only %0d shadow entries", occupancy));
-    if (NUM_THREADS > 1) begin
-      $display("thread 1 retired %0d micro-ops between the report and the refetch",
-               env.retired[1] - other_before);
-      env.check(env.retired[1] > other_before, "thread 1 retired nothing during the rollback");
-    end
     run(1500);
     env.check(env.refm[0].retired > 2000, $sformatf("thread 0 retired only %0d after the rollback",
                                                      env.refm[0].retired));
