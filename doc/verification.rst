@@ -352,6 +352,51 @@ its reason.
        while thread 1 runs random work, then every thread walks. At least
        three walks of each kind per thread must fall in that range, and no
        other kill may occur.
+   * - ``exc_head``
+     - full
+     - A load page fault (a load from the page at 0x5000_0000) and an
+       excepting CSR access hang off one root, with zero to two ALU hops
+       before the CSR access, so that in some iterations both complete in
+       the same cycle on MEM and ALU/BR, and the older one is at the head
+       with its thread's last retire one cycle earlier. The reference model
+       checks every trap. At least 10 cycles must carry exceptions on two
+       ports and 20 exceptions must reach the head that way.
+   * - ``pc_b2b``
+     - full
+     - AUIPC and jump-and-link feed 1-cycle dependents, and two AUIPCs in
+       a row feed one dependent. At least 500 dependents must issue in the
+       cycle after their producer, and every packet must match the rename
+       model, PC included on ALU/BR.
+   * - ``br_retire``
+     - full
+     - Every group ends in a correctly predicted branch, taken or not,
+       whose target comes from its PC, so ALU/BR reads the PC while retire
+       reads the head row. No mispredict may occur, and at least 4,000
+       branches must issue in a cycle with a retire.
+   * - ``hang_head``
+     - full
+     - The cluster names the x0 register in the wakeup of a divide, which
+       frees the divide port but never wakes the dependent. Three times the
+       thread must be flushed at the head and refetched at the dependent's
+       PC within 15,000 cycles, without a check-stop, and ``CNT_CE`` must
+       count each flush.
+   * - ``ckpt_ends_walk``
+     - full
+     - A branch on the wrong path of an older branch has no checkpoint and
+       resolves behind ten multiplies, so its walk covers a wrong path that
+       fills the thread's share of the reorder buffer. The older branch
+       holds a checkpoint and waits on a divide timed to end during that
+       walk. At least five walks must be ended by the older mispredict
+       before the thread renames again.
+   * - ``spec_chain``
+     - full
+     - Each load feeds an integer ALU micro-op, an FP conversion (which an
+       FP add then reads), a load on its value and, 8 to 31 micro-ops
+       later, one more ALU micro-op, at miss and bank-conflict rates of 20
+       and 10 percent with the replay backoff off. The cluster judges every
+       cancel against its own readiness record. At least 50 loads and 50
+       FP packets must be cancelled, and 10 dependents must be renamed in
+       the cycle of their load's miss or bank-conflict report.
    * - ``rv_sort``, ``rv_checksum``, ``rv_muldiv``, ``rv_branchy``,
        ``rv_calls``, ``rv_straight``
      - full, one-thread
@@ -397,6 +442,9 @@ the integer registers outside the committed maps and the shadow queue,
 less eight. Every bound is an upper bound of the design's use, so the
 check only errs towards excusing a miss. The scheduler bound holds for
 either integer queue, as an ALU micro-op needs an entry in both.
+
+The same model checks that a micro-op with ``pc_used`` set issues on ALU/BR
+and nowhere else, in every test.
 
 Reset checks
 ------------
@@ -680,7 +728,7 @@ point is the one written to reach it.
      - ``c_ckpt_ends_walk``, a mispredict kill with a checkpoint, older than
        a walking kill of the same thread, before the thread renames again
        and within twice the walk's row count plus four cycles
-     - ``br_nested``
+     - ``ckpt_ends_walk``
    * - Mispredict on a bad checkpoint, walk instead of the copy
      - ``err_ckpt_walk``
    * - Walk, after a mispredict without a checkpoint and after an ordering

@@ -479,6 +479,14 @@ module tb_cluster
           res.value = rv_load(pkt.ctrl, res.value, val[0] + sext_imm(pkt.imm));
           port_cmpl = (kind == LSU_HIT) && !mmio;
           if (mmio && fills) check_at_head(port, pkt, "MMIO load");
+          if (is_fault(addr)) begin
+            if (kind != LSU_HIT)
+              env.fail($sformatf("testbench sends a page fault only with a hit report, %s",
+                                 pkt_str(port, pkt)));
+            res.exc = 1'b1;
+            res.cause = CAUSE_LOAD_PAGE_FAULT;
+            res.tval = addr;
+          end
         end
         CL_STORE: begin
           if (pkt.part == PART_WHOLE)
@@ -840,8 +848,13 @@ module tb_cluster
           pick = i;
         end
       end
+      // a misdirected wakeup frees the port but names the x0 register, which nothing reads
       o_vwake_valid[0] <= pick >= 0;
-      o_vwake_tag[0] <= (pick >= 0) ? wakes[pick].tag : ptag_t'(0);
+      o_vwake_tag[0] <= (pick >= 0 && env.vwake_misdirect == 0) ? wakes[pick].tag : ptag_t'(0);
+      if (pick >= 0 && env.vwake_misdirect > 0) begin
+        env.vwake_misdirect--;
+        env.vwake_misdirected++;
+      end
       if (pick >= 0) wakes.delete(pick);
 
       // FP divide wakeup

@@ -648,6 +648,7 @@ module tb_top;
   dec_uop_t m_d1_uop[NUM_THREADS][RENAME_W];
   longint m_seq_miss;
   bit m_seq_enforce;
+  longint pc_used_off_port;
   logic [7:0] m_rob_cap[NUM_THREADS];
   logic [7:0] m_iq_cap[NUM_THREADS];
   logic [7:0] m_starve_limit;
@@ -847,6 +848,11 @@ module tb_top;
             // memory and FP entries can issue again after a report, so they stay counted until
             // retire or kill, which keeps the room an upper bound
             if (p <= P_ALUMD) m_live[t][k].sched = 1'b0;
+            if (m_live[t][k].uop.pc_used && p != P_ALUBR) begin
+              pc_used_off_port++;
+              env.fail($sformatf("t%0d seq %0d pc %h reads its pc and issued on port %0d, not ALU/BR",
+                                 t, o_iss_pkt[p].seq, m_live[t][k].uop.pc, p));
+            end
           end else begin
             m_seq_miss++;
             if (m_seq_enforce)
@@ -1310,8 +1316,8 @@ module tb_top;
     env.irq_gap_max = 400;
     reset_dut(8);
     run(15000);
-    $display("worst interrupt latency %0d cycles (bound %0d)", env.irq_worst_latency,
-             env.irq_max_latency);
+    $display("worst interrupt latency %0d cycles (bound %0d), %0d interrupts taken after a retire with the request pending",
+             env.irq_worst_latency, env.irq_max_latency, irq_traps_after_retire);
     for (int t = 0; t < NUM_THREADS; t++)
       env.check(env.irq_count[t] >= 20, $sformatf("thread %0d took only %0d interrupts", t,
                                                   env.irq_count[t]));
@@ -1635,6 +1641,7 @@ module tb_top;
   `include "tests_ckpt.svh"
   `include "tests_reset.svh"
   `include "tests_walk.svh"
+  `include "tests_review.svh"
 
   // every group of four holds a branch, so its ALU lanes must start on the other
   // integer queue (ALU1 and ALU/MD ports), which then takes two of every three
@@ -1886,6 +1893,12 @@ module tb_top;
       "br_steer": test_br_steer();
       "starve_hold": test_starve_hold();
       "walk_after_long_run": test_walk_after_long_run();
+      "exc_head": test_exc_head();
+      "pc_b2b": test_pc_b2b();
+      "br_retire": test_br_retire();
+      "hang_head": test_hang_head();
+      "spec_chain": test_spec_chain();
+      "ckpt_ends_walk": test_ckpt_ends_walk();
       default:
       if (name.len() > 3 && name.substr(0, 2) == "rv_") test_rv_prog(name.substr(3, name.len() - 1));
       else env.fail($sformatf("unknown test %s", name));

@@ -57,6 +57,10 @@ package wb_tb_pkg;
   localparam logic [63:0] MMIO_BASE = 64'h0000_0000_4000_0000;
   localparam int MMIO_PAGE_W = 12;
 
+  // loads from this page take a load page fault with the address as trap value
+  localparam logic [63:0] FAULT_BASE = 64'h0000_0000_5000_0000;
+  localparam cause_t CAUSE_LOAD_PAGE_FAULT = 6'd13;
+
   // ctrl[9:4] is the cause of OP_EXC, ctrl[11] the front end's taken prediction
   localparam int CTRL_CAUSE_LSB = 4;
   localparam int CTRL_PRED = 11;
@@ -437,6 +441,10 @@ package wb_tb_pkg;
   endfunction
 
   // contents of a doubleword that no store has written
+  function automatic logic is_fault(logic [XLEN-1:0] addr);
+    return addr[XLEN-1:MMIO_PAGE_W] == FAULT_BASE[XLEN-1:MMIO_PAGE_W];
+  endfunction
+
   function automatic logic [XLEN-1:0] mem_init(int tid, logic [XLEN-1:0] addr);
     logic [XLEN-1:0] v;
     v = (addr + 64'h1234_5678_9abc_def1 * longint'(tid + 3)) * 64'h9e37_79b9_7f4a_7c15;
@@ -552,6 +560,14 @@ package wb_tb_pkg;
 
     function void li(int rd, int imm);
       add1(mk(CL_ALU, OP_LI, rd, -1, -1, imm));
+    endfunction
+
+    function void auipc(int rd, int imm);
+      dec_uop_t u;
+      u = mk(CL_ALU, RV_AUIPC, rd, -1, -1, imm);
+      u.ctrl[CTRL_RV] = 1'b1;
+      u.pc_used = 1'b1;
+      add1(u);
     endfunction
 
     function void mul(int rd, int rs1, int rs2, logic [3:0] op = OP_MUL);
@@ -1226,7 +1242,11 @@ package wb_tb_pkg;
           res_data[k] = merge_bytes(mem_read(res_addr[k]),
                                     rv_store_data(u.ctrl, b, a + sext_imm(u.imm)),
                                     rv_store_mask(u.ctrl, a + sext_imm(u.imm)));
-          if (u.cls == CL_LOAD) begin
+          if (u.cls == CL_LOAD && is_fault(res_addr[k])) begin
+            res[k].exc = 1'b1;
+            res[k].cause = CAUSE_LOAD_PAGE_FAULT;
+            res[k].tval = res_addr[k];
+          end else if (u.cls == CL_LOAD) begin
             if (is_mmio(res_addr[k])) res[k].value = mmio_value(tid, mmio_next++);
             else res[k].value = rv_load(u.ctrl, mem_read(res_addr[k]), a + sext_imm(u.imm));
           end
@@ -1798,6 +1818,8 @@ package wb_tb_pkg;
     // cluster
     int div_min = 4;
     int div_max = 24;
+    int vwake_misdirect;
+    int vwake_misdirected;
     int cmpl_jitter_pct;
     longint div_count;
     longint alu_on_md;
