@@ -352,6 +352,51 @@ its reason.
        while thread 1 runs random work, then every thread walks. At least
        three walks of each kind per thread must fall in that range, and no
        other kill may occur.
+   * - ``exc_head``
+     - full
+     - A load page fault (a load from the page at 0x5000_0000) and an
+       excepting CSR access hang off one root, with zero to two ALU hops
+       before the CSR access, so that in some iterations both complete in
+       the same cycle on MEM and ALU/BR, and the older one is at the head
+       with its thread's last retire one cycle earlier. The reference model
+       checks every trap. At least 10 cycles must carry exceptions on two
+       ports and 20 exceptions must reach the head that way.
+   * - ``pc_b2b``
+     - full
+     - AUIPC and jump-and-link feed 1-cycle dependents, and two AUIPCs in
+       a row feed one dependent. At least 500 dependents must issue in the
+       cycle after their producer, and every packet must match the rename
+       model, PC included on ALU/BR.
+   * - ``br_retire``
+     - full
+     - Every group ends in a correctly predicted branch, taken or not,
+       whose target comes from its PC, so ALU/BR reads the PC while retire
+       reads the head row. No mispredict may occur, and at least 4,000
+       branches must issue in a cycle with a retire.
+   * - ``hang_head``
+     - full
+     - The cluster names the x0 register in the wakeup of a divide, which
+       frees the divide port but never wakes the dependent. Three times the
+       thread must be flushed at the head and refetched at the dependent's
+       PC within 15,000 cycles, without a check-stop, and ``CNT_CE`` must
+       count each flush.
+   * - ``ckpt_ends_walk``
+     - full
+     - A branch on the wrong path of an older branch has no checkpoint and
+       resolves behind ten multiplies, so its walk covers a wrong path that
+       fills the thread's share of the reorder buffer. The older branch
+       holds a checkpoint and waits on a divide timed to end during that
+       walk. At least five walks must be ended by the older mispredict
+       before the thread renames again.
+   * - ``spec_chain``
+     - full
+     - Each load feeds an integer ALU micro-op, an FP conversion (which an
+       FP add then reads), a load on its value and, 8 to 31 micro-ops
+       later, one more ALU micro-op, at miss and bank-conflict rates of 20
+       and 10 percent with the replay backoff off. The cluster judges every
+       cancel against its own readiness record. At least 50 loads and 50
+       FP packets must be cancelled, and 10 dependents must be renamed in
+       the cycle of their load's miss or bank-conflict report.
    * - ``rv_sort``, ``rv_checksum``, ``rv_muldiv``, ``rv_branchy``,
        ``rv_calls``, ``rv_straight``
      - full, one-thread
@@ -366,12 +411,16 @@ Every top-level test measures, for each mispredict report in cycle *t*, the
 cycle of the first correct-path lane taken on that thread, and prints the
 histogram. A mispredict whose path is not renamed in *t* + 2 gets one cause,
 judged in *t* + 2 in this order: the branch had no checkpoint, another kill
-or trap on the thread, the other thread's turn (it was killed in *t* + 1
-too, or the starvation guard could force it), the front end presented no
-lane, or the testbench shows no room for the first lane. In ``rand_mix``
-and ``t2_latency`` any other miss fails the test, including a miss lost to
-the other thread when neither of those applies. The other tests print the
-causes only.
+or trap on the thread, the front end presented no lane, and then the
+resource that the first presented instruction may lack (the thread's
+reorder-buffer or scheduler cap, a reorder-buffer row, a scheduler entry,
+free registers). Only when all of these have room can the other thread's
+take excuse the miss, and only when that thread was killed in *t* + 1 too
+or the starvation guard could force it, because thread select otherwise
+prefers the thread killed in the previous cycle. In ``t2_mix`` and
+``t2_latency`` any other miss fails the test. The other tests print the
+causes only. With ``+t2debug`` an unexplained miss also prints the
+dispatch state of that cycle.
 
 The monitor keeps its own rename model for this. Sequence numbers follow
 the interface rule (a row of four per group, a kill trims the counter to
@@ -391,7 +440,11 @@ judged against the caps as written over APB, the rows of the reorder
 buffer, one integer queue's depth for all scheduler entries together, and
 the integer registers outside the committed maps and the shadow queue,
 less eight. Every bound is an upper bound of the design's use, so the
-check only errs towards excusing a miss.
+check only errs towards excusing a miss. The scheduler bound holds for
+either integer queue, as an ALU micro-op needs an entry in both.
+
+The same model checks that a micro-op with ``pc_used`` set issues on ALU/BR
+and nowhere else, in every test.
 
 Reset checks
 ------------
@@ -675,7 +728,7 @@ point is the one written to reach it.
      - ``c_ckpt_ends_walk``, a mispredict kill with a checkpoint, older than
        a walking kill of the same thread, before the thread renames again
        and within twice the walk's row count plus four cycles
-     - ``br_nested``
+     - ``ckpt_ends_walk``
    * - Mispredict on a bad checkpoint, walk instead of the copy
      - ``err_ckpt_walk``
    * - Walk, after a mispredict without a checkpoint and after an ordering
@@ -933,9 +986,15 @@ covers it. The memory and FP scheduler payloads have no site.
        ``ES_UNKNOWN_TAG``, and thread 1 finishes.
    * - ``err_t3``
      - full
-     - T3: a report on the oldest entry of a full shadow queue in its last
-       window cycle to the refetch, at most 20 cycles, thread 1 retiring
-       meanwhile. Prints ``MEASURE T3``.
+     - T3: thread 0 retires independent 1-cycle micro-ops, each with a
+       destination. A report is sent 12 cycles after the retire of lane 0
+       of a group that closes eight cycles in a row of four-lane retires,
+       so it names the oldest entry of the window. The window at the report
+       is counted from the retire trace as every destination retired in
+       the 12 cycles from the named one. Every attempt must refetch within
+       20 cycles of the report, with thread 1 retiring meanwhile, and one
+       of up to eight attempts must count exactly 48 entries. Prints
+       ``MEASURE T3`` for that attempt.
    * - ``err_older_walk``
      - full
      - An older report of the same thread during the running rollback
