@@ -221,9 +221,10 @@ cycle, because the engine decides on what is presented in each cycle.
        retires only with its thread's window empty.
    * - ``pc_used``
      - 1
-     - The micro-op reads its own PC (a branch, a jump, AUIPC). It is issued
-       on ALU/BR, the only port whose packet carries the PC. Every
-       ``CL_BR`` micro-op must set it.
+     - The micro-op reads its own PC (a branch, a jump, AUIPC). It is steered
+       to integer queue 0 and issued on ALU/BR, the only port whose packet
+       carries the PC. Every ``CL_BR`` micro-op must set it, and it may be
+       set only on an integer class.
    * - ``exc``, ``cause``
      - 1, 6
      - Decode exception and its cause. The micro-op is not issued and traps
@@ -248,7 +249,7 @@ cycle, because the engine decides on what is presented in each cycle.
    * - ``CL_BR``
      - ALU/BR
      - 1
-     - Branch or jump. Reports a resolution. At most one per rename group.
+     - Branch or jump. Reports a resolution. Ends its rename group.
    * - ``CL_CSR``
      - ALU/BR
      - 1
@@ -294,11 +295,22 @@ registers when they are valid.
 In a build without FP, an FP micro-op is not issued and traps at the head
 with cause 2 (illegal instruction) and a trap value of 0.
 
-A rename group holds up to four micro-ops of one thread, whole instructions
-only, at most one branch, and a ``nonretry`` micro-op only alone. Decode
-must therefore never produce an instruction with two branch micro-ops or a
-``nonretry`` micro-op inside a longer instruction, because such an
-instruction can never be renamed.
+A rename group holds up to four micro-ops of one thread and whole
+instructions only. It is formed from the head lanes of the decode queue and
+ends before the first lane that breaks one of these rules:
+
+* A ``CL_BR`` micro-op is the last lane of its group.
+* A lane must follow the previous lane. It follows when it has the same PC
+  and the previous lane does not end its instruction, or when the previous
+  lane ends its instruction and the lane's PC is the previous PC plus 2 or
+  plus 4.
+* A ``nonretry`` micro-op is renamed alone.
+
+The lanes of a group therefore have consecutive PCs. Decode must give every
+micro-op of an instruction the instruction's PC and make a ``CL_BR``
+micro-op the last micro-op of its instruction. An instruction with a
+``nonretry`` micro-op must be a single micro-op. An instruction that breaks
+these rules can never be renamed.
 
 Issue ports
 -----------

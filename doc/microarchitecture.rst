@@ -96,7 +96,10 @@ D0
   ``wb_dispatch`` picks a thread, forms the group from the head lanes of
   that thread's decode queue, compares each source and destination with the
   destinations of earlier lanes, steers each lane to a scheduler and checks
-  resources. ``o_dec_ready`` is a prefix of the lanes taken. The group is
+  resources. The group ends after a branch and before a lane whose PC does
+  not follow the previous lane (Interface specification, Decode queues),
+  so a row has consecutive PCs. Micro-ops with ``pc_used`` go to integer
+  queue 0, whose ALU/BR port is the only one that receives a PC. ``o_dec_ready`` is a prefix of the lanes taken. The group is
   registered into D1.
 
 D1

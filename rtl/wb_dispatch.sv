@@ -502,6 +502,9 @@ module wb_dispatch
   logic [   RENAME_W-1:0]             taken_branch;
   logic                               taken_ends_inst;
   logic                               taken_nonretry_alone;
+  logic                               taken_after_branch;
+  logic                               taken_pc_break;
+  logic                               taken_pc_off_q0;
   logic [     PIPE_W-1:0]             taken_int;
   logic [     PIPE_W-1:0]             taken_fp;
   logic [     PIPE_W-1:0]             taken_issue;
@@ -514,6 +517,9 @@ module wb_dispatch
     end
     taken_ends_inst = 1'b1;
     taken_nonretry_alone = 1'b1;
+    taken_after_branch = 1'b0;
+    taken_pc_break = 1'b0;
+    taken_pc_off_q0 = 1'b0;
     taken_int = '0;
     taken_fp = '0;
     taken_issue = '0;
@@ -522,6 +528,19 @@ module wb_dispatch
     for (int l = 0; l < RENAME_W; l++) begin
       taken[l] = pick_valid && d1_lane_nxt[l].valid;
       taken_branch[l] = taken[l] && (d1_lane_nxt[l].uop.cls == CL_BR);
+      if ((l > 0) && taken[l]) begin
+        taken_after_branch |= taken_branch[l-1];
+        if (d1_lane_nxt[l-1].uop.inst_end) begin
+          taken_pc_break |= (d1_lane_nxt[l].uop.pc != d1_lane_nxt[l-1].uop.pc + VADDR_W'(2))
+              && (d1_lane_nxt[l].uop.pc != d1_lane_nxt[l-1].uop.pc + VADDR_W'(4));
+        end else begin
+          taken_pc_break |= d1_lane_nxt[l].uop.pc != d1_lane_nxt[l-1].uop.pc;
+        end
+      end
+      if (taken[l] && (d1_lane_nxt[l].iq_sel != 2'(Q_INT0)) && !d1_lane_nxt[l].no_issue
+          && d1_lane_nxt[l].uop.pc_used) begin
+        taken_pc_off_q0 = 1'b1;
+      end
       if (taken[l]) begin
         taken_ends_inst = d1_lane_nxt[l].uop.inst_end;
       end
@@ -573,8 +592,14 @@ module wb_dispatch
   a_group_ends_inst :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) taken_ends_inst);
 
-  a_group_one_branch :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(taken_branch));
+  a_group_ends_at_branch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !taken_after_branch);
+
+  a_group_pc_follows :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !taken_pc_break);
+
+  a_pc_user_in_q0 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !taken_pc_off_q0);
 
   a_group_nonretry_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) taken_nonretry_alone);

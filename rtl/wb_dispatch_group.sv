@@ -53,8 +53,8 @@ module wb_dispatch_group
           && !no_issue[l];
       is_branch[l] = i_dec_uop[l].cls == CL_BR;
       is_alu[l] = (i_dec_uop[l].cls == CL_ALU) && !fp_uop[l] && !no_issue[l];
-      fixed_q0[l] = ((i_dec_uop[l].cls == CL_BR) || (i_dec_uop[l].cls == CL_CSR)) && !fp_uop[l]
-          && !no_issue[l];
+      fixed_q0[l] = (i_dec_uop[l].pc_used || (i_dec_uop[l].cls == CL_BR)
+          || (i_dec_uop[l].cls == CL_CSR)) && !fp_uop[l] && !no_issue[l];
       fixed_q1[l] = ((i_dec_uop[l].cls == CL_MUL) || (i_dec_uop[l].cls == CL_DIV)) && !fp_uop[l]
           && !no_issue[l];
       nonretry[l] = i_dec_uop[l].nonretry;
@@ -62,7 +62,46 @@ module wb_dispatch_group
     end
   end
 
+  // pc continuity with the previous lane
+  // the upper bits are compared against the previous pc and its increment, so no
+  // full-width adder sits in front of the compare
+  localparam int PC_LOW_W = 3;
+  localparam int PC_HIGH_W = VADDR_W - PC_LOW_W;
+
+  logic [RENAME_W-1:0] pc_follows;
+
+  always_comb begin
+    pc_follows = '1;
+    for (int l = 1; l < RENAME_W; l++) begin
+      logic [PC_HIGH_W-1:0] prev_high;
+      logic [PC_HIGH_W-1:0] lane_high;
+      logic [PC_LOW_W-1:0] prev_low;
+      logic [PC_LOW_W-1:0] lane_low;
+      logic [PC_LOW_W:0] step2;
+      logic [PC_LOW_W:0] step4;
+      logic high_same;
+      logic high_next;
+      prev_high = i_dec_uop[l-1].pc[VADDR_W-1:PC_LOW_W];
+      lane_high = i_dec_uop[l].pc[VADDR_W-1:PC_LOW_W];
+      prev_low = i_dec_uop[l-1].pc[PC_LOW_W-1:0];
+      lane_low = i_dec_uop[l].pc[PC_LOW_W-1:0];
+      step2 = {1'b0, prev_low} + (PC_LOW_W + 1)'(2);
+      step4 = {1'b0, prev_low} + (PC_LOW_W + 1)'(4);
+      high_same = lane_high == prev_high;
+      high_next = lane_high == (prev_high + 1'b1);
+      if (inst_end[l-1]) begin
+        pc_follows[l] = ((lane_low == step2[PC_LOW_W-1:0])
+            && (step2[PC_LOW_W] ? high_next : high_same))
+            || ((lane_low == step4[PC_LOW_W-1:0]) && (step4[PC_LOW_W] ? high_next : high_same));
+      end else begin
+        pc_follows[l] = high_same && (lane_low == prev_low);
+      end
+    end
+  end
+
   // candidate group
+  // a branch ends its group and a lane off the previous lane's path starts a new one,
+  // so the lanes of a row have consecutive pcs
   logic [RENAME_W-1:0] lane_fits_rules;
   logic [RENAME_W-1:0] candidate;
 
@@ -70,10 +109,7 @@ module wb_dispatch_group
     for (int l = 0; l < RENAME_W; l++) begin
       lane_fits_rules[l] = i_dec_valid[l];
       if (l > 0) begin
-        lane_fits_rules[l] &= !nonretry[l] && !nonretry[0];
-        for (int j = 0; j < l; j++) begin
-          lane_fits_rules[l] &= !(is_branch[l] && is_branch[j]);
-        end
+        lane_fits_rules[l] &= !nonretry[l] && !nonretry[0] && !is_branch[l-1] && pc_follows[l];
       end
     end
     for (int l = 0; l < RENAME_W; l++) begin
