@@ -663,13 +663,40 @@ row count and lane, and not for a packet cancelled in the same cycle, so a
 resolution of a cancelled, killed or retired branch is dropped with it and
 nothing is logged or counted.
 
-An ordering violation finds the first micro-op of the load's instruction
-from the ``inst_end`` flags of the load's row, which the reorder buffer reads
-in the report cycle. A lane ahead of the load that is no longer live has
-retired and is read as an instruction end, so that a flipped ``inst_end``
-in a retired entry cannot move the refetch into retired code. The retire port of the PC array is busy in every cycle,
-so the reorder buffer keeps a second copy of the PC array for this lookup,
-and its read data gives the refetch PC in the kill cycle.
+An ordering violation reported in cycle *t* is registered in the reorder
+buffer and in ``wb_recover`` and handled in *t* + 1. In that cycle the
+reorder buffer gives the ``inst_end`` flags of the load's row, from which
+``wb_recover`` finds the first micro-op of the load's instruction. A lane
+ahead of the load that is no longer live has retired and is read as an
+instruction end, so that a flipped ``inst_end`` in a retired entry cannot
+move the refetch into retired code. The kill leaves in *t* + 2. The load
+and the store it passed can both be done by *t* + 1, so the reorder buffer
+does not show the thread's head in that cycle and nothing of the thread
+retires before the kill.
+
+The retire port of the PC array is busy in every cycle, so the reorder
+buffer keeps a second copy of the PC array, written with the first. The
+ALU/BR port reads it in its select cycle and the ordering-violation lookup
+reads it in *t* + 1, with priority. The read data gives the refetch PC in
+the kill cycle.
+
+.. list-table:: Read port of the second PC copy
+   :header-rows: 1
+   :widths: 28 10 62
+
+   * - Port of ``wb_rob``
+     - Dir
+     - Meaning
+   * - ``i_alubr_pc_rd_valid``, ``i_alubr_pc_rd_idx``
+     - in
+     - The ALU/BR port selects the micro-op at this ROB index in this cycle.
+   * - ``o_alubr_pc``
+     - out
+     - The PC of that micro-op, one cycle after the index.
+   * - ``o_alubr_pc_busy``
+     - out
+     - From a flop. The ordering-violation lookup holds the read port in
+       this cycle, so the ALU/BR port must not select.
 
 Errors, retry and rollback
 --------------------------

@@ -181,12 +181,14 @@ module wb_recover
   rec_event_t    [NUM_THREADS-1:0] ev_ordv;
   logic          [NUM_THREADS-1:0] ordv_pc_r;
   logic          [     LANE_W-1:0] ordv_lane_r;
+  logic                            ordv_valid_r;
+  uop_ref_t                        ordv_r;
 
   // the rob indices are not needed, the sequence numbers carry the lane, and a walked row
   // starts at lane 0
   // verilator lint_off UNUSEDSIGNAL
   logic                            unread_inputs;
-  assign unread_inputs = (^i_ordv.rob) ^ (^i_br.rob) ^ (^i_walk_seq[LANE_W-1:0]);
+  assign unread_inputs = (^ordv_r.rob) ^ (^i_br.rob) ^ (^i_walk_seq[LANE_W-1:0]);
   // verilator lint_on UNUSEDSIGNAL
 
   // current kill point of each thread
@@ -263,11 +265,35 @@ module wb_recover
     end
   end
 
+  // the report is taken a cycle late, in the cycle that reads its pc, so a kill of
+  // its own cycle is applied here
+  logic ordv_take;
+
+  always_comb begin
+    ordv_take = 1'b0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      ordv_take |= i_ordv_valid && (i_ordv.tid == tid_t'(t)) &&
+          !(cur_act[t] && seq_killed(i_ordv.seq, cur_seq[t]));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ordv_valid_r <= 1'b0;
+    end else begin
+      ordv_valid_r <= ordv_take;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    ordv_r <= i_ordv;
+  end
+
   // first micro-op of the load's instruction, which never spans rows
   always_comb begin
-    ordv_first = i_ordv.seq[LANE_W-1:0];
+    ordv_first = ordv_r.seq[LANE_W-1:0];
     for (int l = 0; l < RENAME_W - 1; l++) begin
-      if ((LANE_W'(l) < i_ordv.seq[LANE_W-1:0]) && i_ordv_end[l]) begin
+      if ((LANE_W'(l) < ordv_r.seq[LANE_W-1:0]) && i_ordv_end[l]) begin
         ordv_first = LANE_W'(l + 1);
       end
     end
@@ -276,17 +302,17 @@ module wb_recover
   // ordering violation, repaired by the walk and refetched at the load
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      ordv_live[t] = i_ordv_valid && (i_ordv.tid == tid_t'(t)) &&
-          !(cur_act[t] && seq_killed(i_ordv.seq, cur_seq[t]));
+      ordv_live[t] = ordv_valid_r && (ordv_r.tid == tid_t'(t)) &&
+          !(cur_act[t] && seq_killed(ordv_r.seq, cur_seq[t]));
       ev_ordv[t].valid = ordv_live[t];
-      ev_ordv[t].seq = {i_ordv.seq[SEQ_W-1:LANE_W], ordv_first};
+      ev_ordv[t].seq = {ordv_r.seq[SEQ_W-1:LANE_W], ordv_first};
       ev_ordv[t].kind = RK_ROB_WALK;
       ev_ordv[t].reason = KR_ORDER;
       ev_ordv[t].refetch = 1'b1;
       ev_ordv[t].pc = '0;
       for (int c = 0; c < NUM_CKPT; c++) begin
         ev_ordv[t].free[c] = i_ckpt_valid[t][c] &&
-            seq_killed(i_ckpt_seq[t][c], {i_ordv.seq[SEQ_W-1:LANE_W], ordv_first});
+            seq_killed(i_ckpt_seq[t][c], {ordv_r.seq[SEQ_W-1:LANE_W], ordv_first});
       end
     end
   end
@@ -470,7 +496,7 @@ module wb_recover
           walk_act_r[t] <= 1'b0;
         end
       end
-      if (i_ordv_valid) begin
+      if (ordv_valid_r) begin
         ordv_lane_r <= ordv_first;
       end
       if (i_br_valid) begin

@@ -51,7 +51,15 @@ module wb_rob
     input  rob_row_t                i_pc_rd_row,
     output vaddr_t   [RENAME_W-1:0] o_pc_rd,
 
-    // ordering-violation lookup, instruction ends now and pcs a cycle later
+    // second pc copy, read by the alu/br port in its select cycle
+    input  logic     i_alubr_pc_rd_valid,
+    input  rob_idx_t i_alubr_pc_rd_idx,
+    output vaddr_t   o_alubr_pc,
+    output logic     o_alubr_pc_busy,
+
+    // ordering violation, registered here, instruction ends a cycle later and pcs two
+    input  logic                    i_ordv_valid,
+    input  tid_t                    i_ordv_tid,
     input  rob_row_t                i_ordv_row,
     output logic     [RENAME_W-1:0] o_ordv_end,
     output vaddr_t   [RENAME_W-1:0] o_ordv_pc,
@@ -644,26 +652,66 @@ module wb_rob
       .o_rdata(o_pc_rd)
   );
 
-  // the retire read port is taken every cycle, so the ordering-violation
-  // lookup has its own copy of the pc array
+  // second pc copy
+  // retire reads the first copy every cycle, so the alu/br port and the ordering-violation
+  // lookup share this one. The lookup is registered and takes the port in the next cycle,
+  // and the busy flag keeps the alu/br port from selecting in that cycle.
+  logic                    ordv_valid_r;
+  rob_row_t                ordv_row_r;
+  logic     [  LANE_W-1:0] alubr_lane_r;
+  vaddr_t   [RENAME_W-1:0] pc_copy_rd;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ordv_valid_r <= 1'b0;
+    end else begin
+      ordv_valid_r <= i_ordv_valid;
+    end
+  end
+
+  // the load and the store it passed may be done before the kill, which leaves a cycle
+  // after the report, so the thread's head is not shown in that cycle
+  tid_t                   ordv_tid_r;
+  logic [NUM_THREADS-1:0] ordv_hold;
+
+  always_ff @(posedge i_clk) begin
+    ordv_tid_r <= i_ordv_tid;
+  end
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      ordv_hold[t] = ordv_valid_r && (ordv_tid_r == tid_t'(t));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    ordv_row_r   <= i_ordv_row;
+    alubr_lane_r <= i_alubr_pc_rd_idx[LANE_W-1:0];
+  end
+
   wb_ram_1r1w #(
       .DEPTH(ROB_ROWS),
       .WIDTH(RENAME_W * VADDR_W)
-  ) u_pc_ordv_ram (
+  ) u_pc_copy_ram (
       .i_clk  (i_clk),
       .i_we   (i_wr_valid),
       .i_waddr(i_wr_row),
       .i_wdata(i_wr_pc),
-      .i_re   (1'b1),
-      .i_raddr(i_ordv_row),
-      .o_rdata(o_ordv_pc)
+      .i_re   (ordv_valid_r || i_alubr_pc_rd_valid),
+      .i_raddr(ordv_valid_r ? ordv_row_r : i_alubr_pc_rd_idx[ROB_IDX_W-1:LANE_W]),
+      .o_rdata(pc_copy_rd)
   );
 
+  assign o_alubr_pc      = pc_copy_rd[alubr_lane_r];
+  assign o_alubr_pc_busy = ordv_valid_r;
+  assign o_ordv_pc       = pc_copy_rd;
+
+  // instruction ends of the load's row, a cycle after the report
   // a lane that is no longer live ahead of the load has retired, and counts as an
   // instruction end, so a flipped end bit in it cannot move the refetch into retired code
   always_comb begin
     for (int l = 0; l < RENAME_W; l++) begin
-      o_ordv_end[l] = pay_r[i_ordv_row][l].inst_end || !live_r[i_ordv_row][l];
+      o_ordv_end[l] = pay_r[ordv_row_r][l].inst_end || !live_r[ordv_row_r][l];
     end
   end
 
@@ -678,7 +726,7 @@ module wb_rob
         row = head_row[t];
         held = exc_hold[t] && (exc_hold_seq[t] == {head_cnt[t], LANE_W'(l)});
         head_rd[t][l] = '0;
-        head_rd[t][l].valid = list_valid[t] && live_r[row][l] && !head_kill[t][l];
+        head_rd[t][l].valid = list_valid[t] && live_r[row][l] && !head_kill[t][l] && !ordv_hold[t];
         head_rd[t][l].seq = {head_cnt[t], LANE_W'(l)};
         head_rd[t][l].inst_end = pay_r[row][l].inst_end;
         head_rd[t][l].cls = pay_r[row][l].cls;
@@ -753,12 +801,16 @@ module wb_rob
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       for (int l = 0; l < RETIRE_W; l++) begin
-        o_head_live[t][l] = list_valid[t] && live_r[head_row[t]][l];
+        o_head_live[t][l] = list_valid[t] && live_r[head_row[t]][l] && !ordv_hold[t];
       end
     end
   end
 
-  assign o_head_bad = head_bad;
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      o_head_bad[t] = ordv_hold[t] ? '0 : head_bad[t];
+    end
+  end
 
   // walk read
   always_comb begin
@@ -964,6 +1016,10 @@ module wb_rob
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       walk_step_thread[t] |-> busy_r[walk_row[t]] && (row_tid_r[walk_row[t]] == tid_t'(t))
           && (walk_r[walk_row[t]] != '0));
+
+    a_alubr_pc_not_busy :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_alubr_pc_busy |-> !i_alubr_pc_rd_valid);
 
     a_retire_head :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -165,6 +165,10 @@ module wb_top
   vaddr_t       [   RENAME_W-1:0]                                 pc_rd;
   logic         [   RENAME_W-1:0]                                 ordv_end;
   vaddr_t       [   RENAME_W-1:0]                                 ordv_pc;
+  logic                                                           alubr_pc_rd_valid;
+  rob_idx_t                                                       alubr_pc_rd_idx;
+  vaddr_t                                                         alubr_pc;
+  logic                                                           alubr_pc_busy;
   retire_map_t  [   RETIRE_W-1:0]                                 retire_map;
   logic         [   RETIRE_W-1:0]                                 retire_cand;
   logic         [NUM_DOMAINS-1:0][     SHADOW_W:0]                shadow_room;
@@ -396,51 +400,57 @@ module wb_top
 
   // reorder buffer
   wb_rob u_rob (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_kill         (kill),
-      .i_alloc        (rob_alloc),
-      .i_alloc_tid    (rob_alloc_tid),
-      .o_alloc_row    (rob_alloc_row),
-      .o_alloc_seq    (rob_alloc_seq),
-      .o_free_rows    (rob_free_rows),
-      .o_thread_rows  (rob_thread_rows),
-      .i_wr_valid     (rob_wr_valid),
-      .i_wr_tid       (rob_wr_tid),
-      .i_wr_row       (rob_wr_row),
-      .i_wr           (rob_wr),
-      .i_wr_pc        (rob_wr_pc),
-      .i_wr_tval      (rob_wr_tval),
-      .i_cmpl_valid   (cmpl_valid),
-      .i_cmpl         (i_cmpl),
-      .o_alubr_live   (alubr_live),
-      .i_fill_valid   (i_lsu_fill_valid),
-      .i_fill         (i_lsu_fill),
-      .i_lsu_rpt_valid(i_lsu_rpt_valid),
-      .i_lsu_rpt      (i_lsu_rpt),
-      .o_head_valid   (head_valid),
-      .o_head_row     (head_row),
-      .o_head         (head),
-      .o_head_live    (head_live),
-      .o_head_bad     (head_bad),
-      .o_tval         (head_tval),
-      .i_retire_valid (retire_valid),
-      .i_retire_tid   (retire_tid),
-      .i_retire_mask  (retire_mask),
-      .i_pc_rd_row    (pc_rd_row),
-      .o_pc_rd        (pc_rd),
-      .i_ordv_row     (i_lsu_ordv.rob[ROB_IDX_W-1:LANE_W]),
-      .o_ordv_end     (ordv_end),
-      .o_ordv_pc      (ordv_pc),
-      .i_walk_req     (walk_req),
-      .i_walk_tid     (walk_req_tid),
-      .o_walk_valid   (walk_valid),
-      .o_walk_tid     (walk_tid),
-      .o_walk_seq     (walk_seq),
-      .o_walk_lane    (walk_lane),
-      .o_walk_pending (walk_pending),
-      .i_walk_drop    (walk_drop),
-      .o_err          (err[2])
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_kill             (kill),
+      .i_alloc            (rob_alloc),
+      .i_alloc_tid        (rob_alloc_tid),
+      .o_alloc_row        (rob_alloc_row),
+      .o_alloc_seq        (rob_alloc_seq),
+      .o_free_rows        (rob_free_rows),
+      .o_thread_rows      (rob_thread_rows),
+      .i_wr_valid         (rob_wr_valid),
+      .i_wr_tid           (rob_wr_tid),
+      .i_wr_row           (rob_wr_row),
+      .i_wr               (rob_wr),
+      .i_wr_pc            (rob_wr_pc),
+      .i_wr_tval          (rob_wr_tval),
+      .i_cmpl_valid       (cmpl_valid),
+      .i_cmpl             (i_cmpl),
+      .o_alubr_live       (alubr_live),
+      .i_fill_valid       (i_lsu_fill_valid),
+      .i_fill             (i_lsu_fill),
+      .i_lsu_rpt_valid    (i_lsu_rpt_valid),
+      .i_lsu_rpt          (i_lsu_rpt),
+      .o_head_valid       (head_valid),
+      .o_head_row         (head_row),
+      .o_head             (head),
+      .o_head_live        (head_live),
+      .o_head_bad         (head_bad),
+      .o_tval             (head_tval),
+      .i_retire_valid     (retire_valid),
+      .i_retire_tid       (retire_tid),
+      .i_retire_mask      (retire_mask),
+      .i_pc_rd_row        (pc_rd_row),
+      .o_pc_rd            (pc_rd),
+      .i_alubr_pc_rd_valid(alubr_pc_rd_valid),
+      .i_alubr_pc_rd_idx  (alubr_pc_rd_idx),
+      .o_alubr_pc         (alubr_pc),
+      .o_alubr_pc_busy    (alubr_pc_busy),
+      .i_ordv_valid       (i_lsu_ordv_valid),
+      .i_ordv_tid         (i_lsu_ordv.tid),
+      .i_ordv_row         (i_lsu_ordv.rob[ROB_IDX_W-1:LANE_W]),
+      .o_ordv_end         (ordv_end),
+      .o_ordv_pc          (ordv_pc),
+      .i_walk_req         (walk_req),
+      .i_walk_tid         (walk_req_tid),
+      .o_walk_valid       (walk_valid),
+      .o_walk_tid         (walk_tid),
+      .o_walk_seq         (walk_seq),
+      .o_walk_lane        (walk_lane),
+      .o_walk_pending     (walk_pending),
+      .i_walk_drop        (walk_drop),
+      .o_err              (err[2])
   );
 
   // integer scheduler
@@ -552,6 +562,13 @@ module wb_top
       .o_spec_en       (load_spec_on),
       .o_evt_replay    (evt_replay)
   );
+
+  // the alu/br port takes its pc from the packet until the scheduler reads the pc copy
+  assign alubr_pc_rd_valid = 1'b0;
+  assign alubr_pc_rd_idx   = '0;
+
+  logic alubr_pc_unused;
+  assign alubr_pc_unused = ^{alubr_pc, alubr_pc_busy};
 
   // the speculation state and the walk-buffer status are not read at the top
   logic spec_unused;
