@@ -112,6 +112,8 @@ high and completes in the second.
    * - ``REPLAY``
      - 0x4008. Speculation is on and the 256-cycle interval count starts
        from 0.
+   * - ``HANG``
+     - 0x4000.
    * - ``SYND``
      - 0, valid and overflow clear. An error report in the last cycle
        before the reset is not logged.
@@ -774,6 +776,14 @@ cap from the following cycle.
      - [7:0] replays within one 256-cycle interval that turn load-hit
        speculation off, [15:8] how long it stays off, in units of 16
        cycles. Either field at 0 keeps speculation on.
+   * - 0x028
+     - ``HANG``
+     - RW
+     - 0x4000
+     - [15:0] cycles in which a thread may hold a head micro-op and retire
+       nothing before its head is flushed and refetched. A second hang
+       before the thread retires again is a machine check. 0 turns the
+       check off.
    * - 0x040
      - ``SYND``
      - RO
@@ -791,8 +801,8 @@ cap from the following cycle.
      - RO
      - 0
      - Error reports, one for each report of a unit in a cycle, whatever
-       its outcome. A report that ends in a machine check is counted here
-       once and in ``CNT_MCHECK``.
+       its outcome, and head hangs that flush a thread. A report that ends
+       in a machine check is counted here once and in ``CNT_MCHECK``.
    * - 0x054
      - ``CNT_ROLLBACK``
      - RO

@@ -558,20 +558,37 @@ real one that needs no kill compare: it counts any result error at the
 head of a thread whose window is not empty, which covers an escalation.
 
 Each thread also keeps its window in ``wb_commit_window``, a ring of 16
-retire groups written from the retire trace. A group holds the first
-sequence number, the lanes, each lane's PC, FP flags and non-retryable bit,
-and the thread's FP flags before the group. A group leaves when its last
+retire groups written from the retire trace. A group leaves when its last
 micro-op hardens. Retire of a thread stops while its ring has fewer than
 two free groups, which happens only when errors hold H for a long time.
-Only a push writes a group's record and PCs, so each group sits behind its
-own row clock gate. The lane valid bits are kept apart in plain flops,
-because a trim rewrites them in every group. The flags that a rollback
-restores are formed once, for the group found at the cut.
+
+What the rollback lookup compares stays in flops: the first sequence number
+of each group, its lane valid bits, the instruction ends of lanes 0 to 2
+and a non-retryable bit. A non-retryable micro-op retires only as the first
+lane of its group, so one bit per group is enough. The lane valid bits sit
+in plain flops because a trim rewrites them in every group, and the rest of
+these flops sit behind one row clock gate per group. Each lane's PC and FP
+flags and the thread's FP flags before the group form the group's record,
+which is written at the push into a ``wb_ram_1r1w`` of 16 rows and read a
+cycle after the lookup. The record array is mapped to a register-file macro
+in every build.
+
+The array has one read port, used by a rollback start and by the cycle
+before a machine-check kill. A rollback start reads the group found at the
+cut, and the refetch PC and the FP flags to restore follow in the next
+cycle. In the cycle before a machine-check kill (``o_mcheck_next`` of
+``wb_recover``) the oldest unhardened group is read, and H of the thread
+holds in that cycle, so the group is still the oldest when the trap names
+its PC. A group pushed in that cycle is not yet in the array, and its PC is
+taken from a bypass register instead.
 
 An exception or interrupt is taken at the head once the thread's window is
-empty. ``wb_commit`` requests the flush, and the trap goes out together with
-the kill. Retired FP micro-ops accrue their flags into the committed FP
-flags of the thread.
+empty. ``wb_commit_trap`` requests the flush, and the trap goes out together
+with the kill. A pending head flush (rebuild or head hang) is cleared only
+when ``wb_recover`` takes the request (``o_flush_taken``), by a rollback
+start or by check-stop. A request that loses to another recovery of the
+same thread is made again. Retired FP micro-ops accrue their flags into the
+committed FP flags of the thread.
 
 Recovery
 --------
@@ -717,6 +734,23 @@ micro-op. One that raised an exception had no side effect and is flushed.
 An entry parity error on a non-retryable micro-op is a machine check. A checkpoint parity error needs no rebuild, because the walk
 replaces the checkpoint (see Recovery).
 
+A flipped source tag in a scheduler entry, or a neighbor that loses a
+wakeup or a completion, can leave the head micro-op of a thread waiting
+forever, and no parity check sees it because the entry never issues.
+``wb_commit_trap`` therefore counts the cycles in which a thread holds a
+head micro-op and retires nothing. Cycles with a kill of the thread, a
+rollback, a blocked retire or check-stop restart the count. When the count
+reaches ``HANG``, the thread's head is flushed through the rebuild path
+(reason rebuild) and refetched, and ``CNT_CE`` counts the hang. The count
+uses retire rather than issue because ``wb_commit`` sees the head's done
+bit and not its issue, and a head that has issued but never completes
+needs the same flush. A head waits legitimately for a divide, a load miss,
+a replay backoff or, as a non-retryable micro-op, for its window to empty.
+The reset value of 16,384 cycles is well above each of these. If the thread
+hangs again before it retires anything, the refetched head is the same
+micro-op, and the second hang is a machine check logged as ``ES_HANG``.
+``HANG`` at 0 turns the check off.
+
 A thread with no reorder-buffer row has no head to flush, and its
 speculative map then equals its committed map. When a rebuild request
 finds the thread so, ``wb_recover`` holds the thread's rename for two
@@ -744,8 +778,8 @@ point and every delay-line stage to X - 1, so H advances no further than
 X - 1 while the walk runs, and ``wb_freelist`` marks the thread's shadow
 entries at and after X as held and turns them into holes (see Shadow queue
 and walk buffer). In the same cycle the window ring looks X up for the
-refetch PC, the FP flags to restore and the non-retryable check, and drops
-the lanes at and after X. A retired non-retryable micro-op at or after X
+non-retryable check and drops the lanes at and after X, and the refetch PC
+and the FP flags to restore follow from its record array in the next cycle. A retired non-retryable micro-op at or after X
 turns the rollback into a machine check (``ES_ROLLBACK_NR``). When
 ``o_rb_done`` arrives, ``wb_recover`` copies the committed map into the
 speculative map and sends the refetch kill in the next cycle. A shared
@@ -815,6 +849,9 @@ surviving micro-ops.
    * - Rollback reaching a retired non-retryable micro-op
      - ``ES_ROLLBACK_NR``
      - low eight bits of the rollback target, thread known
+   * - Second hang at the same head micro-op
+     - ``ES_HANG``, logged by ``wb_commit``
+     - ``{row, lane}`` of the head, thread known
 
 
 Shadow queue and walk buffer

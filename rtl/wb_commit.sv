@@ -20,6 +20,8 @@ module wb_commit
     // head flushes, retry and escalation
     input  logic         [NUM_THREADS-1:0] i_head_flush,
     input  kill_reason_e [NUM_THREADS-1:0] i_head_flush_reason,
+    input  logic         [     HANG_W-1:0] i_hang_limit,
+    output logic         [NUM_THREADS-1:0] o_evt_hang,
     output logic         [NUM_THREADS-1:0] o_head_err,
     output logic         [NUM_THREADS-1:0] o_head_err_nonretry,
     output logic         [NUM_THREADS-1:0] o_head_err_taken,
@@ -32,6 +34,7 @@ module wb_commit
     output err_rpt_t                       o_err,
     output logic         [NUM_THREADS-1:0] o_refetch,
     output vaddr_t                         o_refetch_pc,
+    input  logic         [NUM_THREADS-1:0] i_mcheck_next,
     input  logic         [NUM_THREADS-1:0] i_mcheck_kill,
 
     // reorder buffer head
@@ -63,6 +66,7 @@ module wb_commit
     output logic         [NUM_THREADS-1:0] o_flush_req,
     output seq_t         [NUM_THREADS-1:0] o_flush_seq,
     output kill_reason_e [NUM_THREADS-1:0] o_flush_reason,
+    input  logic         [NUM_THREADS-1:0] i_flush_taken,
 
     // execute-at-head
     output seq_t [NUM_THREADS-1:0] o_head_seq,
@@ -92,102 +96,70 @@ module wb_commit
 
 
   // retire point, delay line, hardening point
-  seq_t         [NUM_THREADS-1:0]                   retire_seq_r;
-  seq_t         [NUM_THREADS-1:0]                   retire_seq_nxt;
-  seq_t         [NUM_THREADS-1:0][    RETIRE_W-1:0] lane_point;
-  seq_t         [NUM_THREADS-1:0]                   keep_point;
-  seq_t         [NUM_THREADS-1:0][HARDEN_DELAY-1:0] delay_r;
-  seq_t         [NUM_THREADS-1:0]                   harden_r;
-  seq_t         [NUM_THREADS-1:0]                   harden_nxt;
-  logic         [NUM_THREADS-1:0]                   window_empty;
+  seq_t     [NUM_THREADS-1:0]                   retire_seq_r;
+  seq_t     [NUM_THREADS-1:0]                   retire_seq_nxt;
+  seq_t     [NUM_THREADS-1:0][    RETIRE_W-1:0] lane_point;
+  seq_t     [NUM_THREADS-1:0]                   keep_point;
+  seq_t     [NUM_THREADS-1:0][HARDEN_DELAY-1:0] delay_r;
+  seq_t     [NUM_THREADS-1:0]                   harden_r;
+  seq_t     [NUM_THREADS-1:0]                   harden_nxt;
+  logic     [NUM_THREADS-1:0]                   window_empty;
 
   // head row decode
-  logic         [NUM_THREADS-1:0][    RETIRE_W-1:0] lane_live;
-  logic         [NUM_THREADS-1:0][    RETIRE_W-1:0] lane_clean;
-  logic         [NUM_THREADS-1:0]                   head_live;
-  logic         [NUM_THREADS-1:0][      LANE_W-1:0] first_lane;
-  rob_rd_t      [NUM_THREADS-1:0]                   first_uop;
-  logic         [NUM_THREADS-1:0]                   first_killed;
-  logic         [NUM_THREADS-1:0][    RETIRE_W-1:0] lane_mask;
+  logic     [NUM_THREADS-1:0][    RETIRE_W-1:0] lane_live;
+  logic     [NUM_THREADS-1:0][    RETIRE_W-1:0] lane_clean;
+  logic     [NUM_THREADS-1:0]                   head_live;
+  logic     [NUM_THREADS-1:0][      LANE_W-1:0] first_lane;
+  rob_rd_t  [NUM_THREADS-1:0]                   first_uop;
+  logic     [NUM_THREADS-1:0]                   first_killed;
+  logic     [NUM_THREADS-1:0][    RETIRE_W-1:0] lane_mask;
 
   // retire lanes, taken without the kill
-  logic         [NUM_THREADS-1:0][    RETIRE_W-1:0] ret_live;
-  logic         [NUM_THREADS-1:0][    RETIRE_W-1:0] ret_clean;
-  logic         [NUM_THREADS-1:0][      LANE_W-1:0] ret_first;
-  rob_rd_t      [NUM_THREADS-1:0]                   ret_first_uop;
-  logic         [NUM_THREADS-1:0]                   ret_res_err;
-
-  // exceptions and interrupts at the head
-  logic         [NUM_THREADS-1:0]                   exc_take;
-  cause_t       [NUM_THREADS-1:0]                   exc_cause;
-  logic         [NUM_THREADS-1:0]                   irq_take;
-  logic         [NUM_THREADS-1:0]                   trap_ready;
-  logic                                             trap_any;
-  tid_t                                             trap_tid;
-  tid_t                                             trap_last_r;
-  logic         [NUM_THREADS-1:0]                   trap_next;
-  logic         [NUM_THREADS-1:0]                   trap_cand_r;
-  tid_t                                             trap_cand_tid_r;
-  logic         [NUM_THREADS-1:0]                   flush_hold_r;
-  kill_reason_e [NUM_THREADS-1:0]                   flush_reason;
-
-  // result errors, parity and pending head flushes
-  logic         [NUM_THREADS-1:0]                   head_err;
-  logic         [NUM_THREADS-1:0]                   head_err_nr;
-  logic         [NUM_THREADS-1:0]                   head_par;
-  logic         [NUM_THREADS-1:0]                   head_par_nr;
-  logic         [NUM_THREADS-1:0]                   err_act;
-  logic         [NUM_THREADS-1:0]                   err_flush;
-  logic         [NUM_THREADS-1:0]                   nr_wait;
-  logic         [NUM_THREADS-1:0]                   rebuild_act;
-  logic         [NUM_THREADS-1:0]                   flush_pend_r;
-  kill_reason_e [NUM_THREADS-1:0]                   flush_pend_reason_r;
-  logic                                             pend_refetch_r;
-  err_rpt_t                                         err_r;
+  logic     [NUM_THREADS-1:0][    RETIRE_W-1:0] ret_live;
+  logic     [NUM_THREADS-1:0][    RETIRE_W-1:0] ret_clean;
+  logic     [NUM_THREADS-1:0][      LANE_W-1:0] ret_first;
+  rob_rd_t  [NUM_THREADS-1:0]                   ret_first_uop;
+  logic     [NUM_THREADS-1:0]                   ret_res_err;
 
   // window of retired groups
-  logic         [NUM_THREADS-1:0]                   win_full;
-  logic         [NUM_THREADS-1:0]                   win_empty;
-  vaddr_t       [NUM_THREADS-1:0]                   win_oldest_pc;
-  logic         [NUM_THREADS-1:0]                   win_found;
-  vaddr_t       [NUM_THREADS-1:0]                   win_found_pc;
-  fflags_t      [NUM_THREADS-1:0]                   win_found_fflags;
-  vaddr_t       [NUM_THREADS-1:0]                   last_pc_r;
-  vaddr_t       [NUM_THREADS-1:0]                   mcheck_pc;
-  seq_t         [NUM_THREADS-1:0]                   trim_seq;
+  logic     [NUM_THREADS-1:0]                   win_full;
+  logic     [NUM_THREADS-1:0]                   win_empty;
+  vaddr_t   [NUM_THREADS-1:0]                   win_oldest_pc;
+  logic     [NUM_THREADS-1:0]                   win_found;
+  vaddr_t   [NUM_THREADS-1:0]                   win_found_pc;
+  fflags_t  [NUM_THREADS-1:0]                   win_found_fflags;
+  vaddr_t   [NUM_THREADS-1:0]                   last_pc_r;
+  seq_t     [NUM_THREADS-1:0]                   trim_seq;
 
-  // trap hand-off, one cycle after the request
-  logic                                             trap_pend_r;
-  tid_t                                             trap_tid_r;
-  seq_t                                             trap_seq_r;
-  trap_kind_e                                       trap_kind_r;
-  cause_t                                           trap_cause_r;
-  logic         [       XLEN-1:0]                   trap_tval_r;
-  logic         [     LANE_W-1:0]                   trap_lane_r;
+  // exceptions, errors and trap hand-off
+  logic     [NUM_THREADS-1:0]                   flush_pend;
+  logic     [NUM_THREADS-1:0]                   trap_cand;
+  tid_t                                         trap_cand_tid;
+  vaddr_t   [NUM_THREADS-1:0]                   mcheck_pc;
 
   // retire select
-  logic         [NUM_THREADS-1:0]                   retire_ready;
-  logic         [NUM_THREADS-1:0]                   retire_thread;
-  tid_t                                             retire_tid;
-  tid_t                                             retire_last_r;
-  logic         [   RETIRE_W-1:0]                   retire_mask;
+  logic     [NUM_THREADS-1:0]                   retire_ready;
+  logic     [NUM_THREADS-1:0]                   retire_thread;
+  tid_t                                         retire_tid;
+  tid_t                                         retire_last_r;
+  logic     [   RETIRE_W-1:0]                   retire_mask;
 
   // committed fp flags
-  fflags_t      [NUM_THREADS-1:0]                   fflags_r;
-  fflags_t                                          fflags_retired;
+  fflags_t  [NUM_THREADS-1:0]                   fflags_r;
+  fflags_t                                      fflags_retired;
 
   // retire trace, pc joins a cycle later
-  logic         [   RETIRE_W-1:0]                   rt_valid_r;
-  tid_t                                             rt_tid_r;
-  rt_lane_t     [   RETIRE_W-1:0]                   rt_lane_r;
-  logic         [     LANE_W-1:0]                   rt_first_r;
-  rt_lane_t     [   RETIRE_W-1:0]                   rt_lane_nxt;
-  logic         [   RETIRE_W-1:0]                   rt_valid_nxt;
-  logic         [   RETIRE_W-1:0]                   rt_nonretry_r;
-  logic         [   RETIRE_W-1:0]                   rt_fflags_wr_r;
-  fflags_t                                          rt_fflags_before_r;
-  logic         [   RETIRE_W-1:0]                   rt_nonretry_nxt;
-  logic         [   RETIRE_W-1:0]                   rt_fflags_wr_nxt;
+  logic     [   RETIRE_W-1:0]                   rt_valid_r;
+  tid_t                                         rt_tid_r;
+  rt_lane_t [   RETIRE_W-1:0]                   rt_lane_r;
+  logic     [     LANE_W-1:0]                   rt_first_r;
+  rt_lane_t [   RETIRE_W-1:0]                   rt_lane_nxt;
+  logic     [   RETIRE_W-1:0]                   rt_valid_nxt;
+  logic     [   RETIRE_W-1:0]                   rt_nonretry_r;
+  logic     [   RETIRE_W-1:0]                   rt_fflags_wr_r;
+  fflags_t                                      rt_fflags_before_r;
+  logic     [   RETIRE_W-1:0]                   rt_nonretry_nxt;
+  logic     [   RETIRE_W-1:0]                   rt_fflags_wr_nxt;
 
   // head row lanes
   always_comb begin
@@ -268,7 +240,7 @@ module wb_commit
       // a pending interrupt or head flush stops retire, except for a
       // non-retryable micro-op at the head, which may already have issued and
       // so must not be killed
-      if (i_irq[t] || flush_pend_r[t]) begin
+      if (i_irq[t] || flush_pend[t]) begin
         if (ret_first_uop[t].nonretry) begin
           lane_mask[t] &= RETIRE_W'(1) << ret_first[t];
         end else begin
@@ -278,113 +250,68 @@ module wb_commit
     end
   end
 
-  // exception in the head instruction
-  always_comb begin
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      logic in_inst;
-      logic prior_clean;
 
-      exc_take[t] = 1'b0;
-      exc_cause[t] = first_uop[t].cause;
-      head_err[t] = 1'b0;
-      head_err_nr[t] = 1'b0;
-      head_par[t] = 1'b0;
-      head_par_nr[t] = 1'b0;
-      in_inst = 1'b0;
-      prior_clean = 1'b1;
-      for (int l = 0; l < RETIRE_W; l++) begin
-        if (first_lane[t] == LANE_W'(l)) begin
-          in_inst = 1'b1;
-        end
-        if (in_inst && lane_live[t][l] && i_head[t][l].done && i_head[t][l].res_err) begin
-          head_err[t] = 1'b1;
-          head_err_nr[t] |= i_head[t][l].nonretry;
-        end
-        if (in_inst && lane_live[t][l] && i_head[t][l].par_err) begin
-          head_par[t] = 1'b1;
-          head_par_nr[t] |= i_head[t][l].nonretry;
-        end
-        if (in_inst && prior_clean && !exc_take[t] && lane_live[t][l] && i_head[t][l].done &&
-            i_head[t][l].exc) begin
-          exc_take[t]  = 1'b1;
-          exc_cause[t] = i_head[t][l].cause;
-        end
-        prior_clean = prior_clean && (!in_inst || lane_clean[t][l]);
-        in_inst = in_inst && !i_head[t][l].inst_end;
-      end
-      exc_take[t] = exc_take[t] && head_live[t] && !first_killed[t];
-      irq_take[t] = i_irq[t] && head_live[t] && !first_killed[t] &&
-          (!first_uop[t].nonretry || exc_take[t]);
-    end
-  end
-
-  always_comb begin
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      // a non-retryable head can have issued only with the window empty, and
-      // the window cannot fill while it is the head; one that raised an
-      // exception had no side effect
-      nr_wait[t] = first_uop[t].nonretry && !head_par[t] && window_empty[t] &&
-          !(first_uop[t].done && first_uop[t].exc);
-
-      // a result error is retried or escalated, a bad entry or a bad map is
-      // rebuilt; neither waits for the window, but a rebuild lets a
-      // non-retryable micro-op that may have issued retire first
-      err_act[t] = head_err[t] && head_live[t] && !first_killed[t] && !i_retire_block[t] &&
-          !flush_hold_r[t] && !i_ckstop[t];
-      err_flush[t] = err_act[t] && (i_retry[t] || (i_escalate[t] && window_empty[t]));
-      rebuild_act[t] = !head_err[t] && (head_par[t] || flush_pend_r[t]) && !head_par_nr[t] &&
-          !nr_wait[t] && head_live[t] && !first_killed[t] && !i_retire_block[t] &&
-          !flush_hold_r[t] && !i_ckstop[t];
-      trap_ready[t] = ((exc_take[t] || irq_take[t]) && !head_err[t] && !head_par[t] &&
-          !flush_pend_r[t] && window_empty[t] && !i_retire_block[t] && !flush_hold_r[t] &&
-          !i_ckstop[t]) || err_flush[t] || rebuild_act[t];
-
-      if (err_flush[t]) begin
-        flush_reason[t] = i_retry[t] ? KR_RETRY : KR_ROLLBACK;
-      end else if (rebuild_act[t]) begin
-        flush_reason[t] = head_par[t] ? KR_REBUILD : flush_pend_reason_r[t];
-      end else if (irq_take[t]) begin
-        flush_reason[t] = KR_INTERRUPT;
-      end else begin
-        flush_reason[t] = KR_EXCEPTION;
-      end
-    end
-  end
-
-  // retry unit and escalation
-  always_comb begin
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      o_head_err[t] = err_act[t];
-      o_head_err_nonretry[t] = head_err_nr[t];
-      o_esc_req[t] = err_act[t] && i_escalate[t] && !window_empty[t];
-      o_esc_seq[t] = harden_r[t] + 1'b1;
-      o_mcheck_req[t] = (err_act[t] && i_retry_mcheck[t]) ||
-          (head_par[t] && head_par_nr[t] && head_live[t] && !first_killed[t] &&
-           !i_retire_block[t] && !i_ckstop[t]);
-      o_head_err_taken[t] = (o_flush_req[t] && err_flush[t]) || o_esc_req[t];
-    end
-  end
-
-  // a thread that can trap is registered as the candidate first, so the
-  // candidate flop rather than the exception logic steals the pc read port
-  // from retire; the request follows in the next cycle if still ready
-  assign trap_tid = trap_cand_tid_r;
+  // exceptions, result errors, head flushes and trap hand-off
+  wb_commit_trap u_trap (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_kill             (i_kill),
+      .i_retire_block     (i_retire_block),
+      .i_ckstop           (i_ckstop),
+      .i_rb_start         (i_rb_start),
+      .i_head_row         (i_head_row),
+      .i_head             (i_head),
+      .i_lane_live        (lane_live),
+      .i_lane_clean       (lane_clean),
+      .i_head_live        (head_live),
+      .i_first_lane       (first_lane),
+      .i_first_uop        (first_uop),
+      .i_first_killed     (first_killed),
+      .i_tval             (i_tval),
+      .i_retired          (retire_thread),
+      .i_window_empty     (window_empty),
+      .i_harden           (harden_r),
+      .i_head_flush       (i_head_flush),
+      .i_head_flush_reason(i_head_flush_reason),
+      .i_flush_taken      (i_flush_taken),
+      .i_hang_limit       (i_hang_limit),
+      .o_evt_hang         (o_evt_hang),
+      .o_flush_pend       (flush_pend),
+      .o_head_err         (o_head_err),
+      .o_head_err_nonretry(o_head_err_nonretry),
+      .o_head_err_taken   (o_head_err_taken),
+      .i_retry            (i_retry),
+      .i_escalate         (i_escalate),
+      .i_retry_mcheck     (i_retry_mcheck),
+      .o_esc_req          (o_esc_req),
+      .o_esc_seq          (o_esc_seq),
+      .o_mcheck_req       (o_mcheck_req),
+      .o_err              (o_err),
+      .o_flush_req        (o_flush_req),
+      .o_flush_seq        (o_flush_seq),
+      .o_flush_reason     (o_flush_reason),
+      .o_trap_cand        (trap_cand),
+      .o_trap_cand_tid    (trap_cand_tid),
+      .i_irq              (i_irq),
+      .i_irq_cause        (i_irq_cause),
+      .i_mcheck_kill      (i_mcheck_kill),
+      .i_mcheck_pc        (mcheck_pc),
+      .i_pc_rd            (i_pc_rd),
+      .o_trap_valid       (o_trap_valid),
+      .o_trap             (o_trap),
+      .o_refetch          (o_refetch),
+      .o_refetch_pc       (o_refetch_pc)
+  );
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      o_flush_req[t] = trap_cand_r[t] && trap_ready[t];
-      o_flush_seq[t] = first_uop[t].seq;
-      o_flush_reason[t] = flush_reason[t];
-      trap_next[t] = trap_ready[t] && !o_flush_req[t];
-      retire_ready[t] = (|lane_mask[t]) && !i_retire_block[t] && !(|trap_cand_r) &&
+      retire_ready[t] = (|lane_mask[t]) && !i_retire_block[t] && !(|trap_cand) &&
           !win_full[t] && !i_ckstop[t] && !i_kill[t].valid && (&i_shadow_held_ok);
     end
   end
 
-  assign trap_any = |o_flush_req;
-
   // retire select
-  assign retire_tid = rr_pick(retire_ready, retire_last_r);
+  assign retire_tid  = rr_pick(retire_ready, retire_last_r);
   assign retire_mask = (|retire_ready) ? lane_mask[retire_tid] : '0;
 
   always_comb begin
@@ -396,7 +323,7 @@ module wb_commit
   assign o_retire_valid = |retire_ready;
   assign o_retire_tid = retire_tid;
   assign o_retire_mask = retire_mask;
-  assign o_pc_rd_row = (|trap_cand_r) ? i_head_row[trap_cand_tid_r] : i_head_row[retire_tid];
+  assign o_pc_rd_row = (|trap_cand) ? i_head_row[trap_cand_tid] : i_head_row[retire_tid];
 
   // committed map writes and shadow pushes
   always_comb begin
@@ -483,7 +410,7 @@ module wb_commit
   // free list forms both outcomes from the two flop values and selects
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      o_harden_hold[t] = i_err_hold[t] || i_rb_hold[t] || o_esc_req[t];
+      o_harden_hold[t] = i_err_hold[t] || i_rb_hold[t] || o_esc_req[t] || i_mcheck_next[t];
       harden_nxt[t] = o_harden_hold[t] ? harden_r[t] : delay_r[t][HARDEN_DELAY-1];
       o_harden_nxt[t] = delay_r[t][HARDEN_DELAY-1];
       o_harden_ahead[t] = trim(delay_r[t][HARDEN_DELAY-2], i_rb_start[t], trim_seq[t]);
@@ -520,7 +447,7 @@ module wb_commit
       fflags_r <= '0;
     end else begin
       for (int t = 0; t < NUM_THREADS; t++) begin
-        if (i_rb_start[t] && win_found[t]) begin
+        if (win_found[t]) begin
           fflags_r[t] <= win_found_fflags[t];
         end else if (retire_thread[t]) begin
           fflags_r[t] <= fflags_retired;
@@ -535,93 +462,10 @@ module wb_commit
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       retire_last_r <= '0;
-      trap_last_r <= '0;
-      flush_hold_r <= '0;
-      trap_cand_r <= '0;
-      trap_cand_tid_r <= '0;
-      flush_pend_r <= '0;
-      flush_pend_reason_r <= {NUM_THREADS{KR_REBUILD}};
-    end else begin
-      if (o_retire_valid) begin
-        retire_last_r <= retire_tid;
-      end
-      if (trap_any) begin
-        trap_last_r <= trap_tid;
-      end
-      flush_hold_r <= o_flush_req;
-      for (int t = 0; t < NUM_THREADS; t++) begin
-        if (o_flush_req[t] || i_rb_start[t] || i_ckstop[t]) begin
-          flush_pend_r[t] <= 1'b0;
-        end else if (i_head_flush[t]) begin
-          flush_pend_r[t] <= 1'b1;
-          flush_pend_reason_r[t] <= i_head_flush_reason[t];
-        end
-      end
-      for (int t = 0; t < NUM_THREADS; t++) begin
-        trap_cand_r[t] <= (|trap_next) && (rr_pick(trap_next, trap_last_r) == tid_t'(t));
-      end
-      trap_cand_tid_r <= rr_pick(trap_next, trap_last_r);
+    end else if (o_retire_valid) begin
+      retire_last_r <= retire_tid;
     end
   end
-
-  // trap hand-off
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      trap_pend_r <= 1'b0;
-    end else begin
-      trap_pend_r <= trap_any;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      pend_refetch_r <= 1'b0;
-    end else if (trap_any) begin
-      pend_refetch_r <= err_flush[trap_tid] || rebuild_act[trap_tid];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (trap_any) begin
-      trap_tid_r  <= trap_tid;
-      trap_seq_r  <= first_uop[trap_tid].seq;
-      trap_lane_r <= first_lane[trap_tid];
-      if (irq_take[trap_tid]) begin
-        trap_kind_r  <= TK_INTERRUPT;
-        trap_cause_r <= i_irq_cause[trap_tid];
-        trap_tval_r  <= '0;
-      end else begin
-        trap_kind_r  <= TK_EXCEPTION;
-        trap_cause_r <= exc_cause[trap_tid];
-        trap_tval_r  <= i_tval[trap_tid];
-      end
-    end
-  end
-
-  // the trap leaves only with the kill that wb_recover made of the request; a
-  // head flush for retry or rebuild hands its pc back for the refetch instead
-  always_comb begin
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      logic pend_hit;
-      pend_hit = i_rst_n && trap_pend_r && (trap_tid_r == tid_t'(t)) && i_kill[t].valid &&
-          !i_kill[t].keep_rows && (i_kill[t].seq == trap_seq_r);
-      o_refetch[t] = pend_hit && pend_refetch_r;
-      o_trap_valid[t] = (pend_hit && !pend_refetch_r) || (i_rst_n && i_mcheck_kill[t]);
-      if (i_mcheck_kill[t]) begin
-        o_trap[t].kind  = TK_MCHECK;
-        o_trap[t].cause = CAUSE_MCHECK;
-        o_trap[t].pc    = mcheck_pc[t];
-        o_trap[t].tval  = '0;
-      end else begin
-        o_trap[t].kind  = trap_kind_r;
-        o_trap[t].cause = trap_cause_r;
-        o_trap[t].pc    = i_pc_rd[trap_lane_r];
-        o_trap[t].tval  = trap_tval_r;
-      end
-    end
-  end
-
-  assign o_refetch_pc = i_pc_rd[trap_lane_r];
 
   // a machine check names the oldest micro-op of the window, or the last
   // retired one when the window is empty
@@ -630,26 +474,6 @@ module wb_commit
       mcheck_pc[t] = win_empty[t] ? last_pc_r[t] : win_oldest_pc[t];
     end
   end
-
-  // result error or bad entry on a non-retryable micro-op
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      err_r <= '0;
-    end else begin
-      err_r <= '0;
-      for (int t = NUM_THREADS - 1; t >= 0; t--) begin
-        if (o_mcheck_req[t]) begin
-          err_r.valid <= 1'b1;
-          err_r.src <= head_err[t] ? ES_RESULT : ES_ROB;
-          err_r.index <= 8'({i_head_row[t], first_lane[t]});
-          err_r.tid_known <= 1'b1;
-          err_r.tid <= tid_t'(t);
-        end
-      end
-    end
-  end
-
-  assign o_err = err_r;
 
   // retire trace, compacted by the first retired lane
   always_comb begin
@@ -707,12 +531,14 @@ module wb_commit
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_window
     vaddr_t  [RETIRE_W-1:0] push_pc;
     fflags_t [RETIRE_W-1:0] push_fflags;
-    logic    [RETIRE_W-1:0] rt_inst_end;
+    logic    [RETIRE_W-2:0] rt_inst_end;
 
     always_comb begin
       for (int k = 0; k < RETIRE_W; k++) begin
         push_pc[k] = o_rt_lane[k].pc;
         push_fflags[k] = rt_lane_r[k].fflags;
+      end
+      for (int k = 0; k < RETIRE_W - 1; k++) begin
         rt_inst_end[k] = rt_lane_r[k].inst_end;
       end
     end
@@ -737,6 +563,7 @@ module wb_commit
         .o_found_fflags      (win_found_fflags[t]),
         .o_found_nonretry    (o_rb_nonretry[t]),
         .o_found_inst_seq    (o_rb_inst_seq[t]),
+        .i_read_oldest       (i_mcheck_next[t]),
         .o_full              (win_full[t]),
         .o_empty             (win_empty[t]),
         .o_oldest_pc         (win_oldest_pc[t])
@@ -810,15 +637,6 @@ module wb_commit
     ) |-> !seq_older(
         harden_r[t], $past(harden_r[t])
     ));
-
-    a_rebuild_spares_nonretry :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        o_flush_req[t] && rebuild_act[t] |->
-        !(first_uop[t].nonretry && window_empty[t] && !(first_uop[t].done && first_uop[t].exc)));
-
-    a_trap_window_empty :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        o_trap_valid[t] && !i_mcheck_kill[t] |-> window_empty[t]);
   end
 `endif
 

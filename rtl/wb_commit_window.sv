@@ -13,63 +13,98 @@ module wb_commit_window
     input fflags_t [RETIRE_W-1:0] i_push_fflags,
     input logic    [RETIRE_W-1:0] i_push_fflags_wr,
     input logic    [RETIRE_W-1:0] i_push_nonretry,
-    input logic    [RETIRE_W-1:0] i_push_inst_end,
+    input logic    [RETIRE_W-2:0] i_push_inst_end,
 
     input seq_t i_harden,
 
-    // rollback to X: lookup and trim
+    // rollback to X: lookup and trim, pc and flags a cycle later
     input  logic    i_trim,
     input  seq_t    i_trim_seq,
+    output logic    o_found_nonretry,
+    output seq_t    o_found_inst_seq,
     output logic    o_found,
     output vaddr_t  o_found_pc,
     output fflags_t o_found_fflags,
-    output logic    o_found_nonretry,
-    output seq_t    o_found_inst_seq,
 
+    // oldest pc, read in the cycle before a machine-check kill
+    input  logic   i_read_oldest,
     output logic   o_full,
     output logic   o_empty,
     output vaddr_t o_oldest_pc
 );
 
   typedef struct packed {
-    seq_t seq;
+    vaddr_t [RETIRE_W-1:0] pc;
     fflags_t fflags_before;
     fflags_t [RETIRE_W-1:0] fflags;
     logic [RETIRE_W-1:0] fflags_wr;
-    logic [RETIRE_W-1:0] nonretry;
-    logic [RETIRE_W-1:0] inst_end;
-  } group_t;
+  } record_t;
+
+  typedef enum logic [1:0] {
+    OLDEST_PUSH   = 2'd0,
+    OLDEST_RECORD = 2'd1,
+    OLDEST_BYPASS = 2'd2
+  } oldest_src_e;
 
   localparam int CNT_W = WIN_W + 1;
+  localparam int RECORD_W = $bits(record_t);
+  // the records go to a regfile macro in every build
+  localparam int RECORD_MACRO_BITS = 2048;
 
-  logic   [WIN_GROUPS-1:0]               live_r;
-  logic   [WIN_GROUPS-1:0]               live_nxt;
-  group_t [WIN_GROUPS-1:0]               group_r;
-  logic   [WIN_GROUPS-1:0][RETIRE_W-1:0] valid_r;
-  logic   [WIN_GROUPS-1:0]               group_we;
-  vaddr_t [WIN_GROUPS-1:0][RETIRE_W-1:0] pc_r;
-  logic   [     WIN_W-1:0]               head_r;
-  logic   [     WIN_W-1:0]               tail_r;
-  logic   [     WIN_W-1:0]               head_nxt;
-  logic   [     WIN_W-1:0]               tail_nxt;
-  logic   [     CNT_W-1:0]               count_r;
-  logic   [     CNT_W-1:0]               count_nxt;
-  logic   [WIN_GROUPS-1:0]               hardened;
-  logic   [WIN_GROUPS-1:0][RETIRE_W-1:0] lane_kept;
-  logic   [WIN_GROUPS-1:0]               group_dropped;
-  logic   [     CNT_W-1:0]               hardened_cnt;
-  logic   [     CNT_W-1:0]               dropped_cnt;
-  group_t                                push_group;
+  // lookup state in flops
+  logic        [WIN_GROUPS-1:0]               live_r;
+  logic        [WIN_GROUPS-1:0]               live_nxt;
+  seq_t        [WIN_GROUPS-1:0]               seq_r;
+  logic        [WIN_GROUPS-1:0][RETIRE_W-1:0] valid_r;
+  logic        [WIN_GROUPS-1:0][RETIRE_W-2:0] inst_end_r;
+  logic        [WIN_GROUPS-1:0]               nonretry_r;
+  logic        [WIN_GROUPS-1:0]               group_we;
+  logic        [     WIN_W-1:0]               head_r;
+  logic        [     WIN_W-1:0]               tail_r;
+  logic        [     WIN_W-1:0]               head_nxt;
+  logic        [     WIN_W-1:0]               tail_nxt;
+  logic        [     CNT_W-1:0]               count_r;
+  logic        [     CNT_W-1:0]               count_nxt;
+  logic        [WIN_GROUPS-1:0]               hardened;
+  logic        [WIN_GROUPS-1:0][RETIRE_W-1:0] lane_kept;
+  logic        [WIN_GROUPS-1:0]               group_dropped;
+  logic        [     CNT_W-1:0]               hardened_cnt;
+  logic        [     CNT_W-1:0]               dropped_cnt;
+  logic                                       push_we;
 
+  // lookup
+  logic        [WIN_GROUPS-1:0]               cut;
+  logic        [WIN_GROUPS-1:0][  LANE_W-1:0] cut_lane;
+  logic        [     WIN_W-1:0]               found_idx;
+  logic                                       found;
+
+  // record read
+  record_t                                    push_record;
+  record_t                                    record_rd;
+  logic                                       read_en;
+  logic        [     WIN_W-1:0]               read_idx;
+  logic                                       found_r;
+  logic        [    LANE_W-1:0]               found_lane_r;
+  logic        [  RETIRE_W-1:0]               found_kept_r;
+
+  // oldest pc
+  logic        [     WIN_W-1:0]               oldest_idx;
+  seq_t                                       oldest_ahead;
+  logic        [    LANE_W-1:0]               oldest_lane;
+  logic        [    LANE_W-1:0]               oldest_lane_r;
+  oldest_src_e                                oldest_src_r;
+  vaddr_t                                     bypass_pc_r;
+
+  // a group never spans two rows, so its last lane needs no carry into the row
   function automatic seq_t last_seq(seq_t first, logic [RETIRE_W-1:0] valid);
-    seq_t seq;
-    seq = first;
+    logic [LANE_W-1:0] lane;
+    lane = first[LANE_W-1:0];
     for (int l = 1; l < RETIRE_W; l++) begin
       if (valid[l]) begin
-        seq = first + seq_t'(l);
+        lane = first[LANE_W-1:0] + LANE_W'(l);
       end
     end
-    return seq;
+    return {first[SEQ_W-1:LANE_W], lane};
   endfunction
 
   // lanes at or after X, and whole groups hardened or dropped
@@ -79,25 +114,21 @@ module wb_commit_window
     for (int g = 0; g < WIN_GROUPS; g++) begin
       seq_t ahead;
       logic all_cut;
-      ahead   = i_trim_seq - group_r[g].seq;
-      all_cut = seq_killed(group_r[g].seq, i_trim_seq);
+      ahead   = i_trim_seq - seq_r[g];
+      all_cut = (ahead == '0) || ahead[SEQ_W-1];
       for (int l = 0; l < RETIRE_W; l++) begin
         lane_kept[g][l] = valid_r[g][l] && !(i_trim && (all_cut ||
             ((ahead < seq_t'(RETIRE_W)) && (LANE_W'(l) >= ahead[LANE_W-1:0]))));
       end
-      hardened[g] = live_r[g] && !seq_older(i_harden, last_seq(group_r[g].seq, valid_r[g]));
+      hardened[g] = live_r[g] && !seq_older(i_harden, last_seq(seq_r[g], valid_r[g]));
       group_dropped[g] = live_r[g] && !hardened[g] && (lane_kept[g] == '0);
       hardened_cnt = hardened_cnt + CNT_W'(hardened[g]);
       dropped_cnt = dropped_cnt + CNT_W'(group_dropped[g]);
     end
   end
 
-
-  // per group: a lane at or after X and the first such lane
-  logic [WIN_GROUPS-1:0]             cut;
-  logic [WIN_GROUPS-1:0][LANE_W-1:0] cut_lane;
-  logic [     WIN_W-1:0]             found_idx;
-
+  // A non-retryable micro-op retires only as the first lane of its group, so
+  // the group's bit is cut exactly when lane 0 is.
   always_comb begin
     o_found_nonretry = 1'b0;
     for (int g = 0; g < WIN_GROUPS; g++) begin
@@ -109,16 +140,12 @@ module wb_commit_window
           cut_lane[g] = LANE_W'(l);
         end
       end
-      for (int l = 0; l < RETIRE_W; l++) begin
-        o_found_nonretry |= live_r[g] && !hardened[g] && valid_r[g][l] &&
-            !lane_kept[g][l] && group_r[g].nonretry[l];
-      end
       cut[g] = cut[g] && live_r[g] && !hardened[g];
+      o_found_nonretry |= cut[g] && (cut_lane[g] == '0) && nonretry_r[g];
     end
   end
 
-  // oldest cut group, found on the match vector rotated to the head, so
-  // only one group is muxed out
+  // oldest cut group, found on the match vector rotated to the head
   always_comb begin
     logic [WIN_GROUPS-1:0] rotated;
     logic [     WIN_W-1:0] offset;
@@ -130,60 +157,31 @@ module wb_commit_window
       end
     end
     found_idx = head_r + offset;
-    o_found = |cut;
-    o_found_pc = pc_r[found_idx][cut_lane[found_idx]];
+    found = |cut;
   end
 
-  // flags that a rollback to the cut lane restores, formed for the found group only
-  always_comb begin
-    fflags_t [RETIRE_W-1:0] flags;
-    logic    [RETIRE_W-1:0] flags_wr;
-    logic    [RETIRE_W-1:0] kept;
-    flags = group_r[found_idx].fflags;
-    flags_wr = group_r[found_idx].fflags_wr;
-    kept = lane_kept[found_idx];
-    o_found_fflags = group_r[found_idx].fflags_before;
-    for (int l = 0; l < RETIRE_W; l++) begin
-      if (kept[l]) begin
-        if (flags_wr[l]) begin
-          o_found_fflags = flags[l];
-        end else begin
-          o_found_fflags = o_found_fflags | flags[l];
-        end
-      end
-    end
-  end
-
-  // first micro-op of the instruction at the cut, which lies in the same
-  // group because retire never splits an instruction
+  // first micro-op of the instruction at the cut, in the same group because
+  // retire never splits an instruction
   always_comb begin
     logic [LANE_W-1:0] start;
     start = '0;
     for (int l = 0; l < RETIRE_W - 1; l++) begin
-      if ((LANE_W'(l) < cut_lane[found_idx]) && group_r[found_idx].inst_end[l]) begin
+      if ((LANE_W'(l) < cut_lane[found_idx]) && inst_end_r[found_idx][l]) begin
         start = LANE_W'(l + 1);
       end
     end
-    o_found_inst_seq = group_r[found_idx].seq + seq_t'(start);
+    o_found_inst_seq = seq_r[found_idx] + seq_t'(start);
   end
 
-  always_comb begin
-    push_group.seq = i_push_seq;
-    push_group.fflags_before = i_push_fflags_before;
-    push_group.fflags = i_push_fflags;
-    push_group.fflags_wr = i_push_fflags_wr;
-    push_group.nonretry = i_push_nonretry;
-    push_group.inst_end = i_push_inst_end;
-  end
+  // group list
+  assign push_we = i_push && !i_trim;
 
-  // hardened groups leave at the head, dropped ones at the tail; a group
-  // pushed in a trim cycle is younger than X and is not kept
   always_comb begin
     live_nxt  = live_r & ~hardened & ~group_dropped;
     head_nxt  = head_r + WIN_W'(hardened_cnt);
     tail_nxt  = tail_r - WIN_W'(dropped_cnt);
     count_nxt = count_r - hardened_cnt - dropped_cnt;
-    if (i_push && !i_trim) begin
+    if (push_we) begin
       live_nxt[tail_r] = 1'b1;
       tail_nxt = tail_r + WIN_W'(1);
       count_nxt = count_r - hardened_cnt + CNT_W'(1);
@@ -207,7 +205,7 @@ module wb_commit_window
   // a trim keeps the older lanes of the group that holds X
   always_comb begin
     for (int g = 0; g < WIN_GROUPS; g++) begin
-      group_we[g] = i_push && !i_trim && (tail_r == WIN_W'(g));
+      group_we[g] = push_we && (tail_r == WIN_W'(g));
     end
   end
 
@@ -221,11 +219,12 @@ module wb_commit_window
     end
   end
 
-  // records and pcs are written only by a push, one group a cycle
+  // sequence numbers and lane flags, written by a push
   for (genvar g = 0; g < WIN_GROUPS; g++) begin : g_group
-    logic                  group_clk;
-    group_t                group_q;
-    vaddr_t [RETIRE_W-1:0] pc_q;
+    logic                group_clk;
+    seq_t                seq_q;
+    logic [RETIRE_W-2:0] inst_end_q;
+    logic                nonretry_q;
 
     wb_clk_gate u_gate (
         .i_clk    (i_clk),
@@ -236,32 +235,113 @@ module wb_commit_window
 
     // entries are data and need no reset
     always_ff @(posedge group_clk) begin
-      group_q <= push_group;
-      pc_q    <= i_push_pc;
+      seq_q      <= i_push_seq;
+      inst_end_q <= i_push_inst_end;
+      nonretry_q <= i_push_nonretry[0];
     end
 
-    assign group_r[g] = group_q;
-    assign pc_r[g]    = pc_q;
+    assign seq_r[g]      = seq_q;
+    assign inst_end_r[g] = inst_end_q;
+    assign nonretry_r[g] = nonretry_q;
+  end
+
+  // pcs and flags
+  always_comb begin
+    push_record.pc = i_push_pc;
+    push_record.fflags_before = i_push_fflags_before;
+    push_record.fflags = i_push_fflags;
+    push_record.fflags_wr = i_push_fflags_wr;
+  end
+
+  // a machine check ends any rollback of its thread, so its read goes first
+  assign read_en  = i_trim || i_read_oldest;
+  assign read_idx = i_read_oldest ? oldest_idx : found_idx;
+
+  wb_ram_1r1w #(
+      .DEPTH     (WIN_GROUPS),
+      .WIDTH     (RECORD_W),
+      .MACRO_BITS(RECORD_MACRO_BITS)
+  ) u_record_ram (
+      .i_clk  (i_clk),
+      .i_we   (push_we),
+      .i_waddr(tail_r),
+      .i_wdata(push_record),
+      .i_re   (read_en),
+      .i_raddr(read_idx),
+      .o_rdata(record_rd)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      found_r <= 1'b0;
+    end else begin
+      found_r <= i_trim && found;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_trim) begin
+      found_lane_r <= cut_lane[found_idx];
+      found_kept_r <= lane_kept[found_idx];
+    end
+  end
+
+  assign o_found = found_r;
+  assign o_found_pc = record_rd.pc[found_lane_r];
+
+  // flags before the cut lane
+  always_comb begin
+    o_found_fflags = record_rd.fflags_before;
+    for (int l = 0; l < RETIRE_W; l++) begin
+      if (found_kept_r[l]) begin
+        if (record_rd.fflags_wr[l]) begin
+          o_found_fflags = record_rd.fflags[l];
+        end else begin
+          o_found_fflags = o_found_fflags | record_rd.fflags[l];
+        end
+      end
+    end
   end
 
   // one push can be in flight behind the retire that checks this flag
   assign o_full = count_r >= CNT_W'(WIN_GROUPS - 2);
-  // the oldest unhardened lane; the groups that harden in this cycle leave the next
-  // group in front, and after a hold of the hardening point they can be several
-  logic [ WIN_W-1:0] oldest_idx;
-  seq_t              oldest_ahead;
-  logic [LANE_W-1:0] oldest_lane;
 
+  // the oldest unhardened lane; the groups that harden in this cycle leave the
+  // next group in front, and after a hold of the hardening point they can be several
   always_comb begin
     oldest_idx   = head_r + WIN_W'(hardened_cnt);
-    oldest_ahead = i_harden + 1'b1 - group_r[oldest_idx].seq;
+    oldest_ahead = i_harden + 1'b1 - seq_r[oldest_idx];
     oldest_lane  = (oldest_ahead < seq_t'(RETIRE_W)) ? oldest_ahead[LANE_W-1:0] : '0;
+  end
+
+  // The hardening point is held in the read cycle, so the group read is still
+  // the oldest in the next one. A group pushed in the read cycle is not yet in
+  // the array and starts at the lane after H, which is its lane 0.
+  always_ff @(posedge i_clk) begin
+    if (i_read_oldest) begin
+      oldest_lane_r <= oldest_lane;
+      bypass_pc_r   <= i_push_pc[0];
+      if (count_r != hardened_cnt) begin
+        oldest_src_r <= OLDEST_RECORD;
+      end else if (push_we) begin
+        oldest_src_r <= OLDEST_BYPASS;
+      end else begin
+        oldest_src_r <= OLDEST_PUSH;
+      end
+    end
   end
 
   // the group pushed in this cycle retired in the last one, so a machine-check kill in this
   // cycle covers it, and it is the oldest when every older group hardens
-  assign o_empty = (count_r == hardened_cnt) && !(i_push && !i_trim);
-  assign o_oldest_pc = (count_r == hardened_cnt) ? i_push_pc[0] : pc_r[oldest_idx][oldest_lane];
+  assign o_empty = (count_r == hardened_cnt) && !push_we;
+
+  always_comb begin
+    case (oldest_src_r)
+      OLDEST_RECORD: o_oldest_pc = record_rd.pc[oldest_lane_r];
+      OLDEST_BYPASS: o_oldest_pc = bypass_pc_r;
+      default: o_oldest_pc = i_push_pc[0];
+    endcase
+  end
 
 `ifndef SYNTHESIS
   a_no_overflow :
@@ -269,6 +349,10 @@ module wb_commit_window
 
   a_count_matches :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r == CNT_W'($countones(live_r)));
+
+  a_nonretry_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_push |-> i_push_nonretry[RETIRE_W-1:1] == '0);
 `endif
 
 endmodule

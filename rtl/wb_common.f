@@ -31,6 +31,7 @@ rtl/wb_replay.sv
 rtl/wb_iq_fp_write.sv
 rtl/wb_iq_fp.sv
 rtl/wb_commit_window.sv
+rtl/wb_commit_trap.sv
 rtl/wb_commit.sv
 rtl/wb_recover_err.sv
 rtl/wb_recover.sv

@@ -75,6 +75,7 @@ package wb_pkg;
   localparam int CTRL_W = 12;
   localparam int CAUSE_W = 6;
   localparam int FFLAGS_W = 5;
+  localparam int HANG_W = 16;
 
   // scheduler queues and issue ports
   localparam int NUM_QUEUES = 4;
@@ -191,7 +192,8 @@ package wb_pkg;
     ES_SHADOW = 4'd8,
     ES_ROB = 4'd9,
     ES_ROLLBACK_NR = 4'd10,
-    ES_UNKNOWN_TAG = 4'd11
+    ES_UNKNOWN_TAG = 4'd11,
+    ES_HANG = 4'd12
   } err_src_e;
 
   // RISC-V exception causes used by the engine itself

@@ -1,7 +1,9 @@
 module wb_ram_1r1w #(
-    parameter  int DEPTH  = 64,
-    parameter  int WIDTH  = 64,
-    localparam int ADDR_W = $clog2(DEPTH)
+    parameter  int DEPTH      = 64,
+    parameter  int WIDTH      = 64,
+    // arrays over this many bits go to a macro; smaller ones stay in flops
+    parameter  int MACRO_BITS = 4096,
+    localparam int ADDR_W     = $clog2(DEPTH)
 ) (
     input  logic              i_clk,
     input  logic              i_we,
@@ -11,9 +13,6 @@ module wb_ram_1r1w #(
     input  logic [ADDR_W-1:0] i_raddr,
     output logic [ WIDTH-1:0] o_rdata
 );
-
-  // arrays over the flow's memory limit go to a macro; smaller ones stay in flops
-  localparam int MACRO_BITS = 4096;
 
   generate
     if (DEPTH * WIDTH > MACRO_BITS) begin : g_macro

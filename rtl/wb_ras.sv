@@ -25,12 +25,14 @@ module wb_ras
     output logic         [            7:0] o_starve_limit,
     output logic         [            7:0] o_replay_limit,
     output logic         [            7:0] o_replay_backoff,
+    output logic         [     HANG_W-1:0] o_hang_limit,
 
     // events
     input err_rpt_t [    NUM_ERR-1:0] i_err,
     input logic     [NUM_THREADS-1:0] i_evt_rollback,
     input logic     [NUM_THREADS-1:0] i_evt_retry,
     input logic     [NUM_THREADS-1:0] i_evt_mcheck,
+    input logic     [NUM_THREADS-1:0] i_evt_hang,
     input logic                       i_evt_replay
 );
 
@@ -43,6 +45,7 @@ module wb_ras
   localparam logic [WORD_W-1:0] REG_CAP = WORD_W'('h010 >> ADDR_LSB);
   localparam logic [WORD_W-1:0] REG_STARVE = WORD_W'('h020 >> ADDR_LSB);
   localparam logic [WORD_W-1:0] REG_REPLAY = WORD_W'('h024 >> ADDR_LSB);
+  localparam logic [WORD_W-1:0] REG_HANG = WORD_W'('h028 >> ADDR_LSB);
   localparam logic [WORD_W-1:0] REG_SYND = WORD_W'('h040 >> ADDR_LSB);
   localparam logic [WORD_W-1:0] REG_SYND_CLR = WORD_W'('h044 >> ADDR_LSB);
   localparam logic [WORD_W-1:0] REG_CNT = WORD_W'('h050 >> ADDR_LSB);
@@ -55,7 +58,8 @@ module wb_ras
   localparam int CNT_MCHECK = 3;
   localparam int CNT_RETRY = 4;
   localparam int CNT_W = APB_DATA_W;
-  localparam int MAX_INC = (NUM_ERR > NUM_THREADS) ? NUM_ERR : NUM_THREADS;
+  localparam int CNT_LOW_W = 8;
+  localparam int MAX_INC = NUM_ERR + NUM_THREADS;
   localparam int INC_W = $clog2(MAX_INC + 1);
 
   // reset values
@@ -66,6 +70,8 @@ module wb_ras
   localparam logic [7:0] STARVE_RESET = 8'h10;
   localparam logic [7:0] REPLAY_LIMIT_RESET = 8'h08;
   localparam logic [7:0] REPLAY_BACKOFF_RESET = 8'h40;
+  // well above a divide, a load miss or a non-retryable micro-op waiting for its window
+  localparam logic [HANG_W-1:0] HANG_RESET = 16'h4000;
 
   localparam logic [APB_DATA_W-1:0] BUILD_VALUE = {
     8'd0, 8'(NUM_CKPT), 8'(ROB_ROWS), 5'd0, LOAD_SPEC_EN, FP_EN, NUM_THREADS > 1
@@ -88,12 +94,15 @@ module wb_ras
   logic         [            7:0]            replay_limit_nxt;
   logic         [            7:0]            replay_backoff_r;
   logic         [            7:0]            replay_backoff_nxt;
+  logic         [     HANG_W-1:0]            hang_r;
+  logic         [     HANG_W-1:0]            hang_nxt;
 
   err_rpt_t     [    NUM_ERR-1:0]            err_r;
   logic         [NUM_THREADS-1:0]            rollback_r;
   logic         [NUM_THREADS-1:0]            retry_r;
   logic         [NUM_THREADS-1:0]            mcheck_r;
   logic                                      replay_r;
+  logic         [NUM_THREADS-1:0]            hang_evt_r;
 
   err_rpt_t                                  first_err;
   logic                                      first_mcheck;
@@ -141,6 +150,7 @@ module wb_ras
       REG_BUILD: rd_data = BUILD_VALUE;
       REG_STARVE: rd_data[7:0] = starve_r;
       REG_REPLAY: rd_data[15:0] = {replay_backoff_r, replay_limit_r};
+      REG_HANG: rd_data[HANG_W-1:0] = hang_r;
       REG_SYND: begin
         rd_data[15:0] = {
           synd_r.tid_known, synd_r.tid, synd_r.index, synd_r.src, synd_ovf_r, synd_r.valid
@@ -176,6 +186,7 @@ module wb_ras
     starve_nxt = starve_r;
     replay_limit_nxt = replay_limit_r;
     replay_backoff_nxt = replay_backoff_r;
+    hang_nxt = hang_r;
 
     for (int t = 0; t < NUM_THREADS; t++) begin
       if (word == REG_CAP + WORD_W'(t)) begin
@@ -200,6 +211,15 @@ module wb_ras
         replay_backoff_nxt = i_pwdata[15:8];
       end
     end
+
+    if (word == REG_HANG) begin
+      if (byte_we[0]) begin
+        hang_nxt[7:0] = i_pwdata[7:0];
+      end
+      if (byte_we[1]) begin
+        hang_nxt[15:8] = i_pwdata[15:8];
+      end
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -211,11 +231,13 @@ module wb_ras
       starve_r <= STARVE_RESET;
       replay_limit_r <= REPLAY_LIMIT_RESET;
       replay_backoff_r <= REPLAY_BACKOFF_RESET;
+      hang_r <= HANG_RESET;
     end else begin
       caps_r <= caps_nxt;
       starve_r <= starve_nxt;
       replay_limit_r <= replay_limit_nxt;
       replay_backoff_r <= replay_backoff_nxt;
+      hang_r <= hang_nxt;
     end
   end
 
@@ -223,6 +245,7 @@ module wb_ras
   assign o_starve_limit = starve_r;
   assign o_replay_limit = replay_limit_r;
   assign o_replay_backoff = replay_backoff_r;
+  assign o_hang_limit = hang_r;
 
   // event inputs
   // Reports are registered on entry because they come from the end of long
@@ -234,12 +257,14 @@ module wb_ras
       retry_r <= '0;
       mcheck_r <= '0;
       replay_r <= 1'b0;
+      hang_evt_r <= '0;
     end else begin
       err_r <= i_err;
       rollback_r <= i_evt_rollback;
       retry_r <= i_evt_retry;
       mcheck_r <= i_evt_mcheck;
       replay_r <= i_evt_replay;
+      hang_evt_r <= i_evt_hang;
     end
   end
 
@@ -250,7 +275,7 @@ module wb_ras
   // report sets overflow. A clear and a report in the same cycle leave the
   // new report logged.
   function automatic logic mcheck_src(err_src_e src);
-    return src inside {ES_COMMIT_MAP, ES_FREE_LIST, ES_SHADOW, ES_ROLLBACK_NR, ES_UNKNOWN_TAG};
+    return src inside {ES_COMMIT_MAP, ES_FREE_LIST, ES_SHADOW, ES_ROLLBACK_NR, ES_UNKNOWN_TAG, ES_HANG};
   endfunction
 
   always_comb begin
@@ -317,15 +342,20 @@ module wb_ras
       cnt_inc[CNT_ROLLBACK] += INC_W'(rollback_r[t]);
       cnt_inc[CNT_MCHECK] += INC_W'(mcheck_r[t]);
       cnt_inc[CNT_RETRY] += INC_W'(retry_r[t]);
+      cnt_inc[CNT_CE] += INC_W'(hang_evt_r[t]);
     end
     cnt_inc[CNT_REPLAY] = INC_W'(replay_r);
   end
 
+  // The increment is a few bits wide, so only the low byte takes a full add
+  // and the upper bits take its carry.
   always_comb begin
     for (int c = 0; c < NUM_CNT; c++) begin
-      logic [CNT_W:0] sum;
-      sum = {1'b0, cnt_r[c]} + (CNT_W + 1)'(cnt_inc[c]);
-      cnt_nxt[c] = sum[CNT_W] ? '1 : sum[CNT_W-1:0];
+      logic [CNT_LOW_W:0] low;
+      logic [CNT_W-CNT_LOW_W:0] high;
+      low = {1'b0, cnt_r[c][CNT_LOW_W-1:0]} + (CNT_LOW_W + 1)'(cnt_inc[c]);
+      high = {1'b0, cnt_r[c][CNT_W-1:CNT_LOW_W]} + (CNT_W - CNT_LOW_W + 1)'(low[CNT_LOW_W]);
+      cnt_nxt[c] = high[CNT_W-CNT_LOW_W] ? '1 : {high[CNT_W-CNT_LOW_W-1:0], low[CNT_LOW_W-1:0]};
     end
   end
 
@@ -365,6 +395,8 @@ module wb_ras
       replay_limit_r
   ) && $stable(
       replay_backoff_r
+  ) && $stable(
+      hang_r
   ));
 
   a_synd_stable :

@@ -5,15 +5,16 @@ module wb_recover
     input logic i_rst_n,
 
     // events
-    input logic                           i_br_valid,
-    input br_rsl_t                        i_br,
-    input logic                           i_ordv_valid,
-    input uop_ref_t                       i_ordv,
-    input logic         [   RENAME_W-1:0] i_ordv_end,
-    input vaddr_t       [   RENAME_W-1:0] i_ordv_pc,
-    input logic         [NUM_THREADS-1:0] i_flush_req,
-    input seq_t         [NUM_THREADS-1:0] i_flush_seq,
-    input kill_reason_e [NUM_THREADS-1:0] i_flush_reason,
+    input  logic                           i_br_valid,
+    input  br_rsl_t                        i_br,
+    input  logic                           i_ordv_valid,
+    input  uop_ref_t                       i_ordv,
+    input  logic         [   RENAME_W-1:0] i_ordv_end,
+    input  vaddr_t       [   RENAME_W-1:0] i_ordv_pc,
+    input  logic         [NUM_THREADS-1:0] i_flush_req,
+    input  seq_t         [NUM_THREADS-1:0] i_flush_seq,
+    input  kill_reason_e [NUM_THREADS-1:0] i_flush_reason,
+    output logic         [NUM_THREADS-1:0] o_flush_taken,
 
     // checkpoints
     input  ckpt_mask_t [NUM_THREADS-1:0]               i_ckpt_valid,
@@ -57,6 +58,7 @@ module wb_recover
     input  logic     [NUM_THREADS-1:0] i_rb_nonretry,
     input  seq_t     [NUM_THREADS-1:0] i_rb_inst_seq,
     input  logic     [NUM_THREADS-1:0] i_rb_done,
+    output logic     [NUM_THREADS-1:0] o_mcheck_next,
     output logic     [NUM_THREADS-1:0] o_ckstop_entry,
     output logic     [NUM_THREADS-1:0] o_ckstop,
     output logic     [NUM_THREADS-1:0] o_mcheck_kill,
@@ -158,6 +160,7 @@ module wb_recover
   seq_t          [NUM_THREADS-1:0] rb_seq_r;
   vaddr_t        [NUM_THREADS-1:0] rb_pc_r;
   logic          [NUM_THREADS-1:0] rb_start_r;
+  logic          [NUM_THREADS-1:0] rb_read_r;
   logic          [NUM_THREADS-1:0] rb_fin_r;
   logic          [NUM_THREADS-1:0] rb_new_r;
   logic          [NUM_THREADS-1:0] rb_req;
@@ -437,7 +440,7 @@ module wb_recover
           kill_r[t].seq <= rb_seq_r[t];
           kill_ext_r[t].seq <= rb_seq_r[t];
           kill_ext_r[t].reason <= KR_ROLLBACK;
-          kill_ext_r[t].pc <= rb_pc_r[t];
+          kill_ext_r[t].pc <= rb_read_r[t] ? i_rb_pc[t] : rb_pc_r[t];
         end else if (refetch_take[t]) begin
           kill_ext_r[t].pc <= i_refetch_pc;
         end else begin
@@ -480,6 +483,12 @@ module wb_recover
     end
   end
 
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      o_flush_taken[t] = ev_accept[t] && (ev_win[t].kind == RK_COMMIT_COPY);
+    end
+  end
+
   assign o_kill = kill_r;
   assign o_ckpt_read = i_br_valid && i_br.mispredict;
   assign o_ckpt_read_tid = i_br.tid;
@@ -497,6 +506,7 @@ module wb_recover
       rb_act_r   <= '0;
       rb_seq_r   <= '0;
       rb_start_r <= '0;
+      rb_read_r  <= '0;
       rb_fin_r   <= '0;
       rb_new_r   <= '0;
       ckstop_r   <= '0;
@@ -506,6 +516,7 @@ module wb_recover
     end else begin
       for (int t = 0; t < NUM_THREADS; t++) begin
         rb_start_r[t] <= rb_accept[t];
+        rb_read_r[t] <= rb_start_r[t];
         rb_new_r[t] <= rb_accept[t] && !rb_act_r[t];
         rb_fin_r[t] <= rb_finish[t];
         mc_kill_r[t] <= mc_accept[t];
@@ -527,12 +538,14 @@ module wb_recover
     end
   end
 
-  // the window lookup answers in the start cycle
+  // the window answers the lookup in the start cycle and reads X's pc in the next
   always_ff @(posedge i_clk) begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       if (rb_start_r[t]) begin
-        rb_pc_r[t] <= i_rb_pc[t];
         inst_ext_seq_r[t] <= i_rb_inst_seq[t];
+      end
+      if (rb_read_r[t]) begin
+        rb_pc_r[t] <= i_rb_pc[t];
       end
     end
   end
@@ -561,6 +574,7 @@ module wb_recover
   // a hold in that cycle alone. X - 1 can lie inside an instruction, so the
   // cycle that extends the rollback to the instruction's start holds H too.
   assign o_rb_hold = rb_start_r | inst_ext_r;
+  assign o_mcheck_next = mc_accept;
   assign o_ckstop_entry = mc_kill_r;
   assign o_ckstop = ckstop_r;
   assign o_mcheck_kill = mc_kill_r;

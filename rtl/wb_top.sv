@@ -178,6 +178,7 @@ module wb_top
   logic         [NUM_THREADS-1:0]                                 flush_req;
   seq_t         [NUM_THREADS-1:0]                                 flush_seq;
   kill_reason_e [NUM_THREADS-1:0]                                 flush_reason;
+  logic         [NUM_THREADS-1:0]                                 flush_taken;
   seq_t         [NUM_THREADS-1:0]                                 head_seq;
   logic         [NUM_THREADS-1:0]                                 window_empty;
   logic         [NUM_THREADS-1:0]                                 err_hold;
@@ -196,6 +197,9 @@ module wb_top
   logic         [NUM_THREADS-1:0]                                 rb_busy;
   logic         [NUM_THREADS-1:0]                                 ckstop_entry;
   logic         [NUM_THREADS-1:0]                                 ckstop;
+  logic         [NUM_THREADS-1:0]                                 mcheck_next;
+  logic         [     HANG_W-1:0]                                 hang_limit;
+  logic         [NUM_THREADS-1:0]                                 evt_hang;
   logic         [NUM_THREADS-1:0]                                 mcheck_kill;
   logic         [NUM_THREADS-1:0]                                 head_err;
   logic         [NUM_THREADS-1:0]                                 head_err_nonretry;
@@ -592,6 +596,8 @@ module wb_top
       .o_rb_inst_seq      (rb_inst_seq),
       .i_head_flush       (head_flush),
       .i_head_flush_reason(head_flush_reason),
+      .i_hang_limit       (hang_limit),
+      .o_evt_hang         (evt_hang),
       .o_head_err         (head_err),
       .o_head_err_nonretry(head_err_nonretry),
       .o_head_err_taken   (head_err_taken),
@@ -604,6 +610,7 @@ module wb_top
       .o_err              (err[E_COMMIT]),
       .o_refetch          (refetch),
       .o_refetch_pc       (refetch_pc),
+      .i_mcheck_next      (mcheck_next),
       .i_mcheck_kill      (mcheck_kill),
       .i_head_valid       (head_valid),
       .i_head_row         (head_row),
@@ -629,6 +636,7 @@ module wb_top
       .o_flush_req        (flush_req),
       .o_flush_seq        (flush_seq),
       .o_flush_reason     (flush_reason),
+      .i_flush_taken      (flush_taken),
       .o_head_seq         (head_seq),
       .o_window_empty     (window_empty),
       .i_irq              (i_irq),
@@ -736,6 +744,7 @@ module wb_top
       .i_flush_req       (flush_req),
       .i_flush_seq       (flush_seq),
       .i_flush_reason    (flush_reason),
+      .o_flush_taken     (flush_taken),
       .i_ckpt_valid      (ckpt_valid),
       .i_ckpt_seq        (ckpt_seq),
       .o_ckpt_read       (ckpt_read),
@@ -771,6 +780,7 @@ module wb_top
       .i_rb_nonretry     (rb_nonretry),
       .i_rb_inst_seq     (rb_inst_seq),
       .i_rb_done         (rb_done),
+      .o_mcheck_next     (mcheck_next),
       .o_ckstop_entry    (ckstop_entry),
       .o_ckstop          (ckstop),
       .o_mcheck_kill     (mcheck_kill),
@@ -803,10 +813,12 @@ module wb_top
       .o_starve_limit  (starve_limit),
       .o_replay_limit  (replay_limit),
       .o_replay_backoff(replay_backoff),
+      .o_hang_limit    (hang_limit),
       .i_err           (err),
       .i_evt_rollback  (evt_rollback),
       .i_evt_retry     (head_err_taken & retry),
       .i_evt_mcheck    (mcheck_kill),
+      .i_evt_hang      (evt_hang),
       .i_evt_replay    (evt_replay)
   );
 

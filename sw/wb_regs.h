@@ -9,6 +9,7 @@
 #define WB_CAP_OFFSET(t)        (WB_CAP_T0_OFFSET + 4u * (t))
 #define WB_STARVE_OFFSET        0x020u
 #define WB_REPLAY_OFFSET        0x024u
+#define WB_HANG_OFFSET          0x028u
 #define WB_SYND_OFFSET          0x040u
 #define WB_SYND_CLR_OFFSET      0x044u
 #define WB_CNT_CE_OFFSET        0x050u
@@ -53,6 +54,11 @@
 #define WB_REPLAY_BACKOFF_MASK  0x0000FF00u
 #define WB_REPLAY_RESET         0x00004008u
 
+/* HANG: cycles without retire at a live head before the head is flushed, 0 turns it off */
+#define WB_HANG_LIMIT_SHIFT     0u
+#define WB_HANG_LIMIT_MASK      0x0000FFFFu
+#define WB_HANG_RESET           0x00004000u
+
 /* SYND */
 #define WB_SYND_VALID_SHIFT     0u
 #define WB_SYND_VALID_MASK      0x00000001u
@@ -83,6 +89,7 @@
 #define WB_ERR_ROB              9u
 #define WB_ERR_ROLLBACK_NR      10u
 #define WB_ERR_UNKNOWN_TAG      11u
+#define WB_ERR_HANG             12u
 
 /* SYND kind field */
 #define WB_SYND_KIND_CORRECTED  0u

@@ -1625,6 +1625,7 @@ module tb_top;
   `include "tests_ckpt.svh"
   `include "tests_reset.svh"
   `include "tests_walk.svh"
+  `include "tests_commit.svh"
 
   // every group of four holds a branch, so its ALU lanes must start on the other
   // integer queue (ALU1 and ALU/MD ports), which then takes two of every three
@@ -1868,6 +1869,8 @@ module tb_top;
       "err_ckstop_regs": test_err_ckstop_regs();
       "err_fflags_group": test_err_fflags_group();
       "err_rand_mix": test_err_rand_mix();
+      "hang_flush": test_hang_flush();
+      "hang_mcheck": test_hang_mcheck();
       "flip_campaign": test_flip_campaign();
       "flip_rob_heads": test_flip_rob_heads();
       "flip_rob_ctl": test_flip_rob_ctl();

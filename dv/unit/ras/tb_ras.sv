@@ -13,8 +13,9 @@ module tb_ras;
   logic pready, pslverr;
   thread_caps_t [NUM_THREADS-1:0] caps;
   logic [7:0] starve, rlimit, rbackoff;
+  logic [HANG_W-1:0] hang_limit;
   err_rpt_t [NUM_ERR-1:0] err = '0;
-  logic [NUM_THREADS-1:0] evt_rb = 0, evt_retry = 0, evt_mc = 0;
+  logic [NUM_THREADS-1:0] evt_rb = 0, evt_retry = 0, evt_mc = 0, evt_hang = 0;
   logic evt_replay = 0;
   int   errors = 0;
   int   checks = 0;
@@ -40,24 +41,26 @@ module tb_ras;
       .o_starve_limit(starve),
       .o_replay_limit(rlimit),
       .o_replay_backoff(rbackoff),
+      .o_hang_limit(hang_limit),
       .i_err(err),
       .i_evt_rollback(evt_rb),
       .i_evt_retry(evt_retry),
       .i_evt_mcheck(evt_mc),
+      .i_evt_hang(evt_hang),
       .i_evt_replay(evt_replay)
   );
 
   // reference model, written from the register map
   localparam int IQ_TOTAL = 2 * IQ_INT_DEPTH + IQ_MEM_DEPTH + (FP_EN ? IQ_FP_DEPTH : 0);
   logic [31:0] m_cap[2];
-  logic [31:0] m_starve, m_replay, m_synd;
+  logic [31:0] m_starve, m_replay, m_hang, m_synd;
   logic [31:0] m_cnt[5];
 
   function automatic bit m_mapped(logic [11:0] a);
     logic [11:0] w = {a[11:2], 2'b00};
     if (a[1:0] != 0) return 0;
     if (w == 12'h014) return NUM_THREADS == 2;
-    return w inside {12'h000, 12'h004, 12'h010, 12'h020, 12'h024, 12'h040, 12'h044,
+    return w inside {12'h000, 12'h004, 12'h010, 12'h020, 12'h024, 12'h028, 12'h040, 12'h044,
                      12'h050, 12'h054, 12'h058, 12'h05C, 12'h060};
   endfunction
 
@@ -72,6 +75,7 @@ module tb_ras;
       12'h014: return NUM_THREADS == 2 ? m_cap[1] : 0;
       12'h020: return m_starve;
       12'h024: return m_replay;
+      12'h028: return m_hang;
       12'h040: return m_synd;
       12'h050: return m_cnt[0];
       12'h054: return m_cnt[1];
@@ -97,6 +101,7 @@ module tb_ras;
       12'h014: if (NUM_THREADS == 2) m_cap[1] = merge(m_cap[1], d, s, 32'hFFFF);
       12'h020: m_starve = merge(m_starve, d, s, 32'hFF);
       12'h024: m_replay = merge(m_replay, d, s, 32'hFFFF);
+      12'h028: m_hang = merge(m_hang, d, s, 32'hFFFF);
       12'h044: if (s[0] && d[0]) m_synd = 0;
       default: ;
     endcase
@@ -107,6 +112,7 @@ module tb_ras;
     m_cap[1] = m_cap[0];
     m_starve = 32'h10;
     m_replay = 32'h4008;
+    m_hang = 32'h4000;
     m_synd   = 0;
     for (int i = 0; i < 5; i++) m_cnt[i] = 0;
   endtask
@@ -166,6 +172,7 @@ module tb_ras;
     end
     check(starve == m_starve[7:0], "o_starve_limit");
     check(rlimit == m_replay[7:0] && rbackoff == m_replay[15:8], "o_replay");
+    check(hang_limit == m_hang[HANG_W-1:0], "o_hang_limit");
   endtask
 
   task automatic check_all();
@@ -180,6 +187,7 @@ module tb_ras;
       12'h014,
       12'h020,
       12'h024,
+      12'h028,
       12'h040,
       12'h044,
       12'h050,
@@ -216,7 +224,7 @@ module tb_ras;
       int pick = -1;
       bit pick_mc = 0;
       foreach (n[i]) begin
-        bit mc = (src + i) inside {6, 7, 8, 10, 11};
+        bit mc = (src + i) inside {6, 7, 8, 10, 11, 12};
         if (pick < 0 || (mc && !pick_mc) || (mc == pick_mc && n[i] < n[pick])) begin
           pick = i;
           pick_mc = mc;
@@ -268,6 +276,8 @@ module tb_ras;
     wr_check(12'h014, 32'h0000_4455, 4'b0011);
     wr_check(12'h020, 32'h0000_0107, 4'b0011);
     wr_check(12'h024, 32'h0000_7F03, 4'b0010);
+    wr_check(12'h028, 32'h0000_0310, 4'b0001);
+    wr_check(12'h028, 32'h0000_0200, 4'b0010);
     wr_check(12'h000, 32'h1234_5678, 4'b1111);
     wr_check(12'h050, 32'h1234_5678, 4'b1111);
     wr_check(12'h008, 32'h1234_5678, 4'b1111);
@@ -323,11 +333,14 @@ module tb_ras;
     evt_mc = 1;
     evt_retry = '1;
     evt_replay = 1;
+    evt_hang = '1;
     @(negedge clk);
     evt_rb = 0;
     evt_mc = 0;
     evt_retry = 0;
     evt_replay = 0;
+    evt_hang = 0;
+    m_cnt[0] += NUM_THREADS;
     m_cnt[1] += NUM_THREADS;
     m_cnt[3] += 1;
     m_cnt[4] += NUM_THREADS;

@@ -1,0 +1,379 @@
+module wb_commit_trap
+  import wb_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input ikill_t [NUM_THREADS-1:0] i_kill,
+    input logic   [NUM_THREADS-1:0] i_retire_block,
+    input logic   [NUM_THREADS-1:0] i_ckstop,
+    input logic   [NUM_THREADS-1:0] i_rb_start,
+
+    // head row, decoded by retire
+    input rob_row_t [NUM_THREADS-1:0]               i_head_row,
+    input rob_rd_t  [NUM_THREADS-1:0][RETIRE_W-1:0] i_head,
+    input logic     [NUM_THREADS-1:0][RETIRE_W-1:0] i_lane_live,
+    input logic     [NUM_THREADS-1:0][RETIRE_W-1:0] i_lane_clean,
+    input logic     [NUM_THREADS-1:0]               i_head_live,
+    input logic     [NUM_THREADS-1:0][  LANE_W-1:0] i_first_lane,
+    input rob_rd_t  [NUM_THREADS-1:0]               i_first_uop,
+    input logic     [NUM_THREADS-1:0]               i_first_killed,
+    input logic     [NUM_THREADS-1:0][    XLEN-1:0] i_tval,
+    input logic     [NUM_THREADS-1:0]               i_retired,
+    input logic     [NUM_THREADS-1:0]               i_window_empty,
+    input seq_t     [NUM_THREADS-1:0]               i_harden,
+
+    // head flushes, retry and escalation
+    input  logic         [NUM_THREADS-1:0] i_head_flush,
+    input  kill_reason_e [NUM_THREADS-1:0] i_head_flush_reason,
+    input  logic         [NUM_THREADS-1:0] i_flush_taken,
+    input  logic         [     HANG_W-1:0] i_hang_limit,
+    output logic         [NUM_THREADS-1:0] o_evt_hang,
+    output logic         [NUM_THREADS-1:0] o_flush_pend,
+    output logic         [NUM_THREADS-1:0] o_head_err,
+    output logic         [NUM_THREADS-1:0] o_head_err_nonretry,
+    output logic         [NUM_THREADS-1:0] o_head_err_taken,
+    input  logic         [NUM_THREADS-1:0] i_retry,
+    input  logic         [NUM_THREADS-1:0] i_escalate,
+    input  logic         [NUM_THREADS-1:0] i_retry_mcheck,
+    output logic         [NUM_THREADS-1:0] o_esc_req,
+    output seq_t         [NUM_THREADS-1:0] o_esc_seq,
+    output logic         [NUM_THREADS-1:0] o_mcheck_req,
+    output err_rpt_t                       o_err,
+
+    // flush requests to wb_recover
+    output logic         [NUM_THREADS-1:0] o_flush_req,
+    output seq_t         [NUM_THREADS-1:0] o_flush_seq,
+    output kill_reason_e [NUM_THREADS-1:0] o_flush_reason,
+    output logic         [NUM_THREADS-1:0] o_trap_cand,
+    output tid_t                           o_trap_cand_tid,
+
+    // interrupts and trap hand-off
+    input  logic   [NUM_THREADS-1:0] i_irq,
+    input  cause_t [NUM_THREADS-1:0] i_irq_cause,
+    input  logic   [NUM_THREADS-1:0] i_mcheck_kill,
+    input  vaddr_t [NUM_THREADS-1:0] i_mcheck_pc,
+    input  vaddr_t [   RENAME_W-1:0] i_pc_rd,
+    output logic   [NUM_THREADS-1:0] o_trap_valid,
+    output trap_t  [NUM_THREADS-1:0] o_trap,
+    output logic   [NUM_THREADS-1:0] o_refetch,
+    output vaddr_t                   o_refetch_pc
+);
+
+  // exceptions and interrupts at the head
+  logic         [NUM_THREADS-1:0]             exc_take;
+  cause_t       [NUM_THREADS-1:0]             exc_cause;
+  logic         [NUM_THREADS-1:0]             irq_take;
+  logic         [NUM_THREADS-1:0]             trap_ready;
+  logic                                       trap_any;
+  tid_t                                       trap_tid;
+  tid_t                                       trap_last_r;
+  logic         [NUM_THREADS-1:0]             trap_next;
+  logic         [NUM_THREADS-1:0]             trap_cand_r;
+  tid_t                                       trap_cand_tid_r;
+  logic         [NUM_THREADS-1:0]             flush_hold_r;
+  kill_reason_e [NUM_THREADS-1:0]             flush_reason;
+
+  // result errors, parity and pending head flushes
+  logic         [NUM_THREADS-1:0]             head_err;
+  logic         [NUM_THREADS-1:0]             head_err_nr;
+  logic         [NUM_THREADS-1:0]             head_par;
+  logic         [NUM_THREADS-1:0]             head_par_nr;
+  logic         [NUM_THREADS-1:0]             err_act;
+  logic         [NUM_THREADS-1:0]             err_flush;
+  logic         [NUM_THREADS-1:0]             nr_wait;
+  logic         [NUM_THREADS-1:0]             rebuild_act;
+  logic         [NUM_THREADS-1:0]             flush_pend_r;
+  kill_reason_e [NUM_THREADS-1:0]             flush_pend_reason_r;
+  logic                                       pend_refetch_r;
+  err_rpt_t                                   err_r;
+
+  // head hang
+  logic         [NUM_THREADS-1:0][HANG_W-1:0] hang_count_r;
+  logic         [NUM_THREADS-1:0]             hang_count_en;
+  logic         [NUM_THREADS-1:0]             hang;
+  logic         [NUM_THREADS-1:0]             hang_again_r;
+  logic         [NUM_THREADS-1:0]             hang_flush;
+  logic         [NUM_THREADS-1:0]             hang_mcheck;
+
+  // trap hand-off, one cycle after the request
+  logic                                       trap_pend_r;
+  tid_t                                       trap_tid_r;
+  seq_t                                       trap_seq_r;
+  trap_kind_e                                 trap_kind_r;
+  cause_t                                     trap_cause_r;
+  logic         [       XLEN-1:0]             trap_tval_r;
+  logic         [     LANE_W-1:0]             trap_lane_r;
+
+  // exception in the head instruction
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      logic in_inst;
+      logic prior_clean;
+
+      exc_take[t] = 1'b0;
+      exc_cause[t] = i_first_uop[t].cause;
+      head_err[t] = 1'b0;
+      head_err_nr[t] = 1'b0;
+      head_par[t] = 1'b0;
+      head_par_nr[t] = 1'b0;
+      in_inst = 1'b0;
+      prior_clean = 1'b1;
+      for (int l = 0; l < RETIRE_W; l++) begin
+        if (i_first_lane[t] == LANE_W'(l)) begin
+          in_inst = 1'b1;
+        end
+        if (in_inst && i_lane_live[t][l] && i_head[t][l].done && i_head[t][l].res_err) begin
+          head_err[t] = 1'b1;
+          head_err_nr[t] |= i_head[t][l].nonretry;
+        end
+        if (in_inst && i_lane_live[t][l] && i_head[t][l].par_err) begin
+          head_par[t] = 1'b1;
+          head_par_nr[t] |= i_head[t][l].nonretry;
+        end
+        if (in_inst && prior_clean && !exc_take[t] && i_lane_live[t][l] && i_head[t][l].done &&
+            i_head[t][l].exc) begin
+          exc_take[t]  = 1'b1;
+          exc_cause[t] = i_head[t][l].cause;
+        end
+        prior_clean = prior_clean && (!in_inst || i_lane_clean[t][l]);
+        in_inst = in_inst && !i_head[t][l].inst_end;
+      end
+      exc_take[t] = exc_take[t] && i_head_live[t] && !i_first_killed[t];
+      irq_take[t] = i_irq[t] && i_head_live[t] && !i_first_killed[t] &&
+          (!i_first_uop[t].nonretry || exc_take[t]);
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      // a non-retryable head can have issued only with the window empty, and
+      // the window cannot fill while it is the head; one that raised an
+      // exception had no side effect
+      nr_wait[t] = i_first_uop[t].nonretry && !head_par[t] && i_window_empty[t] &&
+          !(i_first_uop[t].done && i_first_uop[t].exc);
+
+      // a result error is retried or escalated, a bad entry or a bad map is
+      // rebuilt; neither waits for the window, but a rebuild lets a
+      // non-retryable micro-op that may have issued retire first
+      err_act[t] = head_err[t] && i_head_live[t] && !i_first_killed[t] && !i_retire_block[t] &&
+          !flush_hold_r[t] && !i_ckstop[t];
+      err_flush[t] = err_act[t] && (i_retry[t] || (i_escalate[t] && i_window_empty[t]));
+      rebuild_act[t] = !head_err[t] && (head_par[t] || flush_pend_r[t]) && !head_par_nr[t] &&
+          !nr_wait[t] && i_head_live[t] && !i_first_killed[t] && !i_retire_block[t] &&
+          !flush_hold_r[t] && !i_ckstop[t];
+      trap_ready[t] = ((exc_take[t] || irq_take[t]) && !head_err[t] && !head_par[t] &&
+          !flush_pend_r[t] && i_window_empty[t] && !i_retire_block[t] && !flush_hold_r[t] &&
+          !i_ckstop[t]) || err_flush[t] || rebuild_act[t];
+
+      if (err_flush[t]) begin
+        flush_reason[t] = i_retry[t] ? KR_RETRY : KR_ROLLBACK;
+      end else if (rebuild_act[t]) begin
+        flush_reason[t] = head_par[t] ? KR_REBUILD : flush_pend_reason_r[t];
+      end else if (irq_take[t]) begin
+        flush_reason[t] = KR_INTERRUPT;
+      end else begin
+        flush_reason[t] = KR_EXCEPTION;
+      end
+    end
+  end
+
+  // retry unit and escalation
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      o_head_err[t] = err_act[t];
+      o_head_err_nonretry[t] = head_err_nr[t];
+      o_esc_req[t] = err_act[t] && i_escalate[t] && !i_window_empty[t];
+      o_esc_seq[t] = i_harden[t] + 1'b1;
+      o_mcheck_req[t] = (err_act[t] && i_retry_mcheck[t]) || hang_mcheck[t] ||
+          (head_par[t] && head_par_nr[t] && i_head_live[t] && !i_first_killed[t] &&
+           !i_retire_block[t] && !i_ckstop[t]);
+      o_head_err_taken[t] = (o_flush_req[t] && err_flush[t]) || o_esc_req[t];
+    end
+  end
+
+  // a thread that can trap is registered as the candidate first, so the
+  // candidate flop rather than the exception logic steals the pc read port
+  // from retire; the request follows in the next cycle if still ready
+  assign trap_tid = trap_cand_tid_r;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      o_flush_req[t] = trap_cand_r[t] && trap_ready[t];
+      o_flush_seq[t] = i_first_uop[t].seq;
+      o_flush_reason[t] = flush_reason[t];
+      trap_next[t] = trap_ready[t] && !o_flush_req[t];
+    end
+  end
+
+  assign trap_any = |o_flush_req;
+
+  // Head hang. A thread that holds a head micro-op and retires nothing for the
+  // programmed number of cycles is flushed at its head and refetched. It hangs
+  // at the same micro-op again only if nothing retired in between, which is a
+  // machine check. A limit of zero turns the check off.
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      hang_count_en[t] = i_head_live[t] && !i_retired[t] && !i_kill[t].valid &&
+          !i_retire_block[t] && !i_ckstop[t];
+      hang[t] = hang_count_en[t] && (i_hang_limit != '0) && (hang_count_r[t] >= i_hang_limit);
+      hang_flush[t] = hang[t] && !hang_again_r[t];
+      hang_mcheck[t] = hang[t] && hang_again_r[t];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hang_count_r <= '0;
+      hang_again_r <= '0;
+    end else begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (!hang_count_en[t] || hang[t]) begin
+          hang_count_r[t] <= '0;
+        end else begin
+          hang_count_r[t] <= hang_count_r[t] + 1'b1;
+        end
+        if (i_retired[t] || i_rb_start[t] || i_ckstop[t]) begin
+          hang_again_r[t] <= 1'b0;
+        end else if (hang_flush[t]) begin
+          hang_again_r[t] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign o_evt_hang = hang_flush;
+
+  // candidate and pending flush state
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      trap_last_r <= '0;
+      flush_hold_r <= '0;
+      trap_cand_r <= '0;
+      trap_cand_tid_r <= '0;
+      flush_pend_r <= '0;
+      flush_pend_reason_r <= {NUM_THREADS{KR_REBUILD}};
+    end else begin
+      if (trap_any) begin
+        trap_last_r <= trap_tid;
+      end
+      flush_hold_r <= o_flush_req;
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (i_flush_taken[t] || i_rb_start[t] || i_ckstop[t]) begin
+          flush_pend_r[t] <= 1'b0;
+        end else if (i_head_flush[t] || hang_flush[t]) begin
+          flush_pend_r[t] <= 1'b1;
+          flush_pend_reason_r[t] <= i_head_flush[t] ? i_head_flush_reason[t] : KR_REBUILD;
+        end
+      end
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        trap_cand_r[t] <= (|trap_next) && (rr_pick(trap_next, trap_last_r) == tid_t'(t));
+      end
+      trap_cand_tid_r <= rr_pick(trap_next, trap_last_r);
+    end
+  end
+
+  assign o_flush_pend = flush_pend_r;
+  assign o_trap_cand = trap_cand_r;
+  assign o_trap_cand_tid = trap_cand_tid_r;
+
+  // trap hand-off
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      trap_pend_r <= 1'b0;
+    end else begin
+      trap_pend_r <= trap_any;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pend_refetch_r <= 1'b0;
+    end else if (trap_any) begin
+      pend_refetch_r <= err_flush[trap_tid] || rebuild_act[trap_tid];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (trap_any) begin
+      trap_tid_r  <= trap_tid;
+      trap_seq_r  <= i_first_uop[trap_tid].seq;
+      trap_lane_r <= i_first_lane[trap_tid];
+      if (irq_take[trap_tid]) begin
+        trap_kind_r  <= TK_INTERRUPT;
+        trap_cause_r <= i_irq_cause[trap_tid];
+        trap_tval_r  <= '0;
+      end else begin
+        trap_kind_r  <= TK_EXCEPTION;
+        trap_cause_r <= exc_cause[trap_tid];
+        trap_tval_r  <= i_tval[trap_tid];
+      end
+    end
+  end
+
+  // the trap leaves only with the kill that wb_recover made of the request; a
+  // head flush for retry or rebuild hands its pc back for the refetch instead
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      logic pend_hit;
+      pend_hit = i_rst_n && trap_pend_r && (trap_tid_r == tid_t'(t)) && i_kill[t].valid &&
+          !i_kill[t].keep_rows && (i_kill[t].seq == trap_seq_r);
+      o_refetch[t] = pend_hit && pend_refetch_r;
+      o_trap_valid[t] = (pend_hit && !pend_refetch_r) || (i_rst_n && i_mcheck_kill[t]);
+      if (i_mcheck_kill[t]) begin
+        o_trap[t].kind  = TK_MCHECK;
+        o_trap[t].cause = CAUSE_MCHECK;
+        o_trap[t].pc    = i_mcheck_pc[t];
+        o_trap[t].tval  = '0;
+      end else begin
+        o_trap[t].kind  = trap_kind_r;
+        o_trap[t].cause = trap_cause_r;
+        o_trap[t].pc    = i_pc_rd[trap_lane_r];
+        o_trap[t].tval  = trap_tval_r;
+      end
+    end
+  end
+
+  assign o_refetch_pc = i_pc_rd[trap_lane_r];
+
+  // result error or bad entry on a non-retryable micro-op, or a second hang
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      err_r <= '0;
+    end else begin
+      err_r <= '0;
+      for (int t = NUM_THREADS - 1; t >= 0; t--) begin
+        if (o_mcheck_req[t]) begin
+          err_r.valid <= 1'b1;
+          if (hang_mcheck[t]) begin
+            err_r.src <= ES_HANG;
+          end else begin
+            err_r.src <= head_err[t] ? ES_RESULT : ES_ROB;
+          end
+          err_r.index <= 8'({i_head_row[t], i_first_lane[t]});
+          err_r.tid_known <= 1'b1;
+          err_r.tid <= tid_t'(t);
+        end
+      end
+    end
+  end
+
+  assign o_err = err_r;
+
+`ifndef SYNTHESIS
+  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_assert
+    a_rebuild_spares_nonretry :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_flush_req[t] && rebuild_act[t] |->
+        !(i_first_uop[t].nonretry && i_window_empty[t] && !(i_first_uop[t].done && i_first_uop[t].exc)));
+
+    a_trap_window_empty :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_trap_valid[t] && !i_mcheck_kill[t] |-> i_window_empty[t]);
+
+    a_flush_taken_requested :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush_taken[t] |-> o_flush_req[t]);
+  end
+`endif
+
+endmodule
