@@ -38,6 +38,7 @@ module wb_freelist
     input  logic        [NUM_THREADS-1:0]                                 i_room_hold,
     output logic        [NUM_DOMAINS-1:0][     SHADOW_W:0]                o_shadow_room,
     output logic        [NUM_DOMAINS-1:0]                                 o_shadow_held_ok,
+    input  logic        [NUM_THREADS-1:0]                                 i_cmap_copy,
     output ptag_t       [NUM_THREADS-1:0][NUM_DOMAINS-1:0][ARCH_REGS-1:0] o_cmap,
 
     // post-retire rollback
@@ -133,6 +134,7 @@ module wb_freelist
         .i_room_hold       (i_room_hold),
         .o_shadow_room     (o_shadow_room[d]),
         .o_shadow_held_ok  (o_shadow_held_ok[d]),
+        .i_cmap_copy       (i_cmap_copy),
         .o_cmap            (cmap),
         .i_rb_start        (i_rb_start),
         .i_rb_seq          (i_rb_seq),

@@ -16,6 +16,8 @@ module wb_freelist_cmap
     input preg_t [     WALK_W-1:0] i_walk_prev,
     input logic  [NUM_THREADS-1:0] i_walk_idle,
 
+    // the copy into the speculative map reads the whole thread
+    input  logic  [NUM_THREADS-1:0]                i_copy,
     output preg_t [NUM_THREADS-1:0][ARCH_REGS-1:0] o_map,
 
     output logic  o_perr,
@@ -27,14 +29,16 @@ module wb_freelist_cmap
   preg_t [NUM_THREADS-1:0][ARCH_REGS-1:0] map_nxt;
   logic  [NUM_THREADS-1:0][ARCH_REGS-1:0] par_r;
   logic  [NUM_THREADS-1:0][ARCH_REGS-1:0] par_nxt;
-  logic  [NUM_THREADS-1:0][ARCH_REGS-1:0] restored_r;
-  logic  [NUM_THREADS-1:0][ARCH_REGS-1:0] restored_nxt;
-  seq_t  [NUM_THREADS-1:0][ARCH_REGS-1:0] restored_seq_r;
-  seq_t  [NUM_THREADS-1:0][ARCH_REGS-1:0] restored_seq_nxt;
   logic  [NUM_THREADS-1:0][ARCH_REGS-1:0] entry_err;
   logic  [   RETIRE_W-1:0]                write_par;
   logic  [     WALK_W-1:0]                walk_par;
   logic  [     WALK_W-1:0]                walk_wins;
+
+`ifndef SYNTHESIS
+  // restore state for the ownership check one level up
+  logic [NUM_THREADS-1:0][ARCH_REGS-1:0] restored_view;
+  seq_t [NUM_THREADS-1:0][ARCH_REGS-1:0] restored_seq_view;
+`endif
 
   for (genvar l = 0; l < RETIRE_W; l++) begin : g_lane
     wb_parity #(
@@ -45,15 +49,7 @@ module wb_freelist_cmap
     );
   end
 
-  // the walk runs oldest first, so a lane restores only if no older entry did
   for (genvar j = 0; j < WALK_W; j++) begin : g_walk
-    tid_t tid;
-
-    assign tid = (NUM_THREADS > 1) ? i_walk_tid[j] : '0;
-    assign walk_wins[j] = i_walk[j] && (!restored_r[tid][i_walk_arch[j]] || seq_older(
-        i_walk_seq[j], restored_seq_r[tid][i_walk_arch[j]]
-    ));
-
     wb_parity #(
         .WIDTH(PREG_W)
     ) u_walk_par (
@@ -62,24 +58,72 @@ module wb_freelist_cmap
     );
   end
 
-  always_comb begin
-    map_nxt          = map_r;
-    par_nxt          = par_r;
-    restored_nxt     = restored_r;
-    restored_seq_nxt = restored_seq_r;
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      if (i_walk_idle[t]) begin
-        restored_nxt[t] = '0;
+  // the walk buffer is scanned oldest first, so a lane restores only if no
+  // older entry did; the in-place walk of one-thread builds reads from the
+  // tail, where every later lane and cycle is older and simply overwrites
+  if (NUM_THREADS > 1) begin : g_order
+    logic [NUM_THREADS-1:0][ARCH_REGS-1:0] restored_r;
+    logic [NUM_THREADS-1:0][ARCH_REGS-1:0] restored_nxt;
+    seq_t [NUM_THREADS-1:0][ARCH_REGS-1:0] restored_seq_r;
+    seq_t [NUM_THREADS-1:0][ARCH_REGS-1:0] restored_seq_nxt;
+
+    for (genvar j = 0; j < WALK_W; j++) begin : g_wins
+      assign walk_wins[j] = i_walk[j] && (!restored_r[i_walk_tid[j]][i_walk_arch[j]] || seq_older(
+          i_walk_seq[j], restored_seq_r[i_walk_tid[j]][i_walk_arch[j]]
+      ));
+    end
+
+    always_comb begin
+      restored_nxt     = restored_r;
+      restored_seq_nxt = restored_seq_r;
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (i_walk_idle[t]) begin
+          restored_nxt[t] = '0;
+        end
+      end
+      for (int j = WALK_W - 1; j >= 0; j--) begin
+        if (walk_wins[j]) begin
+          restored_nxt[i_walk_tid[j]][i_walk_arch[j]]     = 1'b1;
+          restored_seq_nxt[i_walk_tid[j]][i_walk_arch[j]] = i_walk_seq[j];
+        end
       end
     end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        restored_r <= '0;
+      end else begin
+        restored_r <= restored_nxt;
+      end
+    end
+
+    // a restored sequence number is read only behind its valid bit
+    always_ff @(posedge i_clk) begin
+      restored_seq_r <= restored_seq_nxt;
+    end
+
+`ifndef SYNTHESIS
+    assign restored_view     = restored_r;
+    assign restored_seq_view = restored_seq_r;
+`endif
+  end else begin : g_order
+    assign walk_wins = i_walk;
+
+`ifndef SYNTHESIS
+    assign restored_view     = '0;
+    assign restored_seq_view = '0;
+`endif
+  end
+
+  always_comb begin
+    map_nxt = map_r;
+    par_nxt = par_r;
     // younger lanes first, so the oldest winning lane is written last
     for (int j = WALK_W - 1; j >= 0; j--) begin
       for (int t = 0; t < NUM_THREADS; t++) begin
         if (walk_wins[j] && (int'(i_walk_tid[j]) == t || NUM_THREADS == 1)) begin
-          map_nxt[t][i_walk_arch[j]]          = i_walk_prev[j];
-          par_nxt[t][i_walk_arch[j]]          = walk_par[j];
-          restored_nxt[t][i_walk_arch[j]]     = 1'b1;
-          restored_seq_nxt[t][i_walk_arch[j]] = i_walk_seq[j];
+          map_nxt[t][i_walk_arch[j]] = i_walk_prev[j];
+          par_nxt[t][i_walk_arch[j]] = walk_par[j];
         end
       end
     end
@@ -114,7 +158,7 @@ module wb_freelist_cmap
     o_perr_arch = '0;
     for (int t = NUM_THREADS - 1; t >= 0; t--) begin
       for (int a = ARCH_REGS - 1; a >= 0; a--) begin
-        if (entry_err[t][a]) begin
+        if (i_copy[t] && entry_err[t][a]) begin
           o_perr      = 1'b1;
           o_perr_tid  = tid_t'(t);
           o_perr_arch = areg_t'(a);
@@ -134,17 +178,10 @@ module wb_freelist_cmap
           par_r[t][a] <= ^(PREG_W'(ARCH_REGS * t + a));
         end
       end
-      restored_r <= '0;
     end else begin
-      map_r      <= map_nxt;
-      par_r      <= par_nxt;
-      restored_r <= restored_nxt;
+      map_r <= map_nxt;
+      par_r <= par_nxt;
     end
-  end
-
-  // a restored sequence number is read only behind its valid bit
-  always_ff @(posedge i_clk) begin
-    restored_seq_r <= restored_seq_nxt;
   end
 
 `ifndef SYNTHESIS

@@ -40,6 +40,7 @@ module wb_freelist_domain
     input  logic        [NUM_THREADS-1:0]                i_room_hold,
     output logic        [     SHADOW_W:0]                o_shadow_room,
     output logic                                         o_shadow_held_ok,
+    input  logic        [NUM_THREADS-1:0]                i_cmap_copy,
     output ptag_t       [NUM_THREADS-1:0][ARCH_REGS-1:0] o_cmap,
 
     // rollback
@@ -52,44 +53,59 @@ module wb_freelist_domain
     output err_rpt_t o_err
 );
 
+  localparam int WORD_SHIFT = 5;
+  localparam int NUM_WORDS = (PREGS + (1 << WORD_SHIFT) - 1) >> WORD_SHIFT;
+
   typedef logic [PREGS-1:0] vec_t;
+  typedef logic [NUM_WORDS-1:0] word_vec_t;
 
-  vec_t  [   RENAME_W-1:0]                alloc_hot;
-  vec_t  [     WALK_W-1:0]                walk_hot;
-  vec_t  [   RETIRE_W-1:0]                retire_hot;
-  vec_t  [   RETIRE_W-1:0]                pop_hot;
-  vec_t  [     WALK_W-1:0]                undo_hot;
-  vec_t                                   alloc_vec;
-  vec_t                                   ckpt_start_vec;
-  vec_t                                   walk_vec;
-  vec_t                                   pop_vec;
-  vec_t                                   undo_vec;
-  vec_t  [NUM_THREADS-1:0]                leave_vec;
-  vec_t                                   release_vec;
-  logic  [   RETIRE_W-1:0]                pop_free;
-  preg_t [   RETIRE_W-1:0]                pop_free_tag;
-  preg_t [NUM_THREADS-1:0][ARCH_REGS-1:0] map;
+  vec_t      [   RENAME_W-1:0]                alloc_hot;
+  vec_t      [     WALK_W-1:0]                walk_hot;
+  vec_t      [   RETIRE_W-1:0]                retire_hot;
+  vec_t      [   RETIRE_W-1:0]                pop_hot;
+  vec_t      [     WALK_W-1:0]                undo_hot;
+  vec_t                                       alloc_vec;
+  vec_t                                       ckpt_start_vec;
+  vec_t                                       walk_vec;
+  vec_t                                       pop_vec;
+  vec_t                                       undo_vec;
+  vec_t      [NUM_THREADS-1:0]                leave_vec;
+  vec_t                                       release_vec;
+  logic      [   RETIRE_W-1:0]                pop_free;
+  preg_t     [   RETIRE_W-1:0]                pop_free_tag;
+  preg_t     [NUM_THREADS-1:0][ARCH_REGS-1:0] map;
 
-  logic  [     WALK_W-1:0]                undo;
-  tid_t  [     WALK_W-1:0]                undo_tid;
-  seq_t  [     WALK_W-1:0]                undo_seq;
-  areg_t [     WALK_W-1:0]                undo_arch;
-  preg_t [     WALK_W-1:0]                undo_prev;
-  preg_t [     WALK_W-1:0]                undo_new;
+  logic      [     WALK_W-1:0]                undo;
+  tid_t      [     WALK_W-1:0]                undo_tid;
+  seq_t      [     WALK_W-1:0]                undo_seq;
+  areg_t     [     WALK_W-1:0]                undo_arch;
+  preg_t     [     WALK_W-1:0]                undo_prev;
+  preg_t     [     WALK_W-1:0]                undo_new;
 
-  logic                                   pool_perr;
-  logic  [            5:0]                pool_perr_index;
-  logic                                   pool_perr_queue;
-  logic                                   cmap_perr;
-  tid_t                                   cmap_perr_tid;
-  areg_t                                  cmap_perr_arch;
-  logic                                   shadow_perr;
-  logic                                   shadow_perr_walk;
-  tid_t                                   shadow_perr_tid;
-  logic  [   SHADOW_W-1:0]                shadow_perr_index;
+  word_vec_t                                  alloc_flip;
+  word_vec_t                                  ckpt_start_flip;
+  word_vec_t [NUM_THREADS-1:0]                leave_flip;
+  word_vec_t [NUM_THREADS-1:0]                walk_flip;
+
+  logic                                       pool_perr;
+  logic                                       masks_perr;
+  logic      [            4:0]                masks_perr_mask;
+  logic      [            5:0]                pool_perr_index;
+  logic                                       pool_perr_queue;
+  logic                                       cmap_perr;
+  tid_t                                       cmap_perr_tid;
+  areg_t                                      cmap_perr_arch;
+  logic                                       shadow_perr;
+  logic                                       shadow_perr_walk;
+  tid_t                                       shadow_perr_tid;
+  logic      [   SHADOW_W-1:0]                shadow_perr_index;
 
   function automatic vec_t decode(preg_t tag);
     return vec_t'(1) << tag;
+  endfunction
+
+  function automatic word_vec_t word_of(preg_t tag);
+    return word_vec_t'(1) << (tag >> WORD_SHIFT);
   endfunction
 
   // each tag of this cycle is decoded once
@@ -136,6 +152,34 @@ module wb_freelist_domain
     end
   end
 
+  // mask words whose parity flips, one per tag that enters or leaves
+  always_comb begin
+    alloc_flip      = '0;
+    ckpt_start_flip = '0;
+    for (int l = 0; l < RENAME_W; l++) begin
+      if (i_alloc[l]) begin
+        alloc_flip ^= word_of(o_tag[l]);
+        if (l > int'(i_ckpt_alloc_lane)) begin
+          ckpt_start_flip ^= word_of(o_tag[l]);
+        end
+      end
+    end
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      walk_flip[t] = '0;
+      for (int l = 0; l < WALK_W; l++) begin
+        if (i_walk[l] && (int'(i_walk_tid) == t)) begin
+          walk_flip[t] ^= word_of(i_walk_lane[l].new_tag[PREG_W-1:0]);
+        end
+      end
+      leave_flip[t] = walk_flip[t];
+      for (int l = 0; l < RETIRE_W; l++) begin
+        if (i_retire_valid[l] && (int'(i_retire[l].tid) == t)) begin
+          leave_flip[t] ^= word_of(i_retire[l].new_tag[PREG_W-1:0]);
+        end
+      end
+    end
+  end
+
   wb_freelist_pool #(
       .PREGS(PREGS)
   ) u_pool (
@@ -158,17 +202,23 @@ module wb_freelist_domain
       .i_rst_n           (i_rst_n),
       .i_alloc_tid       (i_alloc_tid),
       .i_alloc_vec       (alloc_vec),
+      .i_alloc_flip      (alloc_flip),
       .i_ckpt_alloc      (i_ckpt_alloc),
       .i_ckpt_alloc_tid  (i_ckpt_alloc_tid),
       .i_ckpt_alloc_id   (i_ckpt_alloc_id),
       .i_ckpt_start_vec  (ckpt_start_vec),
+      .i_ckpt_start_flip (ckpt_start_flip),
       .i_ckpt_live       (i_ckpt_live),
       .i_ckpt_restore    (i_ckpt_restore),
       .i_ckpt_restore_tid(i_ckpt_restore_tid),
       .i_ckpt_restore_id (i_ckpt_restore_id),
       .i_inflight_release(i_inflight_release),
       .i_leave_vec       (leave_vec),
-      .o_release         (release_vec)
+      .i_leave_flip      (leave_flip),
+      .i_walk_flip       (walk_flip),
+      .o_release         (release_vec),
+      .o_perr            (masks_perr),
+      .o_perr_mask       (masks_perr_mask)
   );
 
   wb_freelist_shadow u_shadow (
@@ -213,6 +263,7 @@ module wb_freelist_domain
       .i_walk_arch(undo_arch),
       .i_walk_prev(undo_prev),
       .i_walk_idle(~i_rb_busy),
+      .i_copy     (i_cmap_copy),
       .o_map      (map),
       .o_perr     (cmap_perr),
       .o_perr_tid (cmap_perr_tid),
@@ -225,13 +276,18 @@ module wb_freelist_domain
     end
   end
 
-  // error report, free list ahead of committed map ahead of shadow queue
+  // error report, free list ahead of committed map ahead of shadow queue;
+  // a mask index sets bit 5 above the free-vector banks
   always_comb begin
     o_err = '0;
     if (pool_perr) begin
       o_err.valid = 1'b1;
       o_err.src   = ES_FREE_LIST;
       o_err.index = {DOM == DOM_FP, pool_perr_queue, pool_perr_index};
+    end else if (masks_perr) begin
+      o_err.valid = 1'b1;
+      o_err.src   = ES_FREE_LIST;
+      o_err.index = {DOM == DOM_FP, 2'b01, masks_perr_mask};
     end else if (cmap_perr) begin
       o_err.valid     = 1'b1;
       o_err.src       = ES_COMMIT_MAP;
@@ -266,8 +322,8 @@ module wb_freelist_domain
       areg_t arch;
       tid = (NUM_THREADS > 1) ? u_shadow.data_r[e].tid : '0;
       arch = u_shadow.data_r[e].arch;
-      held_owned[e] = (u_cmap.restored_r[tid][arch] &&
-                       seq_older(u_cmap.restored_seq_r[tid][arch], u_shadow.data_r[e].seq)) ?
+      held_owned[e] = (u_cmap.restored_view[tid][arch] &&
+                       seq_older(u_cmap.restored_seq_view[tid][arch], u_shadow.data_r[e].seq)) ?
           u_shadow.data_r[e].new_tag : u_shadow.data_r[e].prev_tag;
     end
   end

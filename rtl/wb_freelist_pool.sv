@@ -184,17 +184,28 @@ module wb_freelist_pool
 
   // bank parity follows the bits that change
   assign delta_par    = bank_parity(free_nxt ^ free_r);
-  assign bank_err     = bank_parity(free_r) ^ free_par_r;
   assign free_par_nxt = free_par_r ^ delta_par;
 
+  // banks are checked when the refill reads them, and queue entries when
+  // they are among the next ones handed out
+  assign bank_err     = (count_r != qcount_t'(QUEUE_DEPTH)) ? bank_parity(free_r) ^ free_par_r : '0;
+
   for (genvar e = 0; e < QUEUE_DEPTH; e++) begin : g_entry_chk
+    logic offered;
+    logic par_err;
+
+    assign offered = (qcount_t'(qptr_t'(e - int'(head_r))) < count_r) &&
+        (qptr_t'(e - int'(head_r)) < qptr_t'(RENAME_W));
+
     wb_parity_chk #(
         .WIDTH(PREG_W)
     ) u_entry_chk (
         .i_data  (queue_r[e]),
         .i_parity(queue_par_r[e]),
-        .o_err   (entry_err[e])
+        .o_err   (par_err)
     );
+
+    assign entry_err[e] = offered && par_err;
   end
 
   // first failing word, free vector banks ahead of queue entries

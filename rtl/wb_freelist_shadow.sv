@@ -47,7 +47,6 @@ module wb_freelist_shadow
   localparam int BANK_ROW_W = $clog2(BANK_ROWS);
   localparam int AHEAD = 2 * POP_W;
   localparam int AHEAD_W = $clog2(AHEAD);
-  localparam int PICK_ROWS = 2 ** SHADOW_W;
 
   typedef struct packed {
     tid_t  tid;
@@ -112,22 +111,17 @@ module wb_freelist_shadow
   row_vec_t                                 hole_r;
   row_vec_t                                 hole_nxt;
   row_vec_t                                 held_r;
-  row_vec_t                                 held_nxt;
   sptr_t                                    head_r;
   sptr_t                                    head_nxt;
   sptr_t                                    tail_r;
   sptr_t                                    tail_nxt;
   scount_t                                  count_r;
   scount_t                                  count_nxt;
-  sptr_t                                    walk_r;
-  sptr_t                                    walk_nxt;
 
   row_vec_t                                 head_hot;
   row_vec_t                                 tail_hot;
-  row_vec_t                                 walk_hot;
   row_vec_t     [    POP_W-1:0]             pop_hot;
   row_vec_t     [ RETIRE_W-1:0]             push_hot;
-  row_vec_t     [   WALK_W-1:0]             scan_hot;
 
   shadow_data_t [ RETIRE_W-1:0]             lane_data;
   logic         [ RETIRE_W-1:0]             lane_par;
@@ -152,7 +146,6 @@ module wb_freelist_shadow
   scount_t      [NUM_CASES-1:0]             case_freed;
   scount_t      [NUM_CASES-1:0]             case_room;
   logic         [NUM_CASES-1:0]             case_fits;
-  scount_t                                  freed;
   logic         [    POP_W-1:0]             pop;
   scount_t                                  pop_count;
   row_vec_t                                 pop_clear;
@@ -163,21 +156,19 @@ module wb_freelist_shadow
   logic         [    POP_W-1:0]             next_ready;
   scount_t                                  freed_early;
 
-  logic                                     any_held;
-  logic                                     walk_behind;
   scount_t                                  lag;
-  logic                                     start_any;
-  row_vec_t                                 in_front;
-  logic                                     restart;
-  scount_t                                  scan_len;
-  row_vec_t                                 scan_clear;
   shadow_data_t [   WALK_W-1:0]             walk_data;
   logic         [   WALK_W-1:0]             walk_held;
+  sptr_t        [   WALK_W-1:0]             walk_row;
+  row_vec_t                                 walk_clear;
+  scount_t                                  retract;
 
   row_vec_t                                 extract;
   row_vec_t                                 stop_row;
-  row_vec_t                                 check;
-  row_vec_t                                 row_err;
+  logic         [    POP_W-1:0]             pop_par;
+  logic         [    POP_W-1:0]             pop_err;
+  logic         [   WALK_W-1:0]             walk_par;
+  logic         [   WALK_W-1:0]             walk_err;
 
   if (RETIRE_W != NUM_BANKS || WALK_W != NUM_BANKS || DEPTH % NUM_BANKS != 0) begin : g_bank_check
     $error("wb_freelist_shadow: four lanes over four banks are assumed");
@@ -185,7 +176,6 @@ module wb_freelist_shadow
 
   assign head_hot = decode(head_r);
   assign tail_hot = decode(tail_r);
-  assign walk_hot = decode(walk_r);
 
   for (genvar j = 0; j < POP_W; j++) begin : g_pop_hot
     assign pop_hot[j] = rotate(head_hot, j);
@@ -193,10 +183,6 @@ module wb_freelist_shadow
 
   for (genvar j = 0; j < RETIRE_W; j++) begin : g_push_hot
     assign push_hot[j] = rotate(tail_hot, j);
-  end
-
-  for (genvar j = 0; j < WALK_W; j++) begin : g_scan_hot
-    assign scan_hot[j] = rotate(walk_hot, j);
   end
 
   // lanes that push if retired are packed to the front in lane order; the
@@ -292,12 +278,14 @@ module wb_freelist_shadow
   // head lanes, one row of each bank
   always_comb begin
     shadow_data_t [NUM_BANKS-1:0] bank_out;
+    logic [NUM_BANKS-1:0] bank_out_par;
     logic [NUM_BANKS-1:0] bank_out_hole;
     logic [NUM_BANKS-1:0] bank_out_held;
     for (int b = 0; b < NUM_BANKS; b++) begin
       sptr_t row;
       row              = sptr_t'({bank_row(head_r, b), BANK_W'(b)});
       bank_out[b]      = data_r[row];
+      bank_out_par[b]  = par_r[row];
       bank_out_hole[b] = hole_r[row];
       bank_out_held[b] = held_r[row];
     end
@@ -305,6 +293,7 @@ module wb_freelist_shadow
       logic [BANK_W-1:0] bank;
       bank        = head_r[BANK_W-1:0] + BANK_W'(j);
       pop_data[j] = bank_out[bank];
+      pop_par[j]  = bank_out_par[bank];
       pop_hole[j] = bank_out_hole[bank];
       pop_held[j] = bank_out_held[bank];
     end
@@ -318,11 +307,6 @@ module wb_freelist_shadow
     assign hard_nxt[j] = !seq_older(i_harden_nxt[tid], pop_data[j].seq);
     assign o_free_tag[j] = pop_data[j].prev_tag;
   end
-
-  // walk-buffer rows behind the head still hold their slots
-  assign any_held    = |held_r;
-  assign walk_behind = any_held && (ptr_sub(walk_r, head_r) >= count_r);
-  assign lag         = walk_behind ? ptr_sub(head_r, walk_r) : '0;
 
   // pop run and room for every combination of held hardening points
   always_comb begin
@@ -402,7 +386,6 @@ module wb_freelist_shadow
   // the late hold only selects
   assign pop       = case_pop[i_harden_hold];
   assign pop_count = case_count[i_harden_hold];
-  assign freed     = case_freed[i_harden_hold];
   assign o_free    = pop & ~pop_hole;
 
   // retire limits its lanes by the room with no point held, and under a hold
@@ -418,115 +401,271 @@ module wb_freelist_shadow
     end
   end
 
-  // rollback extraction, one compare per row against its thread's target
-  for (genvar e = 0; e < DEPTH; e++) begin : g_extract
+  // walk buffer in two-thread builds, in-place walk from the tail in one-thread builds
+  if (NUM_THREADS > 1) begin : g_buffer
+    logic                  any_held;
+    logic                  walk_behind;
+    logic                  start_any;
+    row_vec_t              in_front;
+    logic                  restart;
+    scount_t               scan_len;
+    row_vec_t              scan_clear;
+    row_vec_t              held_nxt;
+    sptr_t                 walk_r;
+    sptr_t                 walk_nxt;
+    row_vec_t              walk_hot;
+    row_vec_t [WALK_W-1:0] scan_hot;
+    scount_t               freed;
+
+    assign walk_hot = decode(walk_r);
+
+    for (genvar j = 0; j < WALK_W; j++) begin : g_scan_hot
+      assign scan_hot[j] = rotate(walk_hot, j);
+      assign walk_row[j] = ptr_add(walk_r, scount_t'(j));
+    end
+
+    // walk-buffer rows behind the head still hold their slots
+    assign any_held    = |held_r;
+    assign walk_behind = any_held && (ptr_sub(walk_r, head_r) >= count_r);
+    assign lag         = walk_behind ? ptr_sub(head_r, walk_r) : '0;
+    assign freed       = case_freed[i_harden_hold];
+    assign walk_clear  = '0;
+    assign retract     = '0;
+
+    // rollback extraction, one compare per row against its thread's target
+    for (genvar e = 0; e < DEPTH; e++) begin : g_extract
+      tid_t tid;
+
+      assign tid = (NUM_THREADS > 1) ? data_r[e].tid : '0;
+      assign extract[e] = live_r[e] && !hole_r[e] && i_rb_start[tid] && !i_ckstop[tid] && !seq_older(
+          data_r[e].seq, i_rb_seq[tid]
+      );
+    end
+
+    // walk scan, four rows a cycle in age order from the oldest held row
+    assign start_any = |(i_rb_start & ~i_ckstop);
+
+    // rows from the head up to the scan pointer, when the pointer is ahead
+    always_comb begin
+      for (int e = 0; e < DEPTH; e++) begin
+        logic after_head;
+        logic before_walk;
+        after_head = sptr_t'(e) >= head_r;
+        before_walk = sptr_t'(e) < walk_r;
+        in_front[e] = (head_r <= walk_r) ? (after_head && before_walk) : (after_head || before_walk);
+      end
+    end
+
+    assign restart = !any_held || (start_any && !walk_behind && ((extract & in_front) != '0));
+
+    // an extraction cycle never scans a row at or after the head, so a row
+    // extracted in this cycle cannot be passed over
+    always_comb begin
+      if (!any_held) begin
+        scan_len = '0;
+      end else if (!start_any) begin
+        scan_len = scount_t'(WALK_W);
+      end else if (walk_behind) begin
+        scan_len = (lag < scount_t'(WALK_W)) ? lag : scount_t'(WALK_W);
+      end else begin
+        scan_len = '0;
+      end
+    end
+
+    // ahead of the head, the pointer moves past the rows that a push of this
+    // cycle may reuse, which hold no walk-buffer entry
+    always_comb begin
+      scount_t ahead;
+      scount_t past_free;
+      ahead     = ptr_sub(walk_r, head_r) + scan_len;
+      past_free = (ahead > freed) ? ahead : freed;
+      if (restart) begin
+        walk_nxt = head_nxt;
+      end else if (walk_behind) begin
+        walk_nxt = ptr_add(walk_r, scan_len);
+      end else begin
+        walk_nxt = ptr_add(head_r, past_free);
+      end
+    end
+
+    always_comb begin
+      shadow_data_t [NUM_BANKS-1:0] bank_out;
+      logic [NUM_BANKS-1:0] bank_out_par;
+      logic [NUM_BANKS-1:0] bank_out_held;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        sptr_t row;
+        row              = sptr_t'({bank_row(walk_r, b), BANK_W'(b)});
+        bank_out[b]      = data_r[row];
+        bank_out_par[b]  = par_r[row];
+        bank_out_held[b] = held_r[row];
+      end
+      scan_clear = '0;
+      for (int j = 0; j < WALK_W; j++) begin
+        logic [BANK_W-1:0] bank;
+        bank         = walk_r[BANK_W-1:0] + BANK_W'(j);
+        walk_data[j] = bank_out[bank];
+        walk_par[j]  = bank_out_par[bank];
+        walk_held[j] = bank_out_held[bank];
+        if (scount_t'(j) < scan_len) begin
+          scan_clear |= scan_hot[j];
+        end
+      end
+    end
+
+    for (genvar j = 0; j < WALK_W; j++) begin : g_walk
+      tid_t tid;
+
+      assign tid = (NUM_THREADS > 1) ? walk_data[j].tid : '0;
+      assign o_walk[j] = (scount_t'(j) < scan_len) && walk_held[j] && !i_ckstop[tid];
+      assign o_walk_tid[j] = walk_data[j].tid;
+      assign o_walk_seq[j] = walk_data[j].seq;
+      assign o_walk_arch[j] = walk_data[j].arch;
+      assign o_walk_prev[j] = walk_data[j].prev_tag;
+      assign o_walk_new[j] = walk_data[j].new_tag;
+    end
+
+    assign held_nxt = (held_r & ~scan_clear & ~stop_row) | extract;
+
+    always_comb begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        o_held_nxt[t] = 1'b0;
+        for (int e = 0; e < DEPTH; e++) begin
+          o_held_nxt[t] |= held_nxt[e] && (int'(data_r[e].tid) == t);
+        end
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        held_r <= '0;
+        walk_r <= '0;
+      end else begin
+        held_r <= held_nxt;
+        walk_r <= walk_nxt;
+      end
+    end
+
+`ifndef SYNTHESIS
+    scount_t             walk_span;
+    logic    [DEPTH-1:0] held_outside;
+
+    // held rows lie between the scan pointer and the tail
+    always_comb begin
+      walk_span = walk_behind ? count_r + lag : count_r - ptr_sub(walk_r, head_r);
+      for (int e = 0; e < DEPTH; e++) begin
+        held_outside[e] = held_r[e] && (ptr_sub(sptr_t'(e), walk_r) >= walk_span);
+      end
+    end
+
+    a_held_after_scan :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) held_outside == '0);
+`endif
+  end else begin : g_tail
+    logic               busy_r;
+    logic               busy_nxt;
+    seq_t               target_r;
+    seq_t               target_nxt;
+    sptr_t              base;
+    logic               start;
+    logic               found;
+    logic  [WALK_W-1:0] take;
+
+    // the thread's rows at and after X are the youngest, so the walk reads
+    // the queue itself from the tail and returns each row it walks
+    assign lag     = '0;
+    assign extract = '0;
+    assign held_r  = '0;
+    assign base    = ptr_add(tail_r, scount_t'(DEPTH - WALK_W));
+
+    for (genvar j = 0; j < WALK_W; j++) begin : g_lane_row
+      assign walk_row[j] = ptr_add(base, scount_t'(j));
+    end
+
+    // the four rows below the tail, youngest in the last lane
+    always_comb begin
+      shadow_data_t [NUM_BANKS-1:0] bank_out;
+      logic [NUM_BANKS-1:0] bank_out_par;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        sptr_t row;
+        row             = sptr_t'({bank_row(base, b), BANK_W'(b)});
+        bank_out[b]     = data_r[row];
+        bank_out_par[b] = par_r[row];
+      end
+      for (int j = 0; j < WALK_W; j++) begin
+        logic [BANK_W-1:0] bank;
+        bank         = base[BANK_W-1:0] + BANK_W'(j);
+        walk_data[j] = bank_out[bank];
+        walk_par[j]  = bank_out_par[bank];
+        walk_held[j] = busy_r && (scount_t'(WALK_W - j) <= count_r);
+      end
+    end
+
+    // a lane is walked while it and every younger lane are at or after X
+    always_comb begin
+      logic run;
+      run        = busy_r && !i_ckstop[0];
+      retract    = '0;
+      walk_clear = '0;
+      for (int j = WALK_W - 1; j >= 0; j--) begin
+        run     = run && walk_held[j] && !seq_older(walk_data[j].seq, target_r);
+        take[j] = run;
+        retract = retract + scount_t'(run);
+        walk_clear |= run ? decode(walk_row[j]) : '0;
+      end
+    end
+
+    for (genvar j = 0; j < WALK_W; j++) begin : g_walk
+      assign o_walk[j]      = take[j];
+      assign o_walk_tid[j]  = walk_data[j].tid;
+      assign o_walk_seq[j]  = walk_data[j].seq;
+      assign o_walk_arch[j] = walk_data[j].arch;
+      assign o_walk_prev[j] = walk_data[j].prev_tag;
+      assign o_walk_new[j]  = walk_data[j].new_tag;
+    end
+
+    // a start finds rows if the youngest one is at or after X, and an older
+    // start while walking moves the target back
+    assign start = i_rb_start[0] && !i_ckstop[0];
+    assign found = (count_r != '0) && !seq_older(walk_data[WALK_W-1].seq, i_rb_seq[0]);
+    assign target_nxt = (start && (!busy_r || seq_older(
+        i_rb_seq[0], target_r
+    ))) ? i_rb_seq[0] : target_r;
+    assign busy_nxt = !i_ckstop[0] &&
+        ((start && found) || (take[0] && (count_r > scount_t'(WALK_W))));
+    assign o_held_nxt = busy_nxt;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        busy_r   <= 1'b0;
+        target_r <= '0;
+      end else begin
+        busy_r   <= busy_nxt;
+        target_r <= target_nxt;
+      end
+    end
+
+`ifndef SYNTHESIS
+    a_walk_no_push :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(busy_r && (push_count != '0)));
+`endif
+  end
+
+  // row state
+  assign live_nxt = (live_r & ~pop_clear & ~walk_clear) | row_write;
+  assign hole_nxt = (row_write & row_hole) | (~row_write & (hole_r | extract | (live_r & stop_row)));
+
+  for (genvar e = 0; e < DEPTH; e++) begin : g_stop
     tid_t tid;
 
     assign tid = (NUM_THREADS > 1) ? data_r[e].tid : '0;
     assign stop_row[e] = i_ckstop[tid];
-    assign extract[e] = live_r[e] && !hole_r[e] && i_rb_start[tid] && !i_ckstop[tid] && !seq_older(
-        data_r[e].seq, i_rb_seq[tid]
-    );
-  end
-
-  // walk scan, four rows a cycle in age order from the oldest held row
-  assign start_any = |(i_rb_start & ~i_ckstop);
-
-  // rows from the head up to the scan pointer, when the pointer is ahead
-  always_comb begin
-    for (int e = 0; e < DEPTH; e++) begin
-      logic after_head;
-      logic before_walk;
-      after_head  = sptr_t'(e) >= head_r;
-      before_walk = sptr_t'(e) < walk_r;
-      in_front[e] = (head_r <= walk_r) ? (after_head && before_walk) : (after_head || before_walk);
-    end
-  end
-
-  assign restart = !any_held || (start_any && !walk_behind && ((extract & in_front) != '0));
-
-  // an extraction cycle never scans a row at or after the head, so a row
-  // extracted in this cycle cannot be passed over
-  always_comb begin
-    if (!any_held) begin
-      scan_len = '0;
-    end else if (!start_any) begin
-      scan_len = scount_t'(WALK_W);
-    end else if (walk_behind) begin
-      scan_len = (lag < scount_t'(WALK_W)) ? lag : scount_t'(WALK_W);
-    end else begin
-      scan_len = '0;
-    end
-  end
-
-  // ahead of the head, the pointer moves past the rows that a push of this
-  // cycle may reuse, which hold no walk-buffer entry
-  always_comb begin
-    scount_t ahead;
-    scount_t past_free;
-    ahead     = ptr_sub(walk_r, head_r) + scan_len;
-    past_free = (ahead > freed) ? ahead : freed;
-    if (restart) begin
-      walk_nxt = head_nxt;
-    end else if (walk_behind) begin
-      walk_nxt = ptr_add(walk_r, scan_len);
-    end else begin
-      walk_nxt = ptr_add(head_r, past_free);
-    end
-  end
-
-  always_comb begin
-    shadow_data_t [NUM_BANKS-1:0] bank_out;
-    logic [NUM_BANKS-1:0] bank_out_held;
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      sptr_t row;
-      row              = sptr_t'({bank_row(walk_r, b), BANK_W'(b)});
-      bank_out[b]      = data_r[row];
-      bank_out_held[b] = held_r[row];
-    end
-    scan_clear = '0;
-    for (int j = 0; j < WALK_W; j++) begin
-      logic [BANK_W-1:0] bank;
-      bank         = walk_r[BANK_W-1:0] + BANK_W'(j);
-      walk_data[j] = bank_out[bank];
-      walk_held[j] = bank_out_held[bank];
-      if (scount_t'(j) < scan_len) begin
-        scan_clear |= scan_hot[j];
-      end
-    end
-  end
-
-  for (genvar j = 0; j < WALK_W; j++) begin : g_walk
-    tid_t tid;
-
-    assign tid = (NUM_THREADS > 1) ? walk_data[j].tid : '0;
-    assign o_walk[j] = (scount_t'(j) < scan_len) && walk_held[j] && !i_ckstop[tid];
-    assign o_walk_tid[j] = walk_data[j].tid;
-    assign o_walk_seq[j] = walk_data[j].seq;
-    assign o_walk_arch[j] = walk_data[j].arch;
-    assign o_walk_prev[j] = walk_data[j].prev_tag;
-    assign o_walk_new[j] = walk_data[j].new_tag;
-  end
-
-  // row state
-  assign live_nxt = (live_r & ~pop_clear) | row_write;
-  assign hole_nxt = (row_write & row_hole) | (~row_write & (hole_r | extract | (live_r & stop_row)));
-  assign held_nxt = (held_r & ~scan_clear & ~stop_row) | extract;
-
-  always_comb begin
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      o_held_nxt[t] = 1'b0;
-      for (int e = 0; e < DEPTH; e++) begin
-        o_held_nxt[t] |= held_nxt[e] && (int'(data_r[e].tid) == t || NUM_THREADS == 1);
-      end
-    end
   end
 
   // the push count is the late input, so every outcome is formed first
   always_comb begin
     scount_t popped;
-    popped    = count_r - pop_count;
-    tail_nxt  = tail_r;
+    popped    = count_r - pop_count - retract;
+    tail_nxt  = ptr_add(tail_r, scount_t'(DEPTH) - retract);
     count_nxt = popped;
     for (int k = 1; k <= RETIRE_W; k++) begin
       if (push_count == scount_t'(k)) begin
@@ -538,80 +677,77 @@ module wb_freelist_shadow
 
   assign head_nxt = ptr_add(head_r, pop_count);
 
-  // parity of every row in the queue or the walk buffer
-  assign check    = live_r | held_r;
+  // rows are checked where they are read, the head rows that may pop and
+  // the rows under the walk, and only from registered state
+  for (genvar j = 0; j < POP_W; j++) begin : g_pop_chk
+    logic par_err;
 
-  for (genvar e = 0; e < DEPTH; e++) begin : g_check
     wb_parity_chk #(
         .WIDTH($bits(shadow_data_t))
-    ) u_row_chk (
-        .i_data  (data_r[e]),
-        .i_parity(par_r[e]),
-        .o_err   (row_err[e])
+    ) u_pop_chk (
+        .i_data  (pop_data[j]),
+        .i_parity(pop_par[j]),
+        .o_err   (par_err)
     );
+
+    assign pop_err[j] = (scount_t'(j) < count_r) && !pop_hole[j] && par_err;
   end
 
-  // the lowest bad row is picked in a balanced tree, because the report
-  // holds H and so reaches the retire select in the same cycle
+  for (genvar j = 0; j < WALK_W; j++) begin : g_walk_chk
+    logic par_err;
+
+    wb_parity_chk #(
+        .WIDTH($bits(shadow_data_t))
+    ) u_walk_chk (
+        .i_data  (walk_data[j]),
+        .i_parity(walk_par[j]),
+        .o_err   (par_err)
+    );
+
+    assign walk_err[j] = walk_held[j] && par_err;
+  end
+
+  // head rows ahead of walk rows, lowest lane first
   always_comb begin
-    logic  found[PICK_ROWS];
-    logic  walk [PICK_ROWS];
-    tid_t  tid  [PICK_ROWS];
-    sptr_t index[PICK_ROWS];
-    for (int e = 0; e < PICK_ROWS; e++) begin
-      found[e] = (e < DEPTH) && check[e%DEPTH] && row_err[e%DEPTH];
-      walk[e]  = held_r[e%DEPTH];
-      tid[e]   = data_r[e%DEPTH].tid;
-      index[e] = sptr_t'(e % DEPTH);
-    end
-    for (int step = 1; step < PICK_ROWS; step *= 2) begin
-      for (int e = 0; e + step < PICK_ROWS; e += 2 * step) begin
-        if (!found[e]) begin
-          walk[e]  = walk[e+step];
-          tid[e]   = tid[e+step];
-          index[e] = index[e+step];
-        end
-        found[e] = found[e] || found[e+step];
+    o_perr       = 1'b0;
+    o_perr_walk  = 1'b0;
+    o_perr_tid   = '0;
+    o_perr_index = '0;
+    for (int j = WALK_W - 1; j >= 0; j--) begin
+      if (walk_err[j]) begin
+        o_perr       = 1'b1;
+        o_perr_walk  = 1'b1;
+        o_perr_tid   = walk_data[j].tid;
+        o_perr_index = walk_row[j];
       end
     end
-    o_perr       = found[0];
-    o_perr_walk  = walk[0];
-    o_perr_tid   = tid[0];
-    o_perr_index = index[0];
+    for (int j = POP_W - 1; j >= 0; j--) begin
+      if (pop_err[j]) begin
+        o_perr       = 1'b1;
+        o_perr_walk  = 1'b0;
+        o_perr_tid   = pop_data[j].tid;
+        o_perr_index = ptr_add(head_r, scount_t'(j));
+      end
+    end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       live_r  <= '0;
       hole_r  <= '0;
-      held_r  <= '0;
       head_r  <= '0;
       tail_r  <= '0;
       count_r <= '0;
-      walk_r  <= '0;
     end else begin
       live_r  <= live_nxt;
       hole_r  <= hole_nxt;
-      held_r  <= held_nxt;
       head_r  <= head_nxt;
       tail_r  <= tail_nxt;
       count_r <= count_nxt;
-      walk_r  <= walk_nxt;
     end
   end
 
 `ifndef SYNTHESIS
-  scount_t             walk_span;
-  logic    [DEPTH-1:0] held_outside;
-
-  // held rows lie between the scan pointer and the tail
-  always_comb begin
-    walk_span = walk_behind ? count_r + lag : count_r - ptr_sub(walk_r, head_r);
-    for (int e = 0; e < DEPTH; e++) begin
-      held_outside[e] = held_r[e] && (ptr_sub(sptr_t'(e), walk_r) >= walk_span);
-    end
-  end
-
   logic [RETIRE_W-1:0] push_in_order;
 
   always_comb begin
@@ -645,9 +781,6 @@ module wb_freelist_shadow
 
   a_live_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(live_r) == int'(count_r));
-
-  a_held_after_scan :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) held_outside == '0);
 
   a_no_write_over_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (row_write & held_r) == '0);

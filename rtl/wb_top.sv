@@ -344,6 +344,7 @@ module wb_top
       .i_room_hold       (room_hold),
       .o_shadow_room     (shadow_room),
       .o_shadow_held_ok  (shadow_held_ok),
+      .i_cmap_copy       (copy_commit),
       .o_cmap            (cmap),
       .i_rb_start        (rb_start),
       .i_rb_seq          (rb_seq),

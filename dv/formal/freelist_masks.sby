@@ -6,7 +6,7 @@ depth 1
 smtbmc bitwuzla
 
 [script]
-read_slang --top fv_freelist_masks wb_pkg.sv wb_freelist_masks.sv fv_freelist_masks.sv
+read_slang -D SYNTHESIS --top fv_freelist_masks wb_pkg.sv wb_freelist_masks.sv fv_freelist_masks.sv
 prep -top fv_freelist_masks
 
 [files]

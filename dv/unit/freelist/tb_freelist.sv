@@ -50,6 +50,7 @@ module tb_freelist;
   logic        [NUM_THREADS-1:0]                                 rb_done;
   logic        [NUM_DOMAINS-1:0][     SHADOW_W:0]                shadow_room;
   logic        [NUM_DOMAINS-1:0]                                 shadow_held_ok;
+  logic        [NUM_THREADS-1:0]                                 cmap_copy;
   ptag_t       [NUM_THREADS-1:0][NUM_DOMAINS-1:0][ARCH_REGS-1:0] cmap;
   err_rpt_t                                                      err;
 
@@ -83,6 +84,7 @@ module tb_freelist;
       .i_room_hold       (harden_hold),
       .o_shadow_room     (shadow_room),
       .o_shadow_held_ok  (shadow_held_ok),
+      .i_cmap_copy       (cmap_copy),
       .o_cmap            (cmap),
       .i_rb_start        (rb_start),
       .i_rb_seq          (rb_seq),
@@ -149,6 +151,7 @@ module tb_freelist;
   int          rb_target        [NUM_THREADS];
   int          rb_done_cycle    [NUM_THREADS];
   bit          stopped          [NUM_THREADS];
+  bit          stop_holes       [       DOMS];
   int          cnt_rollback;
   int          rb_pct;
   int          hold_pct;
@@ -270,6 +273,7 @@ module tb_freelist;
   function automatic void model_reset();
     for (int d = 0; d < n_doms; d++) begin
       shadow_q[d].delete();
+      stop_holes[d] = 1'b0;
       avail_m[d] = RENAME_W;
       for (int r = 0; r < n_max_pregs; r++) begin
         owner[d][r]     = (r < ARCH_REGS * NUM_THREADS) ? OWN_COMMITTED : OWN_FREE;
@@ -365,6 +369,7 @@ module tb_freelist;
     rb_start         = '0;
     rb_seq           = '0;
     ckstop           = '0;
+    cmap_copy        = '0;
   endfunction
 
   function automatic void idle_inputs();
@@ -463,6 +468,12 @@ module tb_freelist;
         owner[d][moved[i].new_tag]     = OWN_UNDO;
         owner_tid[d][moved[i].new_tag] = t;
       end
+      // with no walk buffer the walked rows leave the queue from its tail
+      if (NUM_THREADS == 1) begin
+        while (shadow_q[d].size() > 0 && shadow_q[d][$].hole && !stopped[t]) begin
+          void'(shadow_q[d].pop_back());
+        end
+      end
       // reverse order, so the oldest previous mapping is the one left
       for (int i = moved.size() - 1; i >= 0; i--) begin
         cmap_m[t][d][moved[i].arch] = moved[i].prev_tag;
@@ -517,6 +528,9 @@ module tb_freelist;
           end
         end
       end
+    end
+    for (int d = 0; d < n_doms; d++) begin
+      stop_holes[d] = (NUM_THREADS == 1) && rb_walking[t];
     end
     rb_walking[t] = 1'b0;
     rb_entries[t] = 0;
@@ -738,7 +752,12 @@ module tb_freelist;
       room_seen[d] = int'(shadow_room[d]);
       room_free = SHADOW_DEPTH - depth_before + free_pops;
       room_held = SHADOW_DEPTH - depth_before + pops[d];
-      if (rb_any_walking()) begin
+      // rows that an in-place walk had not reached when the thread stopped
+      // pop as holes, which the model dropped at the start
+      if (stop_holes[d] && room_seen[d] == room_free) begin
+        stop_holes[d] = 1'b0;
+      end
+      if (rb_any_walking() || stop_holes[d]) begin
         if (room_seen[d] > room_free) begin
           fail($sformatf(
                "dom %0d shadow room %0d above the free rows %0d", d, room_seen[d], room_free));
@@ -1460,45 +1479,6 @@ module tb_freelist;
     end
   endtask
 
-  task automatic test_parity();
-    int e;
-    e = errors;
-    do_reset();
-    for (int i = 0; i < 8; i++) begin
-      plan_group(0, RENAME_W, 1'b0, -1);
-      p_retire     = 1'b1;
-      p_retire_tid = 0;
-      p_retire_n   = (i > 2) ? RETIRE_W : 0;
-      step();
-    end
-    idle_inputs();
-
-    dut.g_domain[0].u_domain.u_pool.free_par_r[2] = ~dut.g_domain[0].u_domain.u_pool.free_par_r[2];
-    expect_err(ES_FREE_LIST, 8'h02, "free vector bank 2");
-    dut.g_domain[0].u_domain.u_pool.free_par_r[2] = ~dut.g_domain[0].u_domain.u_pool.free_par_r[2];
-
-    dut.g_domain[0].u_domain.u_pool.queue_par_r[5] = ~dut.g_domain[0].u_domain.u_pool.queue_par_r[5];
-    expect_err(ES_FREE_LIST, 8'h45, "allocation queue entry 5");
-    dut.g_domain[0].u_domain.u_pool.queue_par_r[5] = ~dut.g_domain[0].u_domain.u_pool.queue_par_r[5];
-
-    dut.g_domain[0].u_domain.u_cmap.par_r[NUM_THREADS-1][9] =
-        ~dut.g_domain[0].u_domain.u_cmap.par_r[NUM_THREADS-1][9];
-    expect_err(ES_COMMIT_MAP, 8'h09, "committed map arch 9");
-    if (err.tid_known != 1'b1 || int'(err.tid) != NUM_THREADS - 1) fail("map error thread");
-    dut.g_domain[0].u_domain.u_cmap.par_r[NUM_THREADS-1][9] =
-        ~dut.g_domain[0].u_domain.u_cmap.par_r[NUM_THREADS-1][9];
-
-    dut.g_domain[0].u_domain.u_shadow.g_row[3].par_q = ~dut.g_domain[0].u_domain.u_shadow.g_row[3].par_q;
-    expect_err(ES_SHADOW, 8'h03, "shadow entry 3");
-    if (err.tid_known != 1'b1 || err.tid != 0) fail("shadow error thread");
-    dut.g_domain[0].u_domain.u_shadow.g_row[3].par_q = ~dut.g_domain[0].u_domain.u_shadow.g_row[3].par_q;
-
-    @(posedge clk);
-    #1;
-    if (err.valid) fail("error report stays after the flip is undone");
-    finish_test("parity_errors", e);
-  endtask
-
   task automatic expect_err_now(err_src_e src, logic [7:0] index, string what);
     #1;
     if (!err.valid || err.src != src || err.index != index) begin
@@ -1512,6 +1492,130 @@ module tb_freelist;
            index
            ));
     end
+  endtask
+
+  function automatic void expect_quiet(string what);
+    if (err.valid) begin
+      fail($sformatf("%s: error source %0d index %0h before any read", what, err.src, err.index));
+    end
+  endfunction
+
+  // a few renamed and retired groups, then idle until the allocation queue is full
+  task automatic parity_setup();
+    do_reset();
+    for (int i = 0; i < 8; i++) begin
+      plan_group(0, RENAME_W, 1'b0, -1);
+      p_retire     = 1'b1;
+      p_retire_tid = 0;
+      p_retire_n   = (i > 2) ? RETIRE_W : 0;
+      step();
+    end
+    idle_inputs();
+    for (int i = 0; i < 4; i++) begin
+      @(posedge clk);
+      #1;
+    end
+    if (dut.g_domain[0].u_domain.u_pool.count_r != 4'd8) fail("allocation queue not full");
+  endtask
+
+  // one group of the given lanes from thread 0, outside the model
+  task automatic raw_alloc(int lanes);
+    alloc_valid = 1'b1;
+    alloc_tid   = '0;
+    alloc_lane  = RENAME_W'((1 << lanes) - 1);
+    alloc_fp    = '0;
+    @(posedge clk);
+    #1;
+    alloc_valid = 1'b0;
+    alloc_lane  = '0;
+  endtask
+
+  // every array reports a flip only where it is read
+  task automatic test_parity();
+    int e;
+    int head;
+    int row;
+    int ck;
+    e = errors;
+
+    // a free-vector bank at refill
+    parity_setup();
+    dut.g_domain[0].u_domain.u_pool.free_par_r[2] = ~dut.g_domain[0].u_domain.u_pool.free_par_r[2];
+    #1;
+    expect_quiet("free vector bank 2");
+    raw_alloc(1);
+    expect_err_now(ES_FREE_LIST, 8'h02, "free vector bank 2 at refill");
+
+    // a queue entry once it is among the next four handed out
+    parity_setup();
+    head = int'(dut.g_domain[0].u_domain.u_pool.head_r);
+    row = (head + 5) % 8;
+    dut.g_domain[0].u_domain.u_pool.queue_par_r[row] =
+        ~dut.g_domain[0].u_domain.u_pool.queue_par_r[row];
+    #1;
+    expect_quiet("allocation queue entry");
+    raw_alloc(2);
+    expect_err_now(ES_FREE_LIST, 8'h40 | 8'(row), "allocation queue entry offered");
+
+    // the committed map at the copy into the speculative map
+    parity_setup();
+    dut.g_domain[0].u_domain.u_cmap.par_r[NUM_THREADS-1][9] =
+        ~dut.g_domain[0].u_domain.u_cmap.par_r[NUM_THREADS-1][9];
+    #1;
+    expect_quiet("committed map arch 9");
+    cmap_copy[NUM_THREADS-1] = 1'b1;
+    expect_err_now(ES_COMMIT_MAP, 8'h09, "committed map arch 9 at copy");
+    if (err.tid_known != 1'b1 || int'(err.tid) != NUM_THREADS - 1) fail("map error thread");
+    cmap_copy = '0;
+
+    // a shadow row away from the head, then one in the head group
+    parity_setup();
+    head = int'(dut.g_domain[0].u_domain.u_shadow.head_r);
+    if (dut.g_domain[0].u_domain.u_shadow.count_r < 7) fail("too few shadow rows");
+    row = (head + 6) % SHADOW_DEPTH;
+    force_row_parity(row);
+    #1;
+    expect_quiet("shadow row behind the head group");
+    force_row_parity(row);
+    row = (head + 1) % SHADOW_DEPTH;
+    force_row_parity(row);
+    expect_err_now(ES_SHADOW, 8'(row), "shadow row in the head group");
+    if (err.tid_known != 1'b1 || err.tid != 0) fail("shadow error thread");
+    force_row_parity(row);
+    #1;
+    if (err.valid) fail("error report stays after the flip is undone");
+
+    // the in-flight mask at its release
+    parity_setup();
+    dut.g_domain[0].u_domain.u_masks.inflight_par_r[0][1] =
+        ~dut.g_domain[0].u_domain.u_masks.inflight_par_r[0][1];
+    #1;
+    expect_quiet("in-flight mask word 1");
+    inflight_release[0] = 1'b1;
+    expect_err_now(ES_FREE_LIST, 8'h20 | 8'(NUM_CKPT), "in-flight mask at release");
+    inflight_release = '0;
+
+    // a checkpoint mask at its restore
+    do_reset();
+    ck = first_free_ckpt(0);
+    plan_group(0, RENAME_W, 1'b0, 1);
+    step();
+    plan_group(0, RENAME_W, 1'b0, -1);
+    step();
+    idle_inputs();
+    if (!ck_live[0][ck]) fail("no checkpoint taken");
+    dut.g_domain[0].u_domain.u_masks.ckpt_par_r[0][ck][0] =
+        ~dut.g_domain[0].u_domain.u_masks.ckpt_par_r[0][ck][0];
+    #1;
+    expect_quiet("checkpoint mask word 0");
+    ckpt_restore     = 1'b1;
+    ckpt_restore_tid = '0;
+    ckpt_restore_id  = ckpt_id_t'(ck);
+    expect_err_now(ES_FREE_LIST, 8'h20 | 8'(ck), "checkpoint mask at restore");
+    ckpt_restore = 1'b0;
+
+    do_reset();
+    finish_test("parity_errors", e);
   endtask
 
   // flips in the walk buffer and in the committed map while a walk runs
@@ -1528,9 +1632,12 @@ module tb_freelist;
     step();
     idle_inputs();
 
-    // the youngest row is walked last
+    // the youngest row, walked last from the buffer and first in place
     row = (int'(dut.g_domain[0].u_domain.u_shadow.tail_r) + SHADOW_DEPTH - 1) % SHADOW_DEPTH;
-    if (!dut.g_domain[0].u_domain.u_shadow.held_r[row]) fail("youngest row not in the walk buffer");
+    if (NUM_THREADS > 1 && !dut.g_domain[0].u_domain.u_shadow.held_r[row]) begin
+      fail("youngest row not in the walk buffer");
+    end
+    if (!rb_busy[0]) fail("walk not running");
     force_row_parity(row);
     expect_err_now(ES_SHADOW, {2'b01, 6'(row)}, "walk buffer row");
     if (err.tid_known != 1'b1 || err.tid != 0) fail("walk buffer error thread");
@@ -1538,10 +1645,16 @@ module tb_freelist;
     #1;
     if (err.valid) fail("error report stays after the walk buffer flip is undone");
 
+    // the map is read by the copy that follows the walk
     dut.g_domain[0].u_domain.u_cmap.par_r[0][5] = ~dut.g_domain[0].u_domain.u_cmap.par_r[0][5];
-    expect_err_now(ES_COMMIT_MAP, 8'h05, "committed map during the walk");
-    if (err.tid_known != 1'b1 || err.tid != 0) fail("map error thread");
+    #1;
+    expect_quiet("committed map during the walk");
     if (!rb_busy[0]) fail("walk not running during the map flip");
+    cmap_copy[0] = 1'b1;
+    expect_err_now(ES_COMMIT_MAP, 8'h05, "committed map at copy");
+    if (err.tid_known != 1'b1 || err.tid != 0) fail("map error thread");
+    cmap_copy = '0;
+    do_reset();
     finish_test("parity_rollback", e);
   endtask
 
