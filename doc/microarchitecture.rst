@@ -727,6 +727,24 @@ classifier made from the map before the copy, are ignored. The pending
 flush at the head stays, so the thread's next head micro-op is flushed
 with reason rebuild.
 
+The committed map of a thread is checked when it is copied into the
+speculative map. The free vector banks are checked when the refill reads
+them, and the allocation queue entries while they are among the next four
+to be handed out. The in-flight mask is checked word by word when it is
+released, and a checkpoint mask when it is restored. Shadow rows are
+checked at the head and in the walk (see Shadow queue and walk buffer).
+
+The masks keep even parity per 32-bit word, and the free vector per bank.
+Parity follows the registers that enter and leave rather than the stored
+word, so a flipped bit stays visible until its word is read. Each
+allocated, retired or walked register flips the parity of its word. A
+restore flips the in-flight words and those of every older checkpoint by
+the restored word's own parity, because the restored mask lies within
+them. A retired register is older than every live checkpoint and a walked
+one younger, so only walked registers change the checkpoint words. A
+checkpoint younger than a restored one must be freed in the restore cycle,
+because its parity no longer matches.
+
 A committed-map error is a machine check of its thread, and a free-list or
 shadow-queue error one of both threads. The kill of a machine check starts
 at H + 1, so the store buffer drops the thread's unreleased stores, and
@@ -741,9 +759,9 @@ which the design review lists as open.
 A rollback to micro-op X stops the thread's rename and retire and kills its
 in-flight micro-ops. In the start cycle ``wb_commit`` trims the retire
 point and every delay-line stage to X - 1, so H advances no further than
-X - 1 while the walk runs, and ``wb_freelist`` marks the thread's shadow
-entries at and after X as held and turns them into holes (see Shadow queue
-and walk buffer). In the same cycle the window ring looks X up for the
+X - 1 while the walk runs, and ``wb_freelist`` starts the walk of the
+thread's shadow entries at and after X (see Shadow queue and walk
+buffer). In the same cycle the window ring looks X up for the
 refetch PC, the FP flags to restore and the non-retryable check, and drops
 the lanes at and after X. A retired non-retryable micro-op at or after X
 turns the rollback into a machine check (``ES_ROLLBACK_NR``). When
@@ -787,13 +805,18 @@ surviving micro-ops.
    * - Free vector or refill queue
      - ``ES_FREE_LIST``
      - ``{fp, queue, bank or queue entry}``
+   * - In-flight or checkpoint mask
+     - ``ES_FREE_LIST``
+     - ``{fp, 2'b01, mask}``, where mask is 13 *t* + *c* for checkpoint
+       *c* of thread *t* and 13 *t* + 12 for its in-flight mask (5 *t* +
+       *c* and 5 *t* + 4 in the reduced build)
    * - Committed map
      - ``ES_COMMIT_MAP``
      - ``{fp, 2'b00, arch}``, thread known
    * - Shadow queue or walk buffer
      - ``ES_SHADOW``
      - ``{fp, walk, entry}``, thread known (the thread named by the
-       entry). ``walk`` is set for an entry held by the walk buffer.
+       entry). ``walk`` is set for a row read by the walk.
    * - Reorder-buffer entry
      - ``ES_ROB``
      - ``{row, lane}``, thread known
@@ -821,10 +844,11 @@ Shadow queue and walk buffer
 ----------------------------
 
 Each domain keeps one array of 48 rows in flops. The shadow queue is a
-circular buffer over it with a head, a tail and a count, and the walk
-buffer is a set of rows of the same array marked by a held bit per row. A
-row therefore moves into the walk buffer without being copied, and the
-shared capacity of the two is the number of rows.
+circular buffer over it with a head, a tail and a count. In two-thread
+builds the walk buffer is a set of rows of the same array marked by a held
+bit per row, so a row moves into the walk buffer without being copied, and
+the shared capacity of the two is the number of rows. One-thread builds
+have no walk buffer, and the walk reads the queue in place from its tail.
 
 .. list-table::
    :header-rows: 1
@@ -844,13 +868,27 @@ shared capacity of the two is the number of rows.
      - The row is in the shadow queue (between head and tail).
    * - ``hole_r``
      - The row pops without freeing its previous mapping.
-   * - ``held_r``
-     - The row is in the walk buffer and has not been walked.
    * - ``head_r``, ``tail_r``, ``count_r``
      - Shadow queue pointers and its number of rows, holes included.
+   * - ``held_r``
+     - Two-thread builds. The row is in the walk buffer and has not been
+       walked.
    * - ``walk_r``
-     - Scan pointer of the walk. No held row lies between it and the
-       oldest row of the queue in age order.
+     - Two-thread builds. Scan pointer of the walk. No held row lies
+       between it and the oldest row of the queue in age order.
+   * - ``busy_r``, ``target_r``
+     - One-thread builds. The walk is running, and its target X.
+
+Rows are checked for parity where they are read. The head lanes are read
+in every cycle, and each of them that lies in the queue and is not a hole
+is checked. The four rows under the walk are checked while the walk reads
+them. A row is never checked anywhere else, so a flip in a row that pops
+as a hole, or that a push overwrites, has no effect. The report is formed
+from registered state only, because it holds H and so reaches the retire
+select in the same cycle.
+
+Walk buffer
+~~~~~~~~~~~
 
 A rollback start of thread *t* compares the sequence number of every live
 row of the thread that is not a hole with the target X, one comparator per
@@ -874,7 +912,7 @@ threads walk at once. In a cycle with a start the scan stops at the head,
 so a row extracted in that cycle is never passed over, and the pointer
 moves back to the head when a newly extracted row lies before it.
 
-The walk runs oldest first. Each thread keeps, per architectural register
+This walk runs oldest first. Each thread keeps, per architectural register
 of each domain, the sequence number of the oldest entry restored so far. A
 walked entry writes its previous mapping into the committed map only if it
 is older than that entry, so the oldest entry's previous mapping is left,
@@ -891,6 +929,32 @@ bits of the thread, turns its live rows into holes and masks its walk
 lanes of that cycle, so the registers of the dropped rows stay allocated.
 The same pulse turns a retire push of the thread in that cycle into a hole.
 
+In-place walk
+~~~~~~~~~~~~~
+
+With one thread, the rows at and after X are the youngest in the queue,
+and H stays below X while the walk runs, so none of them pops. The walk
+therefore reads the four rows below the tail in each cycle, youngest in the
+last lane, and takes every lane that is at or after X together with all
+younger lanes. Each taken row restores its previous mapping into the
+committed map, frees its new mapping and leaves the queue, so the tail and
+the count go back by the number of rows taken. Because every later lane
+and every later cycle holds an older row, a plain write leaves the oldest
+previous mapping, and the committed map keeps no restore state. Pops of
+rows older than X go on at the head in the same cycles, through their own
+read port.
+
+A start compares only the youngest row with X. If it is older than X, or
+the queue is empty, nothing is held and ``o_rb_done`` follows in the next
+cycle. Otherwise ``o_rb_busy`` is set from the next cycle until a cycle in
+which fewer than four rows are taken or no row is left below them. A start
+while the walk runs keeps the older of the two targets, which extends the
+walk by an older error. A check-stop pulse ends the walk and turns the live
+rows into holes.
+
+Walk timing
+~~~~~~~~~~~
+
 A start of thread *t* must not come in a cycle in which thread *t* retires,
 and thread *t* must not retire while ``o_rb_busy[t]`` is set. Assertions in
 ``wb_freelist`` check both. The timing of a walk is given in the following
@@ -903,8 +967,8 @@ table for a rollback that starts in cycle *s*.
    * - Cycle
      - Event
    * - *s*
-     - ``i_rb_start[t]``, rows at and after X become holes and held at the
-       end of the cycle
+     - ``i_rb_start[t]``. With a walk buffer, rows at and after X become
+       holes and held at the end of the cycle. In place, X is registered.
    * - *s* + 1 to *s* + 12
      - walk, four rows a cycle per domain, ``o_rb_busy[t]`` set
    * - at most *s* + 13
@@ -971,8 +1035,9 @@ ports' function.
      - The four refill banks are interleaved by index (bank *b* holds index
        4\ *j* + *b*). Released masks reach the refill in their own cycle.
        A shadow pop or walk free is allocatable two cycles later. The
-       post-retire walk runs oldest first (see Shadow queue and walk
-       buffer). A checkpoint mask that is not live keeps stale bits.
+       post-retire walk runs oldest first from the walk buffer and
+       youngest first in place (see Shadow queue and walk buffer). A
+       checkpoint mask that is not live keeps stale bits and parity.
    * - ``wb_rob``
      - Each thread keeps its oldest reported exception (sequence number,
        cause, trap value) in one register rather than in the entries. Rows
@@ -1056,8 +1121,9 @@ of the cycle in which they are seen.
      - recover, rat and freelist
      - Deallocate these checkpoints without freeing registers.
    * - ``copy_commit[t]``
-     - recover, rat
-     - Copy the committed maps ``cmap[t]`` into the speculative maps.
+     - recover, rat and freelist
+     - Copy the committed maps ``cmap[t]`` into the speculative maps. The
+       free list checks the parity of the entries read by the copy.
    * - ``inflight_release[t]``
      - recover, freelist
      - Free every register in thread *t*'s in-flight mask and clear all its
@@ -1116,15 +1182,15 @@ of the cycle in which they are seen.
    * - ``rb_start[t]``, ``rb_seq[t]``
      - recover, commit and freelist
      - Start a rollback of thread *t* to X (``rb_seq``), or extend the
-       running one. The shadow entries at and after X join the walk
-       buffer, and the delay line is trimmed to X - 1.
+       running one. The shadow entries at and after X are walked, and the
+       delay line is trimmed to X - 1.
    * - ``ckstop[t]``
      - recover, freelist
      - Thread *t* enters check-stop in this cycle, a one-cycle pulse with
        its kill.
    * - ``rb_busy[t]``, ``rb_done[t]``
      - freelist, recover
-     - Thread *t* has walk-buffer entries left, and its walk ended (one
+     - Thread *t* has entries left to walk, and its walk ended (one
        cycle, the committed map is final).
    * - ``head_seq[t]``, ``window_empty[t]``
      - commit, schedulers

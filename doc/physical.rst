@@ -338,12 +338,49 @@ so the array was not moved into ``wb_ram_1r1w``, whose read data comes a
 cycle after the address. The shadow queue grew from 13,579 to 15,936
 cells, for the registered room (a second row of each bank read at the head
 and eight sequence compares) and the packing ahead of the push mask. Its
-rows were already behind row clock gates. Its pop, walk and parity reads
-cover every row in every cycle, so they were left in flops.
+rows were already behind row clock gates. Its pop and walk reads are
+combinational, so they were left in flops (see Free list).
 
 ``syn/unit.sh`` (one unit alone, Yosys generic cells, flops legalized to
 plain D flops) was not run for this table. Its counts are a different
 measure and do not compare with the ASAP7 counts above.
+
+Free list
+---------
+
+The free list checks each array where it is read, keeps word parity on the
+allocation masks, and in one-thread builds walks the shadow queue in place.
+``syn/unit.sh wb_freelist reduced`` counts the unit alone in Yosys generic
+cells, on the tree before the change and after it.
+
+.. list-table:: ``wb_freelist``, reduced build, ``syn/unit.sh``
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Design
+     - Cells
+     - Flops
+   * - Every entry checked in every cycle, walk buffer
+     - 40,892
+     - 2,929
+   * - Check on read, mask word parity, in-place walk
+     - 30,403
+     - 2,548
+
+The in-place walk removes the 48 sequence comparators of the rollback
+start, the held bits and scan pointer, and the restore state of the
+committed map (a valid bit and a sequence number per register, compared
+by every walk lane). Checking the shadow rows at the head and under the
+walk replaces 48 row checkers and their priority tree with eight checkers.
+The mask parity adds 15 flops (three words for the in-flight mask and each
+of four checkpoint masks) and a word decode per tag. Forming it from the
+tags costs less than an exclusive-or over the changed bits of each word,
+which needs a gate per bit of every mask. That alternative was not
+synthesized.
+
+The shadow rows stay in flops behind row clock gates. Moving them into
+``wb_ram_1r1w`` needs the pop to work from a registered read, and that was
+not done, so the unit stays far above its budget of 5,000 ASAP7 cells.
 
 Memory queue wakeup
 -------------------

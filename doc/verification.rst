@@ -573,9 +573,13 @@ Unit testbenches
        threads walking at once (``rollback_both_threads``), check-stop
        during a walk with the other thread popping and allocating
        (``ckstop_walk``), held and advanced hardening points, and random
-       rollbacks with extensions and held points. Parity flips in the free
-       vector, refill queue, committed map (also during a walk) and shadow
-       queue. The model keeps one owner per register and compares the free
+       rollbacks with extensions and held points. In one-thread builds the
+       model drops walked rows from the tail of its queue, as the in-place
+       walk does. Parity flips in the free vector, refill queue, committed
+       map (also during a walk), shadow queue, in-flight mask and a
+       checkpoint mask, each first where nothing reads it, which must stay
+       silent, and then where it is read (refill, allocation, copy, head or
+       walk, release, restore). The model keeps one owner per register and compares the free
        and in-flight registers with the design every cycle. Outside a walk
        it also requires the shadow room to equal the room with no point
        held, and the held-room flag to match the room with this cycle's
@@ -1143,6 +1147,14 @@ requests meet.
        the cycle it leaves the in-flight state, so no later release can free
        it a second time.
      - pass, 11 s
+   * - ``freelist_masks_parity``
+     - ``wb_freelist_masks``, ``PREGS`` = 48, package of the reduced build
+       (one thread, four checkpoints)
+     - The parity of every word of the in-flight mask and of every live
+       checkpoint mask equals the parity of the word, and a release or
+       restore never reports an error, so the parity that follows the
+       entering and leaving registers is exact.
+     - pass, 131 s
    * - ``freelist_cmap``
      - ``wb_freelist_cmap``, package of the full build (two threads, four
        retire and four walk lanes)
@@ -1169,7 +1181,10 @@ requests meet.
      - pass, 4 s
 
 The times are wall-clock times of one ``make formal`` run on a shared
-machine beside a Verilator build, 194 s for all six.
+machine beside a Verilator build, 194 s for all six, except for
+``freelist_masks_parity``, which was run alone with ``sby`` on a loaded
+machine. ``freelist_masks`` passed again in the same way, in 18 s, once the
+masks carried parity.
 
 .. list-table:: Caller duties assumed
    :header-rows: 1
@@ -1189,6 +1204,12 @@ machine beside a Verilator build, 194 s for all six.
        is not started while live, becomes live only after its start and
        stays dead once dead until restarted. Only a live checkpoint is
        restored.
+   * - ``freelist_masks_parity``
+     - As ``freelist_masks`` for every register at once, and also: a retired
+       register is in no live checkpoint mask, a walked register is in every
+       live checkpoint mask of its thread, no register both leaves and is
+       released in one cycle, and a checkpoint still live after a restore
+       held the restored mask whole.
    * - ``freelist_cmap``
      - No retire write of a thread that is walking, and no walk lane of an
        idle thread. Walked entries of the followed register are distinct
@@ -1231,6 +1252,10 @@ parity check reports.
        ``a_alloc_not_inflight`` (``wb_freelist_masks``),
        ``a_no_double_free`` (``wb_freelist_pool``)
      - ``tb_freelist``, top-level tests
+   * - ``freelist_masks_parity``
+     - ``a_flips_match``, ``a_leave_not_released``,
+       ``a_live_after_restore_older`` (``wb_freelist_masks``)
+     - ``tb_freelist``, top-level tests
    * - ``freelist_cmap``
      - ``a_walk_restores_oldest``, ``a_no_retire_while_walking``
        (``wb_freelist_cmap``)
@@ -1254,9 +1279,12 @@ The shadow queue and walk buffer (``wb_freelist_shadow``) write their rows
 through row clock gates, which a single-clock proof does not model. The
 ownership of a register across retire, hardening pops and the rollback
 walk, and the 12-cycle bound of the walk, are therefore checked only in
-simulation (``a_one_owner``, ``a_held_after_scan``, ``tb_freelist`` and
-``err_t3``). The walk's effect on the committed map is proved on its own
-(``freelist_cmap``).
+simulation (``a_one_owner``, ``a_held_after_scan`` with a walk buffer,
+``a_walk_no_push`` in place, ``tb_freelist`` and ``err_t3``). No proof
+covers the whole domain. The walk's effect on the committed map is proved
+on its own (``freelist_cmap``) for the walk buffer, whose walk runs oldest
+first. The in-place walk writes the committed map youngest first with no
+restore state, which that proof does not cover.
 
 Planted faults
 --------------

@@ -76,11 +76,14 @@ module tb_flip
     end
   end
 
-  // free-list arrays of each domain, the committed map indexed by thread and register
+  // free-list arrays of each domain, the committed map indexed by thread and register,
+  // the masks by thread and checkpoint with the in-flight mask last
   for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_domain
     always @(row_ev) begin
       automatic int t = row_entry / ARCH_REGS;
       automatic int a = row_entry % ARCH_REGS;
+      automatic int mask_tid = row_entry / (NUM_CKPT + 1);
+      automatic int mask = row_entry % (NUM_CKPT + 1);
       if (row_dom == d) begin
         case (row_site)
           SITE_CMAP:
@@ -101,6 +104,20 @@ module tb_flip
           SITE_REFILL_PAR:
           tb_top.u_dut.u_freelist.g_domain[d].u_domain.u_pool.queue_par_r[row_entry] =
               ~tb_top.u_dut.u_freelist.g_domain[d].u_domain.u_pool.queue_par_r[row_entry];
+          SITE_MASK:
+          if (mask == NUM_CKPT)
+            tb_top.u_dut.u_freelist.g_domain[d].u_domain.u_masks.inflight_r[mask_tid][row_bit] =
+                ~tb_top.u_dut.u_freelist.g_domain[d].u_domain.u_masks.inflight_r[mask_tid][row_bit];
+          else
+            tb_top.u_dut.u_freelist.g_domain[d].u_domain.u_masks.ckpt_r[mask_tid][mask][row_bit] =
+                ~tb_top.u_dut.u_freelist.g_domain[d].u_domain.u_masks.ckpt_r[mask_tid][mask][row_bit];
+          SITE_MASK_PAR:
+          if (mask == NUM_CKPT)
+            tb_top.u_dut.u_freelist.g_domain[d].u_domain.u_masks.inflight_par_r[mask_tid][row_bit] =
+                ~tb_top.u_dut.u_freelist.g_domain[d].u_domain.u_masks.inflight_par_r[mask_tid][row_bit];
+          else
+            tb_top.u_dut.u_freelist.g_domain[d].u_domain.u_masks.ckpt_par_r[mask_tid][mask][row_bit] =
+                ~tb_top.u_dut.u_freelist.g_domain[d].u_domain.u_masks.ckpt_par_r[mask_tid][mask][row_bit];
           default: ;
         endcase
       end

@@ -1056,7 +1056,9 @@ package wb_tb_pkg;
   localparam int SITE_ROB = 11;
   localparam int SITE_ROB_PAR = 12;
   localparam int SITE_IQ = 13;
-  localparam int NUM_FLIP_SITES = 14;
+  localparam int SITE_MASK = 14;
+  localparam int SITE_MASK_PAR = 15;
+  localparam int NUM_FLIP_SITES = 16;
 
   // the checkpoint array sits in a RAM macro except in the reduced build
 `ifdef WB_REDUCED
@@ -1067,6 +1069,7 @@ package wb_tb_pkg;
   localparam int CKPT_ROW_W = NUM_DOMAINS * ARCH_REGS * (PTAG_W + 1);
   localparam int SHADOW_ENTRY_W = THREAD_W + SEQ_W + ARCH_W + 2 * PREG_W;
   localparam int REFILL_DEPTH = 8;
+  localparam int MASK_WORD = 32;
   localparam int IQ_ENTRY_W = ROB_IDX_W + CTRL_W + IMM_W + VADDR_W + 4;
 
   function automatic flip_site_t flip_site(int s);
@@ -1085,14 +1088,17 @@ package wb_tb_pkg;
       SITE_SHADOW_PAR: st = '{"shadow queue parity", ES_SHADOW, NUM_DOMAINS, SHADOW_DEPTH, 1};
       SITE_ROB: st = '{"reorder-buffer entry", ES_ROB, 1, ROB_ENTRIES, $bits(rob_wr_t)};
       SITE_ROB_PAR: st = '{"reorder-buffer check bits", ES_ROB, 1, ROB_ENTRIES, ROB_CHK_W};
+      SITE_MASK: st = '{"allocation mask", ES_FREE_LIST, NUM_DOMAINS, NUM_THREADS * (NUM_CKPT + 1), INT_PREGS};
+      SITE_MASK_PAR: st = '{"allocation mask parity", ES_FREE_LIST, NUM_DOMAINS, NUM_THREADS * (NUM_CKPT + 1), INT_PREGS / MASK_WORD};
       default: st = '{"scheduler payload", ES_IQ_PAYLOAD, 2, IQ_INT_DEPTH, IQ_ENTRY_W};
     endcase
     return st;
   endfunction
 
-  // the FP free vector has fewer registers than the integer one
+  // the FP free vector and masks have fewer registers than the integer ones
   function automatic int flip_site_bits(int s, int d);
-    if (s == SITE_FREE && d == DOM_FP) return FP_PREGS;
+    if ((s == SITE_FREE || s == SITE_MASK) && d == DOM_FP) return FP_PREGS;
+    if (s == SITE_MASK_PAR && d == DOM_FP) return FP_PREGS / MASK_WORD;
     return flip_site(s).bits;
   endfunction
 
