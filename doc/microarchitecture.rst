@@ -124,9 +124,8 @@ subtracts the lanes of its thread's groups in D1 and D2 for each queue.
 Wakeups reach D1 and D2 so that no wakeup is lost between the table read
 and the scheduler write. ``wb_rat`` returns ready bits that include the
 wakeups of the D1 cycle. A scheduler compares the sources of every lane it
-writes in D2 with the wakeups of the D2 cycle. The ready table records a
-wakeup at the end of its cycle and clears a tag's ready bit at the end of
-the D1 cycle that allocates it.
+writes in D2 with the wakeups of the D2 cycle. The ready table keeps a
+wakeup with poison aside until its poison is reported (see Ready table).
 
 Thread select
 -------------
@@ -170,9 +169,10 @@ is written only at D2, has its own row clock gates.
 Per-entry status that several ports update (completion, parity and result
 errors, FP flags) is written through one decoder per completion port,
 shared by all entries. FP flags are kept only in builds with FP. The
-speculative maps are written through one decoder per rename lane and per
-walk lane, qualified once per thread and domain, and the checkpoint image
-is formed through one decoder per lane.
+speculative maps are written through one port per lane and thread, with a
+decoder each. The rename or the walk of the thread takes the port, since
+the two never meet on one thread, and rename writes only the last writer of
+each register. The checkpoint image is formed through one decoder per lane.
 
 Issue
 -----
@@ -200,32 +200,72 @@ and a kill of the head removes the entry in the same cycle.
 Ready table
 -----------
 
-The ready table in ``wb_rat`` holds one ready bit per physical register and,
-in builds with load-hit speculation, one poison vector per register. Each
-wakeup slot and each allocation lane drives one decoder that all registers
-share. The wakeup decoders form a set vector and the allocation decoders a
-clear vector, and each register takes its next state from its own bits of
-the two vectors. An allocation wins over a wakeup of the same register.
-The integer half decodes only the slots in ``WAKE_INT_EN`` and the FP half
-only those in ``WAKE_FP_EN`` (``wb_pkg``), because the integer pipes and the
-integer divide write only integer registers and the FP divide only FP
-registers.
+The ready table in ``wb_rat_ready`` holds one ready bit per physical
+register. The bit is cleared at the end of the D1 cycle that allocates the
+register and set at the end of the cycle in which a wakeup of the register
+reaches the table. An allocation wins over a wakeup of the same register.
+Each wakeup slot and each allocation lane drives one decoder that all
+registers share. The integer half decodes only the slots in
+``WAKE_INT_EN`` and the FP half only those in ``WAKE_FP_EN`` (``wb_pkg``).
+The FP slots are not built in a build without FP, and the top level ties
+them off.
 
-A wakeup replaces the register's poison with the poison of its slot. Only
-the slots in ``WAKE_POISON_EN`` (``wb_pkg``) carry poison. These are the
-integer, memory and FP pipes. The divide reports and the fill carry none. In
-every cycle each register drops the bits of ``poison_clear``. When its held
-or incoming poison meets ``poison_kill`` it loses its ready bit and its
-poison.
+A wakeup on a slot without poison (the divide reports and the fill, and
+every slot without load-hit speculation) reaches the table in its own
+cycle. A wakeup on a slot of ``WAKE_POISON_EN`` is first held in a short
+shift register of its slot and reaches the table in the cycle in which its
+last poison bit is reported. Its poison drops the bits of
+``poison_clear`` in every stage. When the poison meets ``poison_kill`` the
+held wakeup is dropped, so the register of a cancelled producer stays not
+ready and no register keeps a poison vector of its own.
 
+A held wakeup keeps its poison by load age instead of by poison bit, and
+each stage stores only the ages that can still be live. ``i_poison_slot``
+(the report slot counter of ``wb_replay``) converts between the two. Age
+*a* of port *m* is the load that left on port *m* *a* cycles ago, and its
+report comes at age ``LSU_RPT_LAT`` (4).
+
+.. list-table:: Held wakeups
+   :header-rows: 1
+   :widths: 30 16 54
+
+   * - Slots
+     - Stages
+     - Load ages stored in stage *s* (stage 0 is the bus)
+   * - ``W_MEM0``, ``W_MEM1``
+     - 3
+     - *s* + 1, own port only
+   * - other slots of ``WAKE_POISON_EN``
+     - 2
+     - *s* + 2 and *s* + 3, both ports, up to age 4
+
+A D1 read takes the table bit of its tag together with the wakeups that
+reach the table in the same cycle, and compares its tag with the bus and
+with every held stage except the last. A match makes the source ready with
+the poison of the matching stage. The read applies the cycle's
+``poison_clear`` and ``poison_kill`` to what it returns, so a micro-op in
+D1 sees the wakeups, hit reports and poison broadcasts of its cycle.
 Integer registers have read ports only for the first ``INT_SRC_MAX`` (2)
 sources of each lane, because no micro-op names an integer register as its
-third source. FP registers are read for all three. Each read compares its
-tag with the wakeup slots of the same cycle and applies that cycle's
-``poison_clear`` and ``poison_kill`` to the value it returns, so a micro-op
-in D1 sees the wakeups, hit reports and poison broadcasts of its cycle.
-Without load-hit speculation the poison vectors are not built and every
-returned poison is zero.
+third source. FP registers are read for all three.
+
+The scheme relies on four rules of the neighbors, each checked by an
+assertion in ``wb_rat_ready``:
+
+#. A load's poison bit is cleared or killed no later than ``LSU_RPT_LAT``
+   cycles after its issue packet.
+#. A load's speculative wakeup carries its own bit one cycle after the
+   packet. Any other slot carries only bits of ages 2 and 3, because a
+   dependent is selected no earlier than the cycle after its source was
+   woken. Bits of other ages must be reported in the wakeup's own cycle.
+#. A register is woken again only after the poison of its last wakeup was
+   killed, and by one slot at a time.
+#. A register is allocated again no earlier than the cycle in which its
+   last held wakeup reaches the table. A register leaves the in-flight
+   state at the earliest in the cycle after the kill of its producer and
+   is allocated at the earliest two cycles later, while a held wakeup
+   reaches the table at most two cycles after the kill (a load's
+   speculative wakeup is dropped in the kill cycle).
 
 Integer queues
 --------------

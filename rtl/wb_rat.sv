@@ -43,9 +43,10 @@ module wb_rat
     input walk_lane_t [WALK_W-1:0] i_walk_lane,
 
     // ready table
-    input wake_t   [NUM_WAKE-1:0] i_wake,
-    input poison_t                i_poison_kill,
-    input poison_t                i_poison_clear,
+    input wake_t        [NUM_WAKE-1:0] i_wake,
+    input poison_t                     i_poison_kill,
+    input poison_t                     i_poison_clear,
+    input poison_slot_t                i_poison_slot,
 
     output err_rpt_t o_err
 );
@@ -238,6 +239,7 @@ module wb_rat
       .i_wake        (i_wake),
       .i_poison_kill (i_poison_kill),
       .i_poison_clear(i_poison_clear),
+      .i_poison_slot (i_poison_slot),
       .i_rd_tag      (rd_tag),
       .o_rd_ready    (rd_ready),
       .o_rd_poison   (rd_poison)
@@ -336,34 +338,38 @@ module wb_rat
   assign restore_go  = i_ckpt_restore && !restore_bad;
   assign o_ckpt_bad  = i_ckpt_restore && restore_bad;
 
-  // write decoders, one per port, shared by every thread and domain
-  logic [RENAME_W-1:0][ARCH_REGS-1:0] rename_dec;
-  logic [WALK_W-1:0][ARCH_REGS-1:0] walk_dec;
-  logic [NUM_THREADS-1:0][NUM_DOMAINS-1:0][RENAME_W-1:0] rename_to;
-  logic [NUM_THREADS-1:0][NUM_DOMAINS-1:0][WALK_W-1:0] walk_to;
+  // One write port per lane and thread, taken by the walk or by the rename of that thread, which
+  // never meet. Rename writes only the last writer of each register, so the walk's order, oldest
+  // lane last, serves both.
+  logic  [NUM_THREADS-1:0][RENAME_W-1:0][ARCH_REGS-1:0] port_dec;
+  logic  [NUM_THREADS-1:0][RENAME_W-1:0]                port_domain;
+  ptag_t [NUM_THREADS-1:0][RENAME_W-1:0]                port_tag;
+  logic  [NUM_THREADS-1:0][RENAME_W-1:0]                port_par;
+
+  if (WALK_W != RENAME_W) begin : g_port_check
+    $error("the map write ports are shared by rename and walk lanes");
+  end
 
   always_comb begin
-    for (int l = 0; l < RENAME_W; l++) begin
-      rename_dec[l] = '0;
-      rename_dec[l][lane_arch[l]] = lane_we[l];
-    end
-    for (int l = 0; l < WALK_W; l++) begin
-      walk_dec[l] = '0;
-      walk_dec[l][i_walk_lane[l].arch] = walk_we[l];
-    end
     for (int t = 0; t < NUM_THREADS; t++) begin
-      for (int d = 0; d < NUM_DOMAINS; d++) begin
-        for (int l = 0; l < RENAME_W; l++) begin
-          rename_to[t][d][l] = (d1_tid == tid_t'(t)) && (lane_domain[l] == 1'(d));
-        end
-        for (int l = 0; l < WALK_W; l++) begin
-          walk_to[t][d][l] = (walk_tid == tid_t'(t)) && (walk_domain[l] == 1'(d));
+      for (int l = 0; l < RENAME_W; l++) begin
+        port_dec[t][l] = '0;
+        if (i_walk_valid && (walk_tid == tid_t'(t))) begin
+          port_dec[t][l][i_walk_lane[l].arch] = walk_we[l];
+          port_domain[t][l] = walk_domain[l];
+          port_tag[t][l] = i_walk_lane[l].prev_tag;
+          port_par[t][l] = walk_par[l];
+        end else begin
+          port_dec[t][l][lane_arch[l]] = lane_we[l] && (d1_tid == tid_t'(t));
+          port_domain[t][l] = lane_domain[l];
+          port_tag[t][l] = i_new_tag[l];
+          port_par[t][l] = new_par[l];
         end
       end
     end
   end
 
-  // map update, later steps win: rename, walk, restore, copy
+  // map update, later steps win: rename or walk, restore, copy
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       for (int d = 0; d < NUM_DOMAINS; d++) begin
@@ -371,18 +377,10 @@ module wb_rat
           map_tag_nxt[t][d][a] = map_tag_r[t][d][a];
           map_par_nxt[t][d][a] = map_par_r[t][d][a];
 
-          for (int l = 0; l < RENAME_W; l++) begin
-            if (rename_dec[l][a] && rename_to[t][d][l]) begin
-              map_tag_nxt[t][d][a] = i_new_tag[l];
-              map_par_nxt[t][d][a] = new_par[l];
-            end
-          end
-
-          // oldest walk lane written last
-          for (int l = WALK_W - 1; l >= 0; l--) begin
-            if (walk_dec[l][a] && walk_to[t][d][l]) begin
-              map_tag_nxt[t][d][a] = i_walk_lane[l].prev_tag;
-              map_par_nxt[t][d][a] = walk_par[l];
+          for (int l = RENAME_W - 1; l >= 0; l--) begin
+            if (port_dec[t][l][a] && (port_domain[t][l] == 1'(d))) begin
+              map_tag_nxt[t][d][a] = port_tag[t][l];
+              map_par_nxt[t][d][a] = port_par[t][l];
             end
           end
 
@@ -513,6 +511,15 @@ module wb_rat
     assert property (@(posedge i_clk) disable iff (!i_rst_n) walk_we[l] |-> (domain_of(
         i_walk_lane[l].fp
     ) || (i_walk_lane[l].arch != '0)));
+  end
+
+  for (genvar l = 0; l < RENAME_W; l++) begin : g_assert_writer
+    for (genvar m = l + 1; m < RENAME_W; m++) begin : g_pair
+      a_one_writer :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          lane_we[l] && lane_we[m] && (lane_domain[l] == lane_domain[m])
+          |-> (lane_arch[l] != lane_arch[m]));
+    end
   end
 
   a_one_branch :

@@ -11,9 +11,10 @@ module wb_rat_ready
     input ptag_t [RENAME_W-1:0] i_alloc_tag,
 
     // wakeups and poison broadcasts
-    input wake_t   [NUM_WAKE-1:0] i_wake,
-    input poison_t                i_poison_kill,
-    input poison_t                i_poison_clear,
+    input wake_t        [NUM_WAKE-1:0] i_wake,
+    input poison_t                     i_poison_kill,
+    input poison_t                     i_poison_clear,
+    input poison_slot_t                i_poison_slot,
 
     // D1 source reads, read r holds source r mod NUM_SRC of its lane
     input  ptag_t   [NUM_RD-1:0] i_rd_tag,
@@ -22,33 +23,173 @@ module wb_rat_ready
 );
 
   localparam int TABLE_REGS = 1 << PREG_W;
+  localparam int AGES = LSU_RPT_LAT;
+  localparam logic [NUM_WAKE-1:0] FP_SLOTS = (NUM_WAKE'(1) << W_FP0) | (NUM_WAKE'(1) << W_FP1)
+                                             | (NUM_WAKE'(1) << W_FDIV);
+  localparam logic [NUM_WAKE-1:0] BUILT = FP_EN ? '1 : ~FP_SLOTS;
+  localparam logic [NUM_WAKE-1:0] HELD = LOAD_SPEC_EN ? (WAKE_POISON_EN & BUILT) : '0;
 
-  logic    [NUM_DOMAINS-1:0][NUM_RD-1:0] dom_ready;
-  poison_t [NUM_DOMAINS-1:0][NUM_RD-1:0] dom_poison;
+  // Held wakeups keep their poison by load age (port m, age a at bit m * AGES + a - 1), so that
+  // each stage stores only the ages that can still be live. A load's speculative wakeup carries
+  // its own bit at age 1, any other slot bits of ages 2 and 3, and a bit is reported at age AGES.
+  function automatic bit is_mem(int slot);
+    return (slot == W_MEM0) || (slot == W_MEM1);
+  endfunction
+
+  function automatic int first_age(int slot);
+    return is_mem(slot) ? 1 : 2;
+  endfunction
+
+  function automatic int hold_cycles(int slot);
+    return HELD[slot] ? AGES - first_age(slot) : 0;
+  endfunction
+
+  function automatic poison_t live_ages(int slot, int stage);
+    poison_t mask;
+    int      last;
+    mask = '0;
+    last = is_mem(slot) ? 1 : 3;
+    for (int m = 0; m < NUM_MEM_PORTS; m++) begin
+      for (int a = 1; a <= AGES; a++) begin
+        if (HELD[slot] && (a >= first_age(
+                slot
+            ) + stage) && (a <= last + stage) && (!is_mem(
+                slot
+            ) || (m == slot - W_MEM0))) begin
+          mask[m*AGES+a-1] = 1'b1;
+        end
+      end
+    end
+    return mask;
+  endfunction
+
+  function automatic poison_t by_age(poison_t poison, poison_slot_t slot);
+    poison_t      aged;
+    poison_slot_t issued;
+    for (int m = 0; m < NUM_MEM_PORTS; m++) begin
+      for (int a = 1; a <= AGES; a++) begin
+        issued = slot - poison_slot_t'(a);
+        aged[m*AGES+a-1] = poison[m*AGES+int'(issued)];
+      end
+    end
+    return aged;
+  endfunction
+
+  function automatic poison_t by_slot(poison_t aged, poison_slot_t slot);
+    poison_t      poison;
+    poison_slot_t age_index;
+    for (int m = 0; m < NUM_MEM_PORTS; m++) begin
+      for (int k = 0; k < AGES; k++) begin
+        age_index = slot - poison_slot_t'(k) - poison_slot_t'(1);
+        poison[m*AGES+k] = aged[m*AGES+int'(age_index)];
+      end
+    end
+    return poison;
+  endfunction
+
+  function automatic poison_t reported_now();
+    poison_t mask;
+    mask = '0;
+    for (int m = 0; m < NUM_MEM_PORTS; m++) begin
+      mask[m*AGES+AGES-1] = 1'b1;
+    end
+    return mask;
+  endfunction
+
+  function automatic poison_t older(poison_t aged);
+    poison_t next;
+    for (int m = 0; m < NUM_MEM_PORTS; m++) begin
+      next[m*AGES] = 1'b0;
+      for (int a = 2; a <= AGES; a++) begin
+        next[m*AGES+a-1] = aged[m*AGES+a-2];
+      end
+    end
+    return next;
+  endfunction
+
+  function automatic bit same_reg(ptag_t a, ptag_t b);
+    return FP_EN ? (a == b) : (a[PREG_W-1:0] == b[PREG_W-1:0]);
+  endfunction
+
+  function automatic logic [NUM_WAKE-1:0] slots_of(int domain);
+    return BUILT & ((domain == DOM_INT) ? WAKE_INT_EN : WAKE_FP_EN);
+  endfunction
+
+  poison_t kill_aged;
+  poison_t clear_aged;
+
+  assign kill_aged  = by_age(i_poison_kill, i_poison_slot);
+  assign clear_aged = by_age(i_poison_clear, i_poison_slot);
+
+  // stage 0 is the bus, stage s a wakeup of s cycles ago that has not reached the table
+  logic    [NUM_WAKE-1:0][AGES-1:0] stage_valid;
+  ptag_t   [NUM_WAKE-1:0][AGES-1:0] stage_tag;
+  poison_t [NUM_WAKE-1:0][AGES-1:0] stage_poison;
+  logic    [NUM_WAKE-1:0][AGES-1:0] stage_killed;
+  logic    [NUM_WAKE-1:0]           leave;
+  ptag_t   [NUM_WAKE-1:0]           leave_tag;
+
+  for (genvar k = 0; k < NUM_WAKE; k++) begin : g_slot
+    localparam int DEPTH = hold_cycles(k);
+
+    assign stage_valid[k][0]  = BUILT[k] && i_wake[k].valid;
+    assign stage_tag[k][0]    = i_wake[k].tag;
+    assign stage_poison[k][0] = by_age(i_wake[k].poison, i_poison_slot) & live_ages(k, 0);
+
+    for (genvar s = 0; s < AGES; s++) begin : g_stage
+      assign stage_killed[k][s] = |(stage_poison[k][s] & kill_aged);
+
+      if ((s > 0) && (s <= DEPTH)) begin : g_held
+        logic    valid_r;
+        ptag_t   tag_r;
+        poison_t poison_r;
+
+        always_ff @(posedge i_clk) begin
+          if (!i_rst_n) begin
+            valid_r <= 1'b0;
+          end else begin
+            valid_r <= stage_valid[k][s-1] && !stage_killed[k][s-1];
+          end
+        end
+
+        always_ff @(posedge i_clk) begin
+          tag_r    <= stage_tag[k][s-1];
+          poison_r <= older(stage_poison[k][s-1] & ~clear_aged) & live_ages(k, s);
+        end
+
+        assign stage_valid[k][s]  = valid_r;
+        assign stage_tag[k][s]    = tag_r;
+        assign stage_poison[k][s] = poison_r;
+      end else if (s > 0) begin : g_none
+        assign stage_valid[k][s]  = 1'b0;
+        assign stage_tag[k][s]    = '0;
+        assign stage_poison[k][s] = '0;
+      end
+    end
+
+    // a held wakeup reaches the table in the cycle its last poison bit is reported
+    assign leave[k]     = stage_valid[k][DEPTH] && !stage_killed[k][DEPTH];
+    assign leave_tag[k] = stage_tag[k][DEPTH];
+  end
+
+  logic [NUM_DOMAINS-1:0][NUM_RD-1:0] table_ready;
 
   for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_dom
     localparam int REGS = (d == DOM_INT) ? INT_PREGS : FP_PREGS;
-    localparam logic [NUM_WAKE-1:0] SLOTS = (d == DOM_INT) ? WAKE_INT_EN : WAKE_FP_EN;
+    localparam logic [NUM_WAKE-1:0] SLOTS = slots_of(d);
 
-    logic    [  NUM_WAKE-1:0][REGS-1:0] wake_dec;
-    logic    [      REGS-1:0]           wake_set;
-    logic    [      REGS-1:0]           alloc_clr;
-    logic    [      REGS-1:0]           ready_r;
-    logic    [      REGS-1:0]           ready_nxt;
-    logic    [      REGS-1:0]           poison_hit;
-    poison_t [      REGS-1:0]           poison_cur;
-    logic    [TABLE_REGS-1:0]           ready_view;
-    poison_t [TABLE_REGS-1:0]           poison_view;
+    logic [      REGS-1:0] set_any;
+    logic [      REGS-1:0] alloc_clr;
+    logic [      REGS-1:0] ready_r;
+    logic [TABLE_REGS-1:0] ready_view;
 
-    // one decoder per wakeup slot and per allocation lane
+    // one decoder per slot and per allocation lane
     always_comb begin
-      wake_set = '0;
+      set_any = '0;
       for (int k = 0; k < NUM_WAKE; k++) begin
-        wake_dec[k] = '0;
-        if (SLOTS[k] && i_wake[k].valid && (i_wake[k].tag[PREG_W] == 1'(d))) begin
-          wake_dec[k] = REGS'(1) << i_wake[k].tag[PREG_W-1:0];
+        if (SLOTS[k] && leave[k] && (leave_tag[k][PREG_W] == 1'(d))) begin
+          set_any |= REGS'(1) << leave_tag[k][PREG_W-1:0];
         end
-        wake_set |= wake_dec[k];
       end
 
       alloc_clr = '0;
@@ -60,108 +201,68 @@ module wb_rat_ready
     end
 
     // a new allocation wins over a stale wakeup of the same register
-    always_comb begin
-      for (int p = 0; p < REGS; p++) begin
-        ready_nxt[p] = !alloc_clr[p] && !poison_hit[p] && (wake_set[p] || ready_r[p]);
-      end
-    end
-
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         ready_r <= '1;
       end else begin
-        ready_r <= ready_nxt;
+        ready_r <= ~alloc_clr & (set_any | ready_r);
       end
     end
 
-    if (LOAD_SPEC_EN) begin : g_poison
-      poison_t [REGS-1:0] poison_r;
-      poison_t [REGS-1:0] poison_in;
-      poison_t [REGS-1:0] poison_nxt;
+    // the read sees the registers that reach the table in its own cycle
+    assign ready_view = TABLE_REGS'(ready_r | set_any);
 
-      // a wakeup replaces the held vector, only slots that can carry poison are merged
-      always_comb begin
-        for (int p = 0; p < REGS; p++) begin
-          poison_in[p] = '0;
-          for (int k = 0; k < NUM_WAKE; k++) begin
-            if (WAKE_POISON_EN[k] && wake_dec[k][p]) begin
-              poison_in[p] |= i_wake[k].poison;
-            end
-          end
-          if (!wake_set[p]) begin
-            poison_in[p] = poison_r[p];
-          end
-          poison_hit[p] = |(poison_in[p] & i_poison_kill);
-          poison_nxt[p] = (alloc_clr[p] || poison_hit[p]) ? '0 : poison_in[p] & ~i_poison_clear;
-        end
-      end
-
-      always_ff @(posedge i_clk) begin
-        if (!i_rst_n) begin
-          poison_r <= '0;
-        end else begin
-          poison_r <= poison_nxt;
-        end
-      end
-
-      assign poison_cur = poison_r;
-    end else begin : g_no_poison
-      assign poison_hit = '0;
-      assign poison_cur = '0;
-    end
-
-    assign ready_view  = TABLE_REGS'(ready_r);
-    assign poison_view = (TABLE_REGS * POISON_W)'(poison_cur);
-
-    // read ports only for the source positions that can hold a tag of this domain
     for (genvar r = 0; r < NUM_RD; r++) begin : g_rd
       localparam bit RD_EN = (d != DOM_INT) || ((r % NUM_SRC) < INT_SRC_MAX);
 
       if (RD_EN) begin : g_port
-        assign dom_ready[d][r]  = ready_view[i_rd_tag[r][PREG_W-1:0]];
-        assign dom_poison[d][r] = poison_view[i_rd_tag[r][PREG_W-1:0]];
+        assign table_ready[d][r] = ready_view[i_rd_tag[r][PREG_W-1:0]];
       end else begin : g_none
-        assign dom_ready[d][r]  = 1'b1;
-        assign dom_poison[d][r] = '0;
+        assign table_ready[d][r] = 1'b0;
       end
     end
   end
 
-  // table read with same-cycle wakeup bypass
-  always_comb begin
-    for (int r = 0; r < NUM_RD; r++) begin
-      logic    domain;
-      logic    woken;
-      poison_t woken_poison;
-      logic    table_ready;
-      poison_t table_poison;
+  // held wakeups are matched by tag, before their last stage
+  for (genvar r = 0; r < NUM_RD; r++) begin : g_rd
+    localparam bit INT_RD = (r % NUM_SRC) < INT_SRC_MAX;
+    localparam logic [NUM_WAKE-1:0] SLOTS = (INT_RD ? slots_of(
+        DOM_INT
+    ) : '0) | (FP_EN ? slots_of(
+        NUM_DOMAINS - 1
+    ) : '0);
 
-      domain       = FP_EN && i_rd_tag[r][PREG_W];
-      table_ready  = dom_ready[domain][r];
-      table_poison = dom_poison[domain][r];
+    if (INT_RD || FP_EN) begin : g_read
+      always_comb begin
+        logic    held;
+        poison_t aged;
 
-      woken        = 1'b0;
-      woken_poison = '0;
-      for (int k = 0; k < NUM_WAKE; k++) begin
-        if (i_wake[k].valid && (i_wake[k].tag == i_rd_tag[r])) begin
-          woken = 1'b1;
-          if (WAKE_POISON_EN[k]) begin
-            woken_poison |= i_wake[k].poison;
+        held = 1'b0;
+        aged = '0;
+        for (int k = 0; k < NUM_WAKE; k++) begin
+          for (int s = 0; s < hold_cycles(k); s++) begin
+            if (SLOTS[k] && stage_valid[k][s] && same_reg(stage_tag[k][s], i_rd_tag[r])) begin
+              held = 1'b1;
+              aged |= stage_poison[k][s];
+            end
           end
         end
-      end
 
-      if (!woken) begin
-        woken_poison = table_poison;
+        o_rd_ready[r]  = (held || table_ready[FP_EN && i_rd_tag[r][PREG_W]][r])
+                         && !(|(aged & kill_aged));
+        o_rd_poison[r] = (|(aged & kill_aged)) ? '0 : by_slot(aged & ~clear_aged, i_poison_slot);
       end
-      if (!LOAD_SPEC_EN) begin
-        woken_poison = '0;
-      end
-
-      o_rd_ready[r]  = (woken || table_ready) && !(|(woken_poison & i_poison_kill));
-      o_rd_poison[r] = (|(woken_poison & i_poison_kill)) ? '0 : woken_poison & ~i_poison_clear;
+    end else begin : g_none
+      assign o_rd_ready[r]  = 1'b1;
+      assign o_rd_poison[r] = '0;
     end
   end
+
+  // FP slots and third-source reads have no reader in a build without FP
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused_input;
+  // verilator lint_on UNUSEDSIGNAL
+  assign unused_input = ^{i_wake, i_rd_tag};
 
 `ifndef SYNTHESIS
   for (genvar l = 0; l < RENAME_W; l++) begin : g_assert_alloc
@@ -170,22 +271,75 @@ module wb_rat_ready
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
           i_alloc[l] && i_alloc[m] |-> (i_alloc_tag[l] != i_alloc_tag[m]));
     end
+
+    // a register is released no earlier than its last wakeup has reached the table
+    for (genvar k = 0; k < NUM_WAKE; k++) begin : g_slot
+      for (genvar s = 0; s < hold_cycles(k); s++) begin : g_stage
+        a_alloc_not_held :
+        assert property (@(posedge i_clk) disable iff (!i_rst_n)
+            i_alloc[l] && stage_valid[k][s] && !stage_killed[k][s]
+            |-> !same_reg(
+            i_alloc_tag[l], stage_tag[k][s]
+        ))
+        else $error("lane %0d allocates a register that slot %0d still holds", l, k);
+      end
+    end
   end
 
   for (genvar k = 0; k < NUM_WAKE; k++) begin : g_assert_wake
     // a divide without a destination still reports, with a tag that means nothing
-    if (k != W_DIV) begin : g_domain
+    if ((k != W_DIV) && BUILT[k]) begin : g_domain
       a_wake_domain :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
           i_wake[k].valid |-> (i_wake[k].tag[PREG_W] ? WAKE_FP_EN[k] : WAKE_INT_EN[k]))
       else $error("wakeup slot %0d names a register of a domain it never writes", k);
     end
 
-    if (!WAKE_POISON_EN[k]) begin : g_clean
+    if (!BUILT[k]) begin : g_tied
+      a_wake_tied :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_wake[k].valid)
+      else $error("wakeup slot %0d is not built", k);
+    end
+
+    if (!HELD[k]) begin : g_clean
       a_wake_clean :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
           i_wake[k].valid |-> (i_wake[k].poison == '0))
       else $error("wakeup slot %0d carries poison", k);
+    end else begin : g_aged
+      // bits outside the stored ages must be reported in the wakeup's own cycle
+      a_wake_ages :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wake[k].valid |-> ((by_age(
+          i_wake[k].poison, i_poison_slot
+      ) & ~live_ages(
+          k, 0
+      ) & ~clear_aged & ~kill_aged) == '0))
+      else $error("wakeup slot %0d carries poison of an age it cannot hold", k);
+
+      for (genvar s = 0; s <= hold_cycles(k); s++) begin : g_stage
+        a_last_age_reported :
+        assert property (@(posedge i_clk) disable iff (!i_rst_n)
+            stage_valid[k][s] && !stage_killed[k][s]
+            |-> ((stage_poison[k][s] & older(
+            older(older('1))
+        ) & ~clear_aged) == '0))
+        else $error("wakeup slot %0d holds poison past its report", k);
+      end
+    end
+
+    // a register is woken again only after its poison was killed
+    if ((k != W_DIV) && BUILT[k]) begin : g_rewake
+      for (genvar j = 0; j < NUM_WAKE; j++) begin : g_other
+        for (genvar s = 1; s <= hold_cycles(j); s++) begin : g_stage
+          a_rewake_after_kill :
+          assert property (@(posedge i_clk) disable iff (!i_rst_n)
+              i_wake[k].valid && stage_valid[j][s] && !stage_killed[j][s]
+              |-> !same_reg(
+              i_wake[k].tag, stage_tag[j][s]
+          ))
+          else $error("slot %0d wakes a register that slot %0d still holds", k, j);
+        end
+      end
     end
   end
 `endif

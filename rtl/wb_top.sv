@@ -150,6 +150,7 @@ module wb_top
   wake_t        [            1:0]                                 fp_wake;
   poison_t                                                        poison_kill;
   poison_t                                                        poison_clear;
+  poison_slot_t                                                   poison_slot;
 
   // commit
   logic         [NUM_THREADS-1:0]                                 head_valid;
@@ -310,6 +311,7 @@ module wb_top
       .i_wake            (wake),
       .i_poison_kill     (poison_kill),
       .i_poison_clear    (poison_clear),
+      .i_poison_slot     (poison_slot),
       .o_err             (err[0])
   );
 
@@ -502,11 +504,10 @@ module wb_top
   end
 
   // memory scheduler
-  poison_slot_t                     poison_slot;
-  poison_t      [NUM_MEM_PORTS-1:0] mem_iss_poison;
-  wake_t        [NUM_MEM_PORTS-1:0] mem_wake;
-  logic                             load_spec_on;
-  logic                             evt_replay;
+  poison_t [NUM_MEM_PORTS-1:0] mem_iss_poison;
+  wake_t   [NUM_MEM_PORTS-1:0] mem_wake;
+  logic                        load_spec_on;
+  logic                        evt_replay;
 
   wb_iq_mem u_iq_mem (
       .i_clk          (i_clk),

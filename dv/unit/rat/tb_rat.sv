@@ -11,41 +11,42 @@ module tb_rat;
   always #5 clk = ~clk;
 
   // stimulus
-  ikill_t     [NUM_THREADS-1:0]                                 kill;
-  logic                                                         d1_valid;
-  tid_t                                                         d1_tid;
-  seq_t                                                         d1_seq;
-  d1_lane_t   [   RENAME_W-1:0]                                 d1_lane;
-  ptag_t      [   RENAME_W-1:0]                                 new_tag;
-  logic                                                         ckpt_read;
-  tid_t                                                         ckpt_read_tid;
-  ckpt_id_t                                                     ckpt_read_id;
-  logic                                                         ckpt_restore;
-  tid_t                                                         ckpt_restore_tid;
-  ckpt_id_t                                                     ckpt_restore_id;
-  ckpt_mask_t [NUM_THREADS-1:0]                                 ckpt_free;
-  logic       [NUM_THREADS-1:0]                                 copy_commit;
-  ptag_t      [NUM_THREADS-1:0][NUM_DOMAINS-1:0][ARCH_REGS-1:0] cmap;
-  logic                                                         walk_valid;
-  tid_t                                                         walk_tid;
-  walk_lane_t [     WALK_W-1:0]                                 walk_lane;
-  wake_t      [   NUM_WAKE-1:0]                                 wake;
-  poison_t                                                      poison_kill;
-  poison_t                                                      poison_clear;
+  ikill_t       [NUM_THREADS-1:0]                                 kill;
+  logic                                                           d1_valid;
+  tid_t                                                           d1_tid;
+  seq_t                                                           d1_seq;
+  d1_lane_t     [   RENAME_W-1:0]                                 d1_lane;
+  ptag_t        [   RENAME_W-1:0]                                 new_tag;
+  logic                                                           ckpt_read;
+  tid_t                                                           ckpt_read_tid;
+  ckpt_id_t                                                       ckpt_read_id;
+  logic                                                           ckpt_restore;
+  tid_t                                                           ckpt_restore_tid;
+  ckpt_id_t                                                       ckpt_restore_id;
+  ckpt_mask_t   [NUM_THREADS-1:0]                                 ckpt_free;
+  logic         [NUM_THREADS-1:0]                                 copy_commit;
+  ptag_t        [NUM_THREADS-1:0][NUM_DOMAINS-1:0][ARCH_REGS-1:0] cmap;
+  logic                                                           walk_valid;
+  tid_t                                                           walk_tid;
+  walk_lane_t   [     WALK_W-1:0]                                 walk_lane;
+  wake_t        [   NUM_WAKE-1:0]                                 wake;
+  poison_t                                                        poison_kill;
+  poison_t                                                        poison_clear;
+  poison_slot_t                                                   poison_slot;
 
   // responses
-  ptag_t      [   RENAME_W-1:0][    NUM_SRC-1:0]                src_tag;
-  logic       [   RENAME_W-1:0][    NUM_SRC-1:0]                src_ready;
-  poison_t    [   RENAME_W-1:0][    NUM_SRC-1:0]                src_poison;
-  ptag_t      [   RENAME_W-1:0]                                 prev_tag;
-  logic                                                         ckpt_alloc;
-  tid_t                                                         ckpt_alloc_tid;
-  ckpt_id_t                                                     ckpt_alloc_id;
-  logic       [     LANE_W-1:0]                                 ckpt_alloc_lane;
-  ckpt_mask_t [NUM_THREADS-1:0]                                 ckpt_valid;
-  seq_t       [NUM_THREADS-1:0][   NUM_CKPT-1:0]                ckpt_seq;
-  logic                                                         ckpt_bad;
-  err_rpt_t                                                     err;
+  ptag_t        [   RENAME_W-1:0][    NUM_SRC-1:0]                src_tag;
+  logic         [   RENAME_W-1:0][    NUM_SRC-1:0]                src_ready;
+  poison_t      [   RENAME_W-1:0][    NUM_SRC-1:0]                src_poison;
+  ptag_t        [   RENAME_W-1:0]                                 prev_tag;
+  logic                                                           ckpt_alloc;
+  tid_t                                                           ckpt_alloc_tid;
+  ckpt_id_t                                                       ckpt_alloc_id;
+  logic         [     LANE_W-1:0]                                 ckpt_alloc_lane;
+  ckpt_mask_t   [NUM_THREADS-1:0]                                 ckpt_valid;
+  seq_t         [NUM_THREADS-1:0][   NUM_CKPT-1:0]                ckpt_seq;
+  logic                                                           ckpt_bad;
+  err_rpt_t                                                       err;
 
   wb_rat dut (
       .i_clk             (clk),
@@ -82,6 +83,7 @@ module tb_rat;
       .i_wake            (wake),
       .i_poison_kill     (poison_kill),
       .i_poison_clear    (poison_clear),
+      .i_poison_slot     (poison_slot),
       .o_err             (err)
   );
 
@@ -99,6 +101,10 @@ module tb_rat;
   bit       restore_bad;
   seq_t     model_seq         [NUM_THREADS];
   int       age_count;
+
+  // wakeup bus rules: last wakeup of each register, poison bits of loads not yet reported
+  int       last_wake         [NUM_DOMAINS] [  MAX_PREGS];
+  bit       live              [   POISON_W];
 
   // rename is held off for a thread until this cycle
   int       rename_hold       [NUM_THREADS];
@@ -137,6 +143,20 @@ module tb_rat;
     return make_tag(domain, rand_range(FIRST_FREE, pregs(domain) - 1));
   endfunction
 
+  function automatic bit slot_built(int slot);
+    return FP_EN || !((slot == W_FP0) || (slot == W_FP1) || (slot == W_FDIV));
+  endfunction
+
+  // poison bit of the load issued on a port the given number of cycles ago, reported at age
+  // LSU_RPT_LAT
+  function automatic int load_index(int port, int age);
+    return port * LSU_RPT_LAT + ((cycle - age) % LSU_RPT_LAT);
+  endfunction
+
+  function automatic poison_t load_bit(int port, int age);
+    return poison_t'(1) << load_index(port, age);
+  endfunction
+
   task automatic fail(string what);
     errors++;
     test_errors++;
@@ -167,6 +187,7 @@ module tb_rat;
     wake             = '0;
     poison_kill      = '0;
     poison_clear     = '0;
+    poison_slot      = poison_slot_t'(cycle);
   endtask
 
   task automatic set_src(int lane, int src, int fp, int arch);
@@ -199,7 +220,7 @@ module tb_rat;
         bit    unique_tag;
         do begin
           tag        = random_new_tag(int'(dst.fp));
-          unique_tag = 1'b1;
+          unique_tag = cycle > last_wake[tag_domain(tag)][tag_index(tag)] + LSU_RPT_LAT - 1;
           for (int j = 0; j < l; j++) begin
             if (d1_lane[j].valid && d1_lane[j].uop.dst.valid && (new_tag[j] == tag)) begin
               unique_tag = 1'b0;
@@ -267,8 +288,8 @@ module tb_rat;
     end else begin
       ready = model_ready[tag_domain(tag)][tag_index(tag)] &&
           ((model_poison[tag_domain(tag)][tag_index(tag)] & poison_kill) == '0);
-      poison = ((model_poison[tag_domain(tag)][tag_index(tag)] & poison_kill) == '0)
-               ? model_poison[tag_domain(tag)][tag_index(tag)] & ~poison_clear : '0;
+      poison = ((model_poison[tag_domain(tag)][tag_index(tag)] & poison_kill) == '0) ?
+          model_poison[tag_domain(tag)][tag_index(tag)] & ~poison_clear : '0;
     end
   endtask
 
@@ -406,6 +427,32 @@ module tb_rat;
     thread = int'(d1_tid);
     branch = group_branch();
     free   = (branch >= 0) ? lowest_free(thread) : -1;
+
+    // wakeup bus rules
+    for (int k = 0; k < NUM_WAKE; k++) begin
+      if (wake[k].valid) begin
+        last_wake[tag_domain(wake[k].tag)][tag_index(wake[k].tag)] = cycle;
+        for (int b = 0; b < POISON_W; b++) begin
+          live[b] |= wake[k].poison[b];
+        end
+      end
+    end
+    for (int m = 0; m < NUM_MEM_PORTS; m++) begin
+      if (live[load_index(
+              m, LSU_RPT_LAT
+          )] && !poison_clear[load_index(
+              m, LSU_RPT_LAT
+          )] && !poison_kill[load_index(
+              m, LSU_RPT_LAT
+          )]) begin
+        fail($sformatf("stimulus leaves poison bit %0d unreported", load_index(m, LSU_RPT_LAT)));
+      end
+    end
+    for (int b = 0; b < POISON_W; b++) begin
+      if (poison_clear[b] || poison_kill[b]) begin
+        live[b] = 1'b0;
+      end
+    end
 
     // ready table
     foreach (allocated[d, p]) allocated[d][p] = 1'b0;
@@ -554,7 +601,11 @@ module tb_rat;
       for (int p = 0; p < MAX_PREGS; p++) begin
         model_ready[d][p]  = 1'b1;
         model_poison[d][p] = '0;
+        last_wake[d][p]    = -LSU_RPT_LAT;
       end
+    end
+    for (int b = 0; b < POISON_W; b++) begin
+      live[b] = 1'b0;
     end
     model_pending = 1'b0;
     restore_bad   = 1'b0;
@@ -688,10 +739,13 @@ module tb_rat;
     finish_group(thread);
   endtask
 
-  // wakeups aimed at mapped registers, never at a tag allocated this cycle
+  // Wakeups go only to registers that are not ready and are not allocated this cycle, one slot
+  // each, as a producer issues again only after its poison was killed. Every poison bit is
+  // reported within its slot's life.
   task automatic random_wakes();
+    ptag_t woken[$];
     for (int k = 0; k < NUM_WAKE; k++) begin
-      if ($urandom_range(4) == 0) begin
+      if (slot_built(k) && ($urandom_range(4) == 0)) begin
         ptag_t tag;
         bit    clash;
         int    thread;
@@ -711,26 +765,53 @@ module tb_rat;
         end else begin
           tag = random_new_tag(domain);
         end
-        clash = 1'b0;
+        clash = model_ready[tag_domain(tag)][tag_index(tag)];
         for (int l = 0; l < RENAME_W; l++) begin
           if (d1_valid && d1_lane[l].valid && d1_lane[l].uop.dst.valid && (new_tag[l] == tag)) begin
             clash = 1'b1;
           end
         end
+        foreach (woken[i]) begin
+          if (woken[i] == tag) begin
+            clash = 1'b1;
+          end
+        end
         if (!clash) begin
+          woken.push_back(tag);
           wake[k].valid = 1'b1;
           wake[k].tag   = tag;
-          if (LOAD_SPEC_EN && WAKE_POISON_EN[k] && ($urandom_range(3) == 0)) begin
-            wake[k].poison = poison_t'($urandom);
+          if ((k == W_MEM0) || (k == W_MEM1)) begin
+            if (LOAD_SPEC_EN && ($urandom_range(1) == 0)) begin
+              wake[k].poison = load_bit(k - W_MEM0, 1);
+            end
+          end else if (LOAD_SPEC_EN && WAKE_POISON_EN[k] && ($urandom_range(1) == 0)) begin
+            for (int m = 0; m < NUM_MEM_PORTS; m++) begin
+              for (int age = 2; age <= 3; age++) begin
+                if (live[load_index(m, age)] && ($urandom_range(1) == 0)) begin
+                  wake[k].poison |= load_bit(m, age);
+                end
+              end
+            end
           end
         end
       end
     end
-    if (LOAD_SPEC_EN && ($urandom_range(15) == 0)) begin
-      poison_kill = poison_t'(1 << $urandom_range(POISON_W - 1));
+
+    // reports at the fixed age, and now and then a cancel or an early report
+    for (int m = 0; m < NUM_MEM_PORTS; m++) begin
+      if (live[load_index(m, LSU_RPT_LAT)]) begin
+        if ($urandom_range(2) == 0) begin
+          poison_kill |= load_bit(m, LSU_RPT_LAT);
+        end else begin
+          poison_clear |= load_bit(m, LSU_RPT_LAT);
+        end
+      end
     end
     if (LOAD_SPEC_EN && ($urandom_range(15) == 0)) begin
-      poison_clear = poison_t'(1 << $urandom_range(POISON_W - 1));
+      poison_kill |= poison_t'(1 << $urandom_range(POISON_W - 1));
+    end
+    if (LOAD_SPEC_EN && ($urandom_range(15) == 0)) begin
+      poison_clear |= poison_t'(1 << $urandom_range(POISON_W - 1));
     end
   endtask
 
@@ -1012,7 +1093,7 @@ module tb_rat;
     for (int k = 0; k < NUM_WAKE; k++) begin
       int domain;
       domain = WAKE_FP_EN[k] ? NUM_DOMAINS - 1 : DOM_INT;
-      if (!WAKE_INT_EN[k] && !FP_EN) begin
+      if (!slot_built(k)) begin
         continue;
       end
       set_lane(0, CL_ALU);
@@ -1028,33 +1109,39 @@ module tb_rat;
       step();
     end
 
-    // poison from a speculative wakeup, then cleared and killed
+    // poison inherited from two loads, one reported clean and the other killed
     if (LOAD_SPEC_EN) begin
-      poison = poison_t'(3);
+      poison_t older_load;
+      poison_t younger_load;
+      poison_t other_port;
       set_lane(0, CL_ALU);
       set_dst(0, 0, 15);
       set_lane(1, CL_ALU);
       set_dst(1, 0, 16);
       finish_group(0);
       step();
+      older_load          = load_bit(0, 3);
+      younger_load        = load_bit(0, 2);
+      other_port          = load_bit(1, 2);
       wake[W_ALU0].valid  = 1'b1;
       wake[W_ALU0].tag    = model_map[0][0][15];
-      wake[W_ALU0].poison = poison;
+      wake[W_ALU0].poison = older_load | younger_load;
       wake[W_ALU1].valid  = 1'b1;
       wake[W_ALU1].tag    = model_map[0][0][16];
-      wake[W_ALU1].poison = poison_t'(4);
+      wake[W_ALU1].poison = other_port;
       set_lane(0, CL_ALU);
       set_src(0, 0, 0, 15);
       set_src(0, 1, 0, 16);
       finish_group(0);
       step();
-      poison_clear = poison_t'(1);
+      poison_clear = older_load;
       set_lane(0, CL_ALU);
       set_src(0, 0, 0, 15);
       set_src(0, 1, 0, 16);
       finish_group(0);
       step();
-      poison_kill = poison_t'(2);
+      poison_kill  = younger_load;
+      poison_clear = other_port;
       set_lane(0, CL_ALU);
       set_src(0, 0, 0, 15);
       set_src(0, 1, 0, 16);
@@ -1072,6 +1159,9 @@ module tb_rat;
   // wakeup, hit report and poison broadcast in the D1 cycle of the reader
   task automatic test_poison_d1();
     ptag_t tag[3];
+    poison_t load;
+    poison_t cancelled;
+    poison_t other_port;
     start_test();
     if (LOAD_SPEC_EN) begin
       for (int l = 0; l < 3; l++) begin
@@ -1084,6 +1174,10 @@ module tb_rat;
       end
       step();
 
+      // a load wakeup, a dependent cancelled in its own cycle and one of ages 2 and 3
+      load       = load_bit(0, 1);
+      cancelled  = load_bit(1, 2);
+      other_port = load_bit(1, 3);
       set_lane(0, CL_ALU);
       set_src(0, 0, 0, 20);
       set_src(0, 1, 0, 21);
@@ -1092,18 +1186,18 @@ module tb_rat;
       finish_group(0);
       wake[W_MEM0].valid  = 1'b1;
       wake[W_MEM0].tag    = tag[0];
-      wake[W_MEM0].poison = poison_t'('h11);
+      wake[W_MEM0].poison = load;
       wake[W_ALU1].valid  = 1'b1;
       wake[W_ALU1].tag    = tag[1];
-      wake[W_ALU1].poison = poison_t'('h02);
+      wake[W_ALU1].poison = cancelled;
       wake[W_ALU0].valid  = 1'b1;
       wake[W_ALU0].tag    = tag[2];
-      wake[W_ALU0].poison = poison_t'('h40);
-      poison_clear        = poison_t'('h01);
-      poison_kill         = poison_t'('h02);
+      wake[W_ALU0].poison = other_port | load_bit(0, 3);
+      poison_clear        = load_bit(0, 3);
+      poison_kill         = cancelled;
       step();
 
-      // held poison killed, then the other held bit cleared
+      // the load killed and the other bit reported clean, then the killed tag woken again
       for (int c = 0; c < 3; c++) begin
         set_lane(0, CL_ALU);
         set_src(0, 0, 0, 20);
@@ -1112,11 +1206,11 @@ module tb_rat;
         set_src(2, 1, 0, 21);
         finish_group(0);
         if (c == 0) begin
-          poison_kill = poison_t'('h10);
+          poison_kill  = load;
+          poison_clear = other_port;
         end else if (c == 1) begin
-          poison_clear = poison_t'('h40);
           wake[W_MEM1].valid = 1'b1;
-          wake[W_MEM1].tag = tag[1];
+          wake[W_MEM1].tag   = tag[1];
         end
         step();
       end
@@ -1134,6 +1228,54 @@ module tb_rat;
       step();
     end
     end_test("poison_d1");
+  endtask
+
+  // a load wakeup held until its report in each stage of the reader, reported clean in the
+  // first run and killed in the second, with a dependent woken in between
+  task automatic test_load_report();
+    ptag_t   load_tag;
+    ptag_t   use_tag;
+    poison_t load;
+    start_test();
+    if (LOAD_SPEC_EN) begin
+      for (int run = 0; run < 2; run++) begin
+        set_lane(0, CL_LOAD);
+        set_dst(0, 0, 24);
+        set_lane(1, CL_ALU);
+        set_dst(1, 0, 25);
+        finish_group(0);
+        load_tag = new_tag[0];
+        use_tag  = new_tag[1];
+        step();
+        load = load_bit(1, 1);
+        for (int age = 1; age <= LSU_RPT_LAT + 1; age++) begin
+          set_lane(0, CL_ALU);
+          set_src(0, 0, 0, 24);
+          set_src(0, 1, 0, 25);
+          set_lane(3, CL_ALU);
+          set_src(3, 1, 0, 24);
+          finish_group(0);
+          if (age == 1) begin
+            wake[W_MEM1].valid  = 1'b1;
+            wake[W_MEM1].tag    = load_tag;
+            wake[W_MEM1].poison = load;
+          end else if (age == 2 + run) begin
+            wake[W_ALUBR].valid  = 1'b1;
+            wake[W_ALUBR].tag    = use_tag;
+            wake[W_ALUBR].poison = load;
+          end
+          if (age == LSU_RPT_LAT) begin
+            if (run == 0) begin
+              poison_clear = load;
+            end else begin
+              poison_kill = load;
+            end
+          end
+          step();
+        end
+      end
+    end
+    end_test("load_report");
   endtask
 
   task automatic test_parity();
@@ -1289,6 +1431,7 @@ module tb_rat;
     test_walk();
     test_wakeup();
     test_poison_d1();
+    test_load_report();
     test_parity();
     do_reset();
     test_random(1, 3000);
