@@ -499,6 +499,13 @@ then turn speculation off again after one cycle. A limit or backoff of 0 leaves
 speculation on. Each replay is also reported to ``wb_ras`` for
 ``CNT_REPLAY``.
 
+The records of loads in flight keep a reset valid bit per port and slot.
+The rest of a record is written only by a load issue, behind a row clock
+gate, and is read only while the record is valid. The speculative wakeup of
+a load is dropped by a kill through the kill compare of its own record,
+which is the record of the previous slot, so the wakeup keeps no copy of the
+thread and sequence number.
+
 Speculation is decided per load at issue. A load issued while speculation
 is off, or three cycles after a non-speculative load of the same port,
 is non-speculative. It owns no poison bit and wakes its dependents on its

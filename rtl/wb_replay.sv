@@ -33,7 +33,6 @@ module wb_replay
   localparam int OFF_W = 8 + UNIT_W;
 
   typedef struct packed {
-    logic  valid;
     logic  spec;
     tid_t  tid;
     seq_t  seq;
@@ -48,7 +47,9 @@ module wb_replay
   poison_slot_t                                      slot_r;
   poison_slot_t                                      slot_prev;
   poison_slot_t                                      slot_next;
+  logic         [NUM_MEM_PORTS-1:0][LSU_RPT_LAT-1:0] rec_valid_r;
   load_rec_t    [NUM_MEM_PORTS-1:0][LSU_RPT_LAT-1:0] rec_r;
+  logic         [NUM_MEM_PORTS-1:0][LSU_RPT_LAT-1:0] rec_killed;
   logic         [NUM_MEM_PORTS-1:0]                  load_iss;
   logic         [NUM_MEM_PORTS-1:0]                  spec_now;
   logic                                              spec_en_r;
@@ -75,30 +76,51 @@ module wb_replay
   always_comb begin
     for (int m = 0; m < NUM_MEM_PORTS; m++) begin
       load_iss[m] = i_iss_valid[m] && (i_iss_pkt[m].cls == CL_LOAD);
-      spec_now[m] = spec_en_r && !(rec_r[m][slot_next].valid && !rec_r[m][slot_next].spec);
+      spec_now[m] = spec_en_r && !(rec_valid_r[m][slot_next] && !rec_r[m][slot_next].spec);
+      for (int k = 0; k < LSU_RPT_LAT; k++) begin
+        rec_killed[m][k] = rec_valid_r[m][k] && kill_hit(i_kill, rec_r[m][k].tid, rec_r[m][k].seq);
+      end
     end
   end
 
   // loads in flight, one record per port and report slot
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rec_r <= '0;
+      rec_valid_r <= '0;
     end else begin
       for (int m = 0; m < NUM_MEM_PORTS; m++) begin
         for (int k = 0; k < LSU_RPT_LAT; k++) begin
-          if (kill_hit(
-                  i_kill, rec_r[m][k].tid, rec_r[m][k].seq
-              ) || ((poison_slot_t'(k) == slot_prev) && i_iss_cancel[m])) begin
-            rec_r[m][k].valid <= 1'b0;
+          if (rec_killed[m][k] || ((poison_slot_t'(k) == slot_prev) && i_iss_cancel[m])) begin
+            rec_valid_r[m][k] <= 1'b0;
           end
         end
-        rec_r[m][slot_r].valid <= load_iss[m];
-        rec_r[m][slot_r].spec <= spec_now[m];
-        rec_r[m][slot_r].tid <= i_iss_pkt[m].tid;
-        rec_r[m][slot_r].seq <= i_iss_pkt[m].seq;
-        rec_r[m][slot_r].dst_valid <= i_iss_pkt[m].dst_valid;
-        rec_r[m][slot_r].dst <= i_iss_pkt[m].dst;
+        rec_valid_r[m][slot_r] <= load_iss[m];
       end
+    end
+  end
+
+  // record rows are written only by a load, since nothing reads a row that is not valid
+  for (genvar m = 0; m < NUM_MEM_PORTS; m++) begin : g_port
+    for (genvar k = 0; k < LSU_RPT_LAT; k++) begin : g_rec
+      logic      rec_clk;
+      load_rec_t rec_q;
+
+      wb_clk_gate u_gate (
+          .i_clk    (i_clk),
+          .i_en     (load_iss[m] && (slot_r == poison_slot_t'(k))),
+          .i_test_en(1'b0),
+          .o_gclk   (rec_clk)
+      );
+
+      always_ff @(posedge rec_clk) begin
+        rec_q.spec <= spec_now[m];
+        rec_q.tid <= i_iss_pkt[m].tid;
+        rec_q.seq <= i_iss_pkt[m].seq;
+        rec_q.dst_valid <= i_iss_pkt[m].dst_valid;
+        rec_q.dst <= i_iss_pkt[m].dst;
+      end
+
+      assign rec_r[m][k] = rec_q;
     end
   end
 
@@ -109,25 +131,25 @@ module wb_replay
     hit_wake     = '0;
     for (int m = 0; m < NUM_MEM_PORTS; m++) begin
       for (int k = 0; k < LSU_RPT_LAT; k++) begin
-        load_rec_t rec;
-        poison_t   bit_k;
-        rec   = rec_r[m][k];
+        poison_t bit_k;
+        logic    spec;
         bit_k = own_bit(m, poison_slot_t'(k));
+        spec  = rec_r[m][k].spec;
         // every holder of a killed load's bit is younger and killed too
-        if (rec.valid && kill_hit(i_kill, rec.tid, rec.seq)) begin
-          poison_clear |= rec.spec ? bit_k : '0;
-        end else if (rec.valid && (poison_slot_t'(k) == slot_prev) && i_iss_cancel[m]) begin
-          poison_kill |= rec.spec ? bit_k : '0;
-        end else if (rec.valid && (poison_slot_t'(k) == slot_r) && i_lsu_rpt_valid[m]) begin
-          if (rec.spec) begin
+        if (rec_killed[m][k]) begin
+          poison_clear |= spec ? bit_k : '0;
+        end else if (rec_valid_r[m][k] && (poison_slot_t'(k) == slot_prev) && i_iss_cancel[m]) begin
+          poison_kill |= spec ? bit_k : '0;
+        end else if (rec_valid_r[m][k] && (poison_slot_t'(k) == slot_r) && i_lsu_rpt_valid[m]) begin
+          if (spec) begin
             if (i_lsu_rpt[m].kind == LSU_HIT) begin
               poison_clear |= bit_k;
             end else begin
               poison_kill |= bit_k;
             end
-          end else if ((i_lsu_rpt[m].kind == LSU_HIT) && rec.dst_valid) begin
+          end else if ((i_lsu_rpt[m].kind == LSU_HIT) && rec_r[m][k].dst_valid) begin
             hit_wake[m].valid = 1'b1;
-            hit_wake[m].tag   = rec.dst;
+            hit_wake[m].tag   = rec_r[m][k].dst;
           end
         end
       end
@@ -138,8 +160,6 @@ module wb_replay
     logic    [NUM_MEM_PORTS-1:0] wake_valid_r;
     ptag_t   [NUM_MEM_PORTS-1:0] wake_tag_r;
     poison_t [NUM_MEM_PORTS-1:0] wake_poison_r;
-    tid_t    [NUM_MEM_PORTS-1:0] wake_tid_r;
-    seq_t    [NUM_MEM_PORTS-1:0] wake_seq_r;
     logic    [   INTERVAL_W-1:0] interval_r;
     logic    [              7:0] replay_cnt_r;
     logic    [              7:0] replay_cnt_nxt;
@@ -161,15 +181,13 @@ module wb_replay
       for (int m = 0; m < NUM_MEM_PORTS; m++) begin
         wake_tag_r[m] <= i_iss_pkt[m].dst;
         wake_poison_r[m] <= own_bit(m, slot_r) | (i_iss_poison[m] & ~poison_clear);
-        wake_tid_r[m] <= i_iss_pkt[m].tid;
-        wake_seq_r[m] <= i_iss_pkt[m].seq;
       end
     end
 
+    // the load of a wakeup is the record of the previous slot, so its kill compare is shared
     always_comb begin
       for (int m = 0; m < NUM_MEM_PORTS; m++) begin
-        spec_wake[m].valid = wake_valid_r[m] && !i_iss_cancel[m] &&
-            !kill_hit(i_kill, wake_tid_r[m], wake_seq_r[m]);
+        spec_wake[m].valid = wake_valid_r[m] && !i_iss_cancel[m] && !rec_killed[m][slot_prev];
         spec_wake[m].tag = wake_tag_r[m];
         spec_wake[m].poison = wake_poison_r[m];
       end
@@ -259,7 +277,7 @@ module wb_replay
   for (genvar m = 0; m < NUM_MEM_PORTS; m++) begin : g_rpt_chk
     a_report_has_load :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_lsu_rpt_valid[m] |-> (rec_r[m][slot_r].valid
+      i_lsu_rpt_valid[m] |-> (rec_valid_r[m][slot_r]
                               || kill_hit(
         i_kill, i_lsu_rpt[m].tid, i_lsu_rpt[m].seq
     )))
@@ -267,7 +285,7 @@ module wb_replay
 
     a_report_names_load :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_lsu_rpt_valid[m] && rec_r[m][slot_r].valid)
+      (i_lsu_rpt_valid[m] && rec_valid_r[m][slot_r])
       |-> ((i_lsu_rpt[m].tid == rec_r[m][slot_r].tid)
            && (i_lsu_rpt[m].seq == rec_r[m][slot_r].seq)))
     else $error("report on memory port %0d names another load", m);
