@@ -334,12 +334,14 @@ killed already retired micro-ops.
 Memory scheduler
 ----------------
 
-``wb_iq_mem`` holds ``IQ_MEM_DEPTH`` entries (32, or 16 in the reduced
+``wb_iq_mem`` holds ``IQ_MEM_DEPTH`` entries (32, or 12 in the reduced
 build) and feeds ports MEM0 and MEM1. Both ports take every memory class.
 MEM0 selects the oldest ready entry and MEM1 the oldest of the rest, so an
 entry issues at most one packet per cycle. The issue pipeline is the same as
 in the integer queues: select in *s*, payload read and parity check in
-*s* + 1, packet register in *s* + 2.
+*s* + 1, packet register in *s* + 2. The execute-at-head match is
+registered per entry as in the integer queues, and an entry marked MMIO by
+its report uses the same match.
 
 A store is written once and issues as two parts. The address part reads
 every valid source except ``src[1]``, and the data part reads ``src[1]``
@@ -378,15 +380,23 @@ Writes do not pass through a four-way lane multiplexer per entry. The
 entries are interleaved over four banks (entry *e* is in bank *e* mod 4),
 and the banks are steered and counted by ``wb_iq_bank_write`` as in the
 integer queues. The *n*-th valid lane goes to the bank of rank *n*, and
-each bank writes its lowest free entry. An entry counts as taken while it
-is valid or its micro-op is in the payload or packet stage, both for the
-pick and for the ranks and counts. The queue reports ``o_free_entries``
-and the room ``o_free_cnt`` to D0, which uses them as it uses the integer
-queues' counts, so a single memory micro-op needs only a free entry.
+each bank writes its lowest free entry. An entry is held while it is
+valid or its micro-op is in the payload or packet stage. As in the FP
+queue, the pick, the ranks and the counts read the held entries and writes
+of the previous cycle, so an entry freed by an issue, a report or a kill is
+counted one cycle late and written again two cycles after it leaves at the
+earliest. This keeps the select and the LSU report out of the room flops.
+The queue reports ``o_free_entries`` and the room ``o_free_cnt`` to D0,
+which uses them as it uses the integer queues' counts, so a single memory
+micro-op needs only a free entry.
 
-Each source compares its tag with every wakeup slot, except that the
-address sources skip ``W_FDIV``, because an address is always an integer
-register and the FP divider writes only FP registers. A slot whose poison
+Each source compares its tag only with the wakeup slots that can write its
+register file. The address source ``src[0]`` skips ``W_FDIV``, because the
+FP divider writes only FP registers. The store data source ``src[1]`` takes
+every slot. ``src[2]`` names only FP registers, so it skips the integer
+ports, and without the FP domain it is never valid and is not stored. A
+build without the FP domain also drops ``W_FP0``, ``W_FP1`` and ``W_FDIV``
+from every source. A slot whose poison
 meets ``poison_kill`` in its own cycle wakes nothing, and poison is taken
 only from the slots of ``WAKE_POISON_EN`` (``wb_iq_wake`` with
 ``KILL_DROP`` set). The D2 write applies the cycle's wakeups, poison kills

@@ -108,8 +108,9 @@ module wb_iq_mem
   logic         [        DEPTH-1:0]                               mmio_nxt;
   logic         [        DEPTH-1:0]                               killed;
   logic         [        DEPTH-1:0]                               head_ok;
+  logic         [        DEPTH-1:0]                               head_hit_r;
+  logic         [        DEPTH-1:0]                               head_hit_nxt;
   logic         [     NUM_PART-1:0][      DEPTH-1:0]              busy;
-  logic         [        DEPTH-1:0]                               busy_nxt;
   logic         [     NUM_PART-1:0][      DEPTH-1:0]              part_req;
   logic         [     NUM_PART-1:0][      DEPTH-1:0]              part_back_ok;
   poison_t      [     NUM_PART-1:0][      DEPTH-1:0]              part_poison;
@@ -125,7 +126,6 @@ module wb_iq_mem
   logic         [    NUM_BANKS-1:0][    NUM_SRC-1:0]              bank_ready;
   poison_t      [    NUM_BANKS-1:0][    NUM_SRC-1:0]              bank_poison;
   logic         [        DEPTH-1:0]                               taken;
-  logic         [        DEPTH-1:0]                               taken_nxt;
   logic         [        DEPTH-1:0]                               wr_any;
   logic         [     RENAME_W-1:0][      DEPTH-1:0]              lane_wr;
 
@@ -197,11 +197,7 @@ module wb_iq_mem
       logic [NUM_PART-1:0] src_ok;
 
       killed[e]  = valid_r[e] && kill_hit(i_kill, entry_r[e].body.tid, entry_r[e].body.seq);
-      head_ok[e] = !(entry_r[e].body.at_head || mmio_r[e]);
-      for (int t = 0; t < NUM_THREADS; t++) begin
-        head_ok[e] |= (entry_r[e].body.tid == tid_t'(t)) && i_window_empty[t]
-                      && (entry_r[e].body.seq == i_head_seq[t]);
-      end
+      head_ok[e] = !(entry_r[e].body.at_head || mmio_r[e]) || head_hit_r[e];
 
       for (int j = 0; j < NUM_PART; j++) begin
         src_ok[j] = &(ready_r[e] | ~part_srcs[j][e]);
@@ -209,6 +205,27 @@ module wb_iq_mem
                          && part_back_ok[j][e];
       end
       req_poison[e] = part_req[PART_A][e] ? part_poison[PART_A][e] : part_poison[PART_D][e];
+    end
+  end
+
+  // The head compare is registered to keep the head sequence number of wb_commit off the
+  // select path. A match stays true until the entry issues, because the head cannot retire
+  // past it and the window cannot fill while it waits.
+  always_comb begin
+    for (int e = 0; e < DEPTH; e++) begin
+      head_hit_nxt[e] = 1'b0;
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        head_hit_nxt[e] |= !wr_any[e] && (entry_r[e].body.tid == tid_t'(t)) && i_window_empty[t]
+                           && (entry_r[e].body.seq == i_head_seq[t]);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_hit_r <= '0;
+    end else begin
+      head_hit_r <= head_hit_nxt;
     end
   end
 
@@ -223,7 +240,6 @@ module wb_iq_mem
 
   // write steering into the banks, an entry still in the pipeline is not free
   assign taken = valid_r | busy[PART_A] | busy[PART_D];
-  assign taken_nxt = valid_nxt | busy_nxt;
 
   wb_iq_mem_write #(
       .DEPTH(DEPTH)
@@ -237,7 +253,6 @@ module wb_iq_mem
       .i_poison_kill (i_poison_kill),
       .i_poison_clear(i_poison_clear),
       .i_taken       (taken),
-      .i_taken_nxt   (taken_nxt),
       .o_wr_any      (wr_any),
       .o_lane_wr     (lane_wr),
       .o_bank_body   (bank_body),
@@ -305,7 +320,10 @@ module wb_iq_mem
   always_comb begin
     for (int e = 0; e < DEPTH; e++) begin
       for (int s = 0; s < NUM_SRC; s++) begin
-        if (wr_any[e]) begin
+        if (!FP_EN && (s == SRC_FP_ONLY)) begin
+          ready_nxt[e][s]  = 1'b1;
+          poison_nxt[e][s] = '0;
+        end else if (wr_any[e]) begin
           ready_nxt[e][s]  = bank_ready[e%NUM_BANKS][s];
           poison_nxt[e][s] = bank_poison[e%NUM_BANKS][s];
         end else if (entry_r[e].body.src_valid[s] && src_hit[e][s]) begin
@@ -602,15 +620,6 @@ module wb_iq_mem
   always_ff @(posedge i_clk) begin
     done_r <= done_nxt;
     mmio_r <= mmio_nxt;
-  end
-
-  // entries still in the pipeline next cycle cannot be written
-  always_comb begin
-    busy_nxt = '0;
-    for (int p = 0; p < NUM_SEL; p++) begin
-      busy_nxt |= sel_live[p] ? grant[p] : '0;
-      busy_nxt |= rd_live[p] ? rd_grant_r[p] : '0;
-    end
   end
 
   // thread counts of the next cycle

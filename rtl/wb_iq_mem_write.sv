@@ -19,9 +19,8 @@ module wb_iq_mem_write
     input poison_t                i_poison_kill,
     input poison_t                i_poison_clear,
 
-    // entries held or in flight now and in the next cycle
+    // entries held or in flight
     input logic [DEPTH-1:0] i_taken,
-    input logic [DEPTH-1:0] i_taken_nxt,
 
     output logic         [    DEPTH-1:0]              o_wr_any,
     output logic         [ RENAME_W-1:0][  DEPTH-1:0] o_lane_wr,
@@ -41,12 +40,26 @@ module wb_iq_mem_write
   ptag_t    [NUM_BANKS-1:0][NUM_SRC-1:0] bank_tag;
   logic     [NUM_BANKS-1:0][NUM_SRC-1:0] bank_hit;
   poison_t  [NUM_BANKS-1:0][NUM_SRC-1:0] bank_woken;
+  logic     [    DEPTH-1:0]              view;
+  logic     [    DEPTH-1:0]              view_r;
 
   // lanes as written
   always_comb begin
     for (int l = 0; l < RENAME_W; l++) begin
       wr_en[l] = i_wr_valid[l] && !kill_hit(i_kill, i_wr_uop[l].tid, i_wr_uop[l].seq);
       lane[l]  = iq_lane_of(i_wr_uop[l]);
+    end
+  end
+
+  // Picks, ranks and counts see an entry freed by issue, report or kill one cycle late, so
+  // the select and the reports stay out of the room flops.
+  assign view = i_taken | o_wr_any;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      view_r <= '0;
+    end else begin
+      view_r <= view;
     end
   end
 
@@ -63,8 +76,8 @@ module wb_iq_mem_write
       .i_wr_valid (i_wr_valid),
       .i_wr_en    (wr_en),
       .i_wr_data  (lane),
-      .i_valid    (i_taken),
-      .i_valid_nxt(i_taken_nxt),
+      .i_valid    (view_r),
+      .i_valid_nxt(view),
       .o_wr_lane  (o_lane_wr),
       .o_wr_any   (o_wr_any),
       .o_bank_data(bank_lane),
@@ -125,13 +138,17 @@ module wb_iq_mem_write
       o_bank_body[b].imm = bank_lane[b].imm;
       o_bank_body[b].src_valid = bank_lane[b].src_valid;
       o_bank_body[b].src = bank_lane[b].src;
+      if (!FP_EN) begin
+        o_bank_body[b].src_valid[SRC_FP_ONLY] = 1'b0;
+        o_bank_body[b].src[SRC_FP_ONLY] = '0;
+      end
       o_bank_body[b].dst_valid = bank_lane[b].dst_valid;
       o_bank_body[b].dst = bank_lane[b].dst;
       o_bank_body[b].at_head = bank_lane[b].at_head || (bank_lane[b].cls == CL_FENCE);
       o_bank_parity[b] = parity;
 
       for (int s = 0; s < NUM_SRC; s++) begin
-        if (!bank_lane[b].src_valid[s]) begin
+        if (!o_bank_body[b].src_valid[s]) begin
           o_bank_ready[b][s]  = 1'b1;
           o_bank_poison[b][s] = '0;
         end else if (bank_hit[b][s]) begin
@@ -159,5 +176,23 @@ module wb_iq_mem_write
   logic unused_pc;
   // verilator lint_on UNUSEDSIGNAL
   assign unused_pc = ^i_wr_uop;
+
+`ifndef SYNTHESIS
+  // src[2] names an FP register, so it is never valid without the FP domain
+  for (genvar l = 0; l < RENAME_W; l++) begin : g_lane_chk
+    logic fp_ok;
+
+    assign fp_ok = FP_EN ? i_wr_uop[l].src[SRC_FP_ONLY][PTAG_W-1] : 1'b0;
+
+    a_fp_only_source :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(i_wr_valid[l] && i_wr_uop[l].src_valid[SRC_FP_ONLY] && !fp_ok))
+    else $error("lane %0d names a non-FP register in src[2]", l);
+  end
+
+  a_view_covers :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_taken & ~view_r) == '0)
+  else $error("a held entry is missing from the write view");
+`endif
 
 endmodule

@@ -27,7 +27,7 @@ package wb_pkg;
   localparam int INT_PREGS = 96;
   localparam int NUM_CKPT = 4;
   localparam int IQ_INT_DEPTH = 12;
-  localparam int IQ_MEM_DEPTH = 16;
+  localparam int IQ_MEM_DEPTH = 12;
 `else
   localparam int ROB_ROWS = 48;
   localparam int INT_PREGS = 256;
@@ -475,11 +475,24 @@ package wb_pkg;
     logic                at_head;
   } iq_mem_body_t;
 
-  // address sources are integer registers, which the FP ports also write
+  // address sources are integer registers, which the FP ports also write, store data can be
+  // either, and src[2] names only FP registers
   localparam logic [NUM_WAKE-1:0] WAKE_INT_SLOTS = ~(NUM_WAKE'(1) << W_FDIV);
+  localparam logic [NUM_WAKE-1:0] WAKE_FP_PORTS = (NUM_WAKE'(1) << W_FP0)
+                                                  | (NUM_WAKE'(1) << W_FP1)
+                                                  | (NUM_WAKE'(1) << W_FDIV);
+  localparam int SRC_FP_ONLY = 2;
 
   function automatic logic [NUM_WAKE-1:0] mem_src_wake_en(int src);
-    return (src == SRC_STORE_DATA) ? '1 : WAKE_INT_SLOTS;
+    logic [NUM_WAKE-1:0] en;
+    case (src)
+      SRC_STORE_DATA: en = '1;
+      SRC_FP_ONLY:
+      en = FP_EN ? WAKE_FP_PORTS | (NUM_WAKE'(1) << W_MEM0) | (NUM_WAKE'(1) << W_MEM1)
+          | (NUM_WAKE'(1) << W_FILL) : '0;
+      default: en = WAKE_INT_SLOTS;
+    endcase
+    return FP_EN ? en : en & ~WAKE_FP_PORTS;
   endfunction
 
   // a wakeup whose poison is killed in its own cycle wakes nothing

@@ -387,8 +387,8 @@ module tb_iq_mem;
     ptag_t [NUM_SRC-1:0] src;
     src = '0;
     src[0] = addr;
-    src[2] = other;
-    return add_uop(lane, thread, CL_LOAD, 3'b101, src, 1'b1, 1'b0);
+    src[1] = other;
+    return add_uop(lane, thread, CL_LOAD, 3'b011, src, 1'b1, 1'b0);
   endfunction
 
   function automatic int add_store(int lane, int thread, ptag_t addr, ptag_t data);
@@ -587,8 +587,8 @@ module tb_iq_mem;
           fail($sformatf("seq %0d packet fields differ from what was written", uops[uid].seq));
         end
 
-        // execute-at-head is judged in the select cycle
-        sel = (cycle + HIST - 2) % HIST;
+        // execute-at-head is judged in the cycle before select
+        sel = (cycle + HIST - 3) % HIST;
         if ((uops[uid].at_head || uops[uid].mmio)
             && !((head_hist[sel][uops[uid].tid] == uops[uid].seq)
                  && window_hist[sel][uops[uid].tid])) begin
