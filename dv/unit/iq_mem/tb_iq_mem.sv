@@ -511,6 +511,9 @@ module tb_iq_mem;
           fail($sformatf("seq %0d issued on a cancelled source and was not cancelled",
                          uops[uid].seq));
         end
+        if (!pend[p].expect_cancel && iss_cancel[p]) begin
+          fail($sformatf("seq %0d cancelled with every source available", uops[uid].seq));
+        end
         if (uops[uid].live) begin
           uops[uid].pending[pend[p].part] = 1'b0;
           if (iss_cancel[p]) begin
@@ -835,6 +838,90 @@ module tb_iq_mem;
     end_test("poison_stages");
   endtask
 
+  // true in the cycle whose inputs carry the load's report
+  function automatic bit report_now(int uid);
+    foreach (rpt_q[i]) begin
+      if ((rpt_q[i].uid == uid) && (rpt_q[i].due == cycle)) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // A miss or a bank conflict cancels the load's dependent chain and nothing else. The
+  // dependent written in the report cycle reads the load's destination as ready with its
+  // poison bit, which the write must take back.
+  task automatic test_chain(outcome_e kind, string name);
+    int load;
+    int other;
+    int dep;
+    int grand;
+    int late;
+    int start;
+    start_test();
+    load = add_load(0, 0, ready_tag());
+    forced[load] = '{kind, OUT_HIT};
+    other = add_load(1, 0, ready_tag());
+    step();
+    dep = add_load(0, 0, uops[load].dst);
+    grand = add_load(1, 0, uops[dep].dst);
+    start = cycle;
+    while (!report_now(load) && (cycle - start < 20)) begin
+      step();
+    end
+    if (!report_now(load)) begin
+      fail($sformatf("%s: no report of the load", name));
+    end
+    late = add_load(0, 0, uops[load].dst);
+    drain(name, 200);
+    if (uops[dep].cancels != 1) begin
+      fail($sformatf("%s: dependent cancelled %0d times, expected 1", name, uops[dep].cancels));
+    end
+    if ((uops[other].cancels != 0) || (uops[grand].cancels != 0) || (uops[late].cancels != 0)) begin
+      fail($sformatf("%s: cancels outside the chain (%0d, %0d, %0d)", name, uops[other].cancels,
+                     uops[grand].cancels, uops[late].cancels));
+    end
+    if (uops[late].first_issue <= uops[load].last_issue) begin
+      fail($sformatf("%s: dependent written in the report cycle issued before its load", name));
+    end
+    if ((kind == OUT_BANK) && (uops[load].issues != 2)) begin
+      fail($sformatf("%s: load issued %0d times, expected 2", name, uops[load].issues));
+    end
+    end_test(name);
+  endtask
+
+  // A load cancelled on a missed parent kills its own bit as well. Its dependent, written in
+  // that cycle, waits for the reissue and is never cancelled.
+  task automatic test_cancelled_parent();
+    int load;
+    int dep;
+    int child;
+    int start;
+    start_test();
+    load = add_load(0, 0, ready_tag());
+    forced[load] = '{OUT_MISS};
+    step();
+    dep = add_load(0, 0, uops[load].dst);
+    forced[dep] = '{OUT_HIT};
+    start = cycle;
+    while ((pend[0].uid != dep || !pend[0].valid) && (pend[1].uid != dep || !pend[1].valid)
+           && (cycle - start < 20)) begin
+      step();
+    end
+    child = add_load(0, 0, uops[dep].dst);
+    drain("cancelled_parent", 200);
+    if (uops[dep].cancels != 1) begin
+      fail($sformatf("cancelled_parent: parent cancelled %0d times, expected 1", uops[dep].cancels));
+    end
+    if (uops[child].cancels != 0) begin
+      fail($sformatf("cancelled_parent: child cancelled %0d times", uops[child].cancels));
+    end
+    if (uops[child].first_issue <= uops[dep].last_issue) begin
+      fail("cancelled_parent: child issued before its parent's reissue");
+    end
+    end_test("cancelled_parent");
+  endtask
+
   // two bank conflicts cancel the dependent twice, then it waits for the hit report
   task automatic test_backoff();
     int load;
@@ -1135,6 +1222,9 @@ module tb_iq_mem;
     test_store_split();
     test_age_order();
     test_poison_stages();
+    test_chain(OUT_MISS, "chain_miss");
+    test_chain(OUT_BANK, "chain_bank");
+    test_cancelled_parent();
     test_backoff();
     do_reset();
     test_rate_backoff();
