@@ -196,15 +196,14 @@ and ``syn/cells.sh`` stopped the target with "cells: at or over the limit of
 the reduced build (``synth_check.txt``) reports no problem, so it found no
 combinational loop, undriven or multiply driven net.
 
-The worst paths of both builds now end in the room, free count and bank
-pointers of the memory queue's bank write (``u_iq_mem/u_write/u_bank_write``).
-They start at the head row of the reorder buffer list, pass the head
-sequence number through ``wb_commit`` (about 850 ps), and then the memory
-queue's head compare, part requests, age select and the next-cycle
-occupancy that the bank write counts. The queue counts an entry freed by
-this cycle's issue in this cycle's room. Counting it one cycle later, as the
-FP queue does, takes the select off the path. That change was not made.
-In the full build the ready table of ``wb_rat_ready`` (145,724 cells), the
+In these runs the worst paths of both builds ended in the room, free count
+and bank pointers of the memory queue's bank write
+(``u_iq_mem/u_write/u_bank_write``). They started at the head row of the
+reorder buffer list, passed the head sequence number through ``wb_commit``
+(about 850 ps), and then the memory queue's head compare, part requests,
+age select and the next-cycle occupancy that the bank write counted. The
+queue has since been changed, and its figures are under Memory scheduler
+timing and area. In the full build the ready table of ``wb_rat_ready`` (145,724 cells), the
 reorder buffer (71,200), the in-flight and checkpoint masks (53,565 and
 40,242) and ``wb_rat`` (51,486) are the largest modules.
 
@@ -367,6 +366,66 @@ ready bit from that vector by its tag counts 55,965 cells in place of
 27,149 for the compares (both with the poison selection removed), because
 every source then needs a 256-to-1 multiplexer. The poison would need a
 vector per tag on top of that. The per-entry compares were therefore kept.
+Memory scheduler timing and area
+--------------------------------
+
+The bank write of the memory queue counts an entry freed by an issue, a
+report or a kill one cycle late, as the FP queue does, so its room, free
+count and bank ranks are formed from registers and the D2 lanes only. The
+execute-at-head match is registered per entry, which takes the head
+sequence number of ``wb_commit`` off the select. The reduced build has 12
+memory-queue entries (``IQ_MEM_DEPTH``).
+
+A ``make synth`` run of the reduced build with these three changes, and
+without the wakeup and ``wb_replay`` changes below, counts 261,766 cells
+with a worst slack of −113 ps. That path runs from the rollback window of
+``wb_commit`` to ``o_trap``. The worst path through the memory queue has
++600 ps of slack (an integer queue's wakeup into a poison bit of
+``u_iq_mem``), and the worst through ``u_replay`` has +525 ps (an LSU
+report through the poison kill into the room of an integer queue). These
+were found with ``report_checks -through [get_pins u_iq_mem/*]`` and the
+same for ``u_replay``, on the netlist and setup of ``syn/sta.tcl``.
+
+Each source of the memory queue now compares only the wakeup slots that
+can write its register file. ``src[2]`` names only FP registers, so it is
+not stored in a build without the FP domain, and that build drops the FP
+port slots from every source. The load records of ``wb_replay`` keep only
+their valid bits under reset and sit behind a row clock gate, and the
+speculative wakeup takes its kill compare from its record.
+
+.. list-table:: Memory queue and ``wb_replay``, reduced build
+   :header-rows: 1
+   :widths: 34 16 16 34
+
+   * - Figure
+     - Before
+     - After
+     - Measure
+   * - ``wb_iq_mem``, ASAP7 cells
+     - 38,331 (16 entries)
+     - 32,038 (12 entries)
+     - ``make synth``, room, head match and depth only
+   * - ``wb_replay``, ASAP7 cells
+     - 2,155
+     - 2,212
+     - ``make synth``, RTL unchanged, so the difference is run to run
+   * - ``wb_iq_mem``, generic cells
+     - 45,316 (16 entries)
+     - 26,988 (12 entries)
+     - ``syn/unit.sh wb_iq_mem reduced``, every change
+   * - ``wb_replay``, generic cells
+     - 1,813
+     - 1,314
+     - ``syn/unit.sh wb_replay reduced``
+
+The ASAP7 figure of the memory queue is the sum of its modules in
+``synth_stat.txt``. Of its 32,038 cells the entry wakeup holds 10,968
+(3,553, 3,862 and 3,553 for the three sources), the two payload read
+multiplexers 4,820, the bank write with its own wakeup 7,413, the age
+matrix 1,146 and the rest of the queue 7,691. The budget of the plan for
+the reduced build is 4,500 cells for this queue and 1,200 for
+``wb_replay``, so neither meets it yet.
+
 Integer scheduler area
 ----------------------
 
@@ -484,7 +543,8 @@ still fail, all of them the free count of the memory queue
 counters of ``wb_rob``, takes the head sequence number from ``wb_commit``
 at 920 ps and spends the rest of the cycle in ``wb_iq_mem``: the compare of
 every entry with the head, the request, the age select and the free count.
-That path belongs to the memory queue and is left to it.
+That path was removed in the memory queue afterwards (see Memory scheduler
+timing and area).
 
 Gate-level check
 ----------------
