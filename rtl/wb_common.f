@@ -23,6 +23,8 @@ rtl/wb_iq_bank_write.sv
 rtl/wb_iq_wake.sv
 rtl/wb_iq_count.sv
 rtl/wb_iq_par_report.sv
+rtl/wb_iq_queue_write.sv
+rtl/wb_iq_queue_issue.sv
 rtl/wb_iq_queue.sv
 rtl/wb_iq_int.sv
 rtl/wb_iq_mem_write.sv

@@ -541,6 +541,66 @@ package wb_pkg;
                                                    | (NUM_WAKE'(FP_EN) << W_FP0)
                                                    | (NUM_WAKE'(FP_EN) << W_FP1);
 
+  // integer queue entry, the fields that wakeup and select read
+  typedef struct packed {
+    tid_t                    tid;
+    seq_t                    seq;
+    uop_class_e              cls;
+    rob_idx_t                rob;
+    logic [INT_SRC_MAX-1:0]  src_valid;
+    ptag_t [INT_SRC_MAX-1:0] src;
+    ptag_t                   dst;
+    logic                    fast;
+    logic                    at_head;
+  } iq_int_sched_t;
+
+  // integer queue payload, read in the cycle after select
+  typedef struct packed {
+    logic [CTRL_W-1:0] ctrl;
+    logic [IMM_W-1:0]  imm;
+    vaddr_t            pc;
+    logic              dst_valid;
+    logic              parity;
+  } iq_int_payload_t;
+
+  // integer queue write image of one lane or bank
+  typedef struct packed {
+    iq_int_sched_t             sched;
+    iq_int_payload_t           payload;
+    logic [INT_SRC_MAX-1:0]    ready;
+    poison_t [INT_SRC_MAX-1:0] poison;
+  } iq_int_lane_t;
+
+  // the packet and the two flags that change when an entry issues or wakes
+  localparam int IQ_INT_PAR_W = $bits(iss_pkt_t) + 2;
+
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic iss_pkt_t iq_int_pkt(iq_int_sched_t sched, iq_int_payload_t payload);
+    iss_pkt_t pkt;
+    pkt           = '0;
+    pkt.tid       = sched.tid;
+    pkt.rob       = sched.rob;
+    pkt.seq       = sched.seq;
+    pkt.cls       = sched.cls;
+    pkt.part      = PART_WHOLE;
+    pkt.ctrl      = payload.ctrl;
+    pkt.imm       = payload.imm;
+    pkt.pc        = payload.pc;
+    pkt.dst_valid = payload.dst_valid;
+    pkt.dst       = sched.dst;
+    for (int s = 0; s < INT_SRC_MAX; s++) begin
+      pkt.src_valid[s] = sched.src_valid[s];
+      pkt.src[s]       = sched.src[s];
+    end
+    return pkt;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  function automatic logic [IQ_INT_PAR_W-1:0] iq_int_par_word(iq_int_sched_t sched,
+                                                              iq_int_payload_t payload);
+    return {iq_int_pkt(sched, payload), sched.at_head, sched.fast};
+  endfunction
+
   // floating-point scheduler
   localparam int IQ_FP_BANKS = RENAME_W;
   localparam int IQ_FP_BANK_DEPTH = IQ_FP_DEPTH / IQ_FP_BANKS;

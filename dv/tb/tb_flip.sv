@@ -23,14 +23,7 @@ module tb_flip
       SITE_SPEC_PAR:
       tb_top.u_dut.u_rat.map_par_r[t][dom][a] = ~tb_top.u_dut.u_rat.map_par_r[t][dom][a];
       SITE_CKPT: flip_ckpt(e, b);
-      SITE_IQ: begin
-        if (d == 0)
-          tb_top.u_dut.u_iq_int.g_queue[0].u_queue.payload_r[e][b] =
-              ~tb_top.u_dut.u_iq_int.g_queue[0].u_queue.payload_r[e][b];
-        else
-          tb_top.u_dut.u_iq_int.g_queue[1].u_queue.payload_r[e][b] =
-              ~tb_top.u_dut.u_iq_int.g_queue[1].u_queue.payload_r[e][b];
-      end
+      SITE_IQ: flip_iq(d, e, b);
       default: flip_row(s, d, e, b);
     endcase
   endtask
@@ -62,6 +55,38 @@ module tb_flip
     ->row_ev;
     #0;
   endtask
+
+  // d names the integer queue, not a domain
+  task automatic flip_iq(int d, int e, int b);
+    row_site  = SITE_IQ;
+    row_dom   = d;
+    row_entry = e;
+    row_bit   = b;
+    ->row_ev;
+    #0;
+  endtask
+
+  // integer queue entries, payload bits first and then the entry's own fields
+  localparam int IQ_PAYLOAD_W = $bits(iq_int_payload_t);
+
+  for (genvar e = 0; e < IQ_INT_DEPTH; e++) begin : g_iq
+    always @(row_ev) begin
+      if (row_site == SITE_IQ && row_entry == e) begin
+        if (row_dom == 0 && row_bit < IQ_PAYLOAD_W)
+          tb_top.u_dut.u_iq_int.g_queue[0].u_queue.g_entry[e].payload_q[row_bit] =
+              ~tb_top.u_dut.u_iq_int.g_queue[0].u_queue.g_entry[e].payload_q[row_bit];
+        else if (row_dom == 0)
+          tb_top.u_dut.u_iq_int.g_queue[0].u_queue.g_entry[e].sched_q[row_bit-IQ_PAYLOAD_W] =
+              ~tb_top.u_dut.u_iq_int.g_queue[0].u_queue.g_entry[e].sched_q[row_bit-IQ_PAYLOAD_W];
+        else if (row_bit < IQ_PAYLOAD_W)
+          tb_top.u_dut.u_iq_int.g_queue[1].u_queue.g_entry[e].payload_q[row_bit] =
+              ~tb_top.u_dut.u_iq_int.g_queue[1].u_queue.g_entry[e].payload_q[row_bit];
+        else
+          tb_top.u_dut.u_iq_int.g_queue[1].u_queue.g_entry[e].sched_q[row_bit-IQ_PAYLOAD_W] =
+              ~tb_top.u_dut.u_iq_int.g_queue[1].u_queue.g_entry[e].sched_q[row_bit-IQ_PAYLOAD_W];
+      end
+    end
+  end
 
   for (genvar r = 0; r < ROB_ROWS; r++) begin : g_rob
     always @(row_ev) begin

@@ -1067,7 +1067,7 @@ package wb_tb_pkg;
   localparam int CKPT_ROW_W = NUM_DOMAINS * ARCH_REGS * (PTAG_W + 1);
   localparam int SHADOW_ENTRY_W = THREAD_W + SEQ_W + ARCH_W + 2 * PREG_W;
   localparam int REFILL_DEPTH = 8;
-  localparam int IQ_ENTRY_W = ROB_IDX_W + CTRL_W + IMM_W + VADDR_W + 4;
+  localparam int IQ_ENTRY_W = $bits(iq_int_payload_t) + $bits(iq_int_sched_t);
 
   function automatic flip_site_t flip_site(int s);
     flip_site_t st;
@@ -1085,7 +1085,7 @@ package wb_tb_pkg;
       SITE_SHADOW_PAR: st = '{"shadow queue parity", ES_SHADOW, NUM_DOMAINS, SHADOW_DEPTH, 1};
       SITE_ROB: st = '{"reorder-buffer entry", ES_ROB, 1, ROB_ENTRIES, $bits(rob_wr_t)};
       SITE_ROB_PAR: st = '{"reorder-buffer check bits", ES_ROB, 1, ROB_ENTRIES, ROB_CHK_W};
-      default: st = '{"scheduler payload", ES_IQ_PAYLOAD, 2, IQ_INT_DEPTH, IQ_ENTRY_W};
+      default: st = '{"scheduler entry", ES_IQ_PAYLOAD, 2, IQ_INT_DEPTH, IQ_ENTRY_W};
     endcase
     return st;
   endfunction

@@ -788,23 +788,70 @@ module tb_iq_int;
     knob_chain = chain;
   endtask
 
-  // payload parity: one flipped bit drops the micro-op and reports its entry
-  task automatic test_parity();
+  // entry parity: one flipped bit of any field drops the micro-op and reports its entry
+  typedef enum int {
+    FLIP_IMM,
+    FLIP_CTRL,
+    FLIP_TID,
+    FLIP_SEQ,
+    FLIP_CLS,
+    FLIP_ROB,
+    FLIP_SRC_VALID,
+    FLIP_SRC,
+    FLIP_DST,
+    FLIP_FAST
+  } flip_field_e;
+
+  task automatic flip_entry(int q, flip_field_e field);
+    iq_int_sched_t   sched;
+    iq_int_payload_t payload;
+    sched   = '0;
+    payload = '0;
+    case (field)
+      FLIP_IMM:       payload.imm[3] = 1'b1;
+      FLIP_CTRL:      payload.ctrl[CTRL_W-1] = 1'b1;
+      FLIP_TID:       sched.tid[0] = 1'b1;
+      FLIP_SEQ:       sched.seq[4] = 1'b1;
+      FLIP_CLS:       sched.cls[1] = 1'b1;
+      FLIP_ROB:       sched.rob[ROB_IDX_W-1] = 1'b1;
+      FLIP_SRC_VALID: sched.src_valid[1] = 1'b1;
+      FLIP_SRC:       sched.src[1][2] = 1'b1;
+      FLIP_DST:       sched.dst[0] = 1'b1;
+      default:        sched.fast = 1'b1;
+    endcase
+    if (q == Q_INT0) begin
+      dut.g_queue[0].u_queue.g_entry[0].sched_q ^= sched;
+      dut.g_queue[0].u_queue.g_entry[0].payload_q ^= payload;
+    end else begin
+      dut.g_queue[1].u_queue.g_entry[0].sched_q ^= sched;
+      dut.g_queue[1].u_queue.g_entry[0].payload_q ^= payload;
+    end
+  endtask
+
+  task automatic test_parity(int q, flip_field_e field);
     int start_errors;
     bit seen;
     start_errors = errors;
     do_reset();
-    wr_valid[Q_INT0][0] = 1'b1;
+    wr_valid[q][0] = 1'b1;
     wr_uop[0] = '0;
     wr_uop[0].cls = CL_ALU;
+    wr_uop[0].seq = seq_t'(37);
+    wr_uop[0].rob = rob_idx_t'(5);
+    wr_uop[0].imm = 32'h1234_5678;
     wr_uop[0].src_valid[0] = 1'b1;
     wr_uop[0].src[0] = ptag_t'(9);
+    wr_uop[0].src_valid[1] = (field == FLIP_SRC);
+    wr_uop[0].src[1] = ptag_t'(3);
+    wr_uop[0].src_ready[1] = 1'b1;
     wr_uop[0].dst_valid = 1'b1;
     wr_uop[0].dst = ptag_t'(10);
     @(posedge clk);
     #1;
     clear_inputs();
-    dut.g_queue[0].u_queue.g_entry[0].payload_q.imm[3] = 1'b1;
+    // design assertions describe fault-free state, and a flipped thread trips the count check
+    $assertoff(0, dut);
+    flip_entry(q, field);
     ext_wake[W_FILL].valid = 1'b1;
     ext_wake[W_FILL].tag = ptag_t'(9);
     seen = 1'b0;
@@ -812,21 +859,23 @@ module tb_iq_int;
       @(posedge clk);
       #1;
       clear_inputs();
-      if (iss_valid != '0) fail("micro-op with a bad payload issued");
+      if (iss_valid != '0) fail($sformatf("micro-op with flipped field %s issued", field.name()));
       if (err.valid) begin
         seen = 1'b1;
-        if ((err.src != ES_IQ_PAYLOAD) || (err.index != 8'd0)) begin
+        if ((err.src != ES_IQ_PAYLOAD) || (err.index[7:6] != 2'(q)) || (err.index[4:0] != '0)) begin
           fail($sformatf("parity report src %0d index %0d", err.src, err.index));
         end
       end
     end
-    if (!seen) fail("no parity report");
+    if (!seen) fail($sformatf("no parity report for field %s", field.name()));
+    do_reset();
+    $asserton(0, dut);
     if (errors == start_errors) begin
       passed++;
-      $display("PASS parity");
+      $display("PASS parity_%s queue %0d", field.name(), q);
     end else begin
       failed++;
-      $display("FAIL parity");
+      $display("FAIL parity_%s queue %0d", field.name(), q);
     end
   endtask
 
@@ -855,7 +904,9 @@ module tb_iq_int;
     end
     set_knobs(70, 30, 20, 10, 20, 30, 8);
     run_random("random_traffic", 6000);
-    test_parity();
+    for (int f = FLIP_IMM; f <= FLIP_FAST; f++) begin
+      test_parity((f == FLIP_CLS) ? Q_INT1 : Q_INT0, flip_field_e'(f));
+    end
 
     $display("tb_iq_int: %0d passed, %0d failed", passed, failed);
     if (failed != 0) begin

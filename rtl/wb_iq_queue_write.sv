@@ -1,0 +1,168 @@
+module wb_iq_queue_write
+  import wb_pkg::*;
+#(
+    parameter  int                  DEPTH     = IQ_INT_DEPTH,
+    parameter  int                  NUM_WR    = RENAME_W,
+    localparam int                  NUM_CLS   = 2 ** $bits(uop_class_e),
+    parameter  logic [NUM_WAKE-1:0] WAKE_EN   = '1,
+    parameter  logic [ NUM_CLS-1:0] FAST_CLS  = '0,
+    parameter  bit                  PC_EN     = 1'b1,
+    localparam int                  NUM_BANKS = IQ_INT_BANKS,
+    localparam int                  CNT_W     = $clog2(DEPTH + 1)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input ikill_t [NUM_THREADS-1:0] i_kill,
+
+    // lanes from D2, lane 0 oldest
+    input logic    [NUM_WR-1:0] i_wr_valid,
+    input iq_uop_t [NUM_WR-1:0] i_wr_uop,
+
+    // wakeup
+    input wake_t   [NUM_WAKE-1:0] i_wake,
+    input poison_t                i_poison_kill,
+    input poison_t                i_poison_clear,
+
+    // occupied entries in this cycle and the next
+    input logic [DEPTH-1:0] i_valid,
+    input logic [DEPTH-1:0] i_valid_nxt,
+
+    // entry writes, per lane and merged, and the image of each bank
+    output logic         [   NUM_WR-1:0][DEPTH-1:0] o_wr_lane,
+    output logic         [    DEPTH-1:0]            o_wr_any,
+    output iq_int_lane_t [NUM_BANKS-1:0]            o_bank_data,
+
+    // room of the bank fill order, and free entries
+    output logic [CNT_W-1:0] o_room,
+    output logic [CNT_W-1:0] o_free
+);
+
+  localparam int SRCS = INT_SRC_MAX;
+
+  iq_int_lane_t [     NUM_WR-1:0] lane;
+  logic         [     NUM_WR-1:0] wr_en;
+  ptag_t        [NUM_WR*SRCS-1:0] lane_tag;
+  logic         [NUM_WR*SRCS-1:0] lane_hit;
+  logic         [NUM_WR*SRCS-1:0] lane_killed;
+  poison_t      [NUM_WR*SRCS-1:0] lane_poison;
+
+  // wakeups of the written lanes
+  always_comb begin
+    for (int l = 0; l < NUM_WR; l++) begin
+      for (int s = 0; s < SRCS; s++) begin
+        lane_tag[l*SRCS+s] = i_wr_uop[l].src[s];
+      end
+    end
+  end
+
+  wb_iq_wake #(
+      .NUM_TAGS(NUM_WR * SRCS),
+      .WAKE_EN (WAKE_EN),
+      .INT_ONLY(1'b1)
+  ) u_lane_wake (
+      .i_wake        (i_wake),
+      .i_poison_kill (i_poison_kill),
+      .i_poison_clear(i_poison_clear),
+      .i_tag         (lane_tag),
+      .o_hit         (lane_hit),
+      .o_killed      (lane_killed),
+      .o_poison      (lane_poison)
+  );
+
+  // lane images, with this cycle's wakeups applied
+  for (genvar l = 0; l < NUM_WR; l++) begin : g_lane
+    logic parity;
+
+    always_comb begin
+      lane[l].sched.tid = i_wr_uop[l].tid;
+      lane[l].sched.seq = i_wr_uop[l].seq;
+      lane[l].sched.cls = i_wr_uop[l].cls;
+      lane[l].sched.rob = i_wr_uop[l].rob;
+      lane[l].sched.dst = i_wr_uop[l].dst;
+      lane[l].sched.fast = i_wr_uop[l].dst_valid && FAST_CLS[i_wr_uop[l].cls];
+      lane[l].sched.at_head = i_wr_uop[l].at_head;
+      lane[l].payload.ctrl = i_wr_uop[l].ctrl;
+      lane[l].payload.imm = i_wr_uop[l].imm;
+      lane[l].payload.pc = PC_EN ? i_wr_uop[l].pc : '0;
+      lane[l].payload.dst_valid = i_wr_uop[l].dst_valid;
+      lane[l].payload.parity = parity;
+
+      for (int s = 0; s < SRCS; s++) begin
+        lane[l].sched.src[s] = i_wr_uop[l].src[s];
+        lane[l].sched.src_valid[s] = i_wr_uop[l].src_valid[s];
+        if (!i_wr_uop[l].src_valid[s]) begin
+          lane[l].ready[s]  = 1'b1;
+          lane[l].poison[s] = '0;
+        end else if (lane_hit[l*SRCS+s]) begin
+          lane[l].ready[s]  = !lane_killed[l*SRCS+s];
+          lane[l].poison[s] = lane[l].ready[s] ? lane_poison[l*SRCS+s] : '0;
+        end else begin
+          lane[l].ready[s]  = i_wr_uop[l].src_ready[s]
+                              && !(LOAD_SPEC_EN && |(i_wr_uop[l].src_poison[s] & i_poison_kill));
+          lane[l].poison[s] = (LOAD_SPEC_EN && lane[l].ready[s])
+                              ? i_wr_uop[l].src_poison[s] & ~i_poison_clear : '0;
+        end
+      end
+    end
+
+    // the parity bit itself is not covered
+    wb_parity #(
+        .WIDTH(IQ_INT_PAR_W)
+    ) u_parity (
+        .i_data  (iq_int_par_word(lane[l].sched, lane[l].payload)),
+        .o_parity(parity)
+    );
+
+    assign wr_en[l] = i_wr_valid[l] && !kill_hit(i_kill, i_wr_uop[l].tid, i_wr_uop[l].seq);
+  end
+
+  // lane to bank steering and free entry picks
+  wb_iq_bank_write #(
+      .DEPTH     (DEPTH),
+      .NUM_WR    (NUM_WR),
+      .NUM_BANKS (NUM_BANKS),
+      .WIDTH     ($bits(iq_int_lane_t)),
+      .INTERLEAVE(1'b0)
+  ) u_bank_write (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_wr_valid (i_wr_valid),
+      .i_wr_en    (wr_en),
+      .i_wr_data  (lane),
+      .i_valid    (i_valid),
+      .i_valid_nxt(i_valid_nxt),
+      .o_wr_lane  (o_wr_lane),
+      .o_wr_any   (o_wr_any),
+      .o_bank_data(o_bank_data),
+      .o_room     (o_room),
+      .o_free     (o_free)
+  );
+
+`ifndef SYNTHESIS
+  logic [NUM_WR-1:0] src_extra;
+
+  always_comb begin
+    for (int l = 0; l < NUM_WR; l++) begin
+      src_extra[l] = |(i_wr_uop[l].src_valid >> SRCS);
+    end
+  end
+
+  a_write_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_wr_any & i_valid) == '0)
+  else $error("write into a valid entry");
+
+  a_write_lost :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
+      o_wr_any
+  ) == $countones(
+      wr_en
+  ))
+  else $error("a lane found no free entry");
+
+  a_no_src2 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_wr_valid & src_extra) == '0)
+  else $error("integer micro-op with a third source");
+`endif
+
+endmodule
