@@ -114,7 +114,7 @@ module wb_iq_int
         .NUM_WR  (RENAME_W),
         .WAKE_EN (WAKE_EN),
         .FAST_CLS(FAST_CLS),
-        .PC_EN   (1'b1)
+        .PC_EN   (q == Q_INT0)
     ) u_queue (
         .i_clk         (i_clk),
         .i_rst_n       (i_rst_n),

@@ -26,7 +26,7 @@ package wb_pkg;
   localparam int ROB_ROWS = 16;
   localparam int INT_PREGS = 96;
   localparam int NUM_CKPT = 4;
-  localparam int IQ_INT_DEPTH = 12;
+  localparam int IQ_INT_DEPTH = 8;
   localparam int IQ_MEM_DEPTH = 16;
 `else
   localparam int ROB_ROWS = 48;

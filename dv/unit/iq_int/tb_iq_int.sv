@@ -184,7 +184,8 @@ module tb_iq_int;
     end
   endtask
 
-  function automatic iss_pkt_t pkt_of(iq_uop_t uop);
+  // the pc is defined on ALU/BR alone
+  function automatic iss_pkt_t pkt_of(iq_uop_t uop, int port);
     iss_pkt_t pkt;
     pkt = '0;
     pkt.tid = uop.tid;
@@ -194,12 +195,21 @@ module tb_iq_int;
     pkt.part = PART_WHOLE;
     pkt.ctrl = uop.ctrl;
     pkt.imm = uop.imm;
-    pkt.pc = uop.pc;
+    pkt.pc = (port == P_ALUBR) ? uop.pc : '0;
     pkt.dst_valid = uop.dst_valid;
     pkt.dst = uop.dst;
     for (int s = 0; s < INT_SRC_MAX; s++) begin
       pkt.src_valid[s] = uop.src_valid[s];
       pkt.src[s] = uop.src[s];
+    end
+    return pkt;
+  endfunction
+
+  function automatic iss_pkt_t pkt_seen(int port);
+    iss_pkt_t pkt;
+    pkt = iss_pkt[port];
+    if (port != P_ALUBR) begin
+      pkt.pc = '0;
     end
     return pkt;
   endfunction
@@ -257,7 +267,7 @@ module tb_iq_int;
         if (iss_valid[port] !== iss_live[q][p]) begin
           fail($sformatf("port %0d issue valid %b, expected %b", port, iss_valid[port],
                          iss_live[q][p]));
-        end else if (iss_live[q][p] && (iss_pkt[port] !== pkt_of(model_pkt[q][p].uop))) begin
+        end else if (iss_live[q][p] && (pkt_seen(port) !== pkt_of(model_pkt[q][p].uop, port))) begin
           fail($sformatf("port %0d packet seq %0d, expected seq %0d", port, iss_pkt[port].seq,
                          model_pkt[q][p].uop.seq));
         end
