@@ -40,8 +40,11 @@ Units
        read port.
    * - ``wb_iq_int``
      - Two age-ordered integer queues and their four issue ports. The queue
-       (``wb_iq_queue``) is built from the scheduler modules that every
-       queue can share: ``wb_iq_bank_write`` (lane steering, entry picks
+       (``wb_iq_queue``) holds the entries, their wakeup and the select. Its
+       lane images and bank writes are in ``wb_iq_queue_write`` and its
+       payload read, parity check and packet register in
+       ``wb_iq_queue_issue``. It is built from the scheduler modules that
+       every queue can share: ``wb_iq_bank_write`` (lane steering, entry picks
        and counts), ``wb_iq_wake`` (wakeup match), ``wb_iq_age`` (age
        matrix and select), ``wb_iq_count`` (thread counts) and
        ``wb_iq_par_report`` (payload parity report). The memory and FP
@@ -264,14 +267,16 @@ a group.
    * - ``valid``
      - every cycle
      - Entry holds a micro-op.
-   * - ``tid``, ``seq``, ``cls``, ``src[2]``, ``dst``, ``fast``,
-       ``at_head``
+   * - ``tid``, ``seq``, ``cls``, ``rob``, ``src_valid[2]``, ``src[2]``,
+       ``dst``, ``fast``, ``at_head``
      - D2
      - Kill compare, port request, wakeup compare and the select-cycle
-       wakeup. Kept with the entry because the select cycle reads them.
-   * - ``rob``, ``ctrl``, ``imm``, ``pc``, valid bits, ``parity``
+       wakeup (``iq_int_sched_t``). Kept with the entry because the select
+       cycle or every cycle's wakeup reads them.
+   * - ``ctrl``, ``imm``, ``pc``, ``dst_valid``, ``parity``
      - D2
-     - Payload, read through the grant of the previous cycle only.
+     - Payload (``iq_int_payload_t``), read through the grant of the
+       previous cycle only. Queue 1 holds no PC.
    * - ``ready[2]``, ``poison[2]``
      - every cycle
      - Source state, set by wakeups and by the write, poison cleared by
@@ -287,8 +292,25 @@ a group.
      - Cancels of this micro-op, saturating at 2.
 
 Integer micro-ops read at most two registers, so the queues hold two source
-tags and issue ``src_valid[2]`` as zero. Parity covers the issue packet and
-the two flags, and is checked on the word read in the cycle after select.
+tags and issue ``src_valid[2]`` as zero. One parity bit, written with the
+payload, covers the entry's own fields and the payload: the whole issue
+packet and the flags ``fast`` and ``at_head``. It is checked in the cycle
+after select on the word the packet is built from, which joins the thread,
+``seq``, class and destination read through the grant in the select cycle
+with the rest read through the registered index. A bad word is not issued,
+and the report (``ES_IQ_PAYLOAD``) rolls both threads back, because the
+thread field is suspect. Before its check a flipped field can still act.
+A flipped destination is broadcast once in the select cycle, and the
+rollback then kills every micro-op that the wakeup reached. A flipped
+``seq`` can let a kill miss the entry, which is then caught when it issues,
+or can remove the entry with a kill meant for younger work. A flipped
+source tag that is never woken again leaves the entry waiting. Parity does
+not see the last two, because the entry never issues.
+
+Only the ALU/BR packet carries a PC, so queue 1 keeps none and its packets
+carry a PC of zero. The PC in queue 0 is written for every entry and
+issued on both of its ports.
+
 A source compares its tag with every slot of ``WAKE_INT_EN``, including
 ``W_FP0`` and ``W_FP1``, which carry the integer results of FP compares,
 moves and conversions. Builds without FP leave those two slots out, because

@@ -398,6 +398,68 @@ The last two rows differ only through the synthesis of the unchanged
 logic of ``wb_iq_wake`` in a new form, so the 156 cells between them are
 not a design change.
 
+In the reduced build each integer queue has 8 entries (``IQ_INT_DEPTH``)
+in place of 12, and queue 1 keeps no PC, because only the ALU/BR packet
+carries one. The entry keeps its ROB index and the valid
+bits of its sources beside the tags, and the payload holds control,
+immediate, the PC of queue 0, the destination valid bit and the parity bit.
+Each row below is one run of ``syn/unit.sh wb_iq_int reduced`` on the
+design it names.
+
+.. list-table:: ``wb_iq_int`` at 2 × 8, reduced build, ``syn/unit.sh``
+   :header-rows: 1
+   :widths: 60 20
+
+   * - Design
+     - Cells
+   * - 2 × 12 entries, PC in both queues, as in the last row above
+     - 51,375
+   * - 2 × 8 entries, PC in both queues
+     - 37,937
+   * - 2 × 8 entries, PC in queue 0 only
+     - 35,763
+   * - The same, with the ROB index and source valid bits in the entry
+       and the queue in three modules (adopted)
+     - 35,976
+   * - The adopted design with the two FP slots compared as well
+     - 37,656
+   * - The adopted design with ``KILL_DROP`` set in both wakeup matches
+     - 33,458
+
+Without FP the slots ``W_FP0`` and ``W_FP1`` never fire, and leaving them
+out of the compares saves 1,680 cells. With ``KILL_DROP`` a slot whose
+poison meets ``poison_kill`` is dropped once per slot, so each source keeps
+no killed flag. It saves 2,518 cells but was not adopted, because the
+integer queues' tests have not been run with it.
+
+The parts were measured by keeping one module as a black box
+(``syn/unit.sh wb_iq_int reduced <module>``) and taking the difference
+from the adopted design. A black box keeps the ports of the module's
+default parameters, so the figures are approximate.
+
+.. list-table:: Parts of ``wb_iq_int`` at 2 × 8, reduced build
+   :header-rows: 1
+   :widths: 60 20
+
+   * - Module left out
+     - Cells
+   * - ``wb_iq_wake`` (entry and lane wakeup, both queues)
+     - 11,867
+   * - ``wb_iq_bank_write`` (lane steering to the banks, entry picks)
+     - 6,992
+   * - ``wb_iq_queue_issue`` (payload read, parity check, packets)
+     - 4,593
+   * - ``wb_iq_age`` (age matrix and select)
+     - 1,077
+
+The wakeup compares with their poison selection and the steering of the
+full write image (entry fields, payload, ready bits and poison) to four
+banks hold more than half of the unit, and the 3,041 flops of both queues
+alone are close to half of the area plan's 7,000 cells. The payload was
+left in flops behind the row clock gates. Moving it into ``wb_ram_1r1w``
+needs one array per bank and read port, because every bank is written by
+its own lane and both ports read any entry, and was not measured.
+
 A decoded wakeup vector per slot was synthesized the same way on a block of
 24 sources, 10 slots and 96 registers with 8 poison bits. The tag compares
 took 8,854 cells, a decoded ready vector with one register-wide

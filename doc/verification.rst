@@ -556,7 +556,10 @@ Unit testbenches
        writeback rule, divide busy until its report, execute-at-head, thread
        kills in every stage, poison kills in the queue, payload stage and
        issue cycle with the cancel that follows, hit reports, the two-cancel
-       backoff, a payload parity flip, random traffic. Each cycle it checks
+       backoff, random traffic, and a flip in each field of an entry
+       (payload, thread, ``seq``, class, ROB index, a source and its valid
+       bit, destination, ``fast``), which must drop the micro-op and report
+       its queue and entry. Each cycle it checks
        the issue packets, cancels, wakeups and thread counts, that the room
        stays within the free entries and that the free entries are exact.
        Its groups fill each queue up to the room and write a single lane
@@ -905,12 +908,15 @@ be flushed and to finish, ``CNT_CE`` to count one report per thread, and
      - ``ES_ROB``
      - flush at the head, correct state, or a machine check for a
        non-retryable entry
-   * - Scheduler payload (integer queues)
+   * - Scheduler entry and payload (integer queues)
      - ``ES_IQ_PAYLOAD``
      - rollback of both threads, correct state
 
 The walk buffer is made of shadow-queue rows, so the shadow-queue site
-covers it. The memory and FP scheduler payloads have no site.
+covers it. The integer-queue site takes the payload bits of an entry first
+and then its own fields (thread, ``seq``, class, ROB index, sources and
+their valid bits, destination and the two flags), so every field of the
+entry can be flipped. The memory and FP scheduler payloads have no site.
 
 .. list-table:: Error tests
    :header-rows: 1
