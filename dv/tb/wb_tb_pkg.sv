@@ -1086,7 +1086,7 @@ package wb_tb_pkg;
   localparam int SHADOW_ENTRY_W = THREAD_W + SEQ_W + ARCH_W + 2 * PREG_W;
   localparam int REFILL_DEPTH = 8;
   localparam int MASK_WORD = 32;
-  localparam int IQ_ENTRY_W = ROB_IDX_W + CTRL_W + IMM_W + VADDR_W + 4;
+  localparam int IQ_ENTRY_W = $bits(iq_int_payload_t) + $bits(iq_int_sched_t);
 
   function automatic flip_site_t flip_site(int s);
     flip_site_t st;
@@ -1106,7 +1106,7 @@ package wb_tb_pkg;
       SITE_ROB_PAR: st = '{"reorder-buffer check bits", ES_ROB, 1, ROB_ENTRIES, ROB_CHK_W};
       SITE_MASK: st = '{"allocation mask", ES_FREE_LIST, NUM_DOMAINS, NUM_THREADS * (NUM_CKPT + 1), INT_PREGS};
       SITE_MASK_PAR: st = '{"allocation mask parity", ES_FREE_LIST, NUM_DOMAINS, NUM_THREADS * (NUM_CKPT + 1), INT_PREGS / MASK_WORD};
-      default: st = '{"scheduler payload", ES_IQ_PAYLOAD, 2, IQ_INT_DEPTH, IQ_ENTRY_W};
+      default: st = '{"scheduler entry", ES_IQ_PAYLOAD, 2, IQ_INT_DEPTH, IQ_ENTRY_W};
     endcase
     return st;
   endfunction
