@@ -12,12 +12,12 @@ export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file
 
 # Every image carries line and branch coverage, and the top-level image also carries the
 # cover statements of dv/tb/tb_cover.sv, so the test runs give the coverage report. The
-# top-level image is compiled at -Os, because its tests run about eight times slower at -O0,
-# except for its long coroutines (see below). The unit tests run for seconds, so their
-# images are compiled at -O0.
+# top-level image is compiled at -O1, because its tests run about eight times slower at -O0,
+# and -Os took more CPU time to compile without running faster. The unit tests run for
+# seconds, so their images are compiled at -O0.
 verilate() {
   local opt=-O0 cache= top= dir= arg extra=()
-  [[ $1 == tb ]] && opt=-Os extra=(dv/tb/tb_cover.sv)
+  [[ $1 == tb ]] && opt=-O1 extra=(dv/tb/tb_cover.sv)
   command -v ccache >/dev/null && cache=ccache
   shift
   for arg in "$@"; do
@@ -31,7 +31,7 @@ verilate() {
     -CFLAGS "-include cstdlib -include V${top}__Syms.h" "$@" "${extra[@]}" || return
 
   # The body of the top-level tests becomes one coroutine of over 100,000 lines, whose file
-  # takes gcc more than nine minutes of CPU time at -Os and under one minute at -O0. It waits
+  # takes gcc more than four minutes of CPU time at -O1 and under one minute at -O0. It waits
   # on clock edges for most of a run, so a file with a coroutine over 10,000 lines is
   # compiled at -O0.
   {
