@@ -1389,13 +1389,18 @@ its own through ccache, so a change in one module recompiles only the files
 that hold its code. The
 planted fault ``m10`` of ``wb_dispatch`` changed 2 of the 108 generated
 files of the full build and none of the headers, so a top-level planted
-fault costs its Verilator run, two compiles and the link. The top-level
-image is compiled at ``-Os`` and the unit images at ``-O0``. The one
-exception is the body of the top-level tests, which Verilator turns into a
-single coroutine of 112,606 lines in the full build (104,566 in the reduced
-build). gcc needs more than nine minutes of CPU time for its file at ``-Os``,
-against 51 s at ``-O0``, and it waits on clock edges for most of a run, so a
-file that holds a coroutine over 10,000 lines is compiled at ``-O0``.
+fault costs its Verilator run, two compiles and the link.
+
+The top-level image is compiled at ``-O1`` and the unit images at ``-O0``.
+``-O1`` compiles a file of RTL in 28% less CPU time than ``-Os``, and the
+reduced image built at ``-O1`` ran ``rand_mix`` seed 6 and ``mem_rand``
+seed 4 with the same results in 6% and 9% less CPU time. The one exception
+is the body of the top-level tests, which Verilator turns into a single
+coroutine of 112,606 lines in the full build (104,566 in the reduced build).
+gcc needs more than four minutes of CPU time for its file at ``-O1`` and
+more than nine at ``-Os``, against 51 s at ``-O0``. The coroutine waits on
+clock edges for most of a run, so a file that holds a coroutine over 10,000
+lines is compiled at ``-O0``.
 
 .. list-table:: Build figures
    :header-rows: 1
@@ -1445,7 +1450,7 @@ file that holds a coroutine over 10,000 lines is compiled at ``-O0``.
      - 9.3 s
      - 47 s
      - 35
-   * - Reduced top-level image with coverage, empty compiler cache
+   * - Reduced top-level image at ``-Os``, empty compiler cache
      - 887 s
      - 2,295 s
      - 31 to 43
@@ -1457,10 +1462,32 @@ file that holds a coroutine over 10,000 lines is compiled at ``-O0``.
      - 60 s
      - 248 s
      - 35
-   * - ``smoke`` on the reduced image with coverage
+   * - Reduced top-level image at ``-O1``, the ``-O0`` files from the cache
+     - 384 s
+     - 1,298 s
+     - 37 to 40
+   * - ``ONLY=' reduced ' JOBS=2 TOP_BUILDS=1 scripts/run_tests.sh``, the
+       top-level image at ``-Os`` from the filled cache, the five unit images
+       from an empty one, 27 runs
+     - 1,064 s
+     - 2,094 s
+     - 35 to 40
+   * - ``make coverage`` on the data of those 27 runs
+     - 1.7 s
+     - 2.6 s
+     - 39
+   * - ``smoke`` on the reduced image at ``-Os``
      - 2.7 s
      - 16 s
      - 35
+   * - ``rand_mix`` seed 6 on the reduced image at ``-Os`` and ``-O1``
+     - 16.7 s and 15.7 s
+     - 24 s and 19 s
+     - 39
+   * - ``mem_rand`` seed 4 on the reduced image at ``-Os`` and ``-O1``
+     - 16.5 s and 15.1 s
+     - 23 s and 22 s
+     - 39
 
 The figures were measured on the shared eight-core machine with
 ``/usr/bin/time``, while other work kept its load average (the Load column)
