@@ -381,13 +381,13 @@ its reason.
        PC within 15,000 cycles, without a check-stop, and ``CNT_CE`` must
        count each flush.
    * - ``ckpt_ends_walk``
-     - full
+     - reduced
      - A branch on the wrong path of an older branch has no checkpoint and
-       resolves behind ten multiplies, so its walk covers a wrong path that
-       fills the thread's share of the reorder buffer. The older branch
-       holds a checkpoint and waits on a divide timed to end during that
-       walk. At least five walks must be ended by the older mispredict
-       before the thread renames again.
+       resolves behind a chain of 24 adds, so its walk covers a wrong path
+       that fills the thread's share of the reorder buffer. The older
+       branch holds a checkpoint and waits on a divide whose latency is
+       spread over the walk. At least five walks must be ended by the older
+       mispredict before the thread renames again.
    * - ``spec_chain``
      - full
      - Each load feeds an integer ALU micro-op, an FP conversion (which an

@@ -322,11 +322,12 @@
     mem_final_check();
   endtask
 
-  // A younger branch without a checkpoint resolves behind a chain of multiplies and starts
-  // a walk over the wrong path that fills the thread's share of the reorder buffer. The older
-  // branch, which holds a checkpoint, waits on a divide that ends during that walk.
+  // A younger branch without a checkpoint resolves behind a chain of adds and starts a walk
+  // over the wrong path that fills the thread's share of the reorder buffer. The older branch,
+  // which holds a checkpoint, waits on a divide whose latency is spread over that walk. The
+  // chain cannot use multiplies, because the divide holds ALU/MUL/DIV until its wakeup.
   task automatic test_ckpt_ends_walk();
-    localparam int CHAIN = 10;
+    localparam int CHAIN = 24;
     wb_prog_gen gen;
     int top;
     int older;
@@ -346,8 +347,8 @@
       gen.br(OP_BEQ, 12, 0, 2, HINT_NOT_TAKEN);
       gen.alu(OP_ADDI, 13, 12, -1, k);
     end
-    gen.mul(20, 10, 11);
-    for (int k = 1; k < CHAIN; k++) gen.mul(20, 20, 11);
+    gen.alu(OP_ADDI, 20, 10, -1, 1);
+    for (int k = 1; k < CHAIN; k++) gen.alu(OP_ADDI, 20, 20, -1, 1);
     younger = gen.here();
     gen.br(OP_BEQ, 20, 20, 1, HINT_NOT_TAKEN);
     for (int k = 0; k < 200; k++) gen.li(1 + k % 9, k);
@@ -358,8 +359,8 @@
     gen.jump_to(top);
     env.fe_bubble_pct[0] = 0;
     for (int t = 1; t < NUM_THREADS; t++) env.fe_enable[t] = 1'b0;
-    env.div_min = 3 * CHAIN + NUM_CKPT + 8;
-    env.div_max = env.div_min + ROB_ROWS / 4;
+    env.div_min = CHAIN + NUM_CKPT - 6;
+    env.div_max = env.div_min + 30;
     reset_dut(8);
 
     ended = 0;
