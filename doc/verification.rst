@@ -355,10 +355,11 @@ its reason.
    * - ``exc_head``
      - full
      - A load page fault (a load from the page at 0x5000_0000) and an
-       excepting CSR access hang off one root, with zero to two ALU hops
-       before the CSR access, so that in some iterations both complete in
-       the same cycle on MEM and ALU/BR, and the older one is at the head
-       with its thread's last retire one cycle earlier. The reference model
+       excepting CSR access hang off one root, the load one add behind it
+       and the CSR access a multiply and zero to three adds behind it, so
+       that in some iterations both complete in the same cycle on MEM and
+       ALU/BR, and the older one is at the head with its thread's last
+       retire one cycle earlier. The reference model
        checks every trap. At least 10 cycles must carry exceptions on two
        ports and 20 exceptions must reach the head that way.
    * - ``pc_b2b``
