@@ -355,10 +355,11 @@ its reason.
    * - ``exc_head``
      - full
      - A load page fault (a load from the page at 0x5000_0000) and an
-       excepting CSR access hang off one root, with zero to two ALU hops
-       before the CSR access, so that in some iterations both complete in
-       the same cycle on MEM and ALU/BR, and the older one is at the head
-       with its thread's last retire one cycle earlier. The reference model
+       excepting CSR access hang off one root, the load one add behind it
+       and the CSR access a multiply and zero to three adds behind it, so
+       that in some iterations both complete in the same cycle on MEM and
+       ALU/BR, and the older one is at the head with its thread's last
+       retire one cycle earlier. The reference model
        checks every trap. At least 10 cycles must carry exceptions on two
        ports and 20 exceptions must reach the head that way.
    * - ``pc_b2b``
@@ -381,13 +382,13 @@ its reason.
        PC within 15,000 cycles, without a check-stop, and ``CNT_CE`` must
        count each flush.
    * - ``ckpt_ends_walk``
-     - full
+     - reduced
      - A branch on the wrong path of an older branch has no checkpoint and
-       resolves behind ten multiplies, so its walk covers a wrong path that
-       fills the thread's share of the reorder buffer. The older branch
-       holds a checkpoint and waits on a divide timed to end during that
-       walk. At least five walks must be ended by the older mispredict
-       before the thread renames again.
+       resolves behind a chain of 24 adds, so its walk covers a wrong path
+       that fills the thread's share of the reorder buffer. The older
+       branch holds a checkpoint and waits on a divide whose latency is
+       spread over the walk. At least five walks must be ended by the older
+       mispredict before the thread renames again.
    * - ``spec_chain``
      - full
      - Each load feeds an integer ALU micro-op, an FP conversion (which an
