@@ -321,21 +321,16 @@ hold more than 80% of it. Most cells sit in four structures:
   lane, and reads every source with a same-cycle wakeup bypass.
 * Each integer queue holds its payload, ready and poison bits in flops and
   compares every wakeup tag against every source of every entry.
-* The rollback window of ``wb_commit_window`` holds the PCs and flag records
-  of 16 retire groups in flops and compares the trim sequence number and
-  the hardening point with every group.
+* The rollback window of ``wb_commit_window`` compares the trim sequence
+  number and the hardening point with every one of its 16 retire groups.
 * The free list keeps the committed map, the shadow queue (1,440 data flops
   with a parity bit per row) and the in-flight and checkpoint masks in
   flops, because none of them reaches the 4,096-bit macro threshold.
 
-The rollback window went from 28,763 to 20,765 cells. Its records
-and PCs are written only by a push, one group a cycle, so each group now
-sits behind a row clock gate (``wb_clk_gate``) instead of a hold
-multiplexer per bit, and the flags that a rollback restores are formed for
-the found group only. The two PC reads (rollback target and oldest
-unhardened micro-op) are read combinationally in the cycle of the request,
-so the array was not moved into ``wb_ram_1r1w``, whose read data comes a
-cycle after the address. The shadow queue grew from 13,579 to 15,936
+The rollback window went from 28,763 to 20,765 cells when its records and
+PCs moved behind a row clock gate per group, and then to 6,734 cells (see
+Commit and recovery units) when the records moved into ``wb_ram_1r1w``.
+The shadow queue grew from 13,579 to 15,936
 cells, for the registered room (a second row of each bank read at the head
 and eight sequence compares) and the packing ahead of the push mask. Its
 rows were already behind row clock gates. Its pop, walk and parity reads
@@ -344,6 +339,77 @@ cover every row in every cycle, so they were left in flops.
 ``syn/unit.sh`` (one unit alone, Yosys generic cells, flops legalized to
 plain D flops) was not run for this table. Its counts are a different
 measure and do not compare with the ASAP7 counts above.
+
+Commit and recovery units
+-------------------------
+
+The rollback window keeps in flops only what its lookup compares (first
+sequence number, lane valid bits, instruction ends and a non-retryable bit
+per group, 367 flops per thread). Each group's four lane PCs, four lane
+flags, write-flag bits and the flags before the group (185 bits) go into a
+16-row ``wb_ram_1r1w`` per thread. The window instance sets the wrapper's
+``MACRO_BITS`` to 2,048, so the 2,960-bit array is mapped to five
+``fakeregfile_32x46`` macros in the reduced build as well as the full one.
+It is the only array of these units in a macro. The figures below are
+ASAP7 cells of one ``make synth`` run of the reduced build on this tree::
+
+    cd build && TMPDIR=/tmp make -f $FLOW_HOME/Makefile NUM_CORES=2 \
+        DESIGN_CONFIG=$PWD/../syn/config.mk WB_BUILD=reduced WORK_HOME=$PWD/syn synth
+
+``syn/cells.sh`` counts 253,978 cells for the whole build in that run. The
+"Before" column repeats the table above.
+
+.. list-table:: ASAP7 cells of the commit and recovery units, reduced build
+   :header-rows: 1
+   :widths: 52 16 16 16
+
+   * - Unit (instance)
+     - After
+     - Before
+     - Budget
+   * - ``wb_commit`` (``u_commit``) with its submodules
+     - 13,079
+     - 26,756
+     - 3,000
+   * - of which ``wb_commit`` alone
+     - 5,151
+     - 5,991
+     -
+   * - of which ``wb_commit_trap`` (``u_trap``)
+     - 1,194
+     - in ``wb_commit``
+     -
+   * - of which rollback window (``g_window[0].u_window``), with its 5
+       macros and 2 wrapper cells
+     - 6,734
+     - 20,765
+     -
+   * - ``wb_recover`` (``u_recover``)
+     - 3,008
+     - 2,941
+     - 2,800 with ``wb_recover_err``
+   * - ``wb_recover_err`` (``u_recover_err``)
+     - 3,582
+     - 3,554
+     -
+   * - ``wb_ras`` (``u_ras``)
+     - 2,130
+     - 2,239
+     - 1,500
+
+``wb_commit`` and ``wb_commit_trap`` together grew by 354 cells for the
+head-hang counter and the taken-flush handshake. ``wb_recover`` grew by 67
+cells for the taken-flush output and the registered rollback PC, and
+``wb_ras`` shrank by 109 cells with the ``HANG`` register added. None of
+the three units meets its budget. Most of the window's remaining cells are
+the per-group compares of the trim and hardening points and the 16-to-1
+selects of the found and oldest groups.
+
+``syn/unit.sh`` (Yosys generic cells) gives the same direction for the
+window alone (``syn/unit.sh wb_commit_window reduced wb_regfile_macro``):
+15,495 cells before, 5,029 with the records in the wrapper, and 4,557 after
+the trim compare shares its subtraction and the last lane of a group is
+formed without a carry into the row number.
 
 Memory queue wakeup
 -------------------
