@@ -1129,8 +1129,9 @@ of the cycle in which they are seen.
    * - ``ckpt_alloc``
      - rat, freelist
      - In D1, checkpoint ``id`` of thread ``tid`` is saved for the branch
-       in ``lane``. Its allocation mask starts with the new tags of the
-       lanes after the branch.
+       in ``lane``. Its allocation mask starts empty, because the branch
+       ends its group. ``wb_freelist`` asserts that no lane after it
+       allocates.
    * - ``ckpt_valid``, ``ckpt_seq``
      - rat, recover
      - Live checkpoints and the sequence number of each one's branch.

@@ -1154,7 +1154,7 @@ requests meet.
        checkpoint mask equals the parity of the word, and a release or
        restore never reports an error, so the parity that follows the
        entering and leaving registers is exact.
-     - pass, 131 s
+     - pass, 166 s
    * - ``freelist_cmap``
      - ``wb_freelist_cmap``, package of the full build (two threads, four
        retire and four walk lanes)
@@ -1183,8 +1183,8 @@ requests meet.
 The times are wall-clock times of one ``make formal`` run on a shared
 machine beside a Verilator build, 194 s for all six, except for
 ``freelist_masks_parity``, which was run alone with ``sby`` on a loaded
-machine. ``freelist_masks`` passed again in the same way, in 18 s, once the
-masks carried parity.
+machine. ``freelist_masks`` passed again in the same way, in 40 s, once the
+masks carried parity and started empty.
 
 .. list-table:: Caller duties assumed
    :header-rows: 1
@@ -1200,8 +1200,7 @@ masks carried parity.
    * - ``freelist_masks``
      - The followed register is allocated only while no thread has it in
        flight, and leaves by retire or walk only from the thread that has
-       it. A checkpoint starts with registers of its own group and thread,
-       is not started while live, becomes live only after its start and
+       it. A checkpoint starts empty, is not started while live, becomes live only after its start and
        stays dead once dead until restarted. Only a live checkpoint is
        restored.
    * - ``freelist_masks_parity``

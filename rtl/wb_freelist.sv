@@ -115,7 +115,6 @@ module wb_freelist
         .i_ckpt_alloc      (i_ckpt_alloc),
         .i_ckpt_alloc_tid  (i_ckpt_alloc_tid),
         .i_ckpt_alloc_id   (i_ckpt_alloc_id),
-        .i_ckpt_alloc_lane (i_ckpt_alloc_lane),
         .i_ckpt_live       (ckpt_live_r),
         .i_ckpt_restore    (i_ckpt_restore),
         .i_ckpt_restore_tid(i_ckpt_restore_tid),
@@ -222,6 +221,19 @@ module wb_freelist
   ) <= int'($past(
       o_avail[NUM_DOMAINS-1]
   ))));
+
+  // a checkpoint mask starts empty, so no lane after the branch may allocate
+  logic alloc_after_branch;
+
+  always_comb begin
+    alloc_after_branch = 1'b0;
+    for (int l = 0; l < RENAME_W; l++) begin
+      alloc_after_branch |= i_alloc_valid && i_alloc_lane[l] && (l > int'(i_ckpt_alloc_lane));
+    end
+  end
+
+  a_branch_ends_group :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_ckpt_alloc && alloc_after_branch));
 
   a_no_fp_without_domain :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -17,7 +17,6 @@ module wb_freelist_domain
     input logic                         i_ckpt_alloc,
     input tid_t                         i_ckpt_alloc_tid,
     input ckpt_id_t                     i_ckpt_alloc_id,
-    input logic       [     LANE_W-1:0] i_ckpt_alloc_lane,
     input ckpt_mask_t [NUM_THREADS-1:0] i_ckpt_live,
     input logic                         i_ckpt_restore,
     input tid_t                         i_ckpt_restore_tid,
@@ -65,7 +64,6 @@ module wb_freelist_domain
   vec_t      [   RETIRE_W-1:0]                pop_hot;
   vec_t      [     WALK_W-1:0]                undo_hot;
   vec_t                                       alloc_vec;
-  vec_t                                       ckpt_start_vec;
   vec_t                                       walk_vec;
   vec_t                                       pop_vec;
   vec_t                                       undo_vec;
@@ -83,7 +81,6 @@ module wb_freelist_domain
   preg_t     [     WALK_W-1:0]                undo_new;
 
   word_vec_t                                  alloc_flip;
-  word_vec_t                                  ckpt_start_flip;
   word_vec_t [NUM_THREADS-1:0]                leave_flip;
   word_vec_t [NUM_THREADS-1:0]                walk_flip;
 
@@ -124,16 +121,12 @@ module wb_freelist_domain
   end
 
   always_comb begin
-    alloc_vec      = '0;
-    ckpt_start_vec = '0;
-    walk_vec       = '0;
-    pop_vec        = '0;
-    undo_vec       = '0;
+    alloc_vec = '0;
+    walk_vec  = '0;
+    pop_vec   = '0;
+    undo_vec  = '0;
     for (int l = 0; l < RENAME_W; l++) begin
       alloc_vec |= alloc_hot[l];
-      if (l > int'(i_ckpt_alloc_lane)) begin
-        ckpt_start_vec |= alloc_hot[l];
-      end
     end
     for (int l = 0; l < WALK_W; l++) begin
       walk_vec |= walk_hot[l];
@@ -154,14 +147,10 @@ module wb_freelist_domain
 
   // mask words whose parity flips, one per tag that enters or leaves
   always_comb begin
-    alloc_flip      = '0;
-    ckpt_start_flip = '0;
+    alloc_flip = '0;
     for (int l = 0; l < RENAME_W; l++) begin
       if (i_alloc[l]) begin
         alloc_flip ^= word_of(o_tag[l]);
-        if (l > int'(i_ckpt_alloc_lane)) begin
-          ckpt_start_flip ^= word_of(o_tag[l]);
-        end
       end
     end
     for (int t = 0; t < NUM_THREADS; t++) begin
@@ -206,8 +195,6 @@ module wb_freelist_domain
       .i_ckpt_alloc      (i_ckpt_alloc),
       .i_ckpt_alloc_tid  (i_ckpt_alloc_tid),
       .i_ckpt_alloc_id   (i_ckpt_alloc_id),
-      .i_ckpt_start_vec  (ckpt_start_vec),
-      .i_ckpt_start_flip (ckpt_start_flip),
       .i_ckpt_live       (i_ckpt_live),
       .i_ckpt_restore    (i_ckpt_restore),
       .i_ckpt_restore_tid(i_ckpt_restore_tid),

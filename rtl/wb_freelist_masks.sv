@@ -15,8 +15,6 @@ module wb_freelist_masks
     input logic                         i_ckpt_alloc,
     input tid_t                         i_ckpt_alloc_tid,
     input ckpt_id_t                     i_ckpt_alloc_id,
-    input logic       [      PREGS-1:0] i_ckpt_start_vec,
-    input logic       [  NUM_WORDS-1:0] i_ckpt_start_flip,
     input ckpt_mask_t [NUM_THREADS-1:0] i_ckpt_live,
 
     // releases
@@ -107,13 +105,13 @@ module wb_freelist_masks
     assign inflight_par_nxt[t] = i_inflight_release[t] ? set_flip :
         inflight_par_r[t] ^ restore_par ^ i_leave_flip[t] ^ set_flip;
 
-    // a new checkpoint starts with the lanes after its branch
+    // a new checkpoint starts empty, because its branch ends the group
     for (genvar c = 0; c < NUM_CKPT; c++) begin : g_ckpt
-      assign ckpt_nxt[t][c] = start_sel[c] ? i_ckpt_start_vec : (ckpt_r[t][c] & ~clear_vec) | set_vec;
+      assign ckpt_nxt[t][c] = start_sel[c] ? '0 : (ckpt_r[t][c] & ~clear_vec) | set_vec;
 
       always_comb begin
         if (start_sel[c]) begin
-          ckpt_par_nxt[t][c] = i_ckpt_start_flip;
+          ckpt_par_nxt[t][c] = '0;
         end else if (i_inflight_release[t] || restore_sel[c]) begin
           ckpt_par_nxt[t][c] = set_flip;
         end else begin
@@ -175,8 +173,7 @@ module wb_freelist_masks
     inflight_disjoint = 1'b1;
     ckpt_within = 1'b1;
     leave_apart = 1'b1;
-    flips_match = (word_parity(i_alloc_vec) == i_alloc_flip) &&
-        (word_parity(i_ckpt_start_vec) == i_ckpt_start_flip);
+    flips_match = word_parity(i_alloc_vec) == i_alloc_flip;
     for (int t = 0; t < NUM_THREADS; t++) begin
       inflight_disjoint &= (own_inflight & inflight_r[t]) == '0;
       own_inflight |= inflight_r[t];

@@ -12,7 +12,6 @@ module fv_freelist_masks
     input logic                                    i_ckpt_alloc,
     input tid_t                                    i_ckpt_alloc_tid,
     input ckpt_id_t                                i_ckpt_alloc_id,
-    input logic       [      PREGS-1:0]            i_ckpt_start_vec,
     input ckpt_mask_t [NUM_THREADS-1:0]            i_ckpt_live,
     input logic                                    i_ckpt_restore,
     input tid_t                                    i_ckpt_restore_tid,
@@ -61,8 +60,6 @@ module fv_freelist_masks
       .i_ckpt_alloc      (i_ckpt_alloc),
       .i_ckpt_alloc_tid  (i_ckpt_alloc_tid),
       .i_ckpt_alloc_id   (i_ckpt_alloc_id),
-      .i_ckpt_start_vec  (i_ckpt_start_vec),
-      .i_ckpt_start_flip (word_parity(i_ckpt_start_vec)),
       .i_ckpt_live       (i_ckpt_live),
       .i_ckpt_restore    (i_ckpt_restore),
       .i_ckpt_restore_tid(i_ckpt_restore_tid),
@@ -157,15 +154,13 @@ module fv_freelist_masks
     end
   end
 
-  // caller duties: the pool hands out only registers not in flight, a new
-  // checkpoint starts with lanes of its own group, only live checkpoints are
-  // restored, and only registers in flight leave, from their own thread
+  // caller duties: the pool hands out only registers not in flight, only
+  // live checkpoints are restored, and only registers in flight leave, from
+  // their own thread
   always_comb begin
     if (started_r && i_rst_n) begin
       assume (int'(watch_r) < PREGS);
       assume (!i_alloc_vec[watch_r] || held_r == '0);
-      assume ((i_ckpt_start_vec & ~i_alloc_vec) == '0);
-      assume (i_ckpt_start_vec == '0 || (i_ckpt_alloc && i_ckpt_alloc_tid == i_alloc_tid));
       for (int t = 0; t < NUM_THREADS; t++) begin
         assume ((i_ckpt_live[t] & ~live_ok_r[t]) == '0);
       end

@@ -946,9 +946,6 @@ module tb_freelist;
               ck_mask[t][c][d][u.new_tag] = 1'b1;
             end
           end
-          if (ck >= 0 && l > p_branch_lane) begin
-            ck_mask[t][ck][d][u.new_tag] = 1'b1;
-          end
         end
         rob[t].push_back(u);
       end
@@ -1156,8 +1153,10 @@ module tb_freelist;
         if (p_dst[l]) begin
           budget[int'(p_fp[l])]--;
         end
-        if (p_branch_lane < 0 && rnd(100) < branch_pct) begin
+        // a branch ends its group
+        if (rnd(100) < branch_pct) begin
           p_branch_lane = l;
+          p_lanes       = l + 1;
         end
       end
     end
@@ -1208,7 +1207,7 @@ module tb_freelist;
   function automatic void plan_group(int t, int n, bit fp_mix, int branch_lane);
     p_rename      = 1'b1;
     p_rename_tid  = t;
-    p_lanes       = n;
+    p_lanes       = (branch_lane >= 0) ? branch_lane + 1 : n;
     p_branch_lane = branch_lane;
     p_ckpt        = 1'b1;
     for (int l = 0; l < n; l++) begin
