@@ -376,8 +376,9 @@ execute-at-head match is registered per entry, which takes the head
 sequence number of ``wb_commit`` off the select. The reduced build has 12
 memory-queue entries (``IQ_MEM_DEPTH``).
 
-A ``make synth`` run of the reduced build with these three changes, and
-without the wakeup and ``wb_replay`` changes below, counts 261,766 cells
+A synthesis of the reduced build by the flow (the reduced half of
+``make synth``) with these three changes, and without the wakeup and
+``wb_replay`` changes below, counts 261,766 cells
 with a worst slack of −113 ps. That path runs from the rollback window of
 ``wb_commit`` to ``o_trap``. The worst path through the memory queue has
 +600 ps of slack (an integer queue's wakeup into a poison bit of
@@ -424,7 +425,8 @@ The ASAP7 figure of the memory queue is the sum of its modules in
 multiplexers 4,820, the bank write with its own wakeup 7,413, the age
 matrix 1,146 and the rest of the queue 7,691. The budget of the plan for
 the reduced build is 4,500 cells for this queue and 1,200 for
-``wb_replay``, so neither meets it yet.
+``wb_replay``, so neither meets it yet. The full build was not synthesized
+with these changes, and the FP queue was not changed or measured again.
 
 Integer scheduler area
 ----------------------
