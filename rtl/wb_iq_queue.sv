@@ -387,10 +387,11 @@ module wb_iq_queue
   // entries leave at select when clean, else when their held micro-op issues clean
   always_comb begin
     for (int e = 0; e < DEPTH; e++) begin
-      leave[e] = late_free[e];
+      leave[e] = 1'b0;
       for (int p = 0; p < NUM_SEL; p++) begin
         leave[e] |= grant[p][e] && !sel_hit[p] && !sel_dirty[p];
       end
+      leave[e] |= late_free[e];
     end
     valid_nxt = (valid_r & ~leave & ~killed) | wr_any;
   end
