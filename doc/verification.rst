@@ -1289,10 +1289,12 @@ Gate-level check
 ``make synth`` writes, and runs the reduced half of ``make synth`` first when
 that file is missing. It takes the netlist as it finds it, so ``make synth``
 must run again after an RTL change, and every file of ``rtl/`` or ``syn/``
-newer than the netlist is named in a warning. Both checks read the ASAP7
-behavioural cell models of the platform (``platforms/asap7/verilog/stdcell``,
-the four combinational files and the sequential one) unchanged, and add the
-platform's ``fakeregfile`` models when the netlist instantiates a macro. The
+newer than the netlist is named in a warning. The start from X reads the
+ASAP7 behavioural cell models of the platform (``platforms/asap7/verilog/stdcell``,
+the four combinational files and the sequential one) unchanged. The smoke
+test reads the netlist rewritten in plain logic from the cells' Liberty
+functions (see below). Both use the functional register-file models of
+``dv/gate/asap7_regfile.v`` when the netlist instantiates a macro. The
 target fails when a check fails or cannot run.
 
 .. list-table::
@@ -1322,27 +1324,27 @@ target fails when a check fails or cannot run.
        but do not fail the check. Port widths of the testbench that differ
        from the netlist's fail the build.
    * - Smoke test
-     - The top-level testbench of ``dv/tb`` is built by Verilator with
-       ``dv/gate/wb_top.sv`` in place of the RTL top and runs ``smoke`` with
-       seed 1 to its end, with the reference model checking every retire.
-       The wrapper is a module ``wb_top`` with the RTL's ports. It renames
-       the netlist's top to ``wb_top_netlist`` and connects the testbench's
-       packed structures to the netlist's flat vectors by name, because
-       their widths are equal. The image is compiled at ``-O0`` to shorten
-       the build of the netlist's generated code.
+     - Yosys reads the netlist with the Liberty files of the cells it uses
+       (typical corner, RVT), the clock-gate model ``dv/gate/asap7_icg.v``
+       and the register-file models, flattens it and writes it back as
+       plain gates and flops. The top-level testbench of ``dv/tb`` is built
+       by Verilator with ``dv/gate/wb_top.sv`` in place of the RTL top and
+       runs ``smoke`` with seed 1 to its end, with the reference model
+       checking every retire. The wrapper is a module ``wb_top`` with the
+       RTL's ports. It renames the netlist's top to ``wb_top_netlist`` and
+       connects the testbench's packed structures to the netlist's flat
+       vectors by name, because their widths are equal. The image is
+       compiled at ``-O0`` to shorten the build of the netlist's code.
 
-Verilator reads the cell models without ``--bbox-unsup`` or a define. It
-runs their primitive tables and ignores the specify blocks (``SPECIFYIGN``,
-waived on the command line because the netlist has no delays). Its inlining
-pass counts the instances of a module once for every instance, which is
-quadratic in the instances of one cell type (27,610 flops of one type in the
-reduced build), and a build of the netlist as written had not left that pass
-after 33 minutes. ``dv/gate/split_cells.py`` therefore gives every group of
-1,000 instances of a cell type its own copy of the cell model, renamed with
-the group number, together with the primitives that the copy uses. The
-model text is otherwise unchanged, and Icarus reads the netlist and the
-models as written. The netlist has no assertions, so the smoke test on it
-checks only what the testbench sees at the ports.
+The smoke test does not run the PDK's flop models. They take their data
+through the delayed nets of their timing checks, and Verilator, which has no
+delays here, then lets a flop behind a clock-gate cell capture the data that
+its own clock edge writes. A four-flop example with one clock gate shows it
+(expected 5, seen 6), and the same example rewritten from the Liberty
+functions simulates correctly. The clock-gate cell is given in its Liberty
+file as a state table, which yosys does not read, so its latch is modelled
+in ``dv/gate/asap7_icg.v``. The netlist has no assertions, so the smoke test
+on it checks only what the testbench sees at the ports.
 
 The testbench names some engine signals by hierarchical path: the T2 cause
 monitor, the memory and program traces and the bit-flip sites. The wrapper

@@ -19,12 +19,9 @@ for f in $(find rtl syn -newer "$netlist" -type f); do
   echo "gate: warning, $f is newer than the netlist"
 done
 
-# cell models, and the regfile models if the netlist holds macros
+# cell models, and the functional models of the regfile macros
 stdcells=("$cells"/stdcell/asap7sc7p5t_*_RVT_*.v)
-macros=()
-for m in $(grep -ohE '\bfakeregfile_[0-9]+x[0-9]+\b' "$netlist" | sort -u); do
-  macros+=("$cells/$m.v")
-done
+macros=(dv/gate/asap7_regfile.v)
 
 # the testbench instantiates wb_top, so the netlist top moves behind the wrapper in dv/gate
 [[ $(grep -c '^module wb_top(' "$netlist") == 1 ]] || fail "no single module wb_top in $netlist"
@@ -55,19 +52,34 @@ else
   fi
 fi
 
-# Smoke test of the top-level testbench on the netlist. Every generated file includes the
-# netlist's class header of about 20 MB, so the image keeps Verilator's precompiled header and
-# goes without the compiler cache, and it is compiled at -O0 to shorten the build.
+# Smoke test of the top-level testbench on the netlist. The PDK's flop models take their data
+# through the delayed nets of their timing checks, and under Verilator a flop behind a clock-gate
+# cell then captures the data of its own clock edge. The netlist is therefore rewritten in plain
+# logic by yosys from each cell's Liberty function, flattened, and simulated without cell models.
 start=$SECONDS
 defines=$(grep '^+define+' rtl/wb_reduced.f)
-rm -f "$out/tb/Vtb_top"
-if ! python3 dv/gate/split_cells.py "$out/wb_top_netlist.v" "$out/wb_top_split.v" "$out/cells_split.v" \
-    1000 "${stdcells[@]}" >"$out/smoke.build.log" 2>&1; then
-  echo "gate smoke: FAIL, the cell models could not be split, see $out/smoke.build.log"
+libs=()
+for lib in "$FLOW_HOME"/platforms/asap7/lib/NLDM/asap7sc7p5t_{AO,INVBUF,OA,SIMPLE}_RVT_TT_nldm_*.lib.gz; do
+  libs+=("$out/$(basename "$lib" .gz)")
+  zcat "$lib" >"${libs[-1]}"
+done
+libs+=("$FLOW_HOME"/platforms/asap7/lib/NLDM/asap7sc7p5t_SEQ_RVT_TT_nldm_*.lib)
+rm -f "$out/tb/Vtb_top" "$out/wb_top_flat.v"
+if ! TMPDIR=/tmp yosys -q -l "$out/flatten.log" -p "
+    read_verilog dv/gate/asap7_icg.v ${macros[*]}
+    proc
+    read_liberty -ignore_miss_func -ignore_redef ${libs[*]}
+    read_verilog $out/wb_top_netlist.v
+    hierarchy -top wb_top_netlist
+    proc
+    flatten
+    opt_clean
+    write_verilog -noattr $out/wb_top_flat.v" >"$out/smoke.build.log" 2>&1; then
+  echo "gate smoke: FAIL, yosys could not rewrite the netlist, see $out/flatten.log"
   status=1
-elif ! verilator --binary --timing --assert -Wno-fatal -Wno-SPECIFYIGN --x-initial unique -j 2 \
+elif ! verilator --binary --timing --assert -Wno-fatal --x-initial unique -j 2 \
     --output-groups 0 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 OBJCACHE=" $defines \
-    rtl/wb_pkg.sv dv/gate/wb_top.sv "$out/wb_top_split.v" "$out/cells_split.v" "${macros[@]}" \
+    rtl/wb_pkg.sv dv/gate/wb_top.sv "$out/wb_top_flat.v" \
     -f dv/tb/tb.f --top-module tb_top -Mdir "$out/tb" >>"$out/smoke.build.log" 2>&1; then
   echo "gate smoke: FAIL, the image did not build, see $out/smoke.build.log"
   status=1

@@ -23,7 +23,7 @@ module tb_gate_reset;
   localparam NUM_SRC = 3;
   localparam AOP_W = 2 + ARCH_W;
   localparam REF_W = TID_W + ROB_IDX_W + SEQ_W;
-  localparam UOP_W = VADDR_W + 1 + CLASS_W + CTRL_W + IMM_W + (NUM_SRC + 1) * AOP_W + 2 + CAUSE_W;
+  localparam UOP_W = VADDR_W + 1 + CLASS_W + CTRL_W + IMM_W + (NUM_SRC + 1) * AOP_W + 3 + CAUSE_W;
   localparam ISS_PKT_W = REF_W + CLASS_W + PART_W + CTRL_W + IMM_W + VADDR_W + NUM_SRC * (1 + PTAG_W) +
       1 + PTAG_W;
   localparam CMPL_W = REF_W + PART_W + 1 + CAUSE_W + XLEN + FFLAGS_W + 2;
