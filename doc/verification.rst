@@ -1093,6 +1093,18 @@ covers it. The memory and FP scheduler payloads have no site.
        retire. Thread 1 must retire 3,000 micro-ops, ``SYND`` must hold
        ``ES_SPEC_MAP`` of thread 0 and ``CNT_CE`` at least one count per
        flip, with no machine check.
+   * - ``err_flush_collide``
+     - full
+     - Thread 0 loops over a divide and a branch that waits on it and is
+       fetched not taken, so every pass renames a wrong path that reads
+       ``x5``, which the correct path never reads. A speculative-map flip
+       of that entry is placed 8 cycles before to 8 cycles after the
+       divide's wakeup, three times at each distance, so that some rebuild
+       requests meet the branch's mispredict in one cycle. Every flip that
+       raises ``CNT_CE`` must be followed within 150 cycles by a kill of
+       thread 0 with reason rebuild, because the older event wins. At
+       least half of the 51 flips must be found, both threads must finish,
+       and the map must be good at the end with no machine check.
    * - ``br_retired``
      - full, one-thread
      - The cluster model sends the resolution of a retired branch again,

@@ -1882,6 +1882,7 @@ module tb_top;
       "br_retired": test_br_retired();
       "err_map_idle": test_err_map_idle();
       "err_map_nonretry": test_err_map_nonretry();
+      "err_flush_collide": test_err_flush_collide();
       "err_ckstop_regs": test_err_ckstop_regs();
       "err_fflags_group": test_err_fflags_group();
       "err_rand_mix": test_err_rand_mix();

@@ -311,3 +311,137 @@
                                                            ce, flips[0] + flips[1]));
     expect_cnt(12'h05C, "CNT_MCHECK", 0);
   endtask
+
+  // thread 0 head flushes and mispredict resolutions, for err_flush_collide
+  int collide_rebuilds;
+  longint collide_rebuild_cycle;
+  longint collide_mispredict_cycle;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      collide_rebuilds = 0;
+      collide_rebuild_cycle = -1;
+      collide_mispredict_cycle = -1;
+    end else begin
+      if (o_kill[0].valid && o_kill[0].reason == KR_REBUILD && !o_kill[0].refetch) begin
+        collide_rebuilds++;
+        collide_rebuild_cycle = cyc;
+      end
+      if (i_br_valid && i_br.tid == tid_t'(0) && i_br.mispredict) collide_mispredict_cycle = cyc;
+    end
+  end
+
+  // A map error of thread 0 is found while the wrong path of a mispredicting branch is renamed,
+  // and the flip is swept across the branch resolution, so that in some passes the rebuild flush
+  // is requested in the cycle of the mispredict. The flush loses to the mispredict there and
+  // must be requested again. x5 is read only on the wrong path, so the checkpoint copy repairs
+  // its entry and a lost flush leaves no wrong value, only a count of errors without a flush.
+  task automatic test_err_flush_collide();
+    localparam int ROUNDS = 3;
+    localparam int OFFSET_MIN = -8;
+    localparam int OFFSET_MAX = 8;
+    wb_prog_gen gen;
+    int top;
+    int entry;
+    int found;
+    int attempts;
+    int detected;
+    int lost;
+    int near;
+    seq_t last_div;
+    longint due;
+    longint flip_cycle;
+    logic [31:0] ce_before;
+    logic [31:0] ce_after;
+    logic err;
+    err_setup();
+    clear_programs();
+
+    // the branch waits on the divide and is fetched not taken, so every pass but the last
+    // renames the wrong path while the divide runs
+    gen = new(env.prog[0]);
+    gen.li(10, 0);
+    gen.li(11, 7);
+    gen.li(5, 77);
+    gen.li(13, 600);
+    top = gen.here();
+    gen.alu(OP_ADDI, 13, 13, -1, -1);
+    gen.div(12, 10, 11);
+    gen.alu(OP_ADD, 16, 12, 13);
+    gen.br(OP_BNE, 16, 0, top - gen.here(), HINT_NOT_TAKEN);
+    for (int k = 0; k < 120; k++) gen.alu(OP_ADD, 6 + k % 4, 5, 5);
+    gen_epilogue(gen);
+    env.fe_bubble_pct[0] = 0;
+    if (NUM_THREADS > 1) begin
+      gen = new(env.prog[1]);
+      gen.gen_random(3000, err_weights(), 1'b0);
+      gen_epilogue(gen);
+    end
+    env.div_min = 10;
+    env.div_max = 10;
+    reset_dut(8);
+    run(200);
+
+    entry = DOM_INT * ARCH_REGS + 5;
+    attempts = 0;
+    detected = 0;
+    lost = 0;
+    near = 0;
+    last_div = '1;
+    for (int round = 0; round < ROUNDS; round++) begin
+      for (int offset = OFFSET_MIN; offset <= OFFSET_MAX; offset++) begin
+        int rebuilds_before;
+        u_apb.read(12'h050, ce_before, err);
+
+        // the next divide of thread 0, then the flip a set distance from its wakeup
+        found = 0;
+        for (int c = 0; c < 400 && !found; c++) begin
+          @(negedge i_clk);
+          foreach (u_cluster.wakes[w])
+            if (u_cluster.wakes[w].tid == tid_t'(0) && u_cluster.wakes[w].seq != last_div &&
+                u_cluster.wakes[w].due > cyc + 2) begin
+              last_div = u_cluster.wakes[w].seq;
+              due = u_cluster.wakes[w].due;
+              found = 1;
+            end
+        end
+        env.check(found, $sformatf("offset %0d: no divide of thread 0 issued", offset));
+        if (!found) break;
+        while (cyc < due + offset - 1) @(posedge i_clk);
+        rebuilds_before = collide_rebuilds;
+        u_flip.flip(SITE_SPEC_MAP, DOM_INT, entry, $urandom_range(0, PTAG_W - 1));
+        flip_cycle = cyc;
+        attempts++;
+
+        // every error that was counted must end in a head flush
+        run(150);
+        u_apb.read(12'h050, ce_after, err);
+        if (ce_after != ce_before) begin
+          detected++;
+          if (collide_mispredict_cycle >= flip_cycle - 2 && collide_mispredict_cycle <= flip_cycle + 8)
+            near++;
+          if (collide_rebuilds == rebuilds_before) lost++;
+          env.check(collide_rebuilds > rebuilds_before, $sformatf(
+                    "flip in cycle %0d, %0d cycles from the divide wakeup, mispredict in cycle %0d: CNT_CE went from %0d to %0d and thread 0 was not flushed with reason rebuild",
+                    flip_cycle, offset, collide_mispredict_cycle, ce_before, ce_after));
+        end
+        if (env.verbose)
+          env.note($sformatf("offset %0d flip %0d mispredict %0d rebuild %0d CNT_CE %0d -> %0d",
+                             offset, flip_cycle, collide_mispredict_cycle, collide_rebuild_cycle,
+                             ce_before, ce_after));
+        if (env.refm[0].halted()) break;
+      end
+    end
+
+    run_until_done(30000);
+    $display("map errors %0d of %0d flips, %0d with a mispredict near the flip, %0d without a rebuild flush, rebuild flushes %0d",
+             detected, attempts, near, lost, collide_rebuilds);
+    for (int t = 0; t < NUM_THREADS; t++) expect_done(t);
+    env.check(attempts == ROUNDS * (OFFSET_MAX - OFFSET_MIN + 1),
+              $sformatf("only %0d of %0d flips placed", attempts,
+                        ROUNDS * (OFFSET_MAX - OFFSET_MIN + 1)));
+    env.check(detected >= attempts / 2, $sformatf("only %0d of %0d flips were found", detected,
+                                                  attempts));
+    env.check(u_dut.u_rat.map_err == '0, "a speculative map is still bad");
+    expect_cnt(12'h05C, "CNT_MCHECK", 0);
+  endtask
