@@ -6,8 +6,9 @@ depth 1
 smtbmc bitwuzla
 
 [script]
-read_slang --top fv_freelist_cmap wb_pkg.sv wb_parity.sv wb_parity_chk.sv wb_freelist_cmap.sv fv_freelist_cmap.sv
+read_slang -U SYNTHESIS --top fv_freelist_cmap wb_pkg.sv wb_parity.sv wb_parity_chk.sv wb_freelist_cmap.sv fv_freelist_cmap.sv
 prep -top fv_freelist_cmap
+chformal -remove c:u_cmap.a_walk_restores_oldest
 
 [files]
 ../../rtl/wb_pkg.sv

@@ -12,6 +12,7 @@ module fv_freelist_cmap
     input areg_t       [     WALK_W-1:0] i_walk_arch,
     input preg_t       [     WALK_W-1:0] i_walk_prev,
     input logic        [NUM_THREADS-1:0] i_walk_idle,
+    input logic        [NUM_THREADS-1:0] i_copy,
     input tid_t                          i_watch_tid,
     input areg_t                         i_watch_arch
 );
@@ -32,6 +33,7 @@ module fv_freelist_cmap
       .i_walk_arch(i_walk_arch),
       .i_walk_prev(i_walk_prev),
       .i_walk_idle(i_walk_idle),
+      .i_copy     (i_copy),
       .o_map      (map),
       .o_perr     (perr),
       .o_perr_tid (perr_tid),
@@ -121,6 +123,7 @@ module fv_freelist_cmap
 
   // caller duties: no retire of a walking thread, no walk of an idle one
   always_comb begin
+    assume (started_r || !i_rst_n);
     if (started_r && i_rst_n) begin
       assume (int'(tid_r) < NUM_THREADS);
       assume (lanes_ok);
@@ -138,8 +141,8 @@ module fv_freelist_cmap
       p_map_matches : assert (map[tid_r][arch_r] == value_r);
       p_oldest_tracked :
       assert (
-          u_cmap.restored_r[tid_r][arch_r] == oldest_valid_r &&
-          (!oldest_valid_r || u_cmap.restored_seq_r[tid_r][arch_r] == oldest_seq_r));
+          u_cmap.restored_view[tid_r][arch_r] == oldest_valid_r &&
+          (!oldest_valid_r || u_cmap.restored_seq_view[tid_r][arch_r] == oldest_seq_r));
     end
   end
 
