@@ -67,10 +67,12 @@ Plan review
      - The ready table held no poison. A micro-op in D1 or D2 issued on a
        cancelled load result or missed its only wakeup.
      - high
-     - A poison vector is kept beside each ready bit. Wakeups, hit reports
-       and poison broadcasts of the D1 and D2 cycles reach the micro-ops in
-       those stages.
-     - ``b2b_dep``; ``tb_rat`` ``poison_d1`` and random sequences;
+     - The ready table holds each poisoned wakeup, with its poison, until
+       the poison is reported, and a D1 read takes the poison of a held
+       wakeup of its tag. Wakeups, hit reports and poison broadcasts of the
+       D1 and D2 cycles reach the micro-ops in those stages.
+     - ``b2b_dep``; ``tb_rat`` ``poison_d1``, ``load_report`` and random
+       sequences;
        ``tb_iq_int`` ``poison_cancel`` and ``random_traffic``; ``tb_iq_mem``
        random runs; ``mem_cancel`` (``mem_cancel`` is a known failure)
    * - 6

@@ -175,7 +175,11 @@ shared by all entries. FP flags are kept only in builds with FP. The
 speculative maps are written through one port per lane and thread, with a
 decoder each. The rename or the walk of the thread takes the port, since
 the two never meet on one thread, and rename writes only the last writer of
-each register. The checkpoint image is formed through one decoder per lane.
+each register. A branch ends its group, so a checkpoint saves the next
+value of the map and needs no write port of its own. The third source of a
+lane reads only the FP map, and a build without FP has no read for it.
+Without FP the domain bit of every stored tag is zero, so synthesis drops
+it.
 
 Issue
 -----

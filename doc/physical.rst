@@ -345,6 +345,92 @@ cover every row in every cycle, so they were left in flops.
 plain D flops) was not run for this table. Its counts are a different
 measure and do not compare with the ASAP7 counts above.
 
+Ready table and maps
+--------------------
+
+``syn/unit.sh wb_rat_ready <build>`` counts the ready table alone, and
+``syn/unit.sh wb_rat <build> wb_rat_ready`` counts the maps and checkpoints
+with the ready table kept as a black box. Both count Yosys generic cells.
+Each row of the two tables below adds one change to the row above it.
+
+.. list-table:: ``wb_rat_ready``, ``syn/unit.sh``
+   :header-rows: 1
+   :widths: 64 18 18
+
+   * - Design
+     - Reduced
+     - Full
+   * - Poison vector per register, set from every poison slot through its
+       decoder, same-cycle compares on every read
+     - 36,416
+     - not run
+   * - Poisoned wakeups held per slot with their whole poison vector until
+       the report, table bit set when they leave, every stage compared, no
+       FP slots without FP
+     - 13,729
+     - not run
+   * - Held poison kept by load age, the last stage read through the table
+       (the design)
+     - 9,311
+     - 34,094
+   * - The design without load-hit speculation (reduced sizes with
+       ``WB_NO_LOAD_SPEC``)
+     - 5,328
+     - not run
+
+The last row is what the 96 ready bits cost with their ports alone: eight
+slot decoders, four allocation decoders and eight 96-to-1 read
+multiplexers. The held wakeups and the compares of the eight integer reads
+against 14 held stages take the other 4,000 cells, of which the compares
+alone take 3,746 (the design with the compares removed counts 5,565). A
+per-register poison vector would put eight more bits through each read
+multiplexer, which alone costs more than the compares.
+
+.. list-table:: ``wb_rat`` without the ready table, reduced build, ``syn/unit.sh``
+   :header-rows: 1
+   :widths: 76 24
+
+   * - Design
+     - Cells
+   * - Separate rename and walk write decoders for every map entry, and a
+       checkpoint image formed through one decoder per lane up to the
+       branch
+     - 21,606
+   * - One write port per lane and thread, shared by rename and walk
+     - 18,952
+   * - A branch ends its group, so the checkpoint takes the next value of
+       the map
+     - 16,188
+   * - The third source reads only the FP map and has no read without FP,
+       and no domain bit is stored without FP (the design)
+     - 13,770
+
+The twelve map reads (two integer sources and the previous mapping of four
+lanes) take 6,542 of these cells, about 2.4 cells per bit and entry of the
+seven-bit tags (measured with the reads tied off and the wrapper kept as a
+black box, 5,452 cells). The checkpoint array in ``wb_ram_1r1w`` takes
+1,776, since the design counts 11,994 with the wrapper kept as a black
+box. Mapping its four rows to register-file macros, which the RAM rules
+allow below 4,096 bits, would remove these cells and add seven 32x46
+macros to the layout of the reduced build. That was not done.
+
+The parity of every map entry is checked in every cycle. On the tree of
+the second row this cost 460 cells (18,492 without the check, measurement
+only). Checking only the entries read at rename would carry the parity bit
+through the twelve 32-to-1 read multiplexers and add twelve checkers, so it
+would cost more. The every-entry check also finds a flip in a thread that
+is not renaming. The rebuild of an idle thread in ``wb_recover`` and the
+``err_map_idle`` test depend on that report.
+
+The area plan gives the reduced build 3,000 ASAP7 cells for the maps and
+checkpoints and 3,500 for the ready table. ``make synth`` was not run on
+this tree, so the two modules have no ASAP7 count here. The first row of
+each table is the design that ``make synth`` counted in Cells by unit, at
+21,337 ASAP7 cells for the maps and 31,607 for the ready table, so the
+generic counts run from about equal to 15% above the ASAP7 counts. By that
+measure the maps are four to five times their budget and the ready table
+between two and three times. The map reads alone exceed the maps' budget.
+
 Memory queue wakeup
 -------------------
 

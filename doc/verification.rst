@@ -546,10 +546,16 @@ Unit testbenches
      - Checks
    * - ``tb_rat``
      - Four-wide rename with every bypass pattern, checkpoint save at each
-       branch lane and restore, checkpoint exhaustion with nested restores,
-       committed-map copy, walks with two lanes naming one register, the
-       D1-cycle wakeup, poison set, cleared and killed in the D1 cycle and
-       while held, random sequences against a map model.
+       branch lane of a group that ends at its branch and restore,
+       checkpoint exhaustion with nested restores, committed-map copy, walks
+       with two lanes naming one register, the D1-cycle wakeup, poison set,
+       cleared and killed in the D1 cycle and while held, a load wakeup read
+       in D1 at every age up to and after its report (hit and miss), random
+       sequences against a map model with a ready table that keeps a poison
+       vector per register. The stimulus keeps the wakeup rules of the ready
+       table (Microarchitecture, Ready table), names integer registers only
+       in the first two sources, and reports every live poison bit before
+       the final read of a random run.
    * - ``tb_iq_int``
      - Both integer queues against a reference of what may issue: age
        order, port classes, back-to-back 1-cycle chains, the multiply

@@ -65,6 +65,11 @@ module wb_rat
     return FP_EN && fp;
   endfunction
 
+  // without FP the domain bit of a stored tag is a constant zero
+  function automatic ptag_t kept(ptag_t tag);
+    return {FP_EN && tag[PREG_W], tag[PREG_W-1:0]};
+  endfunction
+
   function automatic logic [CKPT_ROW_W-1:0] ckpt_row(tid_t tid, ckpt_id_t id);
     if (NUM_THREADS > 1) begin
       return CKPT_ROW_W'(int'(tid) * NUM_CKPT + int'(id));
@@ -119,7 +124,6 @@ module wb_rat
   logic       [   RENAME_W-1:0]                                 lane_domain;
   areg_t      [   RENAME_W-1:0]                                 lane_arch;
   logic       [   RENAME_W-1:0]                                 lane_branch;
-  logic       [   RENAME_W-1:0]                                 lane_saved;
   logic       [   RENAME_W-1:0]                                 new_par;
   logic       [     LANE_W-1:0]                                 branch_lane;
   ckpt_mask_t                                                   ckpt_free_now;
@@ -158,7 +162,7 @@ module wb_rat
     wb_parity #(
         .WIDTH(PTAG_W)
     ) u_par (
-        .i_data  (i_new_tag[l]),
+        .i_data  (kept(i_new_tag[l])),
         .o_parity(new_par[l])
     );
   end
@@ -167,7 +171,7 @@ module wb_rat
     wb_parity #(
         .WIDTH(PTAG_W)
     ) u_par (
-        .i_data  (i_walk_lane[l].prev_tag),
+        .i_data  (kept(i_walk_lane[l].prev_tag)),
         .o_parity(walk_par[l])
     );
   end
@@ -185,7 +189,7 @@ module wb_rat
         wb_parity #(
             .WIDTH(PTAG_W)
         ) u_par (
-            .i_data  (i_cmap[t][d][a]),
+            .i_data  (kept(i_cmap[t][d][a])),
             .o_parity(cmap_par[t][d][a])
         );
       end
@@ -199,9 +203,18 @@ module wb_rat
       logic  is_x0;
       ptag_t map_tag;
 
-      assign src                 = i_d1_lane[l].uop.src[s];
-      assign is_x0               = !src.fp && (src.idx == '0);
-      assign map_tag             = map_tag_r[d1_tid][domain_of(src.fp)][src.idx];
+      assign src   = i_d1_lane[l].uop.src[s];
+      assign is_x0 = !src.fp && (src.idx == '0);
+
+      // sources past INT_SRC_MAX are FP only
+      if (s < INT_SRC_MAX) begin : g_any
+        assign map_tag = map_tag_r[d1_tid][domain_of(src.fp)][src.idx];
+      end else if (FP_EN) begin : g_fp
+        assign map_tag = map_tag_r[d1_tid][DOM_FP][src.idx];
+      end else begin : g_none
+        assign map_tag = '0;
+      end
+
       assign rd_tag[l*NUM_SRC+s] = map_tag;
 
       // a bypassed source waits for its producer in the same group
@@ -254,11 +267,6 @@ module wb_rat
       end
     end
 
-    // lanes up to and including the branch are in the saved map
-    for (int l = 0; l < RENAME_W; l++) begin
-      lane_saved[l] = lane_dst[l] && (|(lane_branch >> l));
-    end
-
     ckpt_free_now = ~ckpt_valid_r[d1_tid];
     free_id       = '0;
     for (int c = NUM_CKPT - 1; c >= 0; c--) begin
@@ -275,27 +283,9 @@ module wb_rat
   assign o_ckpt_valid      = ckpt_valid_r;
   assign o_ckpt_seq        = ckpt_seq_r;
 
-  // map just after the branch lane, through one decoder per lane
-  logic [RENAME_W-1:0][ARCH_REGS-1:0] save_dec;
-
-  always_comb begin
-    for (int l = 0; l < RENAME_W; l++) begin
-      save_dec[l] = '0;
-      save_dec[l][lane_arch[l]] = lane_saved[l];
-    end
-    for (int d = 0; d < NUM_DOMAINS; d++) begin
-      for (int a = 0; a < ARCH_REGS; a++) begin
-        save_tag[d][a] = map_tag_r[d1_tid][d][a];
-        save_par[d][a] = map_par_r[d1_tid][d][a];
-        for (int l = 0; l < RENAME_W; l++) begin
-          if (save_dec[l][a] && (lane_domain[l] == 1'(d))) begin
-            save_tag[d][a] = i_new_tag[l];
-            save_par[d][a] = new_par[l];
-          end
-        end
-      end
-    end
-  end
+  // the branch ends its group, so the checkpoint takes the map after the group
+  assign save_tag          = map_tag_nxt[d1_tid];
+  assign save_par          = map_par_nxt[d1_tid];
 
   wb_ram_1r1w #(
       .DEPTH(CKPT_ROWS),
@@ -357,12 +347,12 @@ module wb_rat
         if (i_walk_valid && (walk_tid == tid_t'(t))) begin
           port_dec[t][l][i_walk_lane[l].arch] = walk_we[l];
           port_domain[t][l] = walk_domain[l];
-          port_tag[t][l] = i_walk_lane[l].prev_tag;
+          port_tag[t][l] = kept(i_walk_lane[l].prev_tag);
           port_par[t][l] = walk_par[l];
         end else begin
           port_dec[t][l][lane_arch[l]] = lane_we[l] && (d1_tid == tid_t'(t));
           port_domain[t][l] = lane_domain[l];
-          port_tag[t][l] = i_new_tag[l];
+          port_tag[t][l] = kept(i_new_tag[l]);
           port_par[t][l] = new_par[l];
         end
       end
@@ -390,7 +380,7 @@ module wb_rat
           end
 
           if (i_copy_commit[t]) begin
-            map_tag_nxt[t][d][a] = i_cmap[t][d][a];
+            map_tag_nxt[t][d][a] = kept(i_cmap[t][d][a]);
             map_par_nxt[t][d][a] = cmap_par[t][d][a];
           end
         end
@@ -506,6 +496,15 @@ module wb_rat
         lane_dst[l] |-> (lane_domain[l] || (lane_arch[l] != '0)));
   end
 
+  for (genvar l = 0; l < RENAME_W; l++) begin : g_assert_fp_src
+    for (genvar s = INT_SRC_MAX; s < NUM_SRC; s++) begin : g_src
+      a_late_source_fp :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          i_d1_valid && i_d1_lane[l].valid && i_d1_lane[l].uop.src[s].valid
+          |-> i_d1_lane[l].uop.src[s].fp);
+    end
+  end
+
   for (genvar l = 0; l < WALK_W; l++) begin : g_assert_walk
     a_no_x0_walk :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) walk_we[l] |-> (domain_of(
@@ -524,6 +523,14 @@ module wb_rat
 
   a_one_branch :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(lane_branch));
+
+  for (genvar l = 0; l < RENAME_W; l++) begin : g_assert_group_end
+    for (genvar m = l + 1; m < RENAME_W; m++) begin : g_later
+      a_branch_ends_group :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          lane_branch[l] |-> !i_d1_lane[m].valid);
+    end
+  end
 
   a_alloc_free_id :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -688,13 +688,14 @@ module tb_rat;
     rename_hold[thread] = cycle + 3;
   endtask
 
+  // the branch ends its group
   task automatic branch_group(int thread, int branch_lane, int fp);
-    for (int l = 0; l < RENAME_W; l++) begin
+    for (int l = 0; l <= branch_lane; l++) begin
       set_lane(l, (l == branch_lane) ? CL_BR : CL_ALU);
       set_src(l, 0, fp, 1 + l);
       set_dst(l, fp, 1 + (l % 2));
     end
-    set_dst(RENAME_W - 1, fp, 3 + branch_lane);
+    set_dst(branch_lane, fp, 3 + branch_lane);
     finish_group(thread);
   endtask
 
@@ -716,7 +717,7 @@ module tb_rat;
     int branch;
     bit narrow;
     lanes  = rand_range(1, RENAME_W);
-    branch = ($urandom_range(3) == 0) ? rand_range(0, lanes - 1) : -1;
+    branch = ($urandom_range(3) == 0) ? lanes - 1 : -1;
     narrow = 1'($urandom_range(1));
     for (int l = 0; l < lanes; l++) begin
       set_lane(l, (l == branch) ? CL_BR : CL_ALU);
@@ -742,6 +743,19 @@ module tb_rat;
   // Wakeups go only to registers that are not ready and are not allocated this cycle, one slot
   // each, as a producer issues again only after its poison was killed. Every poison bit is
   // reported within its slot's life.
+  // reports at the fixed age
+  task automatic report_poison();
+    for (int m = 0; m < NUM_MEM_PORTS; m++) begin
+      if (live[load_index(m, LSU_RPT_LAT)]) begin
+        if ($urandom_range(2) == 0) begin
+          poison_kill |= load_bit(m, LSU_RPT_LAT);
+        end else begin
+          poison_clear |= load_bit(m, LSU_RPT_LAT);
+        end
+      end
+    end
+  endtask
+
   task automatic random_wakes();
     ptag_t woken[$];
     for (int k = 0; k < NUM_WAKE; k++) begin
@@ -797,16 +811,8 @@ module tb_rat;
       end
     end
 
-    // reports at the fixed age, and now and then a cancel or an early report
-    for (int m = 0; m < NUM_MEM_PORTS; m++) begin
-      if (live[load_index(m, LSU_RPT_LAT)]) begin
-        if ($urandom_range(2) == 0) begin
-          poison_kill |= load_bit(m, LSU_RPT_LAT);
-        end else begin
-          poison_clear |= load_bit(m, LSU_RPT_LAT);
-        end
-      end
-    end
+    // now and then a cancel or an early report
+    report_poison();
     if (LOAD_SPEC_EN && ($urandom_range(15) == 0)) begin
       poison_kill |= poison_t'(1 << $urandom_range(POISON_W - 1));
     end
@@ -1071,7 +1077,7 @@ module tb_rat;
     set_lane(0, CL_ALU);
     set_src(0, 0, 0, 12);
     set_lane(1, CL_ALU);
-    set_src(1, 2, 0, 12);
+    set_src(1, 1, 0, 12);
     finish_group(0);
     wake[W_MEM1].valid = 1'b1;
     wake[W_MEM1].tag   = tag;
@@ -1407,9 +1413,11 @@ module tb_rat;
       step();
     end
 
-    // let a restore in flight land before the final read
-    step();
-    step();
+    // let a restore in flight land and every live poison bit be reported before the final read
+    for (int n = 0; n < LSU_RPT_LAT; n++) begin
+      report_poison();
+      step();
+    end
     probe_all();
     end_test($sformatf("random seed %0d", seed));
   endtask
