@@ -366,6 +366,7 @@ ready bit from that vector by its tag counts 55,965 cells in place of
 27,149 for the compares (both with the poison selection removed), because
 every source then needs a 256-to-1 multiplexer. The poison would need a
 vector per tag on top of that. The per-entry compares were therefore kept.
+
 Memory scheduler timing and area
 --------------------------------
 

@@ -600,7 +600,14 @@ Unit testbenches
        and on MEM1 beside an older load on MEM0 (``parity_port1``), both
        checking the port and entry of the report, a kill in
        D2, select, payload, issue and while a report is awaited
-       (``kill_stages``). Random traffic on two seeds with kills, misses,
+       (``kill_stages``). A miss (``chain_miss``) and a bank conflict
+       (``chain_bank``) must each cancel the load's dependent exactly once
+       and nothing outside the chain: not a load beside it, not a
+       grandchild still waiting, and not a dependent written in the report
+       cycle, which must issue after its load. A load cancelled on a missed
+       parent must kill its own bit, and its dependent written in that
+       cycle must wait for the reissue without a cancel
+       (``cancelled_parent``). Random traffic on two seeds with kills, misses,
        bank conflicts, MMIO loads, fences and stores, drained to an empty
        queue with the room and the free entries back at the depth. The
        random groups are sized as dispatch sizes them, from the counts of
