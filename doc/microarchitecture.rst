@@ -271,15 +271,15 @@ a group.
      - every cycle
      - Entry holds a micro-op.
    * - ``tid``, ``seq``, ``cls``, ``rob``, ``src_valid[2]``, ``src[2]``,
-       ``dst``, ``fast``, ``at_head``
+       ``dst``, ``fast``, ``at_head``, ``pc_used``
      - D2
      - Kill compare, port request, wakeup compare and the select-cycle
        wakeup (``iq_int_sched_t``). Kept with the entry because the select
        cycle or every cycle's wakeup reads them.
-   * - ``ctrl``, ``imm``, ``pc``, ``dst_valid``, ``parity``
+   * - ``ctrl``, ``imm``, ``dst_valid``, ``parity``
      - D2
      - Payload (``iq_int_payload_t``), read through the grant of the
-       previous cycle only. Queue 1 holds no PC.
+       previous cycle only.
    * - ``ready[2]``, ``poison[2]``
      - every cycle
      - Source state, set by wakeups and by the write, poison cleared by
@@ -296,9 +296,9 @@ a group.
 
 Integer micro-ops read at most two registers, so the queues hold two source
 tags and issue ``src_valid[2]`` as zero. One parity bit, written with the
-payload, covers the entry's own fields and the payload: the whole issue
-packet and the flags ``fast`` and ``at_head``. It is checked in the cycle
-after select on the word the packet is built from, which joins the thread,
+payload, covers the entry's own fields and the payload: the issue packet
+without its PC and the flags ``fast``, ``at_head`` and ``pc_used``. It is
+checked in the cycle after select on the word the packet is built from, which joins the thread,
 ``seq``, class and destination read through the grant in the select cycle
 with the rest read through the registered index. A bad word is not issued,
 and the report (``ES_IQ_PAYLOAD``) rolls both threads back, because the
@@ -310,9 +310,21 @@ or can remove the entry with a kill meant for younger work. A flipped
 source tag that is never woken again leaves the entry waiting. Parity does
 not see the last two, because the entry never issues.
 
-Only the ALU/BR packet carries a PC, so queue 1 keeps none and its packets
-carry a PC of zero. The PC in queue 0 is written for every entry and
-issued on both of its ports.
+Entries hold no PC. In its select cycle the ALU/BR port sends the ROB index
+of the selected entry to the second PC array of the reorder buffer
+(``o_alubr_pc_rd_valid``, ``o_alubr_pc_rd_idx``), beside its own payload
+read, and the PC that returns in the next cycle (``i_alubr_pc``) is
+written into the packet register with the payload. So a jump-and-link or
+an AUIPC issues with its PC in the cycle before its 1-cycle dependent. The
+other three ports issue a PC of zero.
+
+The entry keeps the lane's ``pc_used`` bit, and only ALU/BR requests for an
+entry that has it (``i_pc_en`` of ``wb_iq_queue``). Branches and CSR
+micro-ops are held to ALU/BR by their class already, but an AUIPC is an ALU
+micro-op that ALU0 could otherwise take without its PC. Queue 1 never
+receives a micro-op with ``pc_used``. While the PC array reports
+``i_alubr_pc_busy`` (an ordering-violation read), the ALU/BR port selects
+nothing and ALU0 still selects.
 
 A source compares its tag with every slot of ``WAKE_INT_EN``, including
 ``W_FP0`` and ``W_FP1``, which carry the integer results of FP compares,

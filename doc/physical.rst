@@ -399,12 +399,12 @@ logic of ``wb_iq_wake`` in a new form, so the 156 cells between them are
 not a design change.
 
 In the reduced build each integer queue has 8 entries (``IQ_INT_DEPTH``)
-in place of 12, and queue 1 keeps no PC, because only the ALU/BR packet
-carries one. The entry keeps its ROB index and the valid
-bits of its sources beside the tags, and the payload holds control,
-immediate, the PC of queue 0, the destination valid bit and the parity bit.
-Each row below is one run of ``syn/unit.sh wb_iq_int reduced`` on the
-design it names.
+in place of 12. The entry keeps its ROB index, the valid bits of its
+sources and ``pc_used`` beside the tags, and the payload holds control,
+immediate, the destination valid bit and the parity bit. No entry holds a
+PC, because the ALU/BR port reads it from the reorder buffer's second PC
+array. Each row below is one run of ``syn/unit.sh wb_iq_int reduced`` on
+the design it names.
 
 .. list-table:: ``wb_iq_int`` at 2 × 8, reduced build, ``syn/unit.sh``
    :header-rows: 1
@@ -419,12 +419,15 @@ design it names.
    * - 2 × 8 entries, PC in queue 0 only
      - 35,763
    * - The same, with the ROB index and source valid bits in the entry
-       and the queue in three modules (adopted)
+       and the queue in three modules
      - 35,976
-   * - The adopted design with the two FP slots compared as well
+   * - That design with the two FP slots compared as well
      - 37,656
-   * - The adopted design with ``KILL_DROP`` set in both wakeup matches
+   * - That design with ``KILL_DROP`` set in both wakeup matches
      - 33,458
+   * - No PC in either queue, the ALU/BR PC read from the reorder buffer
+       and ``pc_used`` in the entry (adopted)
+     - 33,838
 
 Without FP the slots ``W_FP0`` and ``W_FP1`` never fire, and leaving them
 out of the compares saves 1,680 cells. With ``KILL_DROP`` a slot whose
@@ -434,7 +437,7 @@ integer queues' tests have not been run with it.
 
 The parts were measured by keeping one module as a black box
 (``syn/unit.sh wb_iq_int reduced <module>``) and taking the difference
-from the adopted design. A black box keeps the ports of the module's
+from the design of 35,976 cells. A black box keeps the ports of the module's
 default parameters, so the figures are approximate.
 
 .. list-table:: Parts of ``wb_iq_int`` at 2 × 8, reduced build

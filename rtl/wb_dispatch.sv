@@ -389,6 +389,7 @@ module wb_dispatch
       iq_uop_nxt[l].ctrl = d1_lane_r[l].uop.ctrl;
       iq_uop_nxt[l].imm = d1_lane_r[l].uop.imm;
       iq_uop_nxt[l].pc = d1_lane_r[l].uop.pc;
+      iq_uop_nxt[l].pc_used = d1_lane_r[l].uop.pc_used;
       for (int s = 0; s < NUM_SRC; s++) begin
         iq_uop_nxt[l].src_valid[s] = d1_lane_r[l].uop.src[s].valid;
       end

@@ -23,6 +23,12 @@ module wb_iq_int
     input seq_t [NUM_THREADS-1:0] i_head_seq,
     input logic [NUM_THREADS-1:0] i_window_empty,
 
+    // pc copy of the reorder buffer, read for the alu/br port
+    output logic     o_alubr_pc_rd_valid,
+    output rob_idx_t o_alubr_pc_rd_idx,
+    input  vaddr_t   i_alubr_pc,
+    input  logic     i_alubr_pc_busy,
+
     // issue ports ALU0, ALU/BR, ALU1, ALU/MUL/DIV
     output logic     [3:0] o_iss_valid,
     output iss_pkt_t [3:0] o_iss_pkt,
@@ -61,6 +67,7 @@ module wb_iq_int
 
   logic       [NUM_IQ-1:0][    NUM_SEL-1:0][NUM_CLS-1:0] cls_en;
   logic       [NUM_IQ-1:0][    NUM_SEL-1:0]              port_en;
+  logic       [NUM_IQ-1:0][    NUM_SEL-1:0]              pc_en;
   logic       [NUM_IQ-1:0][      CNT_W-1:0]              free_cnt;
   logic       [NUM_IQ-1:0][      CNT_W-1:0]              free_entries;
   logic       [NUM_IQ-1:0][NUM_THREADS-1:0][  CNT_W-1:0] thread_cnt;
@@ -71,6 +78,8 @@ module wb_iq_int
   uop_class_e [NUM_IQ-1:0][    NUM_SEL-1:0]              sel_cls;
   tid_t       [NUM_IQ-1:0][    NUM_SEL-1:0]              sel_tid;
   seq_t       [NUM_IQ-1:0][    NUM_SEL-1:0]              sel_seq;
+  rob_idx_t   [NUM_IQ-1:0][    NUM_SEL-1:0]              sel_rob;
+  vaddr_t     [NUM_IQ-1:0][    NUM_SEL-1:0]              rd_pc;
   wake_t      [NUM_IQ-1:0][    NUM_SEL-1:0]              sel_wake;
   logic       [NUM_IQ-1:0][    NUM_SEL-1:0]              iss_valid;
   iss_pkt_t   [NUM_IQ-1:0][    NUM_SEL-1:0]              iss_pkt;
@@ -105,6 +114,22 @@ module wb_iq_int
 
     // the divide report frees the port in its own cycle
     port_en[Q_INT1][1] = !div_busy_r || i_wake[W_DIV].valid;
+
+    // the pc copy cannot take a read
+    port_en[Q_INT0][1] = !i_alubr_pc_busy;
+
+    // only the alu/br packet carries a pc
+    pc_en = '0;
+    pc_en[Q_INT0][1] = 1'b1;
+  end
+
+  // pc read in the select cycle, the lane's pc arrives with the payload read
+  assign o_alubr_pc_rd_valid = sel_valid[Q_INT0][1] && !sel_cancel[Q_INT0][1];
+  assign o_alubr_pc_rd_idx   = sel_rob[Q_INT0][1];
+
+  always_comb begin
+    rd_pc = '0;
+    rd_pc[Q_INT0][1] = i_alubr_pc;
   end
 
   // queues
@@ -113,8 +138,7 @@ module wb_iq_int
         .DEPTH   (IQ_INT_DEPTH),
         .NUM_WR  (RENAME_W),
         .WAKE_EN (WAKE_EN),
-        .FAST_CLS(FAST_CLS),
-        .PC_EN   (q == Q_INT0)
+        .FAST_CLS(FAST_CLS)
     ) u_queue (
         .i_clk         (i_clk),
         .i_rst_n       (i_rst_n),
@@ -131,12 +155,15 @@ module wb_iq_int
         .i_window_empty(i_window_empty),
         .i_cls_en      (cls_en[q]),
         .i_port_en     (port_en[q]),
+        .i_pc_en       (pc_en[q]),
         .o_sel_valid   (sel_valid[q]),
         .o_sel_cancel  (sel_cancel[q]),
         .o_sel_cls     (sel_cls[q]),
         .o_sel_tid     (sel_tid[q]),
         .o_sel_seq     (sel_seq[q]),
+        .o_sel_rob     (sel_rob[q]),
         .o_sel_wake    (sel_wake[q]),
+        .i_rd_pc       (rd_pc[q]),
         .o_rd_drop     (rd_drop[q]),
         .o_iss_valid   (iss_valid[q]),
         .o_iss_pkt     (iss_pkt[q]),
@@ -262,7 +289,16 @@ module wb_iq_int
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_wr_valid[Q_INT1][l] |-> CLS_PORT_ALUMD[i_wr_uop[l].cls])
     else $error("lane %0d writes a class queue 1 cannot issue", l);
+
+    a_steer_pc :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_wr_valid[Q_INT1][l] |-> !i_wr_uop[l].pc_used)
+    else $error("lane %0d writes a micro-op that reads its pc into queue 1", l);
   end
+
+  a_pc_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alubr_pc_busy |-> !sel_valid[Q_INT0][1])
+  else $error("alu/br port selected while the pc copy is busy");
 
   a_md_wake_single :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(mul_wake && sel_wake[Q_INT1][1].valid))

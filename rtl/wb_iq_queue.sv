@@ -6,7 +6,6 @@ module wb_iq_queue
     localparam int                  NUM_CLS  = 2 ** $bits(uop_class_e),
     parameter  logic [NUM_WAKE-1:0] WAKE_EN  = '1,
     parameter  logic [ NUM_CLS-1:0] FAST_CLS = '0,
-    parameter  bit                  PC_EN    = 1'b1,
     localparam int                  NUM_SEL  = 2,
     localparam int                  IDX_W    = $clog2(DEPTH),
     localparam int                  CNT_W    = $clog2(DEPTH + 1)
@@ -35,6 +34,7 @@ module wb_iq_queue
     // port controls, port 0 selects first
     input logic [NUM_SEL-1:0][NUM_CLS-1:0] i_cls_en,
     input logic [NUM_SEL-1:0]              i_port_en,
+    input logic [NUM_SEL-1:0]              i_pc_en,
 
     // select cycle
     output logic       [NUM_SEL-1:0] o_sel_valid,
@@ -42,10 +42,12 @@ module wb_iq_queue
     output uop_class_e [NUM_SEL-1:0] o_sel_cls,
     output tid_t       [NUM_SEL-1:0] o_sel_tid,
     output seq_t       [NUM_SEL-1:0] o_sel_seq,
+    output rob_idx_t   [NUM_SEL-1:0] o_sel_rob,
     output wake_t      [NUM_SEL-1:0] o_sel_wake,
 
     // payload read cycle
-    output logic [NUM_SEL-1:0] o_rd_drop,
+    input  vaddr_t [NUM_SEL-1:0] i_rd_pc,
+    output logic   [NUM_SEL-1:0] o_rd_drop,
 
     // issue packet cycle
     output logic     [NUM_SEL-1:0] o_iss_valid,
@@ -63,6 +65,7 @@ module wb_iq_queue
     tid_t       tid;
     seq_t       seq;
     uop_class_e cls;
+    rob_idx_t   rob;
   } sel_info_t;
 
   typedef struct packed {
@@ -85,6 +88,7 @@ module wb_iq_queue
   logic            [    DEPTH-1:0]            head_hit_nxt;
   logic            [    DEPTH-1:0]            killed;
   logic            [    DEPTH-1:0]            at_head;
+  logic            [    DEPTH-1:0]            pc_used;
   logic            [    DEPTH-1:0]            leave;
   logic            [    DEPTH-1:0]            held_r;
   logic            [    DEPTH-1:0]            backoff;
@@ -106,8 +110,11 @@ module wb_iq_queue
 
   // held entries seen by the payload and packet stages
   logic            [    DEPTH-1:0]            late_free;
+  // read only by the poison flops, which a build without load-hit speculation leaves out
+  /* verilator lint_off UNUSEDSIGNAL */
   logic            [    DEPTH-1:0]            late_held_end;
   logic            [    DEPTH-1:0]            late_cancel;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // counts
   tid_t            [    DEPTH-1:0]            tid_r;
@@ -119,6 +126,7 @@ module wb_iq_queue
       killed[e] = valid_r[e] && kill_hit(i_kill, sched_r[e].tid, sched_r[e].seq);
       src_ok[e] = &ready_r[e];
       at_head[e] = sched_r[e].at_head;
+      pc_used[e] = sched_r[e].pc_used;
       entry_poison[e] = '0;
       for (int s = 0; s < SRCS; s++) begin
         entry_poison[e] |= poison_r[e][s];
@@ -152,7 +160,7 @@ module wb_iq_queue
   always_comb begin
     for (int p = 0; p < NUM_SEL; p++) begin
       for (int e = 0; e < DEPTH; e++) begin
-        request[p][e] = can_issue[e] && i_cls_en[p][sched_r[e].cls];
+        request[p][e] = can_issue[e] && i_cls_en[p][sched_r[e].cls] && (i_pc_en[p] || !pc_used[e]);
       end
     end
   end
@@ -162,8 +170,7 @@ module wb_iq_queue
       .DEPTH   (DEPTH),
       .NUM_WR  (NUM_WR),
       .WAKE_EN (WAKE_EN),
-      .FAST_CLS(FAST_CLS),
-      .PC_EN   (PC_EN)
+      .FAST_CLS(FAST_CLS)
   ) u_write (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -339,6 +346,7 @@ module wb_iq_queue
         info[e].tid = sched_r[e].tid;
         info[e].seq = sched_r[e].seq;
         info[e].cls = sched_r[e].cls;
+        info[e].rob = sched_r[e].rob;
         tags[e].dst = sched_r[e].dst;
         tags[e].poison = entry_poison[e];
       end
@@ -377,6 +385,7 @@ module wb_iq_queue
       o_sel_cls[p] = info_out.cls;
       o_sel_tid[p] = info_out.tid;
       o_sel_seq[p] = info_out.seq;
+      o_sel_rob[p] = info_out.rob;
       o_sel_wake[p].valid = fast_hit;
       o_sel_wake[p].tag = tag_out.dst;
       sel_dst[p] = tag_out.dst;
@@ -444,6 +453,7 @@ module wb_iq_queue
       .i_sel_seq     (o_sel_seq),
       .i_sel_cls     (o_sel_cls),
       .i_sel_dst     (sel_dst),
+      .i_rd_pc       (i_rd_pc),
       .o_free        (late_free),
       .o_held_end    (late_held_end),
       .o_cancel      (late_cancel),
@@ -465,6 +475,11 @@ module wb_iq_queue
     a_sel_ready :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) (grant[p] & ~(valid_r & src_ok)) == '0)
     else $error("port %0d selected an entry with a source not ready", p);
+
+    a_sel_pc :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_pc_en[p] || ((grant[p] & pc_used) == '0))
+    else $error("port %0d selected a micro-op that reads its pc", p);
 
     a_sel_at_head :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -27,6 +27,9 @@ module wb_iq_queue_issue
     input uop_class_e [NUM_SEL-1:0]            i_sel_cls,
     input ptag_t      [NUM_SEL-1:0]            i_sel_dst,
 
+    // payload read cycle, the pc read in the select cycle
+    input vaddr_t [NUM_SEL-1:0] i_rd_pc,
+
     // held entries that the payload and packet stages free, release or cancel
     output logic [DEPTH-1:0] o_free,
     output logic [DEPTH-1:0] o_held_end,
@@ -47,8 +50,8 @@ module wb_iq_queue_issue
   function automatic logic [IDX_W-1:0] index_of(logic [DEPTH-1:0] onehot);
     logic [IDX_W-1:0] idx;
     idx = '0;
-    for (int e = 0; e < DEPTH; e++) begin
-      idx |= onehot[e] ? IDX_W'(e) : '0;
+    for (int k = 0; k < DEPTH; k++) begin
+      idx |= onehot[k] ? IDX_W'(k) : '0;
     end
     return idx;
   endfunction
@@ -162,6 +165,7 @@ module wb_iq_queue_issue
   always_ff @(posedge i_clk) begin
     for (int p = 0; p < NUM_SEL; p++) begin
       pkt_r[p]        <= iq_int_pkt(rd_sched[p], rd_payload[p]);
+      pkt_r[p].pc     <= i_rd_pc[p];
       pkt_grant_r[p]  <= rd_grant_r[p];
       pkt_poison_r[p] <= rd_poison_r[p] & ~i_poison_clear;
     end

@@ -6,7 +6,6 @@ module wb_iq_queue_write
     localparam int                  NUM_CLS   = 2 ** $bits(uop_class_e),
     parameter  logic [NUM_WAKE-1:0] WAKE_EN   = '1,
     parameter  logic [ NUM_CLS-1:0] FAST_CLS  = '0,
-    parameter  bit                  PC_EN     = 1'b1,
     localparam int                  NUM_BANKS = IQ_INT_BANKS,
     localparam int                  CNT_W     = $clog2(DEPTH + 1)
 ) (
@@ -82,9 +81,9 @@ module wb_iq_queue_write
       lane[l].sched.dst = i_wr_uop[l].dst;
       lane[l].sched.fast = i_wr_uop[l].dst_valid && FAST_CLS[i_wr_uop[l].cls];
       lane[l].sched.at_head = i_wr_uop[l].at_head;
+      lane[l].sched.pc_used = i_wr_uop[l].pc_used;
       lane[l].payload.ctrl = i_wr_uop[l].ctrl;
       lane[l].payload.imm = i_wr_uop[l].imm;
-      lane[l].payload.pc = PC_EN ? i_wr_uop[l].pc : '0;
       lane[l].payload.dst_valid = i_wr_uop[l].dst_valid;
       lane[l].payload.parity = parity;
 

@@ -346,6 +346,7 @@ package wb_pkg;
     logic [CTRL_W-1:0] ctrl;
     logic [IMM_W-1:0] imm;
     vaddr_t pc;
+    logic pc_used;
     logic [NUM_SRC-1:0] src_valid;
     ptag_t [NUM_SRC-1:0] src;
     logic [NUM_SRC-1:0] src_ready;
@@ -552,13 +553,13 @@ package wb_pkg;
     ptag_t                   dst;
     logic                    fast;
     logic                    at_head;
+    logic                    pc_used;
   } iq_int_sched_t;
 
   // integer queue payload, read in the cycle after select
   typedef struct packed {
     logic [CTRL_W-1:0] ctrl;
     logic [IMM_W-1:0]  imm;
-    vaddr_t            pc;
     logic              dst_valid;
     logic              parity;
   } iq_int_payload_t;
@@ -571,9 +572,10 @@ package wb_pkg;
     poison_t [INT_SRC_MAX-1:0] poison;
   } iq_int_lane_t;
 
-  // the packet and the two flags that change when an entry issues or wakes
-  localparam int IQ_INT_PAR_W = $bits(iss_pkt_t) + 2;
+  // the packet and the entry flags that select and wakeup read
+  localparam int IQ_INT_PAR_W = $bits(iss_pkt_t) + 3;
 
+  // the pc comes from the reorder buffer's copy and is not covered
   // verilator lint_off UNUSEDSIGNAL
   function automatic iss_pkt_t iq_int_pkt(iq_int_sched_t sched, iq_int_payload_t payload);
     iss_pkt_t pkt;
@@ -585,7 +587,6 @@ package wb_pkg;
     pkt.part      = PART_WHOLE;
     pkt.ctrl      = payload.ctrl;
     pkt.imm       = payload.imm;
-    pkt.pc        = payload.pc;
     pkt.dst_valid = payload.dst_valid;
     pkt.dst       = sched.dst;
     for (int s = 0; s < INT_SRC_MAX; s++) begin
@@ -598,7 +599,7 @@ package wb_pkg;
 
   function automatic logic [IQ_INT_PAR_W-1:0] iq_int_par_word(iq_int_sched_t sched,
                                                               iq_int_payload_t payload);
-    return {iq_int_pkt(sched, payload), sched.at_head, sched.fast};
+    return {iq_int_pkt(sched, payload), sched.at_head, sched.fast, sched.pc_used};
   endfunction
 
   // floating-point scheduler

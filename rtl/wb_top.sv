@@ -455,24 +455,28 @@ module wb_top
 
   // integer scheduler
   wb_iq_int u_iq_int (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_kill        (kill),
-      .i_wr_valid    (iq_wr_valid[Q_INT1:Q_INT0]),
-      .i_wr_uop      (iq_wr_uop),
-      .o_free_cnt    (iq_free[Q_INT1:Q_INT0]),
-      .o_free_entries(iq_free_entries[Q_INT1:Q_INT0]),
-      .o_thread_cnt  (iq_thread_cnt[Q_INT1:Q_INT0]),
-      .i_wake        (wake),
-      .o_wake        (int_wake),
-      .i_poison_kill (poison_kill),
-      .i_poison_clear(poison_clear),
-      .i_head_seq    (head_seq),
-      .i_window_empty(window_empty),
-      .o_iss_valid   (o_iss_valid[P_ALUMD:P_ALU0]),
-      .o_iss_pkt     (o_iss_pkt[P_ALUMD:P_ALU0]),
-      .o_iss_cancel  (o_iss_cancel[P_ALUMD:P_ALU0]),
-      .o_err         (err[3])
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_kill             (kill),
+      .i_wr_valid         (iq_wr_valid[Q_INT1:Q_INT0]),
+      .i_wr_uop           (iq_wr_uop),
+      .o_free_cnt         (iq_free[Q_INT1:Q_INT0]),
+      .o_free_entries     (iq_free_entries[Q_INT1:Q_INT0]),
+      .o_thread_cnt       (iq_thread_cnt[Q_INT1:Q_INT0]),
+      .i_wake             (wake),
+      .o_wake             (int_wake),
+      .i_poison_kill      (poison_kill),
+      .i_poison_clear     (poison_clear),
+      .i_head_seq         (head_seq),
+      .i_window_empty     (window_empty),
+      .o_alubr_pc_rd_valid(alubr_pc_rd_valid),
+      .o_alubr_pc_rd_idx  (alubr_pc_rd_idx),
+      .i_alubr_pc         (alubr_pc),
+      .i_alubr_pc_busy    (alubr_pc_busy),
+      .o_iss_valid        (o_iss_valid[P_ALUMD:P_ALU0]),
+      .o_iss_pkt          (o_iss_pkt[P_ALUMD:P_ALU0]),
+      .o_iss_cancel       (o_iss_cancel[P_ALUMD:P_ALU0]),
+      .o_err              (err[3])
   );
 
   // floating-point scheduler
@@ -562,13 +566,6 @@ module wb_top
       .o_spec_en       (load_spec_on),
       .o_evt_replay    (evt_replay)
   );
-
-  // the alu/br port takes its pc from the packet until the scheduler reads the pc copy
-  assign alubr_pc_rd_valid = 1'b0;
-  assign alubr_pc_rd_idx   = '0;
-
-  logic alubr_pc_unused;
-  assign alubr_pc_unused = ^{alubr_pc, alubr_pc_busy};
 
   // the speculation state and the walk-buffer status are not read at the top
   logic spec_unused;

@@ -405,9 +405,15 @@ module tb_cluster
     logic bad;
 
     // the pc travels on ALU/BR only, so the other integer ports take it from the renamed lane
+    // for the error targets, and a micro-op that reads its pc must not issue there
     if (port != P_ALUBR && port <= P_ALUMD) begin
       pkt.pc = '0;
-      if (tb_top.m_live[pkt.tid].exists(int'(pkt.seq))) pkt.pc = tb_top.m_live[pkt.tid][int'(pkt.seq)].uop.pc;
+      if (tb_top.m_live[pkt.tid].exists(int'(pkt.seq))) begin
+        automatic dec_uop_t lane = tb_top.m_live[pkt.tid][int'(pkt.seq)].uop;
+        env.check(!lane.pc_used || (lane.cls != pkt.cls) || (lane.ctrl != pkt.ctrl),
+                  $sformatf("micro-op that reads its pc issued without it, %s", pkt_str(port, pkt)));
+        pkt.pc = lane.pc;
+      end
     end
 
     tid = pkt.tid;

@@ -32,6 +32,10 @@ module tb_iq_int;
   iss_pkt_t [            3:0]                                iss_pkt;
   logic     [            3:0]                                iss_cancel;
   err_rpt_t                                                  err;
+  logic                                                      pc_rd_valid;
+  rob_idx_t                                                  pc_rd_idx;
+  vaddr_t                                                    alubr_pc;
+  logic                                                      alubr_pc_busy;
 
   wb_iq_int dut (
       .i_clk         (clk),
@@ -48,6 +52,10 @@ module tb_iq_int;
       .i_poison_clear(poison_clear),
       .i_head_seq    (head_seq),
       .i_window_empty(window_empty),
+      .o_alubr_pc_rd_valid(pc_rd_valid),
+      .o_alubr_pc_rd_idx(pc_rd_idx),
+      .i_alubr_pc(alubr_pc),
+      .i_alubr_pc_busy(alubr_pc_busy),
       .o_iss_valid   (iss_valid),
       .o_iss_pkt     (iss_pkt),
       .o_iss_cancel  (iss_cancel),
@@ -61,6 +69,17 @@ module tb_iq_int;
     wake[W_ALUBR] = int_wake[1];
     wake[W_ALU1] = int_wake[2];
     wake[W_ALUMD] = int_wake[3];
+  end
+
+  // pc copy of the reorder buffer, read data registered like the array's
+  // every pc is a function of the rob index, so the copy needs no state
+  function automatic vaddr_t pc_of(rob_idx_t rob);
+    return vaddr_t'({rob, 4'h9, rob, 2'b00}) ^ vaddr_t'(39'h12_3456_7000);
+  endfunction
+
+  always_ff @(posedge clk) begin
+    // an ordering-violation read takes the array, so a read beside it returns no pc
+    alubr_pc <= (pc_rd_valid && !alubr_pc_busy) ? pc_of(pc_rd_idx) : vaddr_t'('x);
   end
 
   // reference entries, age is the order of writing
@@ -120,6 +139,7 @@ module tb_iq_int;
   int      knob_head;
   int      knob_md;
   int      knob_chain;
+  int      knob_pc_busy;
 
   // run-time loop bounds, so the simulator does not unroll the reference
   int      depth = IQ_INT_DEPTH;
@@ -239,6 +259,9 @@ module tb_iq_int;
         if ((q == Q_INT1) && (p == 1) && model_div_busy && !ext_wake[W_DIV].valid) begin
           continue;
         end
+        if ((q == Q_INT0) && (p == 1) && alubr_pc_busy) begin
+          continue;
+        end
         for (int e = 0; e < depth; e++) begin
           ment_t en;
           en = model_q[q][e];
@@ -246,6 +269,7 @@ module tb_iq_int;
           if (en.uop.at_head && !en.head_hit) continue;
           if ((en.cancels >= 2) && (entry_poison(en) != '0)) continue;
           if (!class_on_port(q, p, en.uop.cls)) continue;
+          if (en.uop.pc_used && !((q == Q_INT0) && (p == 1))) continue;
           if ((p == 1) && (grant[q][0] == e)) continue;
           if ((grant[q][p] < 0) || (en.age < model_q[q][grant[q][p]].age)) begin
             grant[q][p] = e;
@@ -528,6 +552,7 @@ module tb_iq_int;
     ext_wake = '0;
     poison_kill = '0;
     poison_clear = '0;
+    alubr_pc_busy = 1'b0;
   endtask
 
   task automatic step();
@@ -636,7 +661,7 @@ module tb_iq_int;
       u.rob = rob_idx_t'($urandom);
       u.ctrl = CTRL_W'($urandom);
       u.imm = $urandom;
-      u.pc = vaddr_t'({$urandom, $urandom});
+      u.pc = pc_of(u.rob);
       if ($urandom_range(0, 99) < knob_md) begin
         u.cls = (q == Q_INT0) ? (($urandom_range(0, 1) == 0) ? CL_BR : CL_CSR)
                               : (($urandom_range(0, 2) == 0) ? CL_DIV : CL_MUL);
@@ -644,6 +669,9 @@ module tb_iq_int;
         u.cls = CL_ALU;
       end
       u.at_head = (u.cls == CL_CSR) && ($urandom_range(0, 99) < knob_head);
+      // branches, and an alu micro-op that reads its pc (AUIPC), go to queue 0 only
+      u.pc_used = (u.cls == CL_BR) || ((q == Q_INT0) && (u.cls == CL_ALU)
+                                       && ($urandom_range(0, 3) == 0));
       for (int s = 0; s < INT_SRC_MAX; s++) begin
         if ($urandom_range(0, 3) != 0) begin
           u.src_valid[s] = 1'b1;
@@ -741,6 +769,9 @@ module tb_iq_int;
       end
       window_empty[t] = ($urandom_range(0, 3) != 0);
     end
+
+    // the pc copy is busy in some cycles, as when an ordering violation reads it
+    alubr_pc_busy = $urandom_range(0, 99) < knob_pc_busy;
 
     // thread kill from a random point of the thread's recent numbers
     if ($urandom_range(0, 999) < knob_kill) begin
@@ -889,6 +920,59 @@ module tb_iq_int;
     end
   endtask
 
+  // a micro-op that reads its pc (a jump-and-link or AUIPC) and its 1-cycle dependent issue in
+  // consecutive cycles, the first on ALU/BR with the pc read from the copy
+  task automatic test_pc_b2b(uop_class_e cls);
+    int start_errors;
+    int pc_at;
+    int dep_at;
+    start_errors = errors;
+    do_reset();
+    wr_valid[Q_INT0][0] = 1'b1;
+    wr_uop[0].cls = cls;
+    wr_uop[0].pc_used = 1'b1;
+    wr_uop[0].seq = seq_t'(4);
+    wr_uop[0].rob = rob_idx_t'(4);
+    wr_uop[0].pc = pc_of(rob_idx_t'(4));
+    wr_uop[0].dst_valid = 1'b1;
+    wr_uop[0].dst = ptag_t'(20);
+    wr_valid[Q_INT0][1] = 1'b1;
+    wr_uop[1].cls = CL_ALU;
+    wr_uop[1].seq = seq_t'(5);
+    wr_uop[1].rob = rob_idx_t'(5);
+    wr_uop[1].pc = pc_of(rob_idx_t'(5));
+    wr_uop[1].src_valid[0] = 1'b1;
+    wr_uop[1].src[0] = ptag_t'(20);
+    wr_uop[1].dst_valid = 1'b1;
+    wr_uop[1].dst = ptag_t'(21);
+    pc_at = -1;
+    dep_at = -1;
+    for (int c = 0; c < 8; c++) begin
+      step();
+      for (int port = 0; port < 4; port++) begin
+        if (iss_valid[port] && (iss_pkt[port].seq == seq_t'(4))) begin
+          pc_at = c;
+          if ((port != P_ALUBR) || (iss_pkt[port].pc !== pc_of(rob_idx_t'(4)))) begin
+            fail($sformatf("%s issued on port %0d with pc %h", cls.name(), port,
+                           iss_pkt[port].pc));
+          end
+        end
+        if (iss_valid[port] && (iss_pkt[port].seq == seq_t'(5))) dep_at = c;
+      end
+    end
+    if ((pc_at < 0) || (dep_at != pc_at + 1)) begin
+      fail($sformatf("%s issued in cycle %0d and its dependent in %0d", cls.name(), pc_at,
+                     dep_at));
+    end
+    if (errors == start_errors) begin
+      passed++;
+      $display("PASS pc_b2b %s", cls.name());
+    end else begin
+      failed++;
+      $display("FAIL pc_b2b %s", cls.name());
+    end
+  endtask
+
   initial begin
     errors = 0;
     passed = 0;
@@ -896,6 +980,7 @@ module tb_iq_int;
     cycle  = 0;
     age_count = 0;
     rst_n = 1'b0;
+    knob_pc_busy = 10;
 
     // write, load, miss, kill per mille, at-head, mul/div/br/csr, chain depth
     set_knobs(60, 0, 0, 0, 0, 0, 2);
@@ -914,6 +999,8 @@ module tb_iq_int;
     end
     set_knobs(70, 30, 20, 10, 20, 30, 8);
     run_random("random_traffic", 6000);
+    test_pc_b2b(CL_BR);
+    test_pc_b2b(CL_ALU);
     for (int f = FLIP_IMM; f <= FLIP_FAST; f++) begin
       test_parity((f == FLIP_CLS) ? Q_INT1 : Q_INT0, flip_field_e'(f));
     end
