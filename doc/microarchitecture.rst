@@ -335,9 +335,11 @@ holds no poison.
 ``wb_iq_wake`` forms what depends on a slot alone once per slot and shares
 it with every source of the queue: the slot's valid bit qualified by the
 integer domain, its poison less ``poison_clear``, and whether its poison
-meets ``poison_kill``. Each source then keeps only the compare of its
-register index with each slot and an and-or of the values of the slot it
-matches. A decoded vector per slot, one bit per physical register and
+meets ``poison_kill``. A slot whose poison meets ``poison_kill`` wakes
+nothing (``KILL_DROP``), so a source that waited for it keeps waiting and
+needs no killed flag of its own. Each source then keeps only the compare
+of its register index with each slot, and its poison is an and-or of the
+poisons of the slot it matches. A decoded vector per slot, one bit per physical register and
 shared by all entries, is not used. Reading a source's bit out of it takes
 a multiplexer as wide as the register file for every source, and the
 poison would need a vector per register as well, so it is larger than the

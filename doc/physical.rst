@@ -426,14 +426,15 @@ the design it names.
    * - That design with ``KILL_DROP`` set in both wakeup matches
      - 33,458
    * - No PC in either queue, the ALU/BR PC read from the reorder buffer
-       and ``pc_used`` in the entry (adopted)
+       and ``pc_used`` in the entry
      - 33,838
+   * - That design with ``KILL_DROP`` set in both wakeup matches (adopted)
+     - 31,247
 
 Without FP the slots ``W_FP0`` and ``W_FP1`` never fire, and leaving them
 out of the compares saves 1,680 cells. With ``KILL_DROP`` a slot whose
 poison meets ``poison_kill`` is dropped once per slot, so each source keeps
-no killed flag. It saves 2,518 cells but was not adopted, because the
-integer queues' tests have not been run with it.
+no killed flag and its poison comes from the matching slot alone.
 
 The parts were measured by keeping one module as a black box
 (``syn/unit.sh wb_iq_int reduced <module>``) and taking the difference

@@ -556,10 +556,15 @@ Unit testbenches
        writeback rule, divide busy until its report, execute-at-head, thread
        kills in every stage, poison kills in the queue, payload stage and
        issue cycle with the cancel that follows, hit reports, the two-cancel
-       backoff, random traffic, and a flip in each field of an entry
-       (payload, thread, ``seq``, class, ROB index, a source and its valid
-       bit, destination, ``fast``), which must drop the micro-op and report
-       its queue and entry. Each cycle it checks
+       backoff, random traffic with the reorder buffer's PC copy busy in
+       some cycles, and a flip in each field of an entry (control,
+       immediate, thread, ``seq``, class, ROB index, a source and its valid
+       bit, destination and its valid bit, ``fast``, ``at_head``,
+       ``pc_used`` in both queues), which must drop the micro-op and report
+       its queue and entry. A jump-and-link and an AUIPC (``pc_b2b``) must
+       issue on ALU/BR with the PC of their ROB index, one cycle before
+       their 1-cycle dependent. The PC copy is modelled as a function of the
+       ROB index with a registered read. Each cycle it checks
        the issue packets, cancels, wakeups and thread counts, that the room
        stays within the free entries and that the free entries are exact.
        Its groups fill each queue up to the room and write a single lane

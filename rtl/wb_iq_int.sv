@@ -118,9 +118,10 @@ module wb_iq_int
     // the pc copy cannot take a read
     port_en[Q_INT0][1] = !i_alubr_pc_busy;
 
-    // only the alu/br packet carries a pc
-    pc_en = '0;
-    pc_en[Q_INT0][1] = 1'b1;
+    // only the alu/br packet carries a pc. queue 1 is never written a micro-op that reads its
+    // pc, so a flipped bit there does not stop the entry before its parity check.
+    pc_en[Q_INT0] = 2'b10;
+    pc_en[Q_INT1] = 2'b11;
   end
 
   // pc read in the select cycle, the lane's pc arrives with the payload read

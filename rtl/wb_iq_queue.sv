@@ -192,9 +192,10 @@ module wb_iq_queue
   // wakeup matches of the held entries
   ptag_t   [DEPTH*SRCS-1:0] entry_tag;
   logic    [DEPTH*SRCS-1:0] entry_hit;
-  logic    [DEPTH*SRCS-1:0] entry_killed;
-  // read only by the poison flops, which a build without load-hit speculation leaves out
+  // a killed slot wakes nothing here, so entry_killed is always 0, and the woken poison is read
+  // only by the poison flops, which a build without load-hit speculation leaves out
   /* verilator lint_off UNUSEDSIGNAL */
+  logic    [DEPTH*SRCS-1:0] entry_killed;
   poison_t [DEPTH*SRCS-1:0] entry_poison_woken;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -207,9 +208,10 @@ module wb_iq_queue
   end
 
   wb_iq_wake #(
-      .NUM_TAGS(DEPTH * SRCS),
-      .WAKE_EN (WAKE_EN),
-      .INT_ONLY(1'b1)
+      .NUM_TAGS (DEPTH * SRCS),
+      .WAKE_EN  (WAKE_EN),
+      .INT_ONLY (1'b1),
+      .KILL_DROP(1'b1)
   ) u_entry_wake (
       .i_wake        (i_wake),
       .i_poison_kill (i_poison_kill),
@@ -251,7 +253,7 @@ module wb_iq_queue
         end else if (!sched_r[e].src_valid[s]) begin
           ready_nxt[e][s] = 1'b1;
         end else if (entry_hit[e*SRCS+s]) begin
-          ready_nxt[e][s] = !entry_killed[e*SRCS+s];
+          ready_nxt[e][s] = 1'b1;
         end else begin
           ready_nxt[e][s] = ready_r[e][s] && !(|(poison_r[e][s] & i_poison_kill));
         end

@@ -43,7 +43,10 @@ module wb_iq_queue_write
   logic         [     NUM_WR-1:0] wr_en;
   ptag_t        [NUM_WR*SRCS-1:0] lane_tag;
   logic         [NUM_WR*SRCS-1:0] lane_hit;
+  // a killed slot wakes nothing here, so this is always 0
+  // verilator lint_off UNUSEDSIGNAL
   logic         [NUM_WR*SRCS-1:0] lane_killed;
+  // verilator lint_on UNUSEDSIGNAL
   poison_t      [NUM_WR*SRCS-1:0] lane_poison;
 
   // wakeups of the written lanes
@@ -56,9 +59,10 @@ module wb_iq_queue_write
   end
 
   wb_iq_wake #(
-      .NUM_TAGS(NUM_WR * SRCS),
-      .WAKE_EN (WAKE_EN),
-      .INT_ONLY(1'b1)
+      .NUM_TAGS (NUM_WR * SRCS),
+      .WAKE_EN  (WAKE_EN),
+      .INT_ONLY (1'b1),
+      .KILL_DROP(1'b1)
   ) u_lane_wake (
       .i_wake        (i_wake),
       .i_poison_kill (i_poison_kill),
@@ -94,8 +98,8 @@ module wb_iq_queue_write
           lane[l].ready[s]  = 1'b1;
           lane[l].poison[s] = '0;
         end else if (lane_hit[l*SRCS+s]) begin
-          lane[l].ready[s]  = !lane_killed[l*SRCS+s];
-          lane[l].poison[s] = lane[l].ready[s] ? lane_poison[l*SRCS+s] : '0;
+          lane[l].ready[s]  = 1'b1;
+          lane[l].poison[s] = lane_poison[l*SRCS+s];
         end else begin
           lane[l].ready[s]  = i_wr_uop[l].src_ready[s]
                               && !(LOAD_SPEC_EN && |(i_wr_uop[l].src_poison[s] & i_poison_kill));

@@ -840,7 +840,10 @@ module tb_iq_int;
     FLIP_SRC_VALID,
     FLIP_SRC,
     FLIP_DST,
-    FLIP_FAST
+    FLIP_DST_VALID,
+    FLIP_FAST,
+    FLIP_AT_HEAD,
+    FLIP_PC_USED
   } flip_field_e;
 
   task automatic flip_entry(int q, flip_field_e field);
@@ -858,7 +861,10 @@ module tb_iq_int;
       FLIP_SRC_VALID: sched.src_valid[1] = 1'b1;
       FLIP_SRC:       sched.src[1][2] = 1'b1;
       FLIP_DST:       sched.dst[0] = 1'b1;
-      default:        sched.fast = 1'b1;
+      FLIP_DST_VALID: payload.dst_valid = 1'b1;
+      FLIP_FAST:      sched.fast = 1'b1;
+      FLIP_AT_HEAD:   sched.at_head = 1'b1;
+      default:        sched.pc_used = 1'b1;
     endcase
     if (q == Q_INT0) begin
       dut.g_queue[0].u_queue.g_entry[0].sched_q ^= sched;
@@ -893,6 +899,11 @@ module tb_iq_int;
     // design assertions describe fault-free state, and a flipped thread trips the count check
     $assertoff(0, dut);
     flip_entry(q, field);
+    // the entry now waits for the head, so it is made the head to reach its check
+    if (field == FLIP_AT_HEAD) begin
+      head_seq[0] = seq_t'(37);
+      window_empty[0] = 1'b1;
+    end
     ext_wake[W_FILL].valid = 1'b1;
     ext_wake[W_FILL].tag = ptag_t'(9);
     seen = 1'b0;
@@ -1001,9 +1012,10 @@ module tb_iq_int;
     run_random("random_traffic", 6000);
     test_pc_b2b(CL_BR);
     test_pc_b2b(CL_ALU);
-    for (int f = FLIP_IMM; f <= FLIP_FAST; f++) begin
+    for (int f = FLIP_IMM; f <= FLIP_PC_USED; f++) begin
       test_parity((f == FLIP_CLS) ? Q_INT1 : Q_INT0, flip_field_e'(f));
     end
+    test_parity(Q_INT1, FLIP_PC_USED);
 
     $display("tb_iq_int: %0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
