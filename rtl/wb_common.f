@@ -16,6 +16,10 @@ rtl/wb_freelist_domain.sv
 rtl/wb_freelist.sv
 rtl/wb_rob_list.sv
 rtl/wb_rob_exc.sv
+rtl/wb_rob_read.sv
+rtl/wb_rob_pc.sv
+rtl/wb_rob_entry.sv
+rtl/wb_rob_pool.sv
 rtl/wb_rob.sv
 rtl/wb_iq_mux.sv
 rtl/wb_iq_age.sv

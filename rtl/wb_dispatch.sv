@@ -28,6 +28,8 @@ module wb_dispatch
     output logic                                      o_rob_wr_valid,
     output tid_t                                      o_rob_wr_tid,
     output rob_row_t                                  o_rob_wr_row,
+    output logic     [   RENAME_W-1:0]                o_rob_wr_lane,
+    output logic     [   RENAME_W-1:0]                o_rob_wr_done,
     output rob_wr_t  [   RENAME_W-1:0]                o_rob_wr,
     output vaddr_t   [   RENAME_W-1:0]                o_rob_wr_pc,
     output logic     [      IMM_W-1:0]                o_rob_wr_tval,
@@ -71,6 +73,8 @@ module wb_dispatch
   tid_t                                    d2_tid_r;
   rob_row_t                                d2_row_r;
   rob_wr_t  [  RENAME_W-1:0]               d2_rob_wr_r;
+  logic     [  RENAME_W-1:0]               d2_rob_lane_r;
+  logic     [  RENAME_W-1:0]               d2_rob_done_r;
   iq_uop_t  [  RENAME_W-1:0]               d2_iq_uop_r;
   logic     [NUM_QUEUES-1:0][RENAME_W-1:0] d2_iq_wr_r;
 
@@ -369,11 +373,8 @@ module wb_dispatch
 
   always_comb begin
     for (int l = 0; l < RENAME_W; l++) begin
-      rob_wr_nxt[l].valid = d1_lane_r[l].valid;
       rob_wr_nxt[l].inst_end = d1_lane_r[l].uop.inst_end;
-      rob_wr_nxt[l].cls = d1_lane_r[l].uop.cls;
       rob_wr_nxt[l].nonretry = d1_lane_r[l].uop.nonretry;
-      rob_wr_nxt[l].done = d1_lane_r[l].no_issue;
       rob_wr_nxt[l].exc = d1_lane_r[l].uop.exc;
       rob_wr_nxt[l].cause = d1_lane_r[l].uop.cause;
       rob_wr_nxt[l].dst_valid = d1_lane_r[l].uop.dst.valid;
@@ -445,6 +446,10 @@ module wb_dispatch
     d1_issue_cnt_r <= d1_issue_cnt_nxt;
     d2_row_r    <= i_rob_alloc_row;
     d2_rob_wr_r <= rob_wr_nxt;
+    for (int l = 0; l < RENAME_W; l++) begin
+      d2_rob_lane_r[l] <= d1_lane_r[l].valid;
+      d2_rob_done_r[l] <= d1_lane_r[l].no_issue;
+    end
     d2_iq_uop_r <= iq_uop_nxt;
     d2_iq_wr_r  <= d1_iq_wr;
   end
@@ -460,7 +465,8 @@ module wb_dispatch
   always_comb begin
     for (int l = 0; l < RENAME_W; l++) begin
       o_rob_wr[l] = d2_rob_wr_r[l];
-      o_rob_wr[l].valid = d2_valid_r && d2_rob_wr_r[l].valid;
+      o_rob_wr_lane[l] = d2_valid_r && d2_rob_lane_r[l];
+      o_rob_wr_done[l] = d2_rob_done_r[l];
       o_rob_wr_pc[l] = d2_iq_uop_r[l].pc;
     end
   end
@@ -469,7 +475,7 @@ module wb_dispatch
   always_comb begin
     o_rob_wr_tval = '0;
     for (int l = RENAME_W - 1; l >= 0; l--) begin
-      if (d2_rob_wr_r[l].valid && d2_rob_wr_r[l].exc) begin
+      if (d2_rob_lane_r[l] && d2_rob_wr_r[l].exc) begin
         o_rob_wr_tval = d2_iq_uop_r[l].imm;
       end
     end

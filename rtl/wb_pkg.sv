@@ -36,6 +36,10 @@ package wb_pkg;
   localparam int IQ_MEM_DEPTH = 32;
 `endif
   localparam int FP_PREGS = FP_EN ? 192 : 0;
+
+  // reorder-buffer arrays of any size go to register-file macros, which count as one
+  // cell each in the flow
+  localparam int ROB_MACRO_BITS = 0;
   localparam int IQ_FP_DEPTH = 32;
   localparam int HARDEN_DELAY = 12;
   localparam int SHADOW_DEPTH = 48;
@@ -372,20 +376,17 @@ package wb_pkg;
     logic at_head;
   } iq_lane_t;
 
-  // reorder buffer entry as written in D2
+  // reorder buffer entry as written in D2 and held in the row RAM
   typedef struct packed {
-    logic valid;
-    logic inst_end;
-    uop_class_e cls;
-    logic nonretry;
-    logic done;
-    logic exc;
+    logic   inst_end;
+    logic   nonretry;
+    logic   exc;
     cause_t cause;
-    logic dst_valid;
-    logic dst_fp;
-    areg_t dst_arch;
-    ptag_t new_tag;
-    ptag_t prev_tag;
+    logic   dst_valid;
+    logic   dst_fp;
+    areg_t  dst_arch;
+    ptag_t  new_tag;
+    ptag_t  prev_tag;
   } rob_wr_t;
 
   // check bits stored beside each reorder-buffer entry
@@ -394,12 +395,16 @@ package wb_pkg;
   localparam int ROB_CHK_NR = 2;
   localparam int ROB_CHK_W = 3;
 
+  typedef struct packed {
+    rob_wr_t uop;
+    logic [ROB_CHK_W-1:0] chk;
+  } rob_slot_t;
+
   // reorder buffer entry as read at the head and in a walk
   typedef struct packed {
     logic valid;
     seq_t seq;
     logic inst_end;
-    uop_class_e cls;
     logic nonretry;
     logic done;
     logic exc;

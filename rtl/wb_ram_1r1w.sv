@@ -1,7 +1,8 @@
 module wb_ram_1r1w #(
-    parameter  int DEPTH  = 64,
-    parameter  int WIDTH  = 64,
-    localparam int ADDR_W = $clog2(DEPTH)
+    parameter  int DEPTH      = 64,
+    parameter  int WIDTH      = 64,
+    parameter  int MACRO_BITS = 4096,
+    localparam int ADDR_W     = $clog2(DEPTH)
 ) (
     input  logic              i_clk,
     input  logic              i_we,
@@ -12,9 +13,8 @@ module wb_ram_1r1w #(
     output logic [ WIDTH-1:0] o_rdata
 );
 
-  // arrays over the flow's memory limit go to a macro; smaller ones stay in flops
-  localparam int MACRO_BITS = 4096;
-
+  // arrays over the threshold go to a macro and smaller ones stay in flops. The default is
+  // the flow's memory limit, and an instance lowers it where a macro saves cells.
   generate
     if (DEPTH * WIDTH > MACRO_BITS) begin : g_macro
       wb_regfile_macro #(

@@ -8,6 +8,9 @@ module wb_rob_exc
 
     input ikill_t [NUM_THREADS-1:0] i_kill,
 
+    // the held micro-op has retired
+    input logic [NUM_THREADS-1:0] i_drop,
+
     // accepted exception reports
     input logic   [NUM_RPT-1:0]           i_rpt_valid,
     input tid_t   [NUM_RPT-1:0]           i_rpt_tid,
@@ -53,7 +56,8 @@ module wb_rob_exc
   // oldest report per thread against the held one
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      keep[t] = hold_r[t] && !(i_kill[t].valid && seq_killed(seq_r[t], i_kill[t].seq));
+      keep[t] = hold_r[t] && !i_drop[t] &&
+          !(i_kill[t].valid && seq_killed(seq_r[t], i_kill[t].seq));
       for (int i = 0; i < NUM_RPT; i++) begin
         win[t][i] = i_rpt_valid[i] && (i_rpt_tid[i] == tid_t'(t)) &&
             (!keep[t] || seq_older(i_rpt_seq[i], seq_r[t]));

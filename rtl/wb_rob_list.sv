@@ -18,6 +18,7 @@ module wb_rob_list
     output logic     [CNT_W-1:0] o_tail_cnt,
     output logic                 o_list_valid,
     output rob_row_t             o_head_row,
+    output rob_row_t             o_head_row_nxt,
     output logic                 o_head_move,
 
     // reverse walk
@@ -25,7 +26,8 @@ module wb_rob_list
     input  logic                 i_walk_pending,
     input  logic                 i_walk_drop,
     output logic     [CNT_W-1:0] o_walk_top,
-    output rob_row_t             o_walk_row
+    output rob_row_t             o_walk_row,
+    output rob_row_t             o_walk_row_nxt
 );
 
   // the ring is indexed by the low bits of the row counter
@@ -147,13 +149,15 @@ module wb_rob_list
     end
   end
 
-  assign o_head_cnt   = head_cnt_r;
-  assign o_tail_cnt   = tail_cnt_r;
-  assign o_list_valid = list_valid;
-  assign o_head_row   = head_row_r;
-  assign o_head_move  = advance || alloc_first;
-  assign o_walk_top   = walk_top_r;
-  assign o_walk_row   = walk_row_r;
+  assign o_head_cnt     = head_cnt_r;
+  assign o_tail_cnt     = tail_cnt_r;
+  assign o_list_valid   = list_valid;
+  assign o_head_row     = head_row_r;
+  assign o_head_row_nxt = head_row_nxt;
+  assign o_head_move    = advance || alloc_first;
+  assign o_walk_top     = walk_top_r;
+  assign o_walk_row     = walk_row_r;
+  assign o_walk_row_nxt = walk_row_nxt;
 
 `ifndef SYNTHESIS
   // a thread never holds more rows than the ring can name

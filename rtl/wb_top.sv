@@ -116,6 +116,8 @@ module wb_top
   logic                                                           rob_wr_valid;
   tid_t                                                           rob_wr_tid;
   rob_row_t                                                       rob_wr_row;
+  logic         [   RENAME_W-1:0]                                 rob_wr_lane;
+  logic         [   RENAME_W-1:0]                                 rob_wr_done;
   rob_wr_t      [   RENAME_W-1:0]                                 rob_wr;
   vaddr_t       [   RENAME_W-1:0]                                 rob_wr_pc;
   logic         [      IMM_W-1:0]                                 rob_wr_tval;
@@ -256,6 +258,8 @@ module wb_top
       .o_rob_wr_valid   (rob_wr_valid),
       .o_rob_wr_tid     (rob_wr_tid),
       .o_rob_wr_row     (rob_wr_row),
+      .o_rob_wr_lane    (rob_wr_lane),
+      .o_rob_wr_done    (rob_wr_done),
       .o_rob_wr         (rob_wr),
       .o_rob_wr_pc      (rob_wr_pc),
       .o_rob_wr_tval    (rob_wr_tval),
@@ -412,6 +416,8 @@ module wb_top
       .i_wr_valid         (rob_wr_valid),
       .i_wr_tid           (rob_wr_tid),
       .i_wr_row           (rob_wr_row),
+      .i_wr_lane          (rob_wr_lane),
+      .i_wr_done          (rob_wr_done),
       .i_wr               (rob_wr),
       .i_wr_pc            (rob_wr_pc),
       .i_wr_tval          (rob_wr_tval),

@@ -57,6 +57,7 @@ fi
 runs=()
 for list in full one_thread no_fp reduced; do
   runs+=("unit_rat $list all 1" "unit_freelist $list all 1" "unit_ras $list all 1")
+  runs+=("unit_rob $list all 1")
 done
 for list in full one_thread reduced; do
   runs+=("unit_iq_mem $list all 1" "unit_iq_int $list all 1")

@@ -24,7 +24,8 @@ export SYNTH_ARGS = -noabc
 export ABC_AREA = 1
 export ADDER_MAP_FILE :=
 
-# regfile macros for arrays over the memory limit; only the full build has any
+# regfile macros for arrays over the memory limit and for the reorder-buffer arrays,
+# which map to macros in both builds
 WB_MACROS = fakeregfile_32x46 fakeregfile_64x64
 export ADDITIONAL_LEFS = $(foreach m,$(WB_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(WB_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)

@@ -37,12 +37,14 @@ module fv_rob_list
       .o_tail_cnt    (tail_cnt),
       .o_list_valid  (list_valid),
       .o_head_row    (head_row),
+      .o_head_row_nxt(),
       .o_head_move   (head_move),
       .i_walk_step   (i_walk_step),
       .i_walk_pending(i_walk_pending),
       .i_walk_drop   (i_walk_drop),
       .o_walk_top    (walk_top),
-      .o_walk_row    (walk_row)
+      .o_walk_row    (walk_row),
+      .o_walk_row_nxt()
   );
 
   function automatic logic cnt_before(cnt_t a, cnt_t b);

@@ -182,9 +182,19 @@ module wb_top
   if (1) begin : u_rob
     rob_row_t [NUM_THREADS-1:0]               o_head_row = '0;
     rob_rd_t  [NUM_THREADS-1:0][RETIRE_W-1:0] o_head = '0;
-    for (genvar r = 0; r < ROB_ROWS; r++) begin : g_row
-      rob_wr_t [RENAME_W-1:0] row_q = '0;
-      logic    [RENAME_W-1:0] par_q = '0;
+    tid_t     [ROB_ROWS-1:0]                  row_tid_r = '0;
+    for (genvar t = 0; t < NUM_THREADS; t++) begin : g_read
+      if (1) begin : u_read
+        rob_row_t rd_row_r = '0;
+        if (1) begin : u_ram
+          if (1) begin : g_macro
+            if (1) begin : u_macro
+              logic [ROB_ROWS-1:0][RENAME_W*$bits(rob_slot_t)-1:0] mem_r = '0;
+              logic [RENAME_W*$bits(rob_slot_t)-1:0]               rdata_r = '0;
+            end
+          end
+        end
+      end
     end
   end
 
@@ -219,10 +229,12 @@ module wb_top
     probe_written |= |{u_iq_int.g_queue[0].u_queue.payload_r, u_iq_int.g_queue[1].u_queue.payload_r};
   end
 
-  for (genvar r = 0; r < ROB_ROWS; r++) begin : g_rob_probe
+  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_rob_probe
     always @(negedge i_clk) begin
-      if (|{u_rob.g_row[r].row_q, u_rob.g_row[r].par_q})
-        $fatal(1, "gate: reorder-buffer row %0d written, the netlist has no such probe", r);
+      if (|{u_rob.g_read[t].u_read.u_ram.g_macro.u_macro.mem_r,
+            u_rob.g_read[t].u_read.u_ram.g_macro.u_macro.rdata_r})
+        $fatal(1, "gate: reorder-buffer rows of thread %0d written, the netlist has no such probe",
+               t);
     end
   end
 

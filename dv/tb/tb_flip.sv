@@ -63,15 +63,25 @@ module tb_flip
     #0;
   endtask
 
-  for (genvar r = 0; r < ROB_ROWS; r++) begin : g_rob
+  // reorder-buffer rows sit in one RAM per thread, and a flip goes to the copy of the
+  // row's thread. A row that the thread's port has already read is flipped in the read
+  // register too, so the head sees the flip in the cycle it is made.
+  localparam int ROB_SLOT_W = $bits(rob_slot_t);
+
+  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_rob
     always @(row_ev) begin
-      if (row_entry / RENAME_W == r) begin
-        if (row_site == SITE_ROB)
-          tb_top.u_dut.u_rob.g_row[r].row_q[row_entry%RENAME_W][row_bit] =
-              ~tb_top.u_dut.u_rob.g_row[r].row_q[row_entry%RENAME_W][row_bit];
-        else if (row_site == SITE_ROB_PAR)
-          tb_top.u_dut.u_rob.g_row[r].par_q[row_entry%RENAME_W][row_bit] =
-              ~tb_top.u_dut.u_rob.g_row[r].par_q[row_entry%RENAME_W][row_bit];
+      int r;
+      int pos;
+      r = row_entry / RENAME_W;
+      pos = (row_entry % RENAME_W) * ROB_SLOT_W + row_bit;
+      if (row_site == SITE_ROB) pos += ROB_CHK_W;
+      if (((row_site == SITE_ROB) || (row_site == SITE_ROB_PAR))
+          && (tb_top.u_dut.u_rob.row_tid_r[r] == tid_t'(t))) begin
+        tb_top.u_dut.u_rob.g_read[t].u_read.u_ram.g_macro.u_macro.mem_r[r][pos] =
+            ~tb_top.u_dut.u_rob.g_read[t].u_read.u_ram.g_macro.u_macro.mem_r[r][pos];
+        if (tb_top.u_dut.u_rob.g_read[t].u_read.rd_row_r == rob_row_t'(r))
+          tb_top.u_dut.u_rob.g_read[t].u_read.u_ram.g_macro.u_macro.rdata_r[pos] =
+              ~tb_top.u_dut.u_rob.g_read[t].u_read.u_ram.g_macro.u_macro.rdata_r[pos];
       end
     end
   end

@@ -49,9 +49,9 @@
         env.note($sformatf("trace rollback seq %0d", o_rt_rollback_seq[mem_trace_tid]));
       if (u_dut.rob_wr_valid && int'(u_dut.rob_wr_tid) == mem_trace_tid)
         for (int l = 0; l < RENAME_W; l++)
-          if (u_dut.rob_wr[l].valid)
-            env.note($sformatf("trace rename row %0d lane %0d pc %h cls %0d done %0d", u_dut.rob_wr_row, l,
-                               u_dut.rob_wr_pc[l], u_dut.rob_wr[l].cls, u_dut.rob_wr[l].done));
+          if (u_dut.rob_wr_lane[l])
+            env.note($sformatf("trace rename row %0d lane %0d pc %h done %0d", u_dut.rob_wr_row, l,
+                               u_dut.rob_wr_pc[l], u_dut.rob_wr_done[l]));
       env.note($sformatf("trace H %0d", o_st_rel_seq[mem_trace_tid]));
     end
   end

@@ -1,0 +1,1 @@
+dv/unit/rob/tb_rob.sv

@@ -1,0 +1,179 @@
+module wb_rob_pool
+  import wb_pkg::*;
+#(
+    localparam int CNT_W = SEQ_W - LANE_W
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // allocation, D1
+    input logic                              i_alloc,
+    input tid_t                              i_alloc_tid,
+    input logic [NUM_THREADS-1:0][CNT_W-1:0] i_tail_cnt,
+
+    // rows emptied in this cycle, and the next entry state
+    input logic [ROB_ROWS-1:0] i_row_empty,
+    input logic [RENAME_W-1:0] i_live_nxt[ROB_ROWS],
+    input logic [RENAME_W-1:0] i_walk_nxt[ROB_ROWS],
+    input logic [NUM_THREADS-1:0] i_walk_drop,
+
+    output rob_row_t                                  o_alloc_row,
+    output logic     [  ROB_CNT_W-1:0]                o_free_rows,
+    output logic     [NUM_THREADS-1:0][ROB_CNT_W-1:0] o_thread_rows,
+    output logic     [   ROB_ROWS-1:0]                o_free,
+    output logic     [  ROB_CNT_W-1:0]                o_free_cnt,
+    output logic     [   ROB_ROWS-1:0]                o_busy,
+    output tid_t                                      o_row_tid      [ROB_ROWS],
+    output logic     [      CNT_W-1:0]                o_row_cnt      [ROB_ROWS],
+    output logic     [NUM_THREADS-1:0]                o_walk_pend,
+    output logic     [NUM_THREADS-1:0]                o_walk_pend_nxt
+);
+
+  logic     [   ROB_ROWS-1:0]                free_r;
+  logic     [   ROB_ROWS-1:0]                free_nxt;
+  logic     [   ROB_ROWS-1:0]                busy_r;
+  logic     [   ROB_ROWS-1:0]                busy_nxt;
+  logic     [   ROB_ROWS-1:0]                alloc_hit;
+  tid_t                                      row_tid_r       [ROB_ROWS];
+  logic     [      CNT_W-1:0]                row_cnt_r       [ROB_ROWS];
+  rob_row_t                                  alloc_row_r;
+  rob_row_t                                  alloc_row_nxt;
+  logic     [  ROB_CNT_W-1:0]                free_cnt_r;
+  logic     [  ROB_CNT_W-1:0]                free_cnt_nxt;
+  logic     [NUM_THREADS-1:0][ROB_CNT_W-1:0] thread_rows_r;
+  logic     [NUM_THREADS-1:0][ROB_CNT_W-1:0] thread_rows_nxt;
+  logic     [NUM_THREADS-1:0]                walk_pend_r;
+  logic     [NUM_THREADS-1:0]                walk_pend_nxt;
+
+  // counts as they stand once a thread's kept rows are dropped
+  logic     [NUM_THREADS-1:0][ROB_CNT_W-1:0] drop_free_nxt;
+  logic     [NUM_THREADS-1:0][ROB_CNT_W-1:0] drop_free_r;
+  logic     [NUM_THREADS-1:0][ROB_CNT_W-1:0] drop_rows_nxt;
+  logic     [NUM_THREADS-1:0][ROB_CNT_W-1:0] drop_rows_r;
+  logic     [  ROB_CNT_W-1:0]                free_out;
+
+  // balanced count and find-first over the rows, to keep the pool update shallow
+  function automatic logic [ROB_CNT_W-1:0] count_rows(input logic [ROB_ROWS-1:0] rows);
+    logic [ROB_CNT_W-1:0] part[ROB_ROWS];
+    for (int i = 0; i < ROB_ROWS; i++) begin
+      part[i] = ROB_CNT_W'(rows[i]);
+    end
+    for (int step = 1; step < ROB_ROWS; step *= 2) begin
+      for (int i = 0; i + step < ROB_ROWS; i += 2 * step) begin
+        part[i] = part[i] + part[i+step];
+      end
+    end
+    return part[0];
+  endfunction
+
+  function automatic rob_row_t first_row(input logic [ROB_ROWS-1:0] rows);
+    logic     found[ROB_ROWS];
+    rob_row_t index[ROB_ROWS];
+    for (int i = 0; i < ROB_ROWS; i++) begin
+      found[i] = rows[i];
+      index[i] = rob_row_t'(i);
+    end
+    for (int step = 1; step < ROB_ROWS; step *= 2) begin
+      for (int i = 0; i + step < ROB_ROWS; i += 2 * step) begin
+        if (!found[i]) begin
+          index[i] = index[i+step];
+        end
+        found[i] = found[i] || found[i+step];
+      end
+    end
+    return index[0];
+  endfunction
+
+  // pool next state
+  always_comb begin
+    alloc_hit = '0;
+    alloc_hit[alloc_row_r] = i_alloc;
+    free_nxt = (free_r & ~alloc_hit) | i_row_empty;
+    busy_nxt = (busy_r & ~i_row_empty) | alloc_hit;
+    alloc_row_nxt = first_row(free_nxt);
+    free_cnt_nxt = count_rows(free_nxt);
+
+    // a row that holds only walk marks is returned if the thread drops its marks next cycle
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      logic [ROB_ROWS-1:0] owned;
+      logic [ROB_ROWS-1:0] marked;
+      walk_pend_nxt[t] = 1'b0;
+      for (int r = 0; r < ROB_ROWS; r++) begin
+        owned[r] = busy_nxt[r]
+            && (alloc_hit[r] ? (i_alloc_tid == tid_t'(t)) : (row_tid_r[r] == tid_t'(t)));
+        marked[r] = owned[r] && !alloc_hit[r] && (i_live_nxt[r] == '0) && (i_walk_nxt[r] != '0);
+        walk_pend_nxt[t] |= owned[r] && (i_walk_nxt[r] != '0);
+      end
+      thread_rows_nxt[t] = count_rows(owned);
+      drop_rows_nxt[t]   = count_rows(owned & ~marked);
+      drop_free_nxt[t]   = count_rows(free_nxt | marked);
+    end
+  end
+
+  // row state
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      free_r <= '1;
+      busy_r <= '0;
+      alloc_row_r <= '0;
+      free_cnt_r <= ROB_CNT_W'(ROB_ROWS);
+      thread_rows_r <= '0;
+      drop_free_r <= '0;
+      drop_rows_r <= '0;
+      walk_pend_r <= '0;
+      for (int r = 0; r < ROB_ROWS; r++) begin
+        row_tid_r[r] <= '0;
+        row_cnt_r[r] <= '0;
+      end
+    end else begin
+      free_r <= free_nxt;
+      busy_r <= busy_nxt;
+      alloc_row_r <= alloc_row_nxt;
+      free_cnt_r <= free_cnt_nxt;
+      thread_rows_r <= thread_rows_nxt;
+      drop_free_r <= drop_free_nxt;
+      drop_rows_r <= drop_rows_nxt;
+      walk_pend_r <= walk_pend_nxt;
+      for (int r = 0; r < ROB_ROWS; r++) begin
+        if (alloc_hit[r]) begin
+          row_tid_r[r] <= i_alloc_tid;
+          for (int t = 0; t < NUM_THREADS; t++) begin
+            if (i_alloc_tid == tid_t'(t)) begin
+              row_cnt_r[r] <= i_tail_cnt[t];
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // outputs; the rows that a drop returns are counted free from the drop cycle, because
+  // they can be allocated from the next one, so rename sees them in time for T2
+  always_comb begin
+    free_out = free_cnt_r;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (i_walk_drop[t]) begin
+        free_out = drop_free_r[t];
+      end
+    end
+  end
+
+
+  always_comb begin
+    o_alloc_row = alloc_row_r;
+    o_free_rows = free_out - ROB_CNT_W'(i_alloc);
+    o_free = free_r;
+    o_free_cnt = free_cnt_r;
+    o_busy = busy_r;
+    o_walk_pend = walk_pend_r;
+    o_walk_pend_nxt = walk_pend_nxt;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      o_thread_rows[t] = i_walk_drop[t] ? drop_rows_r[t] : thread_rows_r[t];
+    end
+    for (int r = 0; r < ROB_ROWS; r++) begin
+      o_row_tid[r] = row_tid_r[r];
+      o_row_cnt[r] = row_cnt_r[r];
+    end
+  end
+
+endmodule
