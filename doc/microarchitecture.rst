@@ -36,8 +36,9 @@ Units
        domain.
    * - ``wb_rob``
      - Reorder buffer of 48 rows of four, free-row pool, per-thread row
-       lists, completion status, head-row read, the PC array and the walk
-       read port.
+       lists (``wb_rob_list``), completion status, the row RAM and its read
+       port per thread (``wb_rob_read``), the PC arrays (``wb_rob_pc``) and
+       the oldest-exception record (``wb_rob_exc``).
    * - ``wb_iq_int``
      - Two age-ordered integer queues and their four issue ports. The queue
        (``wb_iq_queue``) is built from the scheduler modules that every
@@ -162,13 +163,15 @@ then goes first and holds the other, which goes next.
 Storage arrays
 --------------
 
-Arrays written a row at a time sit behind ``wb_ram_1r1w``. Below 4,096 bits
-the wrapper keeps them in flops, with a write decoder, one clock gate per
-row (``wb_clk_gate``) and one read mux with its output register, because
-ASAP7 has no enable flop and a hold mux per bit would double the array.
-Larger arrays go to the PDK's regfile macros. The reorder-buffer PC array
-and the checkpoint array use the wrapper. The reorder-buffer payload, which
-is written only at D2, has its own row clock gates.
+Arrays written a row at a time sit behind ``wb_ram_1r1w``. Below its
+``MACRO_BITS`` threshold (4,096 bits unless the instance sets it) the
+wrapper keeps them in flops, with a write decoder, one clock gate per row
+(``wb_clk_gate``) and one read mux with its output register, because ASAP7
+has no enable flop and a hold mux per bit would double the array. Larger
+arrays go to the PDK's regfile macros. The checkpoint array and the
+reorder-buffer rows and PC arrays use the wrapper. The reorder-buffer
+instances set the threshold to ``ROB_MACRO_BITS`` of ``wb_pkg``, which is 0
+in every build, so all of them are macros.
 
 Per-entry status that several ports update (completion, parity and result
 errors, FP flags) is written through one decoder per completion port,
@@ -970,9 +973,56 @@ never reaches the committed map and a flipped control bit never raises a
 trap or splits an instruction. When the control parity fails, the copy gives
 ``nonretry``, because a single flip leaves it intact, so an entry that may
 have issued at the head is still machine-checked. A walk checks only the
-mapping parity, because it reads no control field. The payload also holds
-``valid``, ``done`` and ``cls``, which nothing reads (the status flops hold
-valid and done), so synthesis removes them and they need no check.
+mapping parity, because it reads no control field.
+
+Reorder-buffer rows
+-------------------
+
+A row holds in RAM only what rename writes: per lane the ``rob_wr_t``
+fields (instruction end, ``nonretry``, decode exception and cause, and the
+mapping) and the three check bits. Each thread has its own
+``wb_ram_1r1w`` of all rows, written in D2 for the rows of that thread, and
+its read port serves both the head and the walk of the thread. In every
+cycle the port reads the row that the thread names in the next cycle: the
+next head row, which follows the retire of this cycle, or the next walk row
+while the thread holds rows marked for a walk. Retire therefore finds the
+next head row read when it empties the current one, and a walk reads one
+row (four entries) a cycle.
+
+A read of a row that is written at the same edge returns the old row. The
+port marks such a read stale, and the head or the walk does not use it, so
+no row is retired or walked from a read that missed a write. The row is
+read again in the next cycle. A row that becomes the head in the cycle of
+its write is therefore shown two cycles after the write. While a thread
+holds marked rows its port serves the walk, its head is not shown and it
+retires nothing, until the walk has read every marked row or the marks are
+dropped.
+
+Everything written after D2 stays in flops beside the RAM: live, the walk
+mark, the two completion halves (done is both), the result-error mark, the
+MMIO non-retryable bit, FP flags in builds with FP, and each lane's
+instruction end for the ordering-violation lookup. Reported exceptions do
+not enter the entries. Each thread keeps the oldest one (sequence number,
+cause and trap value) in ``wb_rob_exc``, and the head shows the exception
+of the lane it names. A completion in the cycle before retire is therefore
+seen by the head in the next cycle, and two exceptions reported on two
+ports in one cycle are resolved by age in the record. A report that names a
+lane retiring in its own cycle leaves the record holding a retired
+micro-op, which is dropped once the head has passed it.
+
+An error report that names a micro-op retiring in its own cycle is decided
+in ``wb_recover_err``. It classifies the report in the next cycle against
+the registered retire point, which then includes that micro-op, so the
+report is taken as an error on a retired micro-op and rolls the thread
+back. The error mark set in the reorder buffer in that cycle leaves with
+the entry.
+
+The PC arrays keep one PC per row, that of lane 0, and a 2-bit halfword
+step from each lane to the next, 45 bits a row, because the lanes of a row
+have consecutive PCs. A lane PC is lane 0's PC plus the sum of the steps
+before it. ``wb_commit`` reads the first copy a cycle ahead of the trap,
+refetch and retire trace that need it. The second copy serves the ALU/BR
+port and the ordering-violation lookup.
 
 Unit details
 ------------
@@ -1004,10 +1054,10 @@ ports' function.
        post-retire walk runs oldest first (see Shadow queue and walk
        buffer). A checkpoint mask that is not live keeps stale bits.
    * - ``wb_rob``
-     - Each thread keeps its oldest reported exception (sequence number,
-       cause, trap value) in one register rather than in the entries. Rows
-       are written through a per-row clock gate. A row emptied by retire
-       returns to the pool one cycle later.
+     - A row emptied by retire returns to the pool one cycle later. The
+       head of a thread is not shown in a cycle whose row read is stale or
+       serves the walk (see Reorder-buffer rows), nor in the cycle after an
+       ordering-violation report of the thread.
    * - ``wb_iq_mem``
      - A parity error in the payload read drops the micro-op and frees its
        entry, and the report is sent in the cycle the packet would have

@@ -101,39 +101,50 @@ intended latch.
 RAM macros
 ----------
 
-``wb_ram_1r1w`` sends an array over 4,096 bits to ``wb_regfile_macro``. For
-synthesis ``syn/wb_regfile_macro.sv`` replaces its simulation model with
-ASAP7 ``fakeregfile`` macros (1R1W, separate read and write clocks tied to
-``i_clk``, write mask tied high). It picks the shallower of the 32x46 and
-64x64 regfiles that holds every row and places as many side by side as the
-width needs. The platform offers no other regfile but 128x64, and none
-matches either array, so both use several macros side by side.
+``wb_ram_1r1w`` sends an array over its ``MACRO_BITS`` threshold (4,096
+bits, the flow's limit, unless the instance sets it lower) to
+``wb_regfile_macro``. For synthesis ``syn/wb_regfile_macro.sv`` replaces its
+simulation model with ASAP7 ``fakeregfile`` macros (1R1W, separate read and
+write clocks tied to ``i_clk``, write mask tied high). It picks the
+shallower of the 32x46 and 64x64 regfiles that holds every row and places
+as many side by side as the width needs. The platform offers no other
+regfile but 128x64. A macro counts as one cell in the flow, so the
+reorder-buffer arrays set the threshold to 0 (``ROB_MACRO_BITS``) and are
+macros in every build.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 16 22 40
+   :widths: 30 14 14 42
 
-   * - Array (full build)
-     - Size
-     - Macros
-     - Cost
-   * - ROB PC array (``u_rob.u_pc_ram``)
-     - 48 x 156
-     - 3 x ``fakeregfile_64x64``
-     - 12,288 bits for 7,488 (61%). 702 um² of macro outline against about
-       2,200 um² of flops for the same bits before the read mux. Eight 32x46
-       macros in two banks would need a read mux and take 817 um².
+   * - Array
+     - Full build
+     - Reduced build
+     - Macros (full, reduced)
+   * - ROB rows of thread *t* (``u_rob.g_read[t].u_read.u_ram``), one per
+       thread
+     - 48 x 148
+     - 16 x 140
+     - 3 x ``fakeregfile_64x64``, 4 x ``fakeregfile_32x46``
+   * - ROB PC array for retire (``u_rob.u_pc.u_ram``)
+     - 48 x 45
+     - 16 x 45
+     - 1 x ``fakeregfile_64x64``, 1 x ``fakeregfile_32x46``
+   * - second ROB PC array (``u_rob.u_pc.u_copy_ram``)
+     - 48 x 45
+     - 16 x 45
+     - 1 x ``fakeregfile_64x64``, 1 x ``fakeregfile_32x46``
    * - checkpoint array (``u_rat.u_ckpt_ram``)
      - 24 x 640
-     - 14 x ``fakeregfile_32x46``
-     - 20,608 bits for 15,360 (75%, 4 spare columns). 1,430 um² of outline.
-       Ten 64x64 macros would hold it with 37% use and 2,340 um².
+     - 4 x 288
+     - 14 x ``fakeregfile_32x46``, flops
 
-The reduced build has no array over the limit (the PC array is 16 x 156 and
-the checkpoint array 4 x 288), so it contains no macro. The macro libraries
-define no function, so the old-data read of a row written in the same cycle
-is the RTL model's behaviour only. They also have one corner, so the same
-macro timing is used at WC and BC.
+The checkpoint array of the full build holds 20,608 bits for 15,360 (75%,
+4 spare columns) in 1,430 um² of outline. Ten 64x64 macros would hold it
+with 37% use and 2,340 um². The macro libraries define no function, so the
+old-data read of a row written in the same cycle is the RTL model's
+behaviour only. They also have one corner, so the same macro timing is used
+at WC and BC.
+
 
 Measured results
 ----------------
@@ -207,6 +218,65 @@ FP queue does, takes the select off the path. That change was not made.
 In the full build the ready table of ``wb_rat_ready`` (145,724 cells), the
 reorder buffer (71,200), the in-flight and checkpoint masks (53,565 and
 40,242) and ``wb_rat`` (51,486) are the largest modules.
+
+Reorder buffer and dispatch alone
+---------------------------------
+
+``wb_rob`` and ``wb_dispatch`` are counted alone with ``syn/unit.sh`` in
+Yosys generic cells, reduced build, with every module below them. In the
+plain count the row RAM and the two PC arrays are synthesized from the
+simulation model of ``wb_regfile_macro`` as flops, because the script reads
+``rtl/wb_reduced.f``. The second count keeps ``wb_regfile_macro`` as a black
+box, which is closer to the flow, where each of those arrays is a
+``fakeregfile`` macro. "Before" is the tree before the row rework, whose
+rows and PC array were flops.
+
+.. list-table:: Generic cells, reduced build, ``syn/unit.sh``
+   :header-rows: 1
+   :widths: 44 12 12 12 20
+
+   * - Unit
+     - After
+     - Before
+     - Budget
+     - Command
+   * - ``wb_rob``
+     - 28,146
+     - 37,576
+     - 4,000
+     - ``syn/unit.sh wb_rob reduced``
+   * - ``wb_rob``, regfile macros as black boxes
+     - 17,115
+     -
+     - 4,000
+     - ``syn/unit.sh wb_rob reduced wb_regfile_macro``
+   * - of which entry status
+     - 8,812
+     -
+     -
+     - ``syn/unit.sh wb_rob_entry reduced``
+   * - of which exception record
+     - 4,588
+     -
+     -
+     - ``syn/unit.sh wb_rob_exc reduced``
+   * - of which row pool
+     - 1,193
+     -
+     -
+     - ``syn/unit.sh wb_rob_pool reduced``
+   * - ``wb_dispatch`` with ``wb_dispatch_group``
+     - 4,175
+     - 4,109
+     - 2,500
+     - ``syn/unit.sh wb_dispatch reduced``
+
+Both budgets are missed. With the arrays in macros, most of what remains of
+``wb_rob`` is the per-entry status and its update from the completion
+ports, the fill and the two MMIO reports, each of which decodes its entry
+and checks the row owner and row count, and the exception record, which
+orders five reports by age and selects a 64-bit trap value. The flow
+(``make synth``) was not run on this tree.
 
 Cells by unit
 -------------

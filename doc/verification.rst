@@ -626,6 +626,24 @@ Unit testbenches
        and external producers on every slot. ``+FAULT=<name>`` breaks the
        scheduler on purpose (``fdiv_busy``, ``no_cancel``, ``no_wake``,
        ``no_kill_read``, ``no_parity``) to show that the checks catch it.
+   * - ``tb_rob``
+     - ``wb_rob`` alone against a model of its entries, rows, thread lists
+       and walk marks, with a commit stage that retires the clean prefix of
+       whole instructions and flushes the head instruction once a lane of
+       it shows an exception or a result error behind clean lanes. Each
+       cycle it checks every head lane shown (sequence number, done,
+       exception and cause of the oldest report, result error,
+       non-retryable, mapping), every walk lane, the allocation sequence,
+       the rows handed out, and the PCs of the retire read, the ALU/BR read
+       and the ordering-violation read. Directed cases: a row retired every
+       cycle once the first head row is read (read ahead at the head), a
+       walk reading a row every cycle, a committed-map kill in the read
+       cycle of the second walk row, an exception report and a result
+       error in the cycle before retire and reports naming a lane that
+       retires in their own cycle, followed by traffic past the wrap of
+       the sequence numbers, and exceptions on both memory ports in one
+       cycle. Random traffic on two seeds with kills at instruction starts,
+       walks, exceptions, result errors and MMIO reports, drained to empty.
    * - ``tb_ras``
      - Every register offset, unmapped and unaligned offsets with
        ``PSLVERR``, byte strobes, ``PREADY`` low in reset and an access in
@@ -634,9 +652,9 @@ Unit testbenches
        each against its own register model.
 
 The unit testbenches are built for the full, one-thread, no-FP and reduced
-builds (``tb_rat``, ``tb_freelist``, ``tb_ras``), the full, one-thread and
-reduced builds (``tb_iq_int``, ``tb_iq_mem``) and the full and one-thread
-builds (``tb_iq_fp``).
+builds (``tb_rat``, ``tb_freelist``, ``tb_ras``, ``tb_rob``), the full,
+one-thread and reduced builds (``tb_iq_int``, ``tb_iq_mem``) and the full
+and one-thread builds (``tb_iq_fp``).
 
 Cover points
 ------------

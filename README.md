@@ -142,7 +142,6 @@ synthesis figures are of the same RTL, and per-unit figures are in
 | Scheduler area | Decoded wakeup vectors shared by all entries were measured for the integer, memory and FP queues and came out larger than the per-entry tag compares (a 256- or 512-to-1 multiplexer per source), so the compares were kept and only the terms of each wakeup slot are formed once (`doc/physical.rst`). `wb_iq_fp` is 90,897 generic cells alone (`syn/unit.sh wb_iq_fp full`). The three queues share the age matrix and the bank-write, wakeup, count and parity-report modules. |
 | Scheduler free counts | The queues write through four banks. A group with two or more micro-ops for one queue can be cut while that queue's free entries sit unevenly in its banks. A single micro-op needs only a free entry in every queue. The counts of the FP queue see a freed entry one cycle later than those of the other queues. |
 | Planted faults | `m09` and `m35` are waived in `dv/mutants/waivers.txt`, `m35` by argument, because eqy did not finish. `m02`, `m06`, `m34` and `m40` left the table because their lines are gone, and `m42` to `m45` were drawn in their place. |
-| Unchecked reorder-buffer payload bits | The payload copies of `valid`, `done` and `cls` carry no check. Nothing reads them (the status flops hold valid and done, and retire does not use the class), so a flip changes no state, and synthesis removes them. |
 | Refill-queue entries without a register | Every refill-queue entry is checked, also one that holds no free register, so a flip in such an entry ends in a machine check of both threads rather than being ignored. |
 | Head flush not taken | When `wb_recover` does not accept a head flush request of `wb_commit`, the pending flush is cleared anyway. This was found by reading and not run. |
 | Formal scope | The shadow queue and walk buffer have no proof, because their rows are clocked through the clock-gate wrapper. Their walk bound and whole-domain ownership are checked in simulation only. |
