@@ -1,7 +1,6 @@
 module wb_ram_1r1w #(
     parameter  int DEPTH      = 64,
     parameter  int WIDTH      = 64,
-    // arrays over this many bits go to a macro; smaller ones stay in flops
     parameter  int MACRO_BITS = 4096,
     localparam int ADDR_W     = $clog2(DEPTH)
 ) (
@@ -14,6 +13,8 @@ module wb_ram_1r1w #(
     output logic [ WIDTH-1:0] o_rdata
 );
 
+  // arrays over the threshold go to a macro and smaller ones stay in flops. The default is
+  // the flow's memory limit, and an instance lowers it where a macro saves cells.
   generate
     if (DEPTH * WIDTH > MACRO_BITS) begin : g_macro
       wb_regfile_macro #(
