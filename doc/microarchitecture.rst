@@ -1008,7 +1008,10 @@ of the lane it names. A completion in the cycle before retire is therefore
 seen by the head in the next cycle, and two exceptions reported on two
 ports in one cycle are resolved by age in the record. A report that names a
 lane retiring in its own cycle leaves the record holding a retired
-micro-op, which is dropped once the head has passed it.
+micro-op, which is dropped once the head has passed it. A younger exception
+reported in that same cycle loses to it and is not recorded. This needs an
+exception report for a micro-op that is already done, which the completion
+protocol does not produce.
 
 An error report that names a micro-op retiring in its own cycle is decided
 in ``wb_recover_err``. It classifies the report in the next cycle against
