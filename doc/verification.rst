@@ -1098,12 +1098,13 @@ Formal proofs
 side by side, and fails when a proof fails, ends in an error, is left
 undecided or runs past fifteen minutes. CI runs it after the test queue,
 because under that load two proofs did not finish in five minutes. Each proof reads the RTL of one unit through
-``read_slang`` with ``SYNTHESIS`` defined, so the unit's own assertions are
-left out, and places the unit in a wrapper (``fv_<unit>``) that drives every
+``read_slang`` and places the unit in a wrapper (``fv_<unit>``) that drives every
 input freely except for the duties of the unit's caller, which are
-assumptions. The wrapper checks the unit against a reference of its own: a
+assumptions. ``read_slang`` defines ``SYNTHESIS`` unless told otherwise, so
+the unit's own assertions are left out. The committed-map and domain proofs
+undefine it, because their wrappers read the unit's ghost state. The wrapper checks the unit against a reference of its own: a
 register or a row that is followed from the cycle in which it is chosen, or
-a rank per scheduler entry. Every proof is unbounded, by k-induction with
+a rank per scheduler entry. Every proof except the two domain proofs is unbounded, by k-induction with
 k = 1 and the engine ``smtbmc bitwuzla``. The invariants that the induction
 needs are asserted beside the property.
 
@@ -1163,6 +1164,26 @@ requests meet.
        a rollback walk it holds the previous mapping of the oldest entry
        walked so far, whatever the order of the walk cycles.
      - pass, 91 s
+   * - ``freelist_domain_one``
+     - ``wb_freelist_domain`` with the package of ``WB_FORMAL_SMALL`` and one
+       thread: 8 registers (4 committed at reset and 4 in a refill queue of
+       depth 4), shadow depth 8, 2 checkpoints, 4 architectural registers,
+       6-bit sequence numbers, four lanes of each kind
+     - Every register of the domain has exactly one owner in every cycle:
+       the pool (free vector or live refill-queue entry), the in-flight mask
+       of one thread, one committed-map entry, one live shadow row, or the
+       set that a check-stop left. This holds across allocation, retire
+       with its shadow push, hardening pops, checkpoint start, restore and
+       in-flight release, walk releases, the post-retire rollback with its
+       in-place walk and extension, and check-stop.
+     - pass, bounded at depth 5 (steps 0 to 4 from reset), 106 s
+   * - ``freelist_domain``
+     - as ``freelist_domain_one`` with two threads: 12 registers (8
+       committed and 4 in the refill queue), the walk buffer
+     - As ``freelist_domain_one``. A walk-buffer row owns the mapping that
+       its walk will release, its previous mapping until an older row of the
+       same register has been restored and its new mapping after that.
+     - pass, bounded at depth 5, 579 s
    * - ``iq_age``
      - ``wb_iq_age``, ``DEPTH`` = 6, ``NUM_WR`` = 4, ``NUM_SEL`` = 2, so a
        full group is written while two older entries compete for two ports
@@ -1184,7 +1205,10 @@ The times are wall-clock times of one ``make formal`` run on a shared
 machine beside a Verilator build, 194 s for all six, except for
 ``freelist_masks_parity``, which was run alone with ``sby`` on a loaded
 machine. ``freelist_masks`` passed again in the same way, in 40 s, once the
-masks carried parity and started empty.
+masks carried parity and started empty. The two domain proofs were timed
+with ``make formal-freelist_domain_one`` and ``make formal-freelist_domain``
+side by side, on a machine that other builds and proofs kept at a load of
+about 35 on eight cores.
 
 .. list-table:: Caller duties assumed
    :header-rows: 1
@@ -1209,6 +1233,30 @@ masks carried parity and started empty.
        live checkpoint mask of its thread, no register both leaves and is
        released in one cycle, and a checkpoint still live after a restore
        held the restored mask whole.
+   * - ``freelist_domain_one``, ``freelist_domain``
+     - Reset in the first step. Allocation lanes at most the ``o_avail`` of
+       the previous cycle, four after reset. Retire lanes belong to one
+       thread, the pushes are the first candidates, their number is within
+       ``o_shadow_room``, and under a held room they need
+       ``o_shadow_held_ok``. A retire lane releases the lowest-numbered
+       register in flight for its thread that no earlier lane took, and a
+       walk lane the highest, so no tag is a free input. No register leaves
+       by retire or walk in the cycle it is released. The previous mapping
+       of a retire lane is the committed-map entry, or the new mapping of an
+       earlier lane of the group with the same architectural register.
+       Retire lanes take consecutive sequence numbers, which start again
+       from the target after a rollback. ``i_harden_cur`` is the previous
+       effective point and ``i_harden_nxt`` the previous ``i_harden_ahead``,
+       which lies between the effective point and the last retire. The room
+       hold covers the hardening hold. A rollback comes with the thread's
+       in-flight release, and its target lies after the effective hardening
+       point and at most one past the last retire, or before the running
+       target when it extends a walk. A check-stop comes with the in-flight
+       release, once per thread. A thread that is stopped, walking,
+       starting a rollback or released neither allocates, retires, walks
+       nor starts a checkpoint. Only a dead checkpoint starts and only a
+       live one is restored. A restore frees its checkpoint and every
+       younger one, and the thread allocates nothing in that cycle.
    * - ``freelist_cmap``
      - No retire write of a thread that is walking, and no walk lane of an
        idle thread. Walked entries of the followed register are distinct
@@ -1259,6 +1307,11 @@ parity check reports.
      - ``a_walk_restores_oldest``, ``a_no_retire_while_walking``
        (``wb_freelist_cmap``)
      - ``tb_freelist``, top-level tests
+   * - ``freelist_domain_one``, ``freelist_domain``
+     - ``a_one_owner``, ``a_undo_frees_walk_buffer``,
+       ``a_walk_frees_inflight``, ``a_leave_from_own_inflight``
+       (``wb_freelist_domain``)
+     - ``tb_freelist``, top-level tests
    * - ``iq_age``
      - ``a_oldest_first``, ``a_grant_onehot``, ``a_grant_requested``
        (``wb_iq_age``)
@@ -1272,17 +1325,33 @@ one-line fault in a copy of their unit: the release bypass dropped from the refi
 the checkpoint masks, the youngest walk lane written last in the committed
 map, two write lanes swapped in the age matrix, and the head row read from
 the current ring slot instead of the next. A bounded run found a
-counterexample for each, at steps 2, 3, 2, 2 and 4.
+counterexample for each, at steps 2, 3, 2, 2 and 4. ``freelist_domain_one``
+found one at step 3 in a copy whose pool no longer received the released
+registers (``i_release`` of ``u_pool`` tied to zero).
 
 The shadow queue and walk buffer (``wb_freelist_shadow``) write their rows
-through row clock gates, which a single-clock proof does not model. The
-ownership of a register across retire, hardening pops and the rollback
-walk, and the 12-cycle bound of the walk, are therefore checked only in
-simulation (``a_one_owner``, ``a_held_after_scan`` with a walk buffer,
-``a_walk_no_push`` in place, ``tb_freelist`` and ``err_t3``). No proof
-covers the whole domain. The walk's effect on the committed map is proved
+through row clock gates, which a single-clock proof does not model. With
+``WB_FORMAL_SMALL`` defined the rows are plain flops with the gate's enable
+as their write enable. That define also shrinks the package and sets the
+depth of the refill queue, and no file list of the product sets it. The
+domain proofs are bounded (``abc bmc3``), because k-induction would need
+the relation between the shadow rows and the committed map as an invariant.
+Each step of the unrolled problem took several times longer than the one
+before, and at depth 6 the one-thread proof had not finished its last step
+after seven minutes. At depth 5 the shortest rollback reaches its first walk
+step in the last step (reset, allocate, retire, start, walk), so the owners
+after a walk step are not checked. The one-thread proof also proves the
+domain's own assertions within the bound, among them
+``a_undo_frees_walk_buffer``, which requires that a register the walk
+releases has no other owner in that cycle. The two-thread proof removes
+them. ``a_one_owner`` states the same ownership property for simulation,
+where a committed-map entry with a parity error may leave one register
+without an owner. The 12-cycle bound of the walk is checked only in simulation
+(``a_held_after_scan`` with a walk buffer, ``a_walk_no_push`` in place,
+``tb_freelist`` and ``err_t3``). The walk's effect on the committed map is proved
 on its own (``freelist_cmap``) for the walk buffer, whose walk runs oldest
-first. The in-place walk writes the committed map youngest first with no
+first, with the unit's ``a_walk_restores_oldest`` removed, because the
+wrapper's reference of one followed register states it. The in-place walk writes the committed map youngest first with no
 restore state, which that proof does not cover.
 
 Planted faults

@@ -220,7 +220,7 @@ module wb_freelist_masks
 
   a_restore_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_ckpt_restore |-> i_ckpt_live[i_ckpt_restore_tid][i_ckpt_restore_id]);
+    !i_ckpt_restore || i_ckpt_live[i_ckpt_restore_tid][i_ckpt_restore_id]);
 
   a_flips_match :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) flips_match);

@@ -23,7 +23,7 @@ module wb_freelist_pool
   localparam int NUM_BANKS = 4;
   localparam int BANK_BITS = PREGS / NUM_BANKS;
   localparam int BANK_IDX_W = $clog2(BANK_BITS);
-  localparam int QUEUE_DEPTH = 8;
+  localparam int QUEUE_DEPTH = FREE_QUEUE_DEPTH;
   localparam int QUEUE_W = $clog2(QUEUE_DEPTH);
   localparam int COUNT_W = QUEUE_W + 1;
   localparam int FREE_BASE = ARCH_REGS * NUM_THREADS;

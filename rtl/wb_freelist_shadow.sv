@@ -254,9 +254,19 @@ module wb_freelist_shadow
   end
 
   for (genvar e = 0; e < DEPTH; e++) begin : g_row
-    logic         row_clk;
     shadow_data_t data_q;
     logic         par_q;
+
+`ifdef WB_FORMAL_SMALL
+    // the domain proof has one clock, so the gate becomes a flop enable there
+    always_ff @(posedge i_clk) begin
+      if (row_write[e]) begin
+        data_q <= bank_data[e%NUM_BANKS];
+        par_q  <= bank_par[e%NUM_BANKS];
+      end
+    end
+`else
+    logic row_clk;
 
     wb_clk_gate u_gate (
         .i_clk    (i_clk),
@@ -270,6 +280,7 @@ module wb_freelist_shadow
       data_q <= bank_data[e%NUM_BANKS];
       par_q  <= bank_par[e%NUM_BANKS];
     end
+`endif
 
     assign data_r[e] = data_q;
     assign par_r[e]  = par_q;

@@ -22,7 +22,13 @@ package wb_pkg;
 `endif
 
   // sizes
-`ifdef WB_REDUCED
+`ifdef WB_FORMAL_SMALL
+  localparam int ROB_ROWS = 16;
+  localparam int INT_PREGS = 4 + 4 * NUM_THREADS;
+  localparam int NUM_CKPT = 2;
+  localparam int IQ_INT_DEPTH = 12;
+  localparam int IQ_MEM_DEPTH = 16;
+`elsif WB_REDUCED
   localparam int ROB_ROWS = 16;
   localparam int INT_PREGS = 96;
   localparam int NUM_CKPT = 4;
@@ -38,7 +44,13 @@ package wb_pkg;
   localparam int FP_PREGS = FP_EN ? 192 : 0;
   localparam int IQ_FP_DEPTH = 32;
   localparam int HARDEN_DELAY = 12;
+`ifdef WB_FORMAL_SMALL
+  localparam int SHADOW_DEPTH = 8;
+  localparam int FREE_QUEUE_DEPTH = 4;
+`else
   localparam int SHADOW_DEPTH = 48;
+  localparam int FREE_QUEUE_DEPTH = 8;
+`endif
 
   localparam int RENAME_W = 4;
   localparam int RETIRE_W = 4;
@@ -47,14 +59,23 @@ package wb_pkg;
   localparam int NUM_SRC = 3;
 
   localparam int THREAD_W = 1;
+`ifdef WB_FORMAL_SMALL
+  localparam int SEQ_W = 6;
+`else
   localparam int SEQ_W = 10;
+`endif
   localparam int ROB_ENTRIES = ROB_ROWS * RENAME_W;
   localparam int ROB_ROW_W = $clog2(ROB_ROWS);
   localparam int ROB_IDX_W = ROB_ROW_W + LANE_W;
   localparam int ROB_CNT_W = $clog2(ROB_ROWS + 1);
 
+`ifdef WB_FORMAL_SMALL
+  localparam int ARCH_REGS = 4;
+  localparam int ARCH_W = 2;
+`else
   localparam int ARCH_REGS = 32;
   localparam int ARCH_W = 5;
+`endif
   localparam int MAX_PREGS = (INT_PREGS > FP_PREGS) ? INT_PREGS : FP_PREGS;
   localparam int PREG_W = $clog2(MAX_PREGS);
   localparam int PTAG_W = PREG_W + 1;
