@@ -382,6 +382,28 @@ The shadow rows stay in flops behind row clock gates. Moving them into
 ``wb_ram_1r1w`` needs the pop to work from a registered read, and that was
 not done, so the unit stays far above its budget of 5,000 ASAP7 cells.
 
+One domain alone (``wb_freelist_domain``, integer domain of the reduced
+build with 96 registers) was measured on the tree with the checkpoint
+masks starting empty.
+
+.. list-table:: ``wb_freelist_domain``, reduced build
+   :header-rows: 1
+   :widths: 40 15 15 30
+
+   * - Command
+     - Cells
+     - Flops
+     - Budget
+   * - ``syn/unit.sh wb_freelist_domain reduced``
+     - 28,985
+     - 2,547
+     - 5,000 ASAP7 cells
+
+The 48 latches of the row clock gates are counted apart from the flops.
+The count is in Yosys generic cells, so it is not an ASAP7 figure, but at
+almost six times the budget the domain cannot meet it in either measure
+while the shadow rows, the committed map and the masks are flops.
+
 Memory queue wakeup
 -------------------
 
