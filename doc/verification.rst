@@ -1172,10 +1172,11 @@ requests meet.
      - Every register of the domain has exactly one owner in every cycle:
        the pool (free vector or live refill-queue entry), the in-flight mask
        of one thread, one committed-map entry, one live shadow row, or the
-       set that a check-stop left. This holds across allocation, retire
-       with its shadow push, hardening pops, checkpoint start, restore and
-       in-flight release, walk releases, the post-retire rollback with its
-       in-place walk and extension, and check-stop.
+       set that a check-stop left. The inputs of each step may allocate,
+       retire with a shadow push, pop hardened rows, start, restore or free
+       checkpoints, release in-flight registers, walk, start or extend a
+       post-retire rollback and walk it in place, and check-stop a thread,
+       within the caller duties below.
      - pass, bounded at depth 5 (steps 0 to 4 from reset), 106 s
    * - ``freelist_domain``
      - as ``freelist_domain_one`` with two threads: 12 registers (8
@@ -1208,7 +1209,9 @@ machine. ``freelist_masks`` passed again in the same way, in 40 s, once the
 masks carried parity and started empty. The two domain proofs were timed
 with ``make formal-freelist_domain_one`` and ``make formal-freelist_domain``
 side by side, on a machine that other builds and proofs kept at a load of
-about 35 on eight cores.
+about 35 on eight cores. Under the same load one ``make -j3 formal`` run
+passed all nine proofs, the domain proofs in 221 s and 606 s and
+``freelist_cmap`` in 224 s.
 
 .. list-table:: Caller duties assumed
    :header-rows: 1
@@ -1341,10 +1344,11 @@ before, and at depth 6 the one-thread proof had not finished its last step
 after seven minutes. At depth 5 the shortest rollback reaches its first walk
 step in the last step (reset, allocate, retire, start, walk), so the owners
 after a walk step are not checked. The one-thread proof also proves the
-domain's own assertions within the bound, among them
+assertions of the domain and its submodules within the bound, among them
 ``a_undo_frees_walk_buffer``, which requires that a register the walk
 releases has no other owner in that cycle. The two-thread proof removes
-them. ``a_one_owner`` states the same ownership property for simulation,
+them with ``chformal``, because with them its last step did not
+finish in five minutes. ``a_one_owner`` states the same ownership property for simulation,
 where a committed-map entry with a parity error may leave one register
 without an owner. The 12-cycle bound of the walk is checked only in simulation
 (``a_held_after_scan`` with a walk buffer, ``a_walk_no_push`` in place,
