@@ -1307,15 +1307,17 @@ module tb_freelist;
   task automatic test_ckpt_exhaust();
     int e;
     int idx_old;
+    int branch_idx[NUM_CKPT+6];
     e = errors;
     do_reset();
     rng = 32'h5151;
 
-    // every group carries a branch, checkpoints run out after NUM_CKPT groups
+    // every group ends with its branch, checkpoints run out after NUM_CKPT groups
     for (int i = 0; i < NUM_CKPT + 6; i++) begin
       plan_group(0, RENAME_W, 1'b0, i % RENAME_W);
-      if (FP_EN) p_fp[3] = 1'b1;
+      if (FP_EN) p_fp[0] = 1'b1;
       step();
+      branch_idx[i] = rob[0].size() - 1;
     end
     for (int c = 0; c < n_ckpt; c++) begin
       if (!ck_live[0][c]) fail("checkpoints not exhausted");
@@ -1324,13 +1326,16 @@ module tb_freelist;
     // youngest branch without a checkpoint mispredicts, walk runs to the end
     p_resolve     = 1'b1;
     p_resolve_tid = 0;
-    p_resolve_idx = (NUM_CKPT + 4) * RENAME_W + ((NUM_CKPT + 4) % RENAME_W);
+    p_resolve_idx = branch_idx[NUM_CKPT+4];
     p_mispredict  = 1'b1;
+    if (!rob[0][p_resolve_idx].branch || rob[0][p_resolve_idx].ckpt >= 0) begin
+      fail("expected a branch without checkpoint in the younger groups");
+    end
     step();
     while (walk_list[0].size() > 0) step();
 
     // then an older checkpoint restores, registers already walked are not freed again
-    idx_old = (NUM_CKPT - 2) * RENAME_W + ((NUM_CKPT - 2) % RENAME_W);
+    idx_old = branch_idx[NUM_CKPT-2];
     if (rob[0][idx_old].ckpt < 0) fail("expected a checkpoint on the older branch");
     p_resolve     = 1'b1;
     p_resolve_tid = 0;
@@ -1631,10 +1636,23 @@ module tb_freelist;
     step();
     idle_inputs();
 
-    // the youngest row, walked last from the buffer and first in place
-    row = (int'(dut.g_domain[0].u_domain.u_shadow.tail_r) + SHADOW_DEPTH - 1) % SHADOW_DEPTH;
+    // a row under the walk, which the buffer scan reaches from the oldest
+    // held row and the in-place walk from the tail
+    row = -1;
+    for (int k = 0; k < 2 * SHADOW_DEPTH / WALK_W && row < 0; k++) begin
+      for (int j = WALK_W - 1; j >= 0; j--) begin
+        if (dut.g_domain[0].u_domain.u_shadow.walk_held[j]) begin
+          row = int'(dut.g_domain[0].u_domain.u_shadow.walk_row[j]);
+        end
+      end
+      if (row < 0) begin
+        step();
+        idle_inputs();
+      end
+    end
+    if (row < 0) fail("no row under the walk");
     if (NUM_THREADS > 1 && !dut.g_domain[0].u_domain.u_shadow.held_r[row]) begin
-      fail("youngest row not in the walk buffer");
+      fail("row under the walk not in the walk buffer");
     end
     if (!rb_busy[0]) fail("walk not running");
     force_row_parity(row);
