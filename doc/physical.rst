@@ -412,7 +412,9 @@ black box, 5,452 cells). The checkpoint array in ``wb_ram_1r1w`` takes
 1,776, since the design counts 11,994 with the wrapper kept as a black
 box. Mapping its four rows to register-file macros, which the RAM rules
 allow below 4,096 bits, would remove these cells and add seven 32x46
-macros to the layout of the reduced build. That was not done.
+macros to the layout of the reduced build. That was not done. In the
+full build the design counts 37,675 cells with the checkpoint macros kept
+as black boxes (``syn/unit.sh wb_rat full wb_rat_ready wb_regfile_macro``).
 
 The parity of every map entry is checked in every cycle. On the tree of
 the second row this cost 460 cells (18,492 without the check, measurement
