@@ -57,6 +57,24 @@ synth:
 	  echo "ten worst paths: $(SYN_OUT)/$$b/sta.rpt"; \
 	done
 
+# one unit alone, e.g. make synth-unit UNIT=wb_iq_mem BUILD=full; its ports carry the
+# constraints of the top
+UNIT  ?= wb_iq_mem
+BUILD ?= full
+UNIT_OUT = $(SYN_OUT)/$(UNIT)_$(BUILD)
+
+.PHONY: synth-unit
+synth-unit:
+	@mkdir -p $(UNIT_OUT)
+	@echo "synth $(UNIT) $(BUILD): $(UNIT_OUT)/synth.log"
+	@$(ORFS) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WB_BUILD=$(BUILD) WB_TOP=$(UNIT) \
+	  WORK_HOME=$(CURDIR)/$(UNIT_OUT) synth > $(UNIT_OUT)/synth.log 2>&1
+	@syn/cells.sh $(UNIT_OUT)/reports/asap7/$(UNIT)_$(BUILD)/base/synth_stat.txt
+	@WB_TOP=$(UNIT) WB_NETLIST=$(UNIT_OUT)/results/asap7/$(UNIT)_$(BUILD)/base/1_2_yosys.v \
+	  WB_SDC=syn/constraints.sdc sta -no_init -no_splash -exit syn/sta.tcl > $(UNIT_OUT)/sta.rpt 2>&1
+	@grep "^worst slack" $(UNIT_OUT)/sta.rpt
+	@echo "ten worst paths: $(UNIT_OUT)/sta.rpt"
+
 pnr:
 	@rm -rf $(PNR_OUT)/src && mkdir -p $(PNR_OUT)/src && cp -rp rtl syn $(PNR_OUT)/src/
 	@echo "pnr reduced: $(PNR_OUT)/pnr.log"

@@ -386,6 +386,8 @@ queue, the pick, the ranks and the counts read the held entries and writes
 of the previous cycle, so an entry freed by an issue, a report or a kill is
 counted one cycle late and written again two cycles after it leaves at the
 earliest. This keeps the select and the LSU report out of the room flops.
+The entry picked by a D2 lane that a kill drops is also counted as taken
+for that one cycle, which keeps the kill compare out of them too.
 The queue reports ``o_free_entries`` and the room ``o_free_cnt`` to D0,
 which uses them as it uses the integer queues' counts, so a single memory
 micro-op needs only a free entry.
@@ -403,10 +405,18 @@ only from the slots of ``WAKE_POISON_EN`` (``wb_iq_wake`` with
 and clears to the sources it writes, as the entry update does for entries
 already held, so no wakeup or kill is lost between the ready table read
 and the write.
+
 Every stage applies the kills of its cycle: a killed entry is freed, a
 killed select or payload stage is dropped, and a killed packet is not
 issued. An entry that is selected, in its payload stage or in its packet
 stage is not written by a new micro-op, even if a parity drop freed it.
+
+One parity bit covers every field of an entry, the payload together with
+the fields that wakeup and select read (sources, destination, thread,
+sequence number, class, ROB index and ``at_head``). It is checked at the
+payload read of each part. A failing word is not issued, its entry is
+freed, and ``ES_IQ_PAYLOAD`` is reported in the cycle the packet would
+have left, with index ``{2'd2, port, entry}``.
 
 FP scheduler
 ------------
@@ -418,7 +428,8 @@ four rename lanes. Steering, picks and counts come from
 ``wb_iq_bank_write`` as in the integer queues. The entries it treats as
 held are registered from the previous cycle's valid entries and writes,
 and that cycle's frees are left out to keep the select path away from
-them. The counts can therefore read low for one cycle, and an entry is
+them, as is the kill of a D2 lane, whose picked entry counts as taken for
+one cycle. The counts can therefore read low for one cycle, and an entry is
 written again two cycles after it leaves at the earliest. The queue
 reports ``o_free_entries`` and the room ``o_free_cnt`` to D0, so a single
 FP micro-op needs only a free entry.
@@ -433,9 +444,13 @@ carries the OR of the entry's source poison, and it is dropped when the
 packet is cancelled or a kill covers the micro-op. Source 0 can name
 either register file, so it is compared with every wakeup slot. Sources 1
 and 2 are always FP registers and are compared only with the slots in
-``WAKE_FP_EN``. Poison is taken only from the slots in ``WAKE_POISON_EN``,
-because the divide reports and the fill carry none. Unused source fields
-take no wakeup and no poison, since they may hold any tag.
+``WAKE_FP_EN``, which leaves out the integer ALU, multiply and divide
+slots. Poison is taken only from the slots in ``WAKE_POISON_EN``,
+because the divide reports and the fill carry none. As in the memory
+queue, a slot whose poison meets ``poison_kill`` in its own cycle wakes
+nothing (``KILL_DROP``), so a source takes its ready bit and poison from
+the matching slot alone. Unused source fields take no wakeup and no
+poison, since they may hold any tag.
 
 A divide holds FP1 from its select. The hold ends in the cycle of its
 ``W_FDIV`` report, so FP1 can select in that cycle, and it ends early when
@@ -451,9 +466,12 @@ is clear, so the micro-op waits for the load's hit report or its refill.
 With ``LOAD_SPEC_EN`` = 0 the poison flops, cancel counts and issued bits
 are generated out and an entry is freed at select.
 
-A payload word that fails its parity check is not issued and its entry is
-freed. ``ES_IQ_PAYLOAD`` is reported in the cycle the packet would have
-left, with index ``{2'd3, port, entry}``.
+One parity bit covers the whole entry: the payload, and the fields that
+wakeup and select read (sources, destination, thread, sequence number,
+class, ROB index and ``at_head``). A word that fails its parity check at
+payload read is not issued and its entry is freed. ``ES_IQ_PAYLOAD`` is
+reported in the cycle the packet would have left, with index
+``{2'd3, port, entry}``.
 
 Load-hit speculation
 --------------------

@@ -413,7 +413,7 @@ speculative wakeup takes its kill compare from its record.
      - ``make synth``, RTL unchanged, so the difference is run to run
    * - ``wb_iq_mem``, generic cells
      - 45,316 (16 entries)
-     - 26,988 (12 entries)
+     - 27,270 (12 entries)
      - ``syn/unit.sh wb_iq_mem reduced``, every change
    * - ``wb_replay``, generic cells
      - 1,813
@@ -424,10 +424,64 @@ The ASAP7 figure of the memory queue is the sum of its modules in
 ``synth_stat.txt``. Of its 32,038 cells the entry wakeup holds 10,968
 (3,553, 3,862 and 3,553 for the three sources), the two payload read
 multiplexers 4,820, the bank write with its own wakeup 7,413, the age
-matrix 1,146 and the rest of the queue 7,691. The budget of the plan for
-the reduced build is 4,500 cells for this queue and 1,200 for
-``wb_replay``, so neither meets it yet. The full build was not synthesized
-with these changes, and the FP queue was not changed or measured again.
+matrix 1,146 and the rest of the queue 7,691. The area budget of the
+reduced build is 4,500 cells for this queue and 1,200 for ``wb_replay``,
+so neither meets it yet. The generic count of the memory queue includes the
+kill timing change of the next section (26,988 before it), and the ASAP7
+counts do not.
+
+Memory and FP schedulers alone
+------------------------------
+
+``make synth-unit UNIT=<module> BUILD=full`` runs the synthesis step of the
+flow on one unit of the full build and times its netlist with
+``syn/sta.tcl`` at the slow corner. Every port of the unit takes the
+constraints of the top, so each input arrives 780 ps into the cycle and
+each output must leave 780 ps before its end. The full build as a whole
+was not synthesized.
+
+.. list-table:: Full build, one unit through the flow (``make synth-unit``)
+   :header-rows: 1
+   :widths: 30 14 12 44
+
+   * - Unit and tree
+     - ASAP7 cells
+     - Worst slack
+     - Worst path
+   * - ``wb_iq_mem``, before
+     - 82,061
+     - −58 ps
+     - ``i_kill`` through the kill compare of a D2 lane, the entries
+       written and the bank counts into the room (``o_room[1]`` of
+       ``u_bank_write``)
+   * - ``wb_iq_mem``, after
+     - 82,106
+     - +117 ps
+     - ``i_wr_valid`` through the lane ranks into the same room bit
+   * - ``wb_iq_fp``, first run
+     - 75,215
+     - −137 ps
+     - ``i_wr_valid`` through the bank steering and the write-cycle
+       wakeup of a bank image, the poison of the written entry, the
+       entry's free term and the thread count
+   * - ``wb_iq_fp``, second run
+     - 75,267
+     - −17 ps
+     - ``i_head_seq`` through the execute-at-head compare, the select,
+       the entry's free term and the thread count
+
+Three changes came from these runs. The bank write of both queues counts
+the entry picked by a D2 lane as taken whether or not a kill drops the
+lane, so the kill reaches only the entry writes, and such an entry is
+counted free again one cycle later, like an entry freed by an issue. The
+FP queue decides that an issued entry leaves from the poison of its held
+sources, because a written entry is valid whatever that term says, which
+takes the write-cycle wakeup off the thread counts. Both queues also drop a
+wakeup whose poison is killed in its own cycle (``KILL_DROP``), so the FP
+queue no longer carries a killed flag per source. Both ``wb_iq_mem`` runs
+were made before the target existed, through a configuration outside the
+repository that includes ``syn/config.mk`` and sets only the top module,
+and were timed with the same setup.
 
 Integer scheduler area
 ----------------------

@@ -88,7 +88,6 @@ module wb_iq_fp
   logic         [      DEPTH-1:0]              done;
   logic         [      DEPTH-1:0]              bad_free;
   logic         [      DEPTH-1:0][NUM_SRC-1:0] src_hit;
-  logic         [      DEPTH-1:0][NUM_SRC-1:0] src_killed;
   poison_t      [      DEPTH-1:0][NUM_SRC-1:0] src_woken;
 
   // write
@@ -430,22 +429,25 @@ module wb_iq_fp
   for (genvar s = 0; s < NUM_SRC; s++) begin : g_src_wake
     ptag_t   [DEPTH-1:0] tag;
     logic    [DEPTH-1:0] hit;
+    // a killed slot wakes nothing here, so this output is always 0
+    // verilator lint_off UNUSEDSIGNAL
     logic    [DEPTH-1:0] hit_killed;
+    // verilator lint_on UNUSEDSIGNAL
     poison_t [DEPTH-1:0] woken;
 
     always_comb begin
       for (int e = 0; e < DEPTH; e++) begin
         tag[e] = entry_r[e].body.src[s];
         src_hit[e][s] = hit[e];
-        src_killed[e][s] = hit_killed[e];
         src_woken[e][s] = woken[e];
       end
     end
 
     wb_iq_wake #(
-        .NUM_TAGS(DEPTH),
-        .WAKE_EN (src_wake_en(s)),
-        .INT_ONLY(1'b0)
+        .NUM_TAGS (DEPTH),
+        .WAKE_EN  (src_wake_en(s)),
+        .INT_ONLY (1'b0),
+        .KILL_DROP(1'b1)
     ) u_wake (
         .i_wake        (i_wake),
         .i_poison_kill (i_poison_kill),
@@ -464,6 +466,8 @@ module wb_iq_fp
     logic        [DEPTH-1:0]              cancelled;
     poison_t     [DEPTH-1:0][NUM_SRC-1:0] poison_q;
     poison_t     [DEPTH-1:0][NUM_SRC-1:0] poison_nxt;
+    poison_t     [DEPTH-1:0][NUM_SRC-1:0] poison_held;
+    logic        [DEPTH-1:0][NUM_SRC-1:0] ready_held;
     cancel_cnt_t [DEPTH-1:0]              cancel_cnt_r;
     logic        [DEPTH-1:0]              backoff;
 
@@ -478,26 +482,26 @@ module wb_iq_fp
       end
     end
 
+    // sources of the held entry, then the write of this cycle over them
     always_comb begin
       for (int e = 0; e < DEPTH; e++) begin
         for (int s = 0; s < NUM_SRC; s++) begin
-          if (wr_any[e]) begin
-            ready_nxt[e][s]  = bank_ready[e/BANK_DEPTH][s];
-            poison_nxt[e][s] = bank_poison[e/BANK_DEPTH][s];
-          end else if (!entry_r[e].body.src_valid[s]) begin
+          if (!entry_r[e].body.src_valid[s]) begin
             // an unused source field may hold any tag, so it must not pick up poison
-            ready_nxt[e][s]  = 1'b1;
-            poison_nxt[e][s] = '0;
+            ready_held[e][s]  = 1'b1;
+            poison_held[e][s] = '0;
           end else if (src_hit[e][s]) begin
-            ready_nxt[e][s]  = !src_killed[e][s];
-            poison_nxt[e][s] = ready_nxt[e][s] ? src_woken[e][s] : '0;
+            ready_held[e][s]  = 1'b1;
+            poison_held[e][s] = src_woken[e][s];
           end else if (|(poison_q[e][s] & i_poison_kill)) begin
-            ready_nxt[e][s]  = 1'b0;
-            poison_nxt[e][s] = '0;
+            ready_held[e][s]  = 1'b0;
+            poison_held[e][s] = '0;
           end else begin
-            ready_nxt[e][s]  = ready_r[e][s];
-            poison_nxt[e][s] = poison_q[e][s] & ~i_poison_clear;
+            ready_held[e][s]  = ready_r[e][s];
+            poison_held[e][s] = poison_q[e][s] & ~i_poison_clear;
           end
+          ready_nxt[e][s]  = wr_any[e] ? bank_ready[e/BANK_DEPTH][s] : ready_held[e][s];
+          poison_nxt[e][s] = wr_any[e] ? bank_poison[e/BANK_DEPTH][s] : poison_held[e][s];
         end
       end
     end
@@ -511,7 +515,9 @@ module wb_iq_fp
       end
       for (int e = 0; e < DEPTH; e++) begin
         issued_nxt[e] = (issued_q[e] || sel_any[e]) && !cancelled[e];
-        done[e] = issued_nxt[e] && (poison_nxt[e] == '0);
+        // a written entry is valid whatever done says, so done reads the held poison and the
+        // write-cycle wakeup stays off the thread counts
+        done[e] = issued_nxt[e] && (poison_held[e] == '0);
       end
     end
 
@@ -563,7 +569,7 @@ module wb_iq_fp
 
     logic unused;
     assign unused = ^{
-      i_poison_kill, i_poison_clear, bank_poison, sel_drop, sel_poison, pkt_grant_r, src_killed, src_woken
+      i_poison_kill, i_poison_clear, bank_poison, sel_drop, sel_poison, pkt_grant_r, src_woken
     };
   end
 

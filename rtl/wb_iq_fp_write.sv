@@ -47,10 +47,11 @@ module wb_iq_fp_write
   iq_lane_t [RENAME_W-1:0]              lane;
   iq_lane_t [   BANKS-1:0]              bank_lane;
   logic     [   BANKS-1:0][NUM_SRC-1:0] bank_hit;
-  logic     [   BANKS-1:0][NUM_SRC-1:0] bank_killed;
   poison_t  [   BANKS-1:0][NUM_SRC-1:0] bank_woken;
   logic     [   DEPTH-1:0]              view;
   logic     [   DEPTH-1:0]              view_r;
+  logic     [RENAME_W-1:0][  DEPTH-1:0] claim;
+  logic     [   DEPTH-1:0]              claim_any;
 
   always_comb begin
     for (int l = 0; l < RENAME_W; l++) begin
@@ -60,8 +61,10 @@ module wb_iq_fp_write
   end
 
   // picks, ranks and counts leave out this cycle's frees to keep the select path out of
-  // their flops, so an entry that leaves is written again two cycles later at the earliest
-  assign view = i_valid | o_wr_any;
+  // their flops, so an entry that leaves is written again two cycles later at the earliest.
+  // an entry picked by a lane that a kill drops counts as taken for one cycle, which keeps
+  // the kill compare off the room path.
+  assign view = i_valid | claim_any;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -82,37 +85,49 @@ module wb_iq_fp_write
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_wr_valid (i_wr_valid),
-      .i_wr_en    (lane_go),
+      .i_wr_en    (i_wr_valid),
       .i_wr_data  (lane),
       .i_valid    (view_r),
       .i_valid_nxt(view),
-      .o_wr_lane  (o_wr_lane),
-      .o_wr_any   (o_wr_any),
+      .o_wr_lane  (claim),
+      .o_wr_any   (claim_any),
       .o_bank_data(bank_lane),
       .o_room     (o_free_cnt),
       .o_free     (o_free_entries)
   );
 
+  // entries written, without the lanes a kill drops
+  always_comb begin
+    o_wr_any = '0;
+    for (int l = 0; l < RENAME_W; l++) begin
+      o_wr_lane[l] = lane_go[l] ? claim[l] : '0;
+      o_wr_any |= o_wr_lane[l];
+    end
+  end
+
   // wakeups of the write cycle on the bank images
   for (genvar s = 0; s < NUM_SRC; s++) begin : g_src_wake
     ptag_t   [BANKS-1:0] tag;
     logic    [BANKS-1:0] hit;
+    // a killed slot wakes nothing here, so this output is always 0
+    // verilator lint_off UNUSEDSIGNAL
     logic    [BANKS-1:0] killed;
+    // verilator lint_on UNUSEDSIGNAL
     poison_t [BANKS-1:0] woken;
 
     always_comb begin
       for (int b = 0; b < BANKS; b++) begin
         tag[b] = bank_lane[b].src[s];
         bank_hit[b][s] = hit[b];
-        bank_killed[b][s] = killed[b];
         bank_woken[b][s] = woken[b];
       end
     end
 
     wb_iq_wake #(
-        .NUM_TAGS(BANKS),
-        .WAKE_EN (src_wake_en(s)),
-        .INT_ONLY(1'b0)
+        .NUM_TAGS (BANKS),
+        .WAKE_EN  (src_wake_en(s)),
+        .INT_ONLY (1'b0),
+        .KILL_DROP(1'b1)
     ) u_wake (
         .i_wake        (i_wake),
         .i_poison_kill (i_poison_kill),
@@ -157,8 +172,8 @@ module wb_iq_fp_write
             o_bank_ready[b][s]  = 1'b1;
             o_bank_poison[b][s] = '0;
           end else if (bank_hit[b][s]) begin
-            o_bank_ready[b][s]  = !bank_killed[b][s];
-            o_bank_poison[b][s] = o_bank_ready[b][s] ? bank_woken[b][s] : '0;
+            o_bank_ready[b][s]  = 1'b1;
+            o_bank_poison[b][s] = bank_woken[b][s];
           end else begin
             o_bank_ready[b][s] = bank_lane[b].src_ready[s]
                                  && !(|(bank_lane[b].src_poison[s] & i_poison_kill));
@@ -186,7 +201,7 @@ module wb_iq_fp_write
       unused ^= ^i_wr_uop[l].pc;
     end
     if (!LOAD_SPEC_EN) begin
-      unused ^= ^{bank_lane, bank_killed, bank_woken, i_poison_kill, i_poison_clear};
+      unused ^= ^{bank_lane, bank_woken, i_poison_kill, i_poison_clear};
     end
   end
 

@@ -42,6 +42,8 @@ module wb_iq_mem_write
   poison_t  [NUM_BANKS-1:0][NUM_SRC-1:0] bank_woken;
   logic     [    DEPTH-1:0]              view;
   logic     [    DEPTH-1:0]              view_r;
+  logic     [ RENAME_W-1:0][  DEPTH-1:0] claim;
+  logic     [    DEPTH-1:0]              claim_any;
 
   // lanes as written
   always_comb begin
@@ -52,8 +54,10 @@ module wb_iq_mem_write
   end
 
   // Picks, ranks and counts see an entry freed by issue, report or kill one cycle late, so
-  // the select and the reports stay out of the room flops.
-  assign view = i_taken | o_wr_any;
+  // the select and the reports stay out of the room flops. The entry picked by a lane that
+  // a kill drops in D2 is counted as taken for one cycle too, which keeps the kill compare
+  // off the room path.
+  assign view = i_taken | claim_any;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -74,16 +78,25 @@ module wb_iq_mem_write
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_wr_valid (i_wr_valid),
-      .i_wr_en    (wr_en),
+      .i_wr_en    (i_wr_valid),
       .i_wr_data  (lane),
       .i_valid    (view_r),
       .i_valid_nxt(view),
-      .o_wr_lane  (o_lane_wr),
-      .o_wr_any   (o_wr_any),
+      .o_wr_lane  (claim),
+      .o_wr_any   (claim_any),
       .o_bank_data(bank_lane),
       .o_room     (o_room),
       .o_free     (o_free)
   );
+
+  // entries written, without the lanes a kill drops
+  always_comb begin
+    o_wr_any = '0;
+    for (int l = 0; l < RENAME_W; l++) begin
+      o_lane_wr[l] = wr_en[l] ? claim[l] : '0;
+      o_wr_any |= o_lane_wr[l];
+    end
+  end
 
   // wakeups of the D2 cycle on the bank images
   always_comb begin

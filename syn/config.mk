@@ -1,9 +1,11 @@
-# one config for both builds; WB_BUILD picks the file list (full or reduced)
+# one config for both builds; WB_BUILD picks the file list (full or reduced), and WB_TOP
+# a unit to synthesize alone
 WB_BUILD ?= reduced
+WB_TOP ?= wb_top
 WB_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
 
-export DESIGN_NAME = wb_top
-export DESIGN_NICKNAME = wb_top_$(WB_BUILD)
+export DESIGN_NAME = $(WB_TOP)
+export DESIGN_NICKNAME = $(WB_TOP)_$(WB_BUILD)
 export PLATFORM = asap7
 
 # sources from rtl/wb_common.f, with the clock gate and the regfile model

@@ -8,7 +8,11 @@ foreach macro {fakeregfile_32x46 fakeregfile_64x64} {
 }
 
 read_verilog $::env(WB_NETLIST)
-link_design wb_top
+if {[info exists ::env(WB_TOP)]} {
+  link_design $::env(WB_TOP)
+} else {
+  link_design wb_top
+}
 read_sdc $::env(WB_SDC)
 
 # the reset net is not buffered until placement, so its paths are timed in
