@@ -915,9 +915,17 @@ be flushed and to finish, ``CNT_CE`` to count one report per thread, and
    * - Scheduler payload (integer queues)
      - ``ES_IQ_PAYLOAD``
      - rollback of both threads, correct state
+   * - Memory and FP scheduler entries, every field and the parity bit
+     - ``ES_IQ_PAYLOAD``
+     - rollback of both threads, correct state
 
 The walk buffer is made of shadow-queue rows, so the shadow-queue site
-covers it. The memory and FP scheduler payloads have no site.
+covers it. The straight-line programs of the campaign have no memory or
+FP micro-ops, so a random flip in a memory or FP scheduler entry lands in
+a free entry and changes nothing. ``flip_iq_fields`` flips every field of
+a waiting entry of both queues instead. A flipped source tag of an entry
+still waiting for its wakeup is not covered by any test, because the head
+flush of a micro-op that never issues is not built.
 
 .. list-table:: Error tests
    :header-rows: 1
@@ -1079,6 +1087,15 @@ covers it. The memory and FP scheduler payloads have no site.
        ``CNT_CE`` 1, no machine check, and both threads finish. Last,
        ``nonretry`` cleared in a non-retryable head entry (a CSR access)
        must end in a machine check of thread 0 with ``ES_ROB`` logged.
+   * - ``flip_iq_fields``
+     - full, reduced
+     - One segment per field of a memory scheduler entry and, in the full
+       build, of an FP scheduler entry: the lowest bit of each field and
+       the parity bit, flipped in an entry that waits with every source
+       ready. The programs have loads, stores and FP micro-ops but no
+       branch, so no kill frees the entry first. Each segment must log
+       ``ES_IQ_PAYLOAD``, take no machine check, and both threads finish
+       with the reference model's state.
    * - ``flip_free_mcheck``
      - full
      - Eight segments, each with one free-vector parity flip 100 to 300

@@ -76,6 +76,122 @@ module tb_flip
     end
   end
 
+  // memory and FP scheduler entries, every field with its parity bit
+  for (genvar e = 0; e < IQ_MEM_DEPTH; e++) begin : g_iq_mem
+    always @(row_ev) begin
+      if (row_site == SITE_IQ_MEM && row_entry == e)
+        tb_top.u_dut.u_iq_mem.g_entry[e].entry_q[row_bit] =
+            ~tb_top.u_dut.u_iq_mem.g_entry[e].entry_q[row_bit];
+    end
+  end
+
+  if (FP_EN) begin : g_fp
+    for (genvar e = 0; e < IQ_FP_DEPTH; e++) begin : g_iq_fp
+      always @(row_ev) begin
+        if (row_site == SITE_IQ_FP && row_entry == e)
+          tb_top.u_dut.g_fp.u_iq_fp.g_entry[e].entry_q[row_bit] =
+              ~tb_top.u_dut.g_fp.u_iq_fp.g_entry[e].entry_q[row_bit];
+      end
+    end
+  end
+
+  // entries that wait with every source ready and are in no issue stage
+  logic [IQ_MEM_DEPTH-1:0] mem_waiting;
+  logic [ IQ_FP_DEPTH-1:0] fp_waiting;
+
+  always_comb begin
+    for (int e = 0; e < IQ_MEM_DEPTH; e++) begin
+      mem_waiting[e] = tb_top.u_dut.u_iq_mem.valid_r[e] && (&tb_top.u_dut.u_iq_mem.ready_r[e])
+                       && !tb_top.u_dut.u_iq_mem.busy[0][e] && !tb_top.u_dut.u_iq_mem.busy[1][e];
+    end
+  end
+
+  if (FP_EN) begin : g_fp_wait
+    always_comb begin
+      for (int e = 0; e < IQ_FP_DEPTH; e++) begin
+        fp_waiting[e] = tb_top.u_dut.g_fp.u_iq_fp.valid_r[e]
+                        && (&tb_top.u_dut.g_fp.u_iq_fp.ready_r[e])
+                        && !tb_top.u_dut.g_fp.u_iq_fp.issued_r[e];
+      end
+    end
+  end else begin : g_no_fp_wait
+    assign fp_waiting = '0;
+  end
+
+  // bit b of a waiting entry of the memory or FP queue, in the first cycle that has one
+  task automatic flip_iq_waiting(int s, int b, int max_cycles, output bit flipped);
+    flipped = 1'b0;
+    for (int i = 0; i < max_cycles && !flipped; i++) begin
+      @(negedge i_clk);
+      if (s == SITE_IQ_MEM) begin
+        for (int e = 0; e < IQ_MEM_DEPTH && !flipped; e++) begin
+          if (mem_waiting[e]) begin
+            flip_row(s, 0, e, b);
+            flipped = 1'b1;
+          end
+        end
+      end else begin
+        for (int e = 0; e < IQ_FP_DEPTH && !flipped; e++) begin
+          if (fp_waiting[e]) begin
+            flip_row(s, 0, e, b);
+            flipped = 1'b1;
+          end
+        end
+      end
+    end
+  endtask
+
+  // lowest bit of each field of a memory entry ({body, parity}) and an FP entry
+  // ({body, at_head, parity}), named as the testbench reports them
+  function automatic int low_bit(logic [255:0] mask);
+    for (int b = 0; b < 256; b++) begin
+      if (mask[b]) return b;
+    end
+    return -1;
+  endfunction
+
+  task automatic iq_fields(int s, ref string name[$], ref int bit_idx[$]);
+    iq_mem_body_t m;
+    iq_fp_body_t f;
+    int base;
+    name.delete();
+    bit_idx.delete();
+    base = (s == SITE_IQ_MEM) ? 1 : 2;
+    name.push_back("parity");
+    bit_idx.push_back(0);
+    if (s == SITE_IQ_FP) begin
+      name.push_back("at_head");
+      bit_idx.push_back(1);
+    end
+    for (int k = 0; k < 10 + NUM_SRC; k++) begin
+      string n;
+      m = '0;
+      f = '0;
+      case (k)
+        0: begin n = "tid"; m.tid = '1; f.tid = '1; end
+        1: begin n = "rob"; m.rob = '1; f.rob = '1; end
+        2: begin n = "seq"; m.seq = '1; f.seq = '1; end
+        3: begin n = "cls"; m.cls = uop_class_e'('1); f.cls = uop_class_e'('1); end
+        4: begin n = "ctrl"; m.ctrl = '1; f.ctrl = '1; end
+        5: begin n = "imm"; m.imm = '1; f.imm = '1; end
+        6: begin n = "src_valid"; m.src_valid = '1; f.src_valid = '1; end
+        7: begin n = "dst_valid"; m.dst_valid = '1; f.dst_valid = '1; end
+        8: begin n = "dst"; m.dst = '1; f.dst = '1; end
+        9: begin n = "at_head"; m.at_head = '1; end
+        default: begin
+          if (k - 10 >= NUM_SRC) continue;
+          n = $sformatf("src[%0d]", k - 10);
+          m.src[k-10] = '1;
+          f.src[k-10] = '1;
+        end
+      endcase
+      if (s == SITE_IQ_MEM && m == '0) continue;
+      if (s == SITE_IQ_FP && f == '0) continue;
+      name.push_back(n);
+      bit_idx.push_back(base + ((s == SITE_IQ_MEM) ? low_bit(256'(m)) : low_bit(256'(f))));
+    end
+  endtask
+
   // free-list arrays of each domain, the committed map indexed by thread and register
   for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_domain
     always @(row_ev) begin

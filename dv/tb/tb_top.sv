@@ -1871,6 +1871,7 @@ module tb_top;
       "flip_campaign": test_flip_campaign();
       "flip_rob_heads": test_flip_rob_heads();
       "flip_rob_ctl": test_flip_rob_ctl();
+      "flip_iq_fields": test_flip_iq_fields();
       "flip_free_mcheck": test_flip_free_mcheck();
       "starve_idle": test_starve_idle();
       "br_steer": test_br_steer();

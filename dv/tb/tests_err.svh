@@ -990,6 +990,48 @@
     expect_synd(ES_ROB, 0, 1'b1);
   endtask
 
+  // one bit of every field of a memory and an FP scheduler entry, flipped in an entry that
+  // waits with its sources ready; the issue check drops it and rolls both threads back, as
+  // for a payload bit. the programs have no branch, so no kill can free the entry first.
+  task automatic test_flip_iq_fields();
+    string name[$];
+    int bit_idx[$];
+    int sites[$];
+    bit flipped;
+    wb_prog_gen gen;
+    gen_weights_t w;
+    w = err_weights();
+    w.br = 0;
+    w.multi = 0;
+    sites.push_back(SITE_IQ_MEM);
+    if (FP_EN) sites.push_back(SITE_IQ_FP);
+    foreach (sites[i]) begin
+      u_flip.iq_fields(sites[i], name, bit_idx);
+      foreach (name[k]) begin
+        err_setup();
+        clear_programs();
+        for (int t = 0; t < NUM_THREADS; t++) begin
+          gen = new(env.prog[t]);
+          gen.mem_setup();
+          gen.gen_mixed(300, w, 12, 8, 0, 0, FP_EN ? 24 : 0, 1'b0);
+          gen_epilogue(gen);
+          env.fe_bubble_pct[t] = 10;
+        end
+        reset_dut(8);
+        run(80);
+        u_flip.flip_iq_waiting(sites[i], bit_idx[k], 400, flipped);
+        env.check(flipped, $sformatf("%s %s: no waiting entry to flip", flip_site(sites[i]).name,
+                                     name[k]));
+        run_until_done(8000);
+        for (int t = 0; t < NUM_THREADS; t++) expect_done(t);
+        $display("%s %s (bit %0d) flipped: %0d rollbacks of thread 0",
+                 flip_site(sites[i]).name, name[k], bit_idx[k], errs.rollbacks[0]);
+        expect_synd(ES_IQ_PAYLOAD, 0, 1'b0);
+        expect_cnt(12'h05C, "CNT_MCHECK", 0);
+      end
+    end
+  endtask
+
   // a free-vector parity flip under dense traffic machine-checks both threads, and the
   // monitor checks that each trap names the oldest micro-op of its thread's window, as
   // the interface gives it

@@ -1056,7 +1056,9 @@ package wb_tb_pkg;
   localparam int SITE_ROB = 11;
   localparam int SITE_ROB_PAR = 12;
   localparam int SITE_IQ = 13;
-  localparam int NUM_FLIP_SITES = 14;
+  localparam int SITE_IQ_MEM = 14;
+  localparam int SITE_IQ_FP = 15;
+  localparam int NUM_FLIP_SITES = 16;
 
   // the checkpoint array sits in a RAM macro except in the reduced build
 `ifdef WB_REDUCED
@@ -1068,6 +1070,7 @@ package wb_tb_pkg;
   localparam int SHADOW_ENTRY_W = THREAD_W + SEQ_W + ARCH_W + 2 * PREG_W;
   localparam int REFILL_DEPTH = 8;
   localparam int IQ_ENTRY_W = ROB_IDX_W + CTRL_W + IMM_W + VADDR_W + 4;
+  localparam int IQ_MEM_ENTRY_W = $bits(iq_mem_body_t) + 1;
 
   function automatic flip_site_t flip_site(int s);
     flip_site_t st;
@@ -1085,6 +1088,8 @@ package wb_tb_pkg;
       SITE_SHADOW_PAR: st = '{"shadow queue parity", ES_SHADOW, NUM_DOMAINS, SHADOW_DEPTH, 1};
       SITE_ROB: st = '{"reorder-buffer entry", ES_ROB, 1, ROB_ENTRIES, $bits(rob_wr_t)};
       SITE_ROB_PAR: st = '{"reorder-buffer check bits", ES_ROB, 1, ROB_ENTRIES, ROB_CHK_W};
+      SITE_IQ_MEM: st = '{"memory scheduler entry", ES_IQ_PAYLOAD, 1, IQ_MEM_DEPTH, IQ_MEM_ENTRY_W};
+      SITE_IQ_FP: st = '{"FP scheduler entry", ES_IQ_PAYLOAD, 1, FP_EN ? IQ_FP_DEPTH : 0, $bits(iq_fp_entry_t)};
       default: st = '{"scheduler payload", ES_IQ_PAYLOAD, 2, IQ_INT_DEPTH, IQ_ENTRY_W};
     endcase
     return st;
