@@ -1074,7 +1074,9 @@ package wb_tb_pkg;
   localparam int SITE_IQ = 13;
   localparam int SITE_MASK = 14;
   localparam int SITE_MASK_PAR = 15;
-  localparam int NUM_FLIP_SITES = 16;
+  localparam int SITE_IQ_MEM = 16;
+  localparam int SITE_IQ_FP = 17;
+  localparam int NUM_FLIP_SITES = 18;
 
   // the checkpoint array sits in a RAM macro except in the reduced build
 `ifdef WB_REDUCED
@@ -1087,6 +1089,7 @@ package wb_tb_pkg;
   localparam int REFILL_DEPTH = 8;
   localparam int MASK_WORD = 32;
   localparam int IQ_ENTRY_W = $bits(iq_int_payload_t) + $bits(iq_int_sched_t);
+  localparam int IQ_MEM_ENTRY_W = $bits(iq_mem_body_t) + 1;
 
   function automatic flip_site_t flip_site(int s);
     flip_site_t st;
@@ -1106,6 +1109,8 @@ package wb_tb_pkg;
       SITE_ROB_PAR: st = '{"reorder-buffer check bits", ES_ROB, 1, ROB_ENTRIES, ROB_CHK_W};
       SITE_MASK: st = '{"allocation mask", ES_FREE_LIST, NUM_DOMAINS, NUM_THREADS * (NUM_CKPT + 1), INT_PREGS};
       SITE_MASK_PAR: st = '{"allocation mask parity", ES_FREE_LIST, NUM_DOMAINS, NUM_THREADS * (NUM_CKPT + 1), INT_PREGS / MASK_WORD};
+      SITE_IQ_MEM: st = '{"memory scheduler entry", ES_IQ_PAYLOAD, 1, IQ_MEM_DEPTH, IQ_MEM_ENTRY_W};
+      SITE_IQ_FP: st = '{"FP scheduler entry", ES_IQ_PAYLOAD, 1, FP_EN ? IQ_FP_DEPTH : 0, $bits(iq_fp_entry_t)};
       default: st = '{"scheduler entry", ES_IQ_PAYLOAD, 2, IQ_INT_DEPTH, IQ_ENTRY_W};
     endcase
     return st;
