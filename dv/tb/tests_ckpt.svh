@@ -333,9 +333,9 @@
 
   // A map error of thread 0 is found while the wrong path of a mispredicting branch is renamed,
   // and the flip is swept across the branch resolution, so that in some passes the rebuild flush
-  // is requested in the cycle of the mispredict. The flush loses to the mispredict there and
-  // must be requested again. x5 is read only on the wrong path, so the checkpoint copy repairs
-  // its entry and a lost flush leaves no wrong value, only a count of errors without a flush.
+  // is requested in the cycle of the mispredict or of its kill. The older flush must win there,
+  // or be requested again. x5 is read only on the wrong path, so the checkpoint copy repairs its
+  // entry and a lost flush leaves no wrong value, only a count of errors without a flush.
   task automatic test_err_flush_collide();
     localparam int ROUNDS = 3;
     localparam int OFFSET_MIN = -8;
