@@ -376,11 +376,21 @@ its reason.
        branches must issue in a cycle with a retire.
    * - ``hang_head``
      - full
-     - The cluster names the x0 register in the wakeup of a divide, which
-       frees the divide port but never wakes the dependent. Three times the
-       thread must be flushed at the head and refetched at the dependent's
-       PC within 15,000 cycles, without a check-stop, and ``CNT_CE`` must
-       count each flush.
+     - ``HANG`` is written to 400. Three times the cluster drops the wakeup
+       and the completion of a divide of thread 0, which then stays at the
+       head with the divide port busy. Each time the thread must be flushed
+       at the head and refetched at the divide's PC within 15,000 cycles,
+       without a check-stop, and ``CNT_CE`` must count each flush.
+   * - ``hang_collide``
+     - full
+     - ``HANG`` is written to 40. Each of 34 passes of thread 0 holds a
+       divide whose wakeup and completion the cluster drops, and a younger
+       branch fetched not taken that waits on a chain of 30 to 46 adds, one
+       more each pass, so its mispredict moves across the cycle in which the
+       hang limit flushes the head. Every lost divide must end in a kill
+       with reason rebuild and a refetch at its PC, at least two of them
+       within four cycles of a mispredict, the program must finish without
+       a check-stop, and ``CNT_CE`` must count each flush.
    * - ``ckpt_ends_walk``
      - reduced
      - A branch on the wrong path of an older branch has no checkpoint and
@@ -1463,7 +1473,11 @@ Not verified
 
 The runs listed in ``dv/tests/known_failures.txt`` are known to fail, and
 what they check is not verified. No test rolls back through a retired MMIO
-load or holds a released store across a sequence-number wrap. Of the
+load or holds a released store across a sequence-number wrap. The flip
+sites of the T4 campaign do not yet include the fields that a scheduler
+entry keeps outside its payload (thread, sequence number, class, sources,
+destination, ROB row) or the in-flight and checkpoint masks, because this
+tree does not yet check them with parity. Of the
 synthesized netlists only the reduced build's is simulated, with the checks
 under Gate-level check. The formal proofs cover only the units named under
 Formal proofs. The cover statements run only in the coverage images, which

@@ -848,13 +848,8 @@ module tb_cluster
           pick = i;
         end
       end
-      // a misdirected wakeup frees the port but names the x0 register, which nothing reads
       o_vwake_valid[0] <= pick >= 0;
-      o_vwake_tag[0] <= (pick >= 0 && env.vwake_misdirect == 0) ? wakes[pick].tag : ptag_t'(0);
-      if (pick >= 0 && env.vwake_misdirect > 0) begin
-        env.vwake_misdirect--;
-        env.vwake_misdirected++;
-      end
+      o_vwake_tag[0] <= (pick >= 0) ? wakes[pick].tag : ptag_t'(0);
       if (pick >= 0) wakes.delete(pick);
 
       // FP divide wakeup

@@ -1898,6 +1898,7 @@ module tb_top;
       "pc_b2b": test_pc_b2b();
       "br_retire": test_br_retire();
       "hang_head": test_hang_head();
+      "hang_collide": test_hang_collide();
       "spec_chain": test_spec_chain();
       "ckpt_ends_walk": test_ckpt_ends_walk();
       default:

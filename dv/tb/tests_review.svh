@@ -208,8 +208,32 @@
                                          m_seq_miss));
   endtask
 
-  // The divide's wakeup names the x0 register instead of its destination, so the port is
-  // freed but the dependent never wakes. The head-hang flush must refetch it.
+  // The wakeup and the completion of the divide of thread 0 at pc are dropped in the cluster
+  // once it issues, so the divide stays at the head and its port stays busy until a kill.
+  task automatic drop_divide(vaddr_t pc, int max_cycles, output bit dropped);
+    seq_t seq;
+    dropped = 1'b0;
+    for (int c = 0; c < max_cycles && !dropped; c++) begin
+      @(negedge i_clk);
+      for (int w = u_cluster.wakes.size() - 1; w >= 0 && !dropped; w--) begin
+        automatic int k = int'(u_cluster.wakes[w].seq);
+        if (u_cluster.wakes[w].tid == tid_t'(0) && m_live[0].exists(k) &&
+            m_live[0][k].uop.pc == pc) begin
+          seq = u_cluster.wakes[w].seq;
+          u_cluster.wakes.delete(w);
+          dropped = 1'b1;
+        end
+      end
+    end
+    if (!dropped) return;
+    for (int p = 0; p < NUM_PORTS; p++)
+      for (int i = u_cluster.pending[p].size() - 1; i >= 0; i--)
+        if (u_cluster.pending[p][i].cmpl.tid == tid_t'(0) && u_cluster.pending[p][i].cmpl.seq == seq)
+          u_cluster.pending[p].delete(i);
+  endtask
+
+  // A divide is lost in the cluster three times. Each time the thread must be flushed at the
+  // head and refetched at the divide, which then executes again.
   task automatic test_hang_head();
     localparam int HANGS = 3;
     wb_prog_gen gen;
@@ -218,12 +242,13 @@
     logic [31:0] data;
     logic err;
     vaddr_t hung_pc;
+    bit dropped;
     gen = new(env.prog[0]);
     gen.li(10, 5000);
     gen.li(11, 3);
     top = gen.here();
-    gen.div(12, 10, 11);
     hung_pc = env.prog[0].base + vaddr_t'(4 * gen.here());
+    gen.div(12, 10, 11);
     gen.alu(OP_ADD, 13, 12, 12);
     for (int i = 0; i < 40; i++) gen.li(1 + i % 9, i);
     gen.alu(OP_ADDI, 10, 13, -1, 7);
@@ -233,34 +258,119 @@
     env.div_min = 10;
     env.div_max = 20;
     env.hang_limit = 20000;
+    err_setup();
     reset_dut(8);
+    u_apb.write(12'h028, 32'd400, 4'b0011, err);
+    env.check(!err, "HANG write raised PSLVERR");
     run(500);
 
     flushes = 0;
     for (int h = 0; h < HANGS; h++) begin
-      env.vwake_misdirect = 1;
-      while (env.vwake_misdirect > 0) @(posedge i_clk);
-
-      begin
-        automatic bit seen = 1'b0;
-        for (int c = 0; c < 15000 && !seen; c++) begin
-          @(posedge i_clk);
-          if (o_kill[0].valid && o_kill[0].refetch && o_kill[0].pc == hung_pc) seen = 1'b1;
-        end
-        env.check(seen, $sformatf("hang %0d: no flush and refetch at pc %h within 15000 cycles",
-                                  h, hung_pc));
-        if (!seen) break;
+      automatic bit seen = 1'b0;
+      drop_divide(hung_pc, 2000, dropped);
+      env.check(dropped, $sformatf("hang %0d: no divide issued", h));
+      if (!dropped) break;
+      for (int c = 0; c < 15000 && !seen; c++) begin
+        @(posedge i_clk);
+        if (o_kill[0].valid && o_kill[0].refetch && o_kill[0].pc == hung_pc) seen = 1'b1;
       end
+      env.check(seen, $sformatf("hang %0d: no flush and refetch at pc %h within 15000 cycles",
+                                h, hung_pc));
+      if (!seen) break;
       flushes++;
       run(300);
     end
-    $display("head-hang flushes: %0d of %0d misdirected divide wakeups", flushes,
-             env.vwake_misdirected);
+    $display("head-hang flushes: %0d of %0d lost divides", flushes, HANGS);
     env.check(o_rt_ckstop == '0, "a head hang ended in check-stop");
     u_apb.read(12'h050, data, err);
     env.check(!err && data >= 32'(flushes), $sformatf("CNT_CE %0d after %0d head-hang flushes",
                                                      data, flushes));
     expect_retired(0, 1000);
+  endtask
+
+  // Each pass of thread 0 loses its divide, which stays at the head, and a younger branch that
+  // waits on a chain of adds mispredicts. The chain grows by one add a pass, so the mispredict
+  // moves across the cycle in which the hang limit flushes the head, and some flush requests
+  // meet the mispredict in one cycle. A flush that loses must be requested again, so every lost
+  // divide ends in a refetch at its pc.
+  task automatic test_hang_collide();
+    localparam int HANG = 40;
+    localparam int SPREAD = 8;
+    localparam int PASSES = 2 * (2 * SPREAD + 1);
+    wb_prog_gen gen;
+    int branch;
+    int chain;
+    int flushed;
+    int near;
+    vaddr_t div_pc[PASSES];
+    longint mispredict;
+    logic [31:0] data;
+    logic err;
+    bit dropped;
+    err_setup();
+    clear_programs();
+
+    // the branch is fetched not taken and skips the wrong path when it resolves
+    gen = new(env.prog[0]);
+    gen.li(10, 100000);
+    gen.li(11, 7);
+    for (int i = 0; i < PASSES; i++) begin
+      div_pc[i] = env.prog[0].base + vaddr_t'(4 * gen.here());
+      gen.div(12, 10, 11);
+      gen.alu(OP_ADD, 13, 12, 12);
+      chain = HANG - 2 - SPREAD + i % (2 * SPREAD + 1);
+      gen.alu(OP_ADDI, 14, 0, -1, 1);
+      for (int k = 1; k < chain; k++) gen.alu(OP_ADDI, 14, 14, -1, 1);
+      branch = gen.here();
+      gen.br(OP_BNE, 14, 0, 1, HINT_NOT_TAKEN);
+      for (int k = 0; k < 8; k++) gen.li(1 + k, k);
+      gen.patch_branch(branch, gen.here());
+      for (int k = 0; k < 8; k++) gen.alu(OP_ADDI, 15 + k, 0, -1, k);
+    end
+    gen_epilogue(gen);
+    env.fe_bubble_pct[0] = 0;
+    for (int t = 1; t < NUM_THREADS; t++) env.fe_enable[t] = 1'b0;
+    env.div_min = 10;
+    env.div_max = 10;
+    reset_dut(8);
+    u_apb.write(12'h028, 32'(HANG), 4'b0011, err);
+    env.check(!err, "HANG write raised PSLVERR");
+
+    flushed = 0;
+    near = 0;
+    for (int i = 0; i < PASSES; i++) begin
+      automatic bit seen = 1'b0;
+      drop_divide(div_pc[i], 2000, dropped);
+      env.check(dropped, $sformatf("pass %0d: its divide never issued", i));
+      if (!dropped) break;
+
+      // the flush and its refetch at the divide
+      mispredict = -1;
+      for (int c = 0; c < 6 * HANG + 200 && !seen; c++) begin
+        @(posedge i_clk);
+        if (i_br_valid && i_br.tid == tid_t'(0) && i_br.mispredict) mispredict = cyc;
+        if (o_kill[0].valid && o_kill[0].refetch && o_kill[0].reason == KR_REBUILD &&
+            o_kill[0].pc == div_pc[i])
+          seen = 1'b1;
+      end
+      if (seen) flushed++;
+      if (seen && mispredict >= cyc - 4) near++;
+      env.check(seen, $sformatf("pass %0d, chain of %0d adds, last mispredict in cycle %0d: no flush and refetch at pc %h",
+                                i, HANG - 2 - SPREAD + i % (2 * SPREAD + 1), mispredict,
+                                div_pc[i]));
+      if (env.verbose)
+        env.note($sformatf("pass %0d mispredict %0d refetch %0d", i, mispredict, seen ? cyc : -1));
+      if (!seen) break;
+    end
+    run_until_done(20000);
+    $display("head-hang flushes %0d of %0d lost divides, %0d with a mispredict in the last four cycles",
+             flushed, PASSES, near);
+    expect_done(0);
+    env.check(near >= 2, $sformatf("only %0d flushes met a mispredict", near));
+    env.check(o_rt_ckstop == '0, "a head hang ended in check-stop");
+    u_apb.read(12'h050, data, err);
+    env.check(!err && data >= 32'(flushed), $sformatf("CNT_CE %0d after %0d head-hang flushes",
+                                                     data, flushed));
   endtask
 
   // Each load feeds an integer, an FP and a load dependent in its shadow, and one more

@@ -1818,8 +1818,6 @@ package wb_tb_pkg;
     // cluster
     int div_min = 4;
     int div_max = 24;
-    int vwake_misdirect;
-    int vwake_misdirected;
     int cmpl_jitter_pct;
     longint div_count;
     longint alu_on_md;
