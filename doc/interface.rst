@@ -841,11 +841,13 @@ machine check replaces a logged corrected error, so that after a check-stop
 logged ahead of a corrected error, and then the lowest-numbered unit. Every
 result error is logged, whether it is retried, rolled back or machine
 checked. The kind is machine check for the sources ``ES_COMMIT_MAP``,
-``ES_FREE_LIST``, ``ES_SHADOW``, ``ES_ROLLBACK_NR`` and ``ES_UNKNOWN_TAG``,
-and for a result or entry error that a machine check ends at the head (a
-third result failure, or any failure of a non-retryable micro-op). Such a
-head outcome is logged again with kind machine check, but it is the same
-report, so ``CNT_CE`` does not count it twice.
+``ES_FREE_LIST``, ``ES_SHADOW``, ``ES_ROLLBACK_NR``, ``ES_UNKNOWN_TAG`` and
+``ES_HANG``, and for a result or entry error that a machine check ends at
+the head (a third result failure, or any failure of a non-retryable
+micro-op). Such a head outcome is logged again with kind machine check, but it is the same
+report, so ``CNT_CE`` does not count it twice. A head hang that flushes
+its thread is counted in ``CNT_CE`` but is not a report and is not logged.
+Only the second hang at the same micro-op is logged, as ``ES_HANG``.
 
 A replay is a cycle in which a speculative load reports a miss or a bank
 conflict or has its own packet cancelled, however many micro-ops it

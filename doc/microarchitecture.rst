@@ -740,8 +740,12 @@ forever, and no parity check sees it because the entry never issues.
 ``wb_commit_trap`` therefore counts the cycles in which a thread holds a
 head micro-op and retires nothing. Cycles with a kill of the thread, a
 rollback, a blocked retire or check-stop restart the count. When the count
-reaches ``HANG``, the thread's head is flushed through the rebuild path
-(reason rebuild) and refetched, and ``CNT_CE`` counts the hang. The count
+reaches ``HANG``, retire of the thread stops for that cycle, the thread's
+head is flushed through the rebuild path (reason rebuild) and refetched,
+and ``CNT_CE`` counts the hang. The hang is decided from the count alone
+and not from that cycle's retire. A second hang raises a machine check,
+whose hold of H reaches the shadow room check of retire, so a hang that
+waited for the retire decision would close a combinational loop. The count
 uses retire rather than issue because ``wb_commit`` sees the head's done
 bit and not its issue, and a head that has issued but never completes
 needs the same flush. A head waits legitimately for a divide, a load miss,

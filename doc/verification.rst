@@ -1051,6 +1051,19 @@ covers it. The memory and FP scheduler payloads have no site.
        ``fsflags``. After each refetch ``o_fflags`` must equal the
        reference model's flags, and at least two of the restored values
        must hold flags of the group's older lanes (model case C3).
+   * - ``hang_flush``
+     - full, reduced
+     - ``HANG`` is set to 400 and the cluster model loses the wakeup and
+       completion of a divide of thread 0. Exactly one head flush with
+       reason rebuild must follow, both programs must finish with the
+       reference model's state, ``CNT_CE`` must read 1 and ``SYND`` and
+       ``CNT_MCHECK`` 0.
+   * - ``hang_mcheck``
+     - full, reduced
+     - As ``hang_flush`` with ``HANG`` at 300, and the refetched divide is
+       lost again. The second hang must be a machine check of thread 0
+       logged as ``ES_HANG``, with ``CNT_CE`` and ``CNT_MCHECK`` at 1, and
+       thread 1 must finish.
    * - ``err_rand_mix``
      - full, one-thread, reduced
      - Random result errors, late reports and cluster errors with

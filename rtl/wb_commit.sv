@@ -134,6 +134,7 @@ module wb_commit
   // exceptions, errors and trap hand-off
   logic     [NUM_THREADS-1:0]                   flush_pend;
   logic     [NUM_THREADS-1:0]                   trap_cand;
+  logic     [NUM_THREADS-1:0]                   hang;
   tid_t                                         trap_cand_tid;
   vaddr_t   [NUM_THREADS-1:0]                   mcheck_pc;
 
@@ -149,6 +150,7 @@ module wb_commit
   fflags_t                                      fflags_retired;
 
   // retire trace, pc joins a cycle later
+  logic                                         rt_clk;
   logic     [   RETIRE_W-1:0]                   rt_valid_r;
   tid_t                                         rt_tid_r;
   rt_lane_t [   RETIRE_W-1:0]                   rt_lane_r;
@@ -276,6 +278,7 @@ module wb_commit
       .i_flush_taken      (i_flush_taken),
       .i_hang_limit       (i_hang_limit),
       .o_evt_hang         (o_evt_hang),
+      .o_hang             (hang),
       .o_flush_pend       (flush_pend),
       .o_head_err         (o_head_err),
       .o_head_err_nonretry(o_head_err_nonretry),
@@ -305,7 +308,7 @@ module wb_commit
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      retire_ready[t] = (|lane_mask[t]) && !i_retire_block[t] && !(|trap_cand) &&
+      retire_ready[t] = (|lane_mask[t]) && !i_retire_block[t] && !(|trap_cand) && !hang[t] &&
           !win_full[t] && !i_ckstop[t] && !i_kill[t].valid && (&i_shadow_held_ok);
     end
   end
@@ -421,7 +424,8 @@ module wb_commit
   // kill, so any result error at the head of a thread with a window counts
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      o_room_hold[t] = i_err_hold[t] || i_rb_hold[t] || (ret_res_err[t] && !window_empty[t]);
+      o_room_hold[t] = i_err_hold[t] || i_rb_hold[t] || (ret_res_err[t] && !window_empty[t]) ||
+          i_mcheck_next[t];
     end
   end
 
@@ -503,15 +507,21 @@ module wb_commit
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (o_retire_valid) begin
-      rt_tid_r <= retire_tid;
-      rt_lane_r <= rt_lane_nxt;
-      rt_first_r <= ret_first[retire_tid];
-      rt_nonretry_r <= rt_nonretry_nxt;
-      rt_fflags_wr_r <= rt_fflags_wr_nxt;
-      rt_fflags_before_r <= fflags_r[retire_tid];
-    end
+  // trace data behind a clock gate, written only by a retire
+  wb_clk_gate u_rt_gate (
+      .i_clk    (i_clk),
+      .i_en     (o_retire_valid),
+      .i_test_en(1'b0),
+      .o_gclk   (rt_clk)
+  );
+
+  always_ff @(posedge rt_clk) begin
+    rt_tid_r <= retire_tid;
+    rt_lane_r <= rt_lane_nxt;
+    rt_first_r <= ret_first[retire_tid];
+    rt_nonretry_r <= rt_nonretry_nxt;
+    rt_fflags_wr_r <= rt_fflags_wr_nxt;
+    rt_fflags_before_r <= fflags_r[retire_tid];
   end
 
   // pc of the last retired micro-op of each thread

@@ -29,6 +29,7 @@ module wb_commit_trap
     input  logic         [NUM_THREADS-1:0] i_flush_taken,
     input  logic         [     HANG_W-1:0] i_hang_limit,
     output logic         [NUM_THREADS-1:0] o_evt_hang,
+    output logic         [NUM_THREADS-1:0] o_hang,
     output logic         [NUM_THREADS-1:0] o_flush_pend,
     output logic         [NUM_THREADS-1:0] o_head_err,
     output logic         [NUM_THREADS-1:0] o_head_err_nonretry,
@@ -208,15 +209,16 @@ module wb_commit_trap
 
   assign trap_any = |o_flush_req;
 
-  // Head hang. A thread that holds a head micro-op and retires nothing for the
-  // programmed number of cycles is flushed at its head and refetched. It hangs
-  // at the same micro-op again only if nothing retired in between, which is a
-  // machine check. A limit of zero turns the check off.
+  // head hang, off at a zero limit
+  // The hang comes from the count alone and stops retire itself, because the
+  // machine check of a second hang holds H, which reaches the room check of
+  // retire and would close a loop through the retire decision.
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
+      hang[t] = i_head_live[t] && !i_kill[t].valid && !i_retire_block[t] && !i_ckstop[t] &&
+          (i_hang_limit != '0) && (hang_count_r[t] >= i_hang_limit);
       hang_count_en[t] = i_head_live[t] && !i_retired[t] && !i_kill[t].valid &&
           !i_retire_block[t] && !i_ckstop[t];
-      hang[t] = hang_count_en[t] && (i_hang_limit != '0) && (hang_count_r[t] >= i_hang_limit);
       hang_flush[t] = hang[t] && !hang_again_r[t];
       hang_mcheck[t] = hang[t] && hang_again_r[t];
     end
@@ -243,6 +245,7 @@ module wb_commit_trap
   end
 
   assign o_evt_hang = hang_flush;
+  assign o_hang = hang;
 
   // candidate and pending flush state
   always_ff @(posedge i_clk) begin

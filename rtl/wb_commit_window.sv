@@ -352,7 +352,7 @@ module wb_commit_window
 
   a_nonretry_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_push |-> i_push_nonretry[RETIRE_W-1:1] == '0);
+      i_push |-> (i_push_nonretry[RETIRE_W-1:1] & i_push_valid[RETIRE_W-1:1]) == '0);
 `endif
 
 endmodule

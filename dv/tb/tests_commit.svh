@@ -53,9 +53,16 @@
     gen.alu(OP_ADD, 14, 13, 12);
     for (int i = 0; i < 200; i++) gen.alu(OP_ADDI, 15 + i % 8, 14, -1, i);
     gen_epilogue(gen);
+    // Thread 1 has no multiply or divide. The lost divide holds the ALU/MUL/DIV
+    // port until its flush, so such a micro-op of thread 1 would wait there and
+    // could hang as well.
     if (NUM_THREADS > 1) begin
+      gen_weights_t w;
+      w = err_weights();
+      w.mul = 0;
+      w.div = 0;
       gen = new(env.prog[1]);
-      gen.gen_random(800, err_weights(), 1'b0);
+      gen.gen_random(800, w, 1'b0);
       gen_epilogue(gen);
     end
     env.div_min = 20;
