@@ -351,7 +351,8 @@ flags, write-flag bits and the flags before the group (185 bits) go into a
 ``MACRO_BITS`` to 2,048, so the 2,960-bit array is mapped to five
 ``fakeregfile_32x46`` macros in the reduced build as well as the full one.
 It is the only array of these units in a macro. The figures below are
-ASAP7 cells of one ``make synth`` run of the reduced build on this tree::
+ASAP7 cells of one ``make synth`` run of the reduced build on the tree
+before the retire-trace registers moved behind a clock gate::
 
     cd build && TMPDIR=/tmp make -f $FLOW_HOME/Makefile NUM_CORES=2 \
         DESIGN_CONFIG=$PWD/../syn/config.mk WB_BUILD=reduced WORK_HOME=$PWD/syn synth
@@ -410,6 +411,32 @@ window alone (``syn/unit.sh wb_commit_window reduced wb_regfile_macro``):
 15,495 cells before, 5,029 with the records in the wrapper, and 4,557 after
 the trim compare shares its subtraction and the last lane of a group is
 formed without a carry into the row number.
+
+The retire-trace clock gate was measured with ``syn/unit.sh`` only. Its
+generic cells are not ASAP7 cells, so the budget column, which is in ASAP7
+cells, is a reference and not a like-for-like comparison. The window's
+macros are black boxes in both columns.
+
+.. list-table:: Generic cells of the commit unit, reduced build (``syn/unit.sh <module> reduced wb_regfile_macro``)
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Module
+     - Hold multiplexers
+     - Gated trace
+     - Budget (ASAP7)
+   * - ``wb_commit`` with its submodules
+     - 8,900
+     - 8,745
+     - 3,000
+   * - ``wb_commit_window``
+     - 4,557
+     - 4,557
+     -
+
+The retire-trace registers were written under a hold multiplexer on every
+bit, and a clock gate on the retire valid removes 155 cells. ``wb_commit``
+still misses its budget by either measure.
 
 Memory queue wakeup
 -------------------
