@@ -452,6 +452,10 @@ nothing (``KILL_DROP``), so a source takes its ready bit and poison from
 the matching slot alone. Unused source fields take no wakeup and no
 poison, since they may hold any tag.
 
+The execute-at-head match is registered per entry, as in the memory
+queue, so an execute-at-head micro-op is selected one cycle after its
+thread's head and empty window first name it.
+
 A divide holds FP1 from its select. The hold ends in the cycle of its
 ``W_FDIV`` report, so FP1 can select in that cycle, and it ends early when
 the divide is dropped at payload read, when its packet is cancelled, or

@@ -469,8 +469,14 @@ was not synthesized.
      - −17 ps
      - ``i_head_seq`` through the execute-at-head compare, the select,
        the entry's free term and the thread count
+   * - ``wb_iq_fp``, third run
+     - 74,761
+     - +164 ps
+     - ``i_poison_kill`` through the select drop and the entry's free
+       term into the thread count
 
-Three changes came from these runs. The bank write of both queues counts
+Four changes came from these runs. The FP queue registers its
+execute-at-head match per entry, as the memory queue does. The bank write of both queues counts
 the entry picked by a D2 lane as taken whether or not a kill drops the
 lane, so the kill reaches only the entry writes, and such an entry is
 counted free again one cycle later, like an entry freed by an issue. The
@@ -559,6 +565,11 @@ in another form.
      - full
      - 94,011
      - 90,897
+     - ``syn/unit.sh wb_iq_fp full``
+   * - ``wb_iq_fp``, after the changes of Memory and FP schedulers alone
+     - full
+     - 90,897
+     - 82,815
      - ``syn/unit.sh wb_iq_fp full``
 
 

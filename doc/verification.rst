@@ -620,7 +620,8 @@ Unit testbenches
        order two a cycle, a chain of dependents four cycles apart, the
        FDIV hold on FP1 up to two cycles after the report, a kill in each
        stage, a load miss cancelling a dependent in each stage, backoff
-       after two cancels, a payload bit flip, execute-at-head gating, a
+       after two cancels, a payload bit flip, execute-at-head gating judged
+       in the cycle before select, a
        full queue, a kill in the payload cycle of the first divide after a
        reset that names only the divide read before the reset
        (``div_after_reset``), and random traffic of mixed classes with

@@ -100,6 +100,8 @@ module wb_iq_fp
   // select
   logic         [      DEPTH-1:0]              src_ok;
   logic         [      DEPTH-1:0]              head_ok;
+  logic         [      DEPTH-1:0]              head_hit_r;
+  logic         [      DEPTH-1:0]              head_hit_nxt;
   logic         [      DEPTH-1:0]              can_issue;
   logic         [      DEPTH-1:0]              is_fdiv;
   logic         [    NUM_SEL-1:0][  DEPTH-1:0] request;
@@ -200,18 +202,35 @@ module wb_iq_fp
   // kill, execute-at-head and readiness per entry
   always_comb begin
     for (int e = 0; e < DEPTH; e++) begin
-      killed[e]  = valid_r[e] && kill_hit(i_kill, entry_r[e].body.tid, entry_r[e].body.seq);
-      head_ok[e] = !entry_r[e].at_head;
-      for (int t = 0; t < NUM_THREADS; t++) begin
-        head_ok[e] |= (entry_r[e].body.tid == tid_t'(t)) && i_window_empty[t]
-                      && (entry_r[e].body.seq == i_head_seq[t]);
-      end
+      killed[e] = valid_r[e] && kill_hit(i_kill, entry_r[e].body.tid, entry_r[e].body.seq);
+      head_ok[e] = !entry_r[e].at_head || head_hit_r[e];
       is_fdiv[e] = entry_r[e].body.cls == CL_FDIV;
       entry_poison[e] = '0;
       for (int s = 0; s < NUM_SRC; s++) begin
         entry_poison[e] |= poison_r[e][s];
       end
       poisoned[e] = LOAD_SPEC_EN && |(entry_poison[e] & i_poison_kill);
+    end
+  end
+
+  // The head compare is registered to keep the head sequence number of wb_commit off the
+  // select and the thread counts. A match stays true until the entry issues, because the
+  // head cannot retire past it and the window cannot fill while it waits.
+  always_comb begin
+    for (int e = 0; e < DEPTH; e++) begin
+      head_hit_nxt[e] = 1'b0;
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        head_hit_nxt[e] |= !wr_any[e] && (entry_r[e].body.tid == tid_t'(t)) && i_window_empty[t]
+                           && (entry_r[e].body.seq == i_head_seq[t]);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_hit_r <= '0;
+    end else begin
+      head_hit_r <= head_hit_nxt;
     end
   end
 

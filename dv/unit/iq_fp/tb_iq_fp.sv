@@ -78,6 +78,7 @@ module tb_iq_fp;
     logic               dst_valid;
     ptag_t              dst;
     bit                 at_head;
+    bit                 head_hit;
     bit                 rdy[NUM_SRC];
     poison_t            poi[NUM_SRC];
     bit                 live;
@@ -220,9 +221,10 @@ module tb_iq_fp;
     end
   endtask
 
+  // the head match is registered, so select sees the head of the cycle before
   function automatic bit head_ok(int id);
     if (!uops[id].at_head) return 1'b1;
-    return window_empty[uops[id].tid] && head_seq[uops[id].tid] == uops[id].seq;
+    return uops[id].head_hit;
   endfunction
 
   function automatic bit eligible(int id);
@@ -480,6 +482,13 @@ module tb_iq_fp;
       end
     end
 
+    // head match of the held entries for the next cycle's select
+    foreach (order[i]) begin
+      int id;
+      id = order[i];
+      uops[id].head_hit = window_empty[uops[id].tid] && head_seq[uops[id].tid] == uops[id].seq;
+    end
+
     // writes, with this cycle's wakeups and poison applied
     for (int l = 0; l < RENAME_W; l++) begin
       muop_t u;
@@ -500,6 +509,7 @@ module tb_iq_fp;
       u.dst_valid = wr_uop[l].dst_valid;
       u.dst = wr_uop[l].dst;
       u.at_head = wr_uop[l].at_head;
+      u.head_hit = 1'b0;
       u.live = 1'b1;
       u.issued = 1'b0;
       u.cnt = 0;
