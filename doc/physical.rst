@@ -647,7 +647,9 @@ Not run
 -------
 
 The full build was not synthesized for this revision, so its cell count
-and its failing paths are not known. The two-thread retire select picks
+and its failing paths are not known. Its memory and FP queues were
+synthesized alone (see Memory and FP schedulers alone), which does not
+time the paths between units. The two-thread retire select picks
 its thread from the retire masks, so in that build the shadow packing and
 lane parity still follow the thread choice. Layout of the reduced build was not started, because the
 build is over the cell limit. With it the routing, DRC and two-corner slack
