@@ -919,8 +919,14 @@ was not synthesized.
      - −17 ps
      - ``i_head_seq`` through the execute-at-head compare, the select,
        the entry's free term and the thread count
+   * - ``wb_iq_fp``, third run
+     - 74,761
+     - +164 ps
+     - ``i_poison_kill`` through the select drop and the entry's free
+       term into the thread count
 
-Three changes came from these runs. The bank write of both queues counts
+Four changes came from these runs. The FP queue registers its
+execute-at-head match per entry, as the memory queue does. The bank write of both queues counts
 the entry picked by a D2 lane as taken whether or not a kill drops the
 lane, so the kill reaches only the entry writes, and such an entry is
 counted free again one cycle later, like an entry freed by an issue. The
@@ -1076,6 +1082,11 @@ in another form.
      - 94,011
      - 90,897
      - ``syn/unit.sh wb_iq_fp full``
+   * - ``wb_iq_fp``, after the changes of Memory and FP schedulers alone
+     - full
+     - 90,897
+     - 82,815
+     - ``syn/unit.sh wb_iq_fp full``
 
 
 Worst paths
@@ -1152,7 +1163,9 @@ Not run
 -------
 
 The full build was not synthesized for this revision, so its cell count
-and its failing paths are not known. The two-thread retire select picks
+and its failing paths are not known. Its memory and FP queues were
+synthesized alone (see Memory and FP schedulers alone), which does not
+time the paths between units. The two-thread retire select picks
 its thread from the retire masks, so in that build the shadow packing and
 lane parity still follow the thread choice. Layout of the reduced build was not started, because the
 build is over the cell limit. With it the routing, DRC and two-corner slack
