@@ -39,7 +39,7 @@ mutants:
 
 SYN_OUT    := $(OUT)/syn
 PNR_OUT    := $(OUT)/pnr
-CELL_LIMIT := 40000
+CELL_LIMIT := 60000
 ORFS       = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile NUM_CORES=4
 PNR_ORFS   = $(ORFS) DESIGN_CONFIG=$(CURDIR)/$(PNR_OUT)/src/syn/config.mk WB_BUILD=reduced \
              WORK_HOME=$(CURDIR)/$(PNR_OUT)

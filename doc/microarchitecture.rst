@@ -692,11 +692,15 @@ of each group, its lane valid bits, the instruction ends of lanes 0 to 2
 and a non-retryable bit. A non-retryable micro-op retires only as the first
 lane of its group, so one bit per group is enough. The lane valid bits sit
 in plain flops because a trim rewrites them in every group, and the rest of
-these flops sit behind one row clock gate per group. Each lane's PC and FP
-flags and the thread's FP flags before the group form the group's record,
-which is written at the push into a ``wb_ram_1r1w`` of 16 rows and read a
-cycle after the lookup. The record array is mapped to a register-file macro
-in every build.
+these flops sit behind one row clock gate per group. The group's record
+holds the PC of its first lane, a 4-bit offset for each later lane, each
+lane's FP flags and write-flag bit, and the thread's FP flags before the
+group (80 bits). It is written at the push into a ``wb_ram_1r1w`` of 16
+rows and read a cycle after the lookup, and the PC of the lane read is the
+first PC plus its offset. The offsets are the differences of the low four
+PC bits, which is exact because the lanes of a row have consecutive PCs
+(at most 4 bytes apart), and an assertion checks that at every push. The
+record array is mapped to a register-file macro in every build.
 
 The array has one read port, used by a rollback start and by the cycle
 before a machine-check kill. A rollback start reads the group found at the

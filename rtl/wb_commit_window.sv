@@ -33,8 +33,14 @@ module wb_commit_window
     output vaddr_t o_oldest_pc
 );
 
+  // the lanes of a row have consecutive pcs, so a lane is at most 4 bytes past the one before
+  localparam int PC_OFF_W = 4;
+
+  typedef logic [PC_OFF_W-1:0] pc_off_t;
+
   typedef struct packed {
-    vaddr_t [RETIRE_W-1:0] pc;
+    vaddr_t pc;
+    pc_off_t [RETIRE_W-1:1] pc_off;
     fflags_t fflags_before;
     fflags_t [RETIRE_W-1:0] fflags;
     logic [RETIRE_W-1:0] fflags_wr;
@@ -49,7 +55,7 @@ module wb_commit_window
   localparam int CNT_W = WIN_W + 1;
   localparam int RECORD_W = $bits(record_t);
   // the records go to a regfile macro in every build
-  localparam int RECORD_MACRO_BITS = 2048;
+  localparam int RECORD_MACRO_BITS = 1024;
 
   // lookup state in flops
   logic        [WIN_GROUPS-1:0]               live_r;
@@ -84,14 +90,15 @@ module wb_commit_window
   logic                                       read_en;
   logic        [     WIN_W-1:0]               read_idx;
   logic                                       found_r;
-  logic        [    LANE_W-1:0]               found_lane_r;
+  logic        [    LANE_W-1:0]               read_lane_r;
+  pc_off_t                                    read_off;
+  vaddr_t                                     read_pc;
   logic        [  RETIRE_W-1:0]               found_kept_r;
 
   // oldest pc
   logic        [     WIN_W-1:0]               oldest_idx;
   seq_t                                       oldest_ahead;
   logic        [    LANE_W-1:0]               oldest_lane;
-  logic        [    LANE_W-1:0]               oldest_lane_r;
   oldest_src_e                                oldest_src_r;
   vaddr_t                                     bypass_pc_r;
 
@@ -245,9 +252,12 @@ module wb_commit_window
     assign nonretry_r[g] = nonretry_q;
   end
 
-  // pcs and flags
+  // first pc and lane offsets, taken from the low bits only
   always_comb begin
-    push_record.pc = i_push_pc;
+    push_record.pc = i_push_pc[0];
+    for (int l = 1; l < RETIRE_W; l++) begin
+      push_record.pc_off[l] = i_push_pc[l][PC_OFF_W-1:0] - i_push_pc[0][PC_OFF_W-1:0];
+    end
     push_record.fflags_before = i_push_fflags_before;
     push_record.fflags = i_push_fflags;
     push_record.fflags_wr = i_push_fflags_wr;
@@ -281,13 +291,29 @@ module wb_commit_window
 
   always_ff @(posedge i_clk) begin
     if (i_trim) begin
-      found_lane_r <= cut_lane[found_idx];
       found_kept_r <= lane_kept[found_idx];
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (read_en) begin
+      read_lane_r <= i_read_oldest ? oldest_lane : cut_lane[found_idx];
+    end
+  end
+
+  // pc of the lane read
+  always_comb begin
+    read_off = '0;
+    for (int l = 1; l < RETIRE_W; l++) begin
+      if (read_lane_r == LANE_W'(l)) begin
+        read_off = record_rd.pc_off[l];
+      end
+    end
+    read_pc = record_rd.pc + VADDR_W'(read_off);
+  end
+
   assign o_found = found_r;
-  assign o_found_pc = record_rd.pc[found_lane_r];
+  assign o_found_pc = read_pc;
 
   // flags before the cut lane
   always_comb begin
@@ -319,8 +345,7 @@ module wb_commit_window
   // the array and starts at the lane after H, which is its lane 0.
   always_ff @(posedge i_clk) begin
     if (i_read_oldest) begin
-      oldest_lane_r <= oldest_lane;
-      bypass_pc_r   <= i_push_pc[0];
+      bypass_pc_r <= i_push_pc[0];
       if (count_r != hardened_cnt) begin
         oldest_src_r <= OLDEST_RECORD;
       end else if (push_we) begin
@@ -337,7 +362,7 @@ module wb_commit_window
 
   always_comb begin
     case (oldest_src_r)
-      OLDEST_RECORD: o_oldest_pc = record_rd.pc[oldest_lane_r];
+      OLDEST_RECORD: o_oldest_pc = read_pc;
       OLDEST_BYPASS: o_oldest_pc = bypass_pc_r;
       default: o_oldest_pc = i_push_pc[0];
     endcase
@@ -353,6 +378,17 @@ module wb_commit_window
   a_nonretry_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_push |-> (i_push_nonretry[RETIRE_W-1:1] & i_push_valid[RETIRE_W-1:1]) == '0);
+
+  logic [RETIRE_W-1:1] pc_gap;
+
+  always_comb begin
+    for (int l = 1; l < RETIRE_W; l++) begin
+      pc_gap[l] = i_push_valid[l] && ((i_push_pc[l] - i_push_pc[l-1]) > VADDR_W'(4));
+    end
+  end
+
+  a_pc_offset_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> pc_gap == '0);
 `endif
 
 endmodule
