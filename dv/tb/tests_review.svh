@@ -209,12 +209,14 @@
   endtask
 
   // The wakeup and the completion of the divide of thread 0 at pc are dropped in the cluster
-  // once it issues, so the divide stays at the head and its port stays busy until a kill.
+  // once it issues, so the divide stays at the head and its port stays busy until a kill. Only
+  // the divide that retires next is dropped, because a wrong-path copy of it is killed anyway.
   task automatic drop_divide(vaddr_t pc, int max_cycles, output bit dropped);
     seq_t seq;
     dropped = 1'b0;
     for (int c = 0; c < max_cycles && !dropped; c++) begin
       @(negedge i_clk);
+      if (env.refm[0].pc != pc) continue;
       for (int w = u_cluster.wakes.size() - 1; w >= 0 && !dropped; w--) begin
         automatic int k = int'(u_cluster.wakes[w].seq);
         if (u_cluster.wakes[w].tid == tid_t'(0) && m_live[0].exists(k) &&
@@ -330,8 +332,8 @@
     gen_epilogue(gen);
     env.fe_bubble_pct[0] = 0;
     for (int t = 1; t < NUM_THREADS; t++) env.fe_enable[t] = 1'b0;
-    env.div_min = 10;
-    env.div_max = 10;
+    env.div_min = 30;
+    env.div_max = 30;
     reset_dut(8);
     u_apb.write(12'h028, 32'(HANG), 4'b0011, err);
     env.check(!err, "HANG write raised PSLVERR");
