@@ -186,17 +186,24 @@ module wb_freelist_masks
   end
 
   // a checkpoint still live after a restore holds the restored mask whole,
-  // which the parity update of older masks relies on
+  // which the parity update of older masks relies on. a wrong-path checkpoint
+  // saved in the cycle before the kill is swept a cycle after the restore, so
+  // the check waits until the cycle after that
   ckpt_mask_t [NUM_THREADS-1:0] superset_r;
+  ckpt_mask_t [NUM_THREADS-1:0] superset_late_r;
   logic       [NUM_THREADS-1:0] restored_r;
+  logic       [NUM_THREADS-1:0] restored_late_r;
   logic                         after_restore_ok;
 
   always_ff @(posedge i_clk) begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       restored_r[t] <= i_ckpt_restore && (int'(i_ckpt_restore_tid) == t) && !i_inflight_release[t];
+      restored_late_r[t] <= restored_r[t] && !i_inflight_release[t];
       for (int c = 0; c < NUM_CKPT; c++) begin
         superset_r[t][c] <= ((release_vec[t] & ~ckpt_r[t][c]) == '0) ||
             (int'(i_ckpt_restore_id) == c) ||
+            (i_ckpt_alloc && (int'(i_ckpt_alloc_tid) == t) && (int'(i_ckpt_alloc_id) == c));
+        superset_late_r[t][c] <= superset_r[t][c] ||
             (i_ckpt_alloc && (int'(i_ckpt_alloc_tid) == t) && (int'(i_ckpt_alloc_id) == c));
       end
     end
@@ -205,7 +212,7 @@ module wb_freelist_masks
   always_comb begin
     after_restore_ok = 1'b1;
     for (int t = 0; t < NUM_THREADS; t++) begin
-      after_restore_ok &= !restored_r[t] || ((i_ckpt_live[t] & ~superset_r[t]) == '0);
+      after_restore_ok &= !restored_late_r[t] || ((i_ckpt_live[t] & ~superset_late_r[t]) == '0);
     end
   end
 

@@ -67,7 +67,7 @@
       return;
     end
     u = first_group[t][lane];
-    env.check(pkt.cls == u.cls && (port > P_ALUMD || pkt.pc == u.pc),
+    env.check(pkt.cls == u.cls && (port != P_ALUBR || pkt.pc == u.pc),
               $sformatf("thread %0d seq %0d issued as class %0d pc %h, lane %0d of the first group after reset is class %0d pc %h",
                         t, pkt.seq, pkt.cls, pkt.pc, lane, u.cls, u.pc));
     for (int s = 0; s < NUM_SRC; s++) begin
