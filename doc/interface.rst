@@ -105,7 +105,7 @@ high and completes in the second.
      - Constant, 0x5742_0100 and the build word.
    * - ``CAP_T0``, ``CAP_T1``
      - 0x60A0 in a two-thread build, 0x70C0 in the one-thread build and
-       0x2840 in the reduced build. A value written before the reset is
+       0x1C40 in the reduced build. A value written before the reset is
        lost.
    * - ``STARVE``
      - 0x10.
@@ -842,7 +842,7 @@ entries in a two-thread build, and the whole structure in a one-thread
 build. A cap is compared in rows of four, so a thread may hold a new row
 only while its rows times four plus four stay within its cap. The reset
 values are 0x60A0 in a two-thread build, 0x70C0 in the one-thread build and
-0x2840 in the reduced build. The counters are 32 bits wide and saturate at
+0x1C40 in the reduced build. The counters are 32 bits wide and saturate at
 all ones. Reports and events are registered on entry to ``wb_ras``, so
 ``SYND`` and the counters are written one cycle after they reach it.
 

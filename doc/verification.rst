@@ -1556,7 +1556,7 @@ target fails when a check fails or cannot run.
        specification: no issue, cancel, kill, trap, retire or rollback, no
        check-stop, store release valid, H and ``o_rt_harden`` at 1023 and
        ``o_fflags`` at 0. ``ID`` and ``CAP_T0`` are then read over APB and
-       must return 0x5742_0100 and 0x2840 with PREADY and without PSLVERR.
+       must return 0x5742_0100 and 0x1C40 with PREADY and without PSLVERR.
        Control outputs that are unknown before the reset edge are printed
        but do not fail the check. Port widths of the testbench that differ
        from the netlist's fail the build.

@@ -40,7 +40,7 @@
 #define WB_CAP_IQ_MASK          0x0000FF00u
 #define WB_CAP_RESET_TWO_THREADS    0x000060A0u /* 160 and 96 */
 #define WB_CAP_RESET_ONE_THREAD     0x000070C0u /* 192 and 112, full sizes */
-#define WB_CAP_RESET_REDUCED        0x00002840u /* 64 and 40, layout build */
+#define WB_CAP_RESET_REDUCED        0x00001C40u /* 64 and 28, layout build */
 
 /* STARVE */
 #define WB_STARVE_LIMIT_SHIFT   0u

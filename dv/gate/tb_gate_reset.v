@@ -44,7 +44,7 @@ module tb_gate_reset;
   localparam RESET_CYCLES = 1;
   localparam SEQ_BEFORE_ZERO = 1023;
   localparam ID_VALUE = 32'h5742_0100;
-  localparam CAP_RESET = 32'h0000_2840;
+  localparam CAP_RESET = 32'h0000_1C40;
   localparam ADDR_ID = 12'h000;
   localparam ADDR_CAP_T0 = 12'h010;
 
