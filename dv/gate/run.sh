@@ -65,6 +65,9 @@ for lib in "$FLOW_HOME"/platforms/asap7/lib/NLDM/asap7sc7p5t_{AO,INVBUF,OA,SIMPL
 done
 libs+=("$FLOW_HOME"/platforms/asap7/lib/NLDM/asap7sc7p5t_SEQ_RVT_TT_nldm_*.lib)
 rm -f "$out/tb/Vtb_top" "$out/wb_top_flat.v"
+# the bit-flip module names engine arrays that the netlist does not have, so its stub stands in
+grep -v 'dv/tb/tb_flip.sv' dv/tb/tb.f >"$out/tb_gate.f"
+echo dv/gate/tb_flip.sv >>"$out/tb_gate.f"
 if ! TMPDIR=/tmp yosys -q -l "$out/flatten.log" -p "
     read_verilog dv/gate/asap7_icg.v ${macros[*]}
     proc
@@ -80,7 +83,7 @@ if ! TMPDIR=/tmp yosys -q -l "$out/flatten.log" -p "
 elif ! verilator --binary --timing --assert -Wno-fatal --x-initial unique -j 2 \
     --output-groups 0 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 OBJCACHE=" $defines \
     rtl/wb_pkg.sv dv/gate/wb_top.sv "$out/wb_top_flat.v" \
-    -f dv/tb/tb.f --top-module tb_top -Mdir "$out/tb" >>"$out/smoke.build.log" 2>&1; then
+    -f "$out/tb_gate.f" --top-module tb_top -Mdir "$out/tb" >>"$out/smoke.build.log" 2>&1; then
   echo "gate smoke: FAIL, the image did not build, see $out/smoke.build.log"
   status=1
 else

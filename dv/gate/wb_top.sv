@@ -69,13 +69,6 @@ module wb_top
     output logic                    o_pslverr
 );
 
-  // wide enough for any row that the testbench flips by bit index
-  localparam int PROBE_BITS = 256;
-  localparam int POOL_QUEUE_DEPTH = 8;
-  localparam int POOL_BANKS = 4;
-
-  typedef logic [PROBE_BITS-1:0] probe_row_t;
-
   // the netlist ports are flat vectors of the same widths
   wb_top_netlist u_netlist (
       .i_clk            (i_clk),
@@ -126,16 +119,21 @@ module wb_top
       .o_pslverr        (o_pslverr)
   );
 
-  // Placeholders for the engine signals that the testbench names by hierarchical path. The
-  // netlist has none of them, so they read as zero, and a write to one (a bit flip) stops the
-  // run below rather than being lost.
+  // Placeholders for the engine signals that the testbench names by hierarchical path outside
+  // the bit-flip module, which the gate build replaces with dv/gate/tb_flip.sv. The netlist has
+  // none of them, so they read as zero, and only tests that use the ports alone give a result.
 
-  // rename row, read by the memory trace
-  logic                    rob_wr_valid = 1'b0;
-  tid_t                    rob_wr_tid = '0;
-  rob_row_t                rob_wr_row = '0;
-  rob_wr_t  [RENAME_W-1:0] rob_wr = '0;
-  vaddr_t   [RENAME_W-1:0] rob_wr_pc = '0;
+  // rename row and branch report, read by the memory trace and the checkpoint tests
+  logic                       rob_wr_valid = 1'b0;
+  tid_t                       rob_wr_tid = '0;
+  rob_row_t                   rob_wr_row = '0;
+  rob_wr_t    [RENAME_W-1:0]  rob_wr = '0;
+  vaddr_t     [RENAME_W-1:0]  rob_wr_pc = '0;
+  logic       [RENAME_W-1:0]  rob_wr_lane = '0;
+  logic       [RENAME_W-1:0]  rob_wr_done = '0;
+  logic                       walk_valid = 1'b0;
+  tid_t                       walk_tid = '0;
+  logic                       br_valid = 1'b0;
 
   // dispatch terms, read by the T2 cause monitor
   if (1) begin : u_dispatch
@@ -151,115 +149,30 @@ module wb_top
     tid_t                                 pick_tid = '0;
   end
 
-  // recovery state, read by the program trace
+  // recovery state, read by the program trace and the checkpoint tests
   if (1) begin : u_recover
     logic   [NUM_THREADS-1:0] walk_act_r = '0;
+    logic   [NUM_THREADS-1:0] fallback = '0;
+    logic   [NUM_THREADS-1:0] released_r = '0;
     ikill_t [NUM_THREADS-1:0] kill_r = '0;
     kill_t  [NUM_THREADS-1:0] kill_ext_r = '0;
   end
 
-  // bit-flip sites
+  // map state, read by the checkpoint tests
   if (1) begin : u_rat
-    ptag_t [NUM_THREADS-1:0][NUM_DOMAINS-1:0][ARCH_REGS-1:0] map_tag_r = '0;
-    logic  [NUM_THREADS-1:0][NUM_DOMAINS-1:0][ARCH_REGS-1:0] map_par_r = '0;
-    if (1) begin : u_ckpt_ram
-      if (1) begin : g_macro
-        if (1) begin : u_macro
-          probe_row_t [NUM_THREADS*NUM_CKPT-1:0] mem_r = '0;
-        end
-      end
-    end
-  end
-
-  if (1) begin : u_iq_int
-    for (genvar q = 0; q < 2; q++) begin : g_queue
-      if (1) begin : u_queue
-        probe_row_t [IQ_INT_DEPTH-1:0] payload_r = '0;
-      end
-    end
+    logic                                                    o_ckpt_alloc = 1'b0;
+    tid_t                                                    o_ckpt_alloc_tid = '0;
+    ckpt_id_t                                                o_ckpt_alloc_id = '0;
+    logic                                                    o_ckpt_bad = 1'b0;
+    logic [NUM_THREADS-1:0][NUM_DOMAINS-1:0][ARCH_REGS-1:0] map_err = '0;
   end
 
   if (1) begin : u_rob
-    rob_row_t [NUM_THREADS-1:0]               o_head_row = '0;
-    rob_rd_t  [NUM_THREADS-1:0][RETIRE_W-1:0] o_head = '0;
-    tid_t     [ROB_ROWS-1:0]                  row_tid_r = '0;
-    for (genvar t = 0; t < NUM_THREADS; t++) begin : g_read
-      if (1) begin : u_read
-        rob_row_t rd_row_r = '0;
-        if (1) begin : u_ram
-          if (1) begin : g_macro
-            if (1) begin : u_macro
-              logic [ROB_ROWS-1:0][RENAME_W*$bits(rob_slot_t)-1:0] mem_r = '0;
-              logic [RENAME_W*$bits(rob_slot_t)-1:0]               rdata_r = '0;
-            end
-          end
-        end
-      end
-    end
+    rob_rd_t [NUM_THREADS-1:0][RETIRE_W-1:0] o_head = '0;
   end
 
-  if (1) begin : u_freelist
-    for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_domain
-      if (1) begin : u_domain
-        if (1) begin : u_cmap
-          preg_t [NUM_THREADS-1:0][ARCH_REGS-1:0] map_r = '0;
-          logic  [NUM_THREADS-1:0][ARCH_REGS-1:0] par_r = '0;
-        end
-        if (1) begin : u_pool
-          logic  [       MAX_PREGS-1:0] free_r = '0;
-          logic  [      POOL_BANKS-1:0] free_par_r = '0;
-          preg_t [POOL_QUEUE_DEPTH-1:0] queue_r = '0;
-          logic  [POOL_QUEUE_DEPTH-1:0] queue_par_r = '0;
-        end
-        if (1) begin : u_shadow
-          for (genvar e = 0; e < SHADOW_DEPTH; e++) begin : g_row
-            probe_row_t data_q = '0;
-            logic       par_q = 1'b0;
-          end
-        end
-      end
-    end
-  end
-
-  // any bit set means the testbench wrote into engine state that this netlist does not expose
-  logic probe_written;
-
-  always_comb begin
-    probe_written = |{u_rat.map_tag_r, u_rat.map_par_r, u_rat.u_ckpt_ram.g_macro.u_macro.mem_r};
-    probe_written |= |{u_iq_int.g_queue[0].u_queue.payload_r, u_iq_int.g_queue[1].u_queue.payload_r};
-  end
-
-  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_rob_probe
-    always @(negedge i_clk) begin
-      if (|{u_rob.g_read[t].u_read.u_ram.g_macro.u_macro.mem_r,
-            u_rob.g_read[t].u_read.u_ram.g_macro.u_macro.rdata_r})
-        $fatal(1, "gate: reorder-buffer rows of thread %0d written, the netlist has no such probe",
-               t);
-    end
-  end
-
-  for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_domain_probe
-    always @(negedge i_clk) begin
-      if (|{u_freelist.g_domain[d].u_domain.u_cmap.map_r, u_freelist.g_domain[d].u_domain.u_cmap.par_r,
-            u_freelist.g_domain[d].u_domain.u_pool.free_r, u_freelist.g_domain[d].u_domain.u_pool.free_par_r,
-            u_freelist.g_domain[d].u_domain.u_pool.queue_r,
-            u_freelist.g_domain[d].u_domain.u_pool.queue_par_r})
-        $fatal(1, "gate: free-list state of domain %0d written, the netlist has no such probe", d);
-    end
-    for (genvar e = 0; e < SHADOW_DEPTH; e++) begin : g_shadow_probe
-      always @(negedge i_clk) begin
-        if (|{u_freelist.g_domain[d].u_domain.u_shadow.g_row[e].data_q,
-              u_freelist.g_domain[d].u_domain.u_shadow.g_row[e].par_q})
-          $fatal(
-              1, "gate: shadow row %0d of domain %0d written, the netlist has no such probe", e, d
-          );
-      end
-    end
-  end
-
-  always @(negedge i_clk) begin
-    if (probe_written)
-      $fatal(1, "gate: map or scheduler state written, the netlist has no such probe");
+  if (1) begin : u_commit
+    logic [NUM_THREADS-1:0] window_empty = '0;
   end
 
 endmodule

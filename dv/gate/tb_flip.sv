@@ -1,0 +1,60 @@
+`timescale 1ns / 10ps
+
+// The netlist exposes none of the arrays that the bit-flip tests write, so on it every flip
+// task stops the run. The signatures follow dv/tb/tb_flip.sv.
+module tb_flip
+  import wb_pkg::*;
+  import wb_tb_pkg::*;
+(
+  input logic i_clk,
+  input logic i_rst_n
+);
+
+  task automatic no_flips();
+    $fatal(1, "gate: bit flips need the RTL, the netlist has no flip sites");
+  endtask
+
+  task automatic flip(int s, int d, int e, int b);
+    no_flips();
+  endtask
+
+  task automatic flip_ckpt(int e, int b);
+    no_flips();
+  endtask
+
+  task automatic flip_iq_waiting(int s, int b, int max_cycles, output bit flipped);
+    flipped = 1'b0;
+    no_flips();
+  endtask
+
+  task automatic iq_fields(int s, ref string name[$], ref int bit_idx[$]);
+    no_flips();
+  endtask
+
+  task automatic flip_rob_heads(int max_cycles, output int flipped);
+    flipped = 0;
+    no_flips();
+  endtask
+
+  task automatic flip_head(int t, int s, int b, bit nonretry, int max_cycles, output bit flipped);
+    flipped = 1'b0;
+    no_flips();
+  endtask
+
+  function automatic int rob_field_bit(rob_wr_t mask);
+    return 0;
+  endfunction
+
+  function automatic int first_head_lane(int t);
+    return -1;
+  endfunction
+
+  task automatic flip_random(output int s, output int d, output int e, output int b);
+    s = 0;
+    d = 0;
+    e = 0;
+    b = 0;
+    no_flips();
+  endtask
+
+endmodule
