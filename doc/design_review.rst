@@ -836,3 +836,170 @@ interface specification.
        interrupt, and the flush falls on the next head. Otherwise it is
        flushed.
      - ``err_map_nonretry``
+
+Review of the area revision
+---------------------------
+
+The area revision (rows in the reorder buffer, the window and the
+checkpoints moved into registered-read RAMs, scheduler entries split from
+their payload, smaller reduced-build sizes) was reviewed twice by reviewers
+who had no part in it. Rows 74 to 78 come from the review of the revised
+architecture, and rows 79 to 87 from the review of the area plan in the
+physical design notes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 74
+     - The head load reports a page fault in cycle c. Its exception is
+       written into the registered-read ROB RAM at the edge that samples the
+       head row for c + 1, so retire sees it done without the exception and
+       retires it. Two exceptions on two ports in one cycle would need two
+       writes to a 1R1W array.
+     - critical
+     - The RAM rows hold only fields written at allocation. Done,
+       exception, error mark, non-retryable bit and fflags stay in flops,
+       with cause and tval in one oldest-exception record per thread. No row
+       retires from a read that missed a write of the same edge, and a
+       report naming a micro-op retiring in that cycle is an error on a
+       retired micro-op.
+     - ``tb_rob`` ``late_reports`` and ``two_exceptions``; ``exc_head``
+   * - 75
+     - An AUIPC is selected on ALU/BR in cycle s and its 1-cycle dependent
+       on ALU0 in s + 1. The ROB index is known only after the payload
+       read, so the PC read from a registered RAM ends in s + 2 and the
+       dependent reads the old register. A 1R1W PC array also collides with
+       retire's read.
+     - critical
+     - The entry keeps its ROB row, and the ALU/BR port starts the PC read
+       in the select cycle beside the payload read, from a second copy of
+       the PC array written with the first. The ordering-violation PC comes
+       from the same copy.
+     - ``pc_b2b``, ``br_retire``; ``tb_iq_int`` PC cases
+   * - 76
+     - A retire group holds an FP divide by zero in lane 0 and an add in
+       lane 1. A late error on the add rolls back to it, and restoring the
+       flags saved before the group loses DZ.
+     - high
+     - The window keeps each lane's flags beside the value before the group
+       and restores the value before X's lane.
+     - ``err_fflags_group``
+   * - 77
+     - A flip in a scheduler entry's destination tag, which left the
+       checked payload, makes the micro-op write another thread's committed
+       register. A flipped source tag makes it issue on the wrong register or
+       never wake.
+     - high
+     - The entry's own fields carry parity with the payload, checked at
+       issue with the payload error's reaction. A head micro-op that has not
+       issued for the programmed number of cycles flushes its thread at the
+       head as a corrected error, and a second hang at the same micro-op is
+       a machine check.
+     - ``flip_iq_fields``; integer-queue sites of ``flip_campaign``;
+       ``hang_flush``, ``hang_mcheck``, ``hang_head``
+   * - 78
+     - A bit of a thread's in-flight mask flips to 1 for a register that is
+       free or owned elsewhere. The next flush releases it, so it has two
+       owners.
+     - high
+     - Free vectors and allocation masks carry parity per word, updated with
+       every change and checked where a word is read. An error is a machine
+       check.
+     - mask sites of ``flip_campaign`` and ``make t4``; ``tb_freelist``
+       parity cases; ``a_one_owner``
+   * - 79
+     - The area plan ends at about 50,600 cells and says that ``make pnr``
+       lays the build out under 60,000, but ``make pnr`` stopped at 40,000
+       cells right after synthesis, so a build that meets the plan was
+       never laid out.
+     - high
+     - The layout gate of ``make pnr`` is 60,000 cells, the architecture's
+       layout limit. A count between 40,000 and 60,000 is listed as a miss
+       of the budget.
+     - ``make synth`` count of the reduced build; ``make pnr``
+   * - 80
+     - The plan's estimates counted changes that the measured tree already
+       had (ready-table poison slots, entry and payload split, checkpoint
+       rows in the RAM wrapper), and several unchanged submodules were
+       already larger than their whole unit's estimate.
+     - high
+     - The physical design notes give each unit's measured count after the
+       rework beside its budget, from ``make synth`` and ``syn/unit.sh``,
+       and the estimates are not used as results.
+     - ``make synth`` per-unit counts (``synth_stat.txt``)
+   * - 81
+     - The plan's cost model priced reads but not writes. Every bit of the
+       ready table has next-state logic from eight wakeup slots, four
+       allocation lanes and the poison kill and clear, which the model left
+       out, so it predicted about 6,200 cells for a structure measured at
+       31,607.
+     - high
+     - Same as 80. Figures come from synthesis, not from the model.
+     - ``make synth`` per-unit counts
+   * - 82
+     - The plan counted arrays under 4,096 bits as one-cell macros, but the
+       RAM wrapper mapped only larger arrays to a macro, so the reorder
+       buffer rows, PC copies and window records stayed in flops in the
+       reduced build.
+     - high
+     - ``wb_ram_1r1w`` takes a ``MACRO_BITS`` threshold per instance. The
+       reorder-buffer rows and PC copies and the window records go to
+       ``fakeregfile_32x46`` macros in every build, listed in
+       ``syn/config.mk``, with functional models for the gate check. The
+       checkpoints and shadow rows stay in flops in the reduced build.
+     - ``make synth`` macro count; ``make gate``; ``tb_rob``
+   * - 83
+     - With the reorder-buffer rows in one 1R1W macro, a walk, the retire
+       read-ahead and the ordering-violation lookup all need the read port
+       in one cycle.
+     - high
+     - Each thread has its own row RAM and read port. While a thread has
+       rows marked for a walk, its port serves the walk and the thread
+       retires nothing until the walk ends. Instruction ends and live bits
+       stay in flops, so the ordering lookup does not read the RAM.
+     - ``tb_rob`` ``walk`` cases; ``br_nockpt``, ``mem_ordv``
+   * - 84
+     - The ordering-violation PC and the ALU/BR port share the read port of
+       the second PC copy, so a violation in the select cycle of a JAL or
+       AUIPC makes either the link value or the refetch PC wrong.
+     - high
+     - The ordering-violation report is registered and reads the copy
+       with priority in the next cycle. The copy signals busy, and the
+       ALU/BR port does not select a micro-op that reads its PC in that
+       cycle.
+     - ``tb_iq_int`` busy cases; ``mem_ordv`` (no directed test places the
+       violation in the select cycle of a JAL)
+   * - 85
+     - An AUIPC could issue on ALU0 without its PC, because port select was
+       by class only, and the cluster model filled in the PC from the
+       renamed lane, so no test failed.
+     - critical
+     - The scheduler entry keeps ``pc_used``, and only ALU/BR selects such
+       an entry. The cluster model fails a micro-op that reads its PC off
+       ALU/BR.
+     - ``pc_b2b``, ``rv_*`` programs; ``tb_iq_int`` PC cases
+   * - 86
+     - A one-thread shadow queue in a 1R1W RAM needs three reads a cycle
+       during a rollback (pops at the head, the registered room, the walk
+       at the tail).
+     - high
+     - The shadow rows stay in flops behind row clock gates in every
+       build, so the case does not arise. The unit stays over its budget,
+       which is listed.
+     - ``err_t3``, ``tb_freelist`` rollback cases
+   * - 87
+     - The window PCs in one 1R1W RAM need two reads, the rollback target
+       and the oldest unhardened micro-op for a machine-check trap. A
+       machine check in the cycle after a rollback start reads a stale PC.
+     - medium
+     - The window has one read port, and the machine-check read has
+       priority over the rollback lookup in the same cycle. No directed
+       test places a machine check in the cycle after a rollback start, and
+       the case is listed as a known issue.
+     - none; listed in the known issues

@@ -1134,30 +1134,14 @@ Gate-level check
 ----------------
 
 ``make gate`` simulates the reduced build's synthesis netlist
-(``1_2_yosys.v`` of ``make synth``) with the ASAP7 behavioural cell models,
-before placement, so the netlist holds no clock tree, buffers or fill cells
-and the simulation has no delays. Icarus starts it from X and checks that
-one reset edge leaves every control output known, and Verilator runs the
-top-level ``smoke`` test on it. The procedure is in the verification plan
-under Gate-level check.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 30 40
-
-   * - Check
-     - Result
-     - Time
-   * - Start from X, Icarus
-     - pass, no unknown control bit and no wrong value in 36 cycles
-     - 165 to 198 s in three runs on the shared machine
-   * - ``smoke`` seed 1, Verilator
-     - fail, the issued packets lose their sequence number and class (see
-       the verification plan)
-     - about 58 minutes to build, 191 s to run
-
-The checked netlist holds 272,059 cells, 27,610 of them flops and 143 clock
-gates, and no macro.
+(``1_2_yosys.v`` of ``make synth``) before placement, so the netlist holds
+no clock tree, buffers or fill cells and the simulation has no delays.
+Icarus starts it from X with the ASAP7 behavioural cell models and checks
+that one reset edge leaves every control output known, and Verilator runs
+the top-level ``smoke`` test on the netlist rewritten from the cells'
+Liberty functions. The procedure and the results are in the verification
+plan under Gate-level check. Both checks pass on the 158,940-cell netlist,
+which holds 11 ``fakeregfile_32x46`` macros.
 
 Not run
 -------

@@ -1591,7 +1591,7 @@ so only tests that use the ports alone give a result on the netlist. A new
 hierarchical reference in ``dv/tb`` needs a placeholder in the wrapper, or
 the gate build fails.
 
-.. list-table:: Results of ``make gate`` on the reduced build (272,059 cells)
+.. list-table:: Results of ``make gate`` on the reduced build (158,940 cells)
    :header-rows: 1
    :widths: 22 30 48
 
@@ -1600,30 +1600,27 @@ the gate build fails.
      - Time
    * - Start from X
      - pass, no unknown control bit and no wrong value in 36 cycles
-     - 165 to 198 s in three runs on the shared machine
+     - 73 s
    * - Smoke test, seed 1
-     - fail, 24,082 checks passed and 33 failed
-     - about 24 minutes of Verilator at 6.7 GB, 34 minutes of compiling on
-       two cores, 191 s of run
+     - pass, 87,695 checks and none failed
+     - 769 s to rewrite, flatten and build, 10 s of run
 
-From the first issue (cycle 14) the packets on the integer ports carry
-sequence number 0 and class 0 while their ROB index, PC and control field
-are right, sources are read with no live producer, and the front end sees
-14 lanes renamed in 3,000 cycles. The cause was not found, so either a race
-at the clock-gate cells in Verilator or a mismatch between the netlist and
-the RTL remains open. The run is listed in ``dv/tests/known_failures.txt``.
-Before this run, one Verilator build of the netlist was stopped by the
-out-of-memory killer of the shared machine and one had not left the
-inlining pass after 33 minutes.
+Both checks ran once, on the netlist of the integrated tree before its
+last change to the free-list mask assertions, which are not synthesized.
+An earlier smoke run on the PDK flop models failed from the first issue
+(packets on the integer ports with sequence number 0 and class 0). It was
+traced to the simulation race of those models described above, not to the
+netlist. A small example reproduced it, and ``wb_iq_mux`` alone, the unit
+the trace pointed to, was shown equal between its RTL and its synthesized
+netlist by a Yosys miter proof.
 
-In the cycle before the reset edge, ``o_kill[0].refetch``,
-``o_rt_rollback[0]`` and ``o_rt_ckstop[0]`` are unknown, because they come
-straight from flops. The interface specification lets ``o_rt_ckstop`` take
-its value at the first edge, and ``refetch`` means nothing without
-``valid``, but it lists ``o_rt_rollback`` as low in every cycle with
-``i_rst_n`` low (see the design review). Only seed 1 of ``smoke`` is run on
-the netlist. The full build has no netlist, because its synthesis has not
-finished, and no other test runs on the reduced netlist.
+In the cycle before the reset edge, ``o_kill[0].refetch`` and
+``o_rt_ckstop[0]`` are unknown, because they come straight from flops. The
+interface specification lets ``o_rt_ckstop`` take its value at the first
+edge, and ``refetch`` means nothing without ``valid``. Only seed 1 of
+``smoke`` is run on the netlist. The full build has no netlist check, and no
+other test runs on the reduced netlist, because the bit-flip tests and the
+monitors that name engine signals need the RTL hierarchy.
 
 Continuous integration
 ----------------------
