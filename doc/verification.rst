@@ -1209,10 +1209,14 @@ flush of a micro-op that never issues is not built.
      - One segment per field of a memory scheduler entry and, in the full
        build, of an FP scheduler entry: the lowest bit of each field and
        the parity bit, flipped in an entry that waits with every source
-       ready. The programs have loads, stores and FP micro-ops but no
-       branch, so no kill frees the entry first. Each segment must log
-       ``ES_IQ_PAYLOAD``, take no machine check, and both threads finish
-       with the reference model's state.
+       ready and has a part left to issue. An issued load keeps its entry
+       until its report, so a flip there is not checked at issue, and such
+       an entry is not chosen. The thread counts registered before a flip
+       of the thread field disagree with the entry for one edge, so
+       assertions are off for that edge. The programs have loads, stores
+       and FP micro-ops but no branch, so no kill frees the entry first.
+       Each segment must log ``ES_IQ_PAYLOAD``, take no machine check,
+       and both threads finish with the reference model's state.
    * - ``flip_free_mcheck``
      - full
      - Eight segments, each with one free-vector parity flip 100 to 300

@@ -130,14 +130,18 @@ module tb_flip
     end
   end
 
-  // entries that wait with every source ready and are in no issue stage
+  // entries that wait with every source ready, are in no issue stage and have a part left
+  // to issue. A load stays valid after issue until its report, and a flip there is not
+  // checked at issue, so such an entry is not chosen.
   logic [IQ_MEM_DEPTH-1:0] mem_waiting;
   logic [ IQ_FP_DEPTH-1:0] fp_waiting;
 
   always_comb begin
     for (int e = 0; e < IQ_MEM_DEPTH; e++) begin
       mem_waiting[e] = tb_top.u_dut.u_iq_mem.valid_r[e] && (&tb_top.u_dut.u_iq_mem.ready_r[e])
-                       && !tb_top.u_dut.u_iq_mem.busy[0][e] && !tb_top.u_dut.u_iq_mem.busy[1][e];
+                       && !tb_top.u_dut.u_iq_mem.busy[0][e] && !tb_top.u_dut.u_iq_mem.busy[1][e]
+                       && !(tb_top.u_dut.u_iq_mem.done_r[0][e]
+                            && tb_top.u_dut.u_iq_mem.done_r[1][e]);
     end
   end
 
@@ -152,6 +156,12 @@ module tb_flip
   end else begin : g_no_fp_wait
     assign fp_waiting = '0;
   end
+
+  // the thread field is the top of the entry body
+  function automatic bit iq_tid_bit(int s, int b);
+    if (s == SITE_IQ_MEM) return b >= 1 + $bits(iq_mem_body_t) - $bits(tid_t);
+    return b >= 2 + $bits(iq_fp_body_t) - $bits(tid_t);
+  endfunction
 
   // bit b of a waiting entry of the memory or FP queue, in the first cycle that has one
   task automatic flip_iq_waiting(int s, int b, int max_cycles, output bit flipped);
@@ -173,6 +183,14 @@ module tb_flip
           end
         end
       end
+    end
+
+    // The thread counts registered before a tid flip disagree with the entry for one edge,
+    // so assertions are off for that edge. Verilator ignores the scope of $assertoff.
+    if (flipped && iq_tid_bit(s, b)) begin
+      $assertoff;
+      @(negedge i_clk);
+      $asserton;
     end
   endtask
 
