@@ -1009,9 +1009,10 @@ entry can be flipped.
 The straight-line programs of the campaign have no memory or
 FP micro-ops, so a random flip in a memory or FP scheduler entry lands in
 a free entry and changes nothing. ``flip_iq_fields`` flips every field of
-a waiting entry of both queues instead. A flipped source tag of an entry
-still waiting for its wakeup is not covered by any test, because the head
-flush of a micro-op that never issues is not built.
+a waiting entry of both queues instead. A micro-op that never wakes after
+a flipped source tag is flushed at the head by the head-hang limit, which
+``hang_head`` and ``hang_collide`` check with a lost wakeup. No test flips
+the source tag of a waiting entry itself.
 
 .. list-table:: Error tests
    :header-rows: 1
@@ -1762,11 +1763,9 @@ Not verified
 
 The runs listed in ``dv/tests/known_failures.txt`` are known to fail, and
 what they check is not verified. No test rolls back through a retired MMIO
-load or holds a released store across a sequence-number wrap. The flip
-sites of the T4 campaign do not yet include the fields that a scheduler
-entry keeps outside its payload (thread, sequence number, class, sources,
-destination, ROB row) or the in-flight and checkpoint masks, because this
-tree does not yet check them with parity. Of the
-synthesized netlists only the reduced build's is simulated, with the checks
+load or holds a released store across a sequence-number wrap. After a
+load issues, its memory-queue entry waits for the LSU report and its fields
+are not checked again, so a flip in that window is not caught before use.
+Of the synthesized netlists only the reduced build's is simulated, with the checks
 under Gate-level check. The formal proofs cover only the units named under
 Formal proofs.
