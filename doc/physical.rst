@@ -181,6 +181,94 @@ with every feature is therefore about 50,600 cells, under the 60,000 cells
 at which ``make pnr`` lays the build out. A count between 40,000 and 60,000
 is listed as a miss of the budget.
 
+Area after the rework
+---------------------
+
+The table gives each unit's ASAP7 cells after the rework, from one run of
+the reduced half of the ``make synth`` recipe on the integrated tree before
+its last changes to the testbench, the gate check and the free-list mask
+assertions (none of which is synthesized). A unit's figure is the sum of
+its instances in ``synth_stat.txt``. The reduced build counts 158,940
+cells, with 13,467 flops, 106 clock gates and 11 ``fakeregfile_32x46``
+macros (the reorder-buffer rows and PC copies and the rollback-window
+records). That is 40% below the 265,931 cells before the rework but four
+times the limit of 40,000 and over the 60,000 at which ``make pnr`` lays
+the build out, so every unit misses its budget and no layout was run.
+
+.. list-table:: ASAP7 cells by unit, reduced build, ``make synth``
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Unit
+     - Before
+     - After
+     - Budget
+   * - ``wb_dispatch``
+     - 4,969
+     - 5,723
+     - 2,500
+   * - ``wb_rat`` maps and checkpoints
+     - 21,337
+     - 16,016
+     - 3,000
+   * - ``wb_rat_ready``
+     - 31,607
+     - 8,044
+     - 3,500
+   * - ``wb_freelist``, integer domain
+     - 38,377
+     - 27,354
+     - 5,000
+   * - ``wb_rob``
+     - 41,738
+     - 20,718
+     - 4,000
+   * - ``wb_iq_int``, both queues
+     - 52,233
+     - 32,142
+     - 7,000
+   * - ``wb_iq_mem``
+     - 38,331
+     - 23,806
+     - 4,500
+   * - ``wb_replay``
+     - 2,155
+     - 1,706
+     - 1,200
+   * - ``wb_commit``
+     - 26,756
+     - 12,706
+     - 3,000
+   * - ``wb_recover``, ``wb_recover_err``
+     - 6,495
+     - 6,980
+     - 2,800
+   * - ``wb_ras``
+     - 2,239
+     - 2,139
+     - 1,500
+   * - ``wb_top`` glue
+     - 1,618
+     - 1,605
+     - 1,000
+   * - total
+     - 265,931
+     - 158,940
+     - 39,000
+
+The largest remaining parts are the shadow queue of the free list (13,235
+cells, its 48 rows in flops behind row clock gates with a pop and a walk
+read), the per-entry status of the reorder buffer (``wb_rob_entry``, 11,122
+cells), the integer queues' wakeup compares (3,636 cells per queue) and
+payload reads, the memory queue's wakeup compares and payload reads (10,610
+cells together), the speculative map with its twelve reads, and the
+checkpoint rows of ``wb_rat``, which stay in flops in the reduced build
+(4,236 cells). The worst setup slack of that run is -680 ps at the slow
+corner, on a path from the kill register of ``wb_recover`` through the
+reorder-buffer head, the retire decision of ``wb_commit``, its trap and
+recovery request and the shadow-queue room back into the row release of
+``wb_rob``. That path crosses four units and was not fixed.
+
 Constraints
 -----------
 
