@@ -61,13 +61,15 @@ The RTL is synthesizable SystemVerilog for one 2.6 ns clock on ASAP7.
 | `rtl/wb_one_thread.f` | 1 | yes | yes | 48 | 256 | 12 | 2 x 24 | 32 |
 | `rtl/wb_no_fp.f` | 2 | no | yes | 48 | 256 | 12 | 2 x 24 | 32 |
 | `rtl/wb_no_load_spec.f` | 2 | yes | no | 48 | 256 | 12 | 2 x 24 | 32 |
-| `rtl/wb_reduced.f` | 1 | no | yes | 16 | 96 | 4 | 2 x 12 | 16 |
+| `rtl/wb_reduced.f` | 1 | no | yes | 16 | 96 | 4 | 2 x 8 | 12 |
 
 The full engine exceeds 40,000 cells, so `make pnr` takes the reduced build
 (one thread, 64-entry reorder buffer, 96 integer registers, no FP) through
-layout whole. The requirements leave the reduced build's scheduler depths
-and checkpoint count free. They are halved and cut to four, which the
-reduced build's tests need. The shadow queue stays 48 entries.
+layout whole, once it counts under 60,000 cells. The requirements leave the
+reduced build's scheduler depths and checkpoint count free. They are set to
+two integer queues of eight entries, a memory queue of twelve and four
+checkpoints. The shadow queue stays 48 entries. The reduced build still
+counts 158,940 cells, so it has not been laid out (see Known issues).
 
 ## Use
 
@@ -82,16 +84,16 @@ step failed.
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on every build |
 | `make elab` | Yosys reads every build and fails on a latch, a loop, an undriven or a multiply driven net |
-| `make test` | unit testbenches of `wb_rat`, `wb_freelist`, `wb_ras`, `wb_iq_int`, `wb_iq_mem` and `wb_iq_fp`, the RV64IM programs of `dv/tests/cases` with their Spike logs (`scripts/rv_progs.sh`), and the top-level tests of `dv/tb/tests.txt`; the runs of `dv/tests/known_failures.txt` may fail; every image carries line, branch and cover-point coverage |
+| `make test` | unit testbenches of `wb_rat`, `wb_freelist`, `wb_rob`, `wb_ras`, `wb_iq_int`, `wb_iq_mem` and `wb_iq_fp`, the RV64IM programs of `dv/tests/cases` with their Spike logs (`scripts/rv_progs.sh`), and the top-level tests of `dv/tb/tests.txt`; the runs of `dv/tests/known_failures.txt` may fail; every image carries line, branch and cover-point coverage |
 | `make mutants` | planted faults of the units whose tests pass, from `dv/mutants/table.tsv` |
 | `make test-mutants` | `make test` and `make mutants` from one job queue, each planted fault after the test image it modifies |
-| `make formal` | SymbiYosys proofs of `dv/formal`: free-list ownership and refill, checkpoint masks, committed-map walk order, age-matrix order and reorder-buffer list order |
+| `make formal` | SymbiYosys proofs of `dv/formal`: free-list ownership and refill, checkpoint masks and their word parity, committed-map walk order, whole-domain register ownership (bounded), age-matrix order and reorder-buffer list order |
 | `make coverage` | line and branch coverage of the RTL per module and in total against 90%, from the data of the last `make test`, with the exclusions of `dv/tests/coverage_exclusions.txt`, and the count of every cover point of `dv/tb/tb_cover.sv`; fails below 90%, when a cover point has no count or when the report cannot be made |
 | `make t4` | the bit-flip campaign on the full build, 200 flips per seed (outside CI) |
 | `make model` | rumur models of the retire, hardening and rollback protocol (outside CI) |
 | `make synth` | Yosys synthesis of the full and reduced builds on ASAP7 and OpenSTA at the slow corner (outside CI) |
-| `make gate` | start from X in Icarus and the `smoke` test in Verilator on the reduced build's synthesis netlist, after `make synth` (outside CI) |
-| `make pnr` | the OpenROAD flow on the reduced build, which stops after synthesis while the build is over 40,000 cells (outside CI) |
+| `make gate` | start from X in Icarus and the `smoke` test in Verilator on the reduced build's synthesis netlist, rewritten in plain logic from the cells' Liberty functions, after `make synth` (outside CI) |
+| `make pnr` | the OpenROAD flow on the reduced build, which stops after synthesis while the build is at or over 60,000 cells (outside CI) |
 
 Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with bitwuzla and rumur are needed, and
 ccache is used when present. The RV64IM tests also need
