@@ -271,6 +271,9 @@ assertion in ``wb_rat_ready``:
    packet. Any other slot carries only bits of ages 2 and 3, because a
    dependent is selected no earlier than the cycle after its source was
    woken. Bits of other ages must be reported in the wakeup's own cycle.
+   The stored ages leave such bits out, so the wakeup on the bus is
+   compared with ``poison_kill`` over its whole vector, and a wakeup killed
+   in its own cycle is never held.
 #. A register is woken again only after the poison of its last wakeup was
    killed, and by one slot at a time.
 #. A register is allocated again no earlier than the cycle in which its

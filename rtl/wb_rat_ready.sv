@@ -126,13 +126,18 @@ module wb_rat_ready
   ptag_t   [NUM_WAKE-1:0][AGES-1:0] stage_tag;
   poison_t [NUM_WAKE-1:0][AGES-1:0] stage_poison;
   logic    [NUM_WAKE-1:0][AGES-1:0] stage_killed;
+  logic    [NUM_WAKE-1:0]           bus_killed;
   logic    [NUM_WAKE-1:0]           leave;
   ptag_t   [NUM_WAKE-1:0]           leave_tag;
 
   for (genvar k = 0; k < NUM_WAKE; k++) begin : g_slot
     localparam int DEPTH = hold_cycles(k);
 
-    assign stage_valid[k][0]  = BUILT[k] && i_wake[k].valid;
+    // A bus wakeup whose poison is killed in its own cycle is dropped here, because the age mask
+    // leaves out the bits reported in that cycle and stage_killed cannot see them.
+    assign bus_killed[k] = |(i_wake[k].poison & i_poison_kill);
+
+    assign stage_valid[k][0]  = BUILT[k] && i_wake[k].valid && !bus_killed[k];
     assign stage_tag[k][0]    = i_wake[k].tag;
     assign stage_poison[k][0] = by_age(i_wake[k].poison, i_poison_slot) & live_ages(k, 0);
 
