@@ -616,7 +616,9 @@ Unit testbenches
        cleared and killed in the D1 cycle and while held, a load wakeup read
        in D1 at every age up to and after its report (hit and miss), random
        sequences against a map model with a ready table that keeps a poison
-       vector per register. The stimulus keeps the wakeup rules of the ready
+       vector per register. Random wakeups of the integer and FP pipes carry
+       load bits of ages 2 to 4, and a bit of age 4 is reported in the
+       wakeup's own cycle. The stimulus keeps the wakeup rules of the ready
        table (Microarchitecture, Ready table), names integer registers only
        in the first two sources, and reports every live poison bit before
        the final read of a random run.

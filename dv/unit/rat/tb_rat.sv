@@ -799,8 +799,9 @@ module tb_rat;
               wake[k].poison = load_bit(k - W_MEM0, 1);
             end
           end else if (LOAD_SPEC_EN && WAKE_POISON_EN[k] && ($urandom_range(1) == 0)) begin
+            // age 4 is reported in this cycle, like a multiply that leaves in its load's report cycle
             for (int m = 0; m < NUM_MEM_PORTS; m++) begin
-              for (int age = 2; age <= 3; age++) begin
+              for (int age = 2; age <= LSU_RPT_LAT; age++) begin
                 if (live[load_index(m, age)] && ($urandom_range(1) == 0)) begin
                   wake[k].poison |= load_bit(m, age);
                 end
