@@ -135,20 +135,22 @@ synthesis figures are of the same RTL, and per-unit figures are in
 
 | Item | Reason |
 | --- | --- |
-| Failing tests | The runs of `dv/tests/known_failures.txt` may fail, each with its reason there: `t2_mix` seeds 1 to 3 on the full build and `smoke` on the reduced netlist. |
-| Strict T2 check in random mixes | `t2_mix` seeds 1 to 3 fail on one to three mispredicts each that the T2 cause monitor cannot explain (seed 2 passed in the last run of the merged tree). With `+t2debug` the dispatch shows the thread unable to go and the other thread picked while the reorder buffer, the caps and the free registers have room, so the monitor finds integer-queue room that the dispatch does not. Which of the two is wrong was not settled. |
-| Setup timing | Worst slack -443 ps in the reduced build and -1,082 ps in the full build, in the fourth synthesis attempt. Both worst paths run from the reorder-buffer head through the head sequence number of `wb_commit` into the memory queue's head compare, select and bank-write room, because the memory queue counts the entries freed by this cycle's issue in this cycle's room since it moved onto the shared bank-write module. Counting them a cycle later, as the FP queue does, would take the select off the path, and was not done. The retire path, -891 ps before, meets timing at every endpoint. |
-| Reduced build over 40,000 cells | 265,931 cells by `make synth` (full build 866,435), in the fourth synthesis attempt. The ready table (31,188 cells of its own), the rollback window of `wb_commit` (20,331), the reorder buffer (19,061 of its own, with two PC arrays of about 8,300 each), `wb_rat` (17,186), the shadow queue (15,831) and each integer queue (about 14,000 of its own, with its wakeup) are the largest. Layout (`make pnr`) therefore stops after synthesis, and no routing, DRC or two-corner figure exists. |
-| Gate-level check | `make gate` checks the reduced build's synthesis netlist, because no routed netlist exists. Started from X in Icarus, one reset edge leaves every control output known and at its reset value. The `smoke` test on the netlist in Verilator fails (listed in `dv/tests/known_failures.txt`): from the first issue the integer-port packets carry sequence number 0 and class 0, and almost nothing is renamed. The cause, a simulator race at the clock-gate cells or a mismatch between netlist and RTL, was not found. The netlist image takes about an hour to build. Both checks ran on the netlist of the tree before this one's merges. |
-| Coverage outside CI | The coverage images took 33 minutes (reduced) and 68 minutes (full) to build on the shared machine, so CI builds plain images and `make coverage` runs outside it. The coverage-only failures of `a_group_nonretry_alone` came from the check reading the previous group's lane 1, which is fixed in the check, but the coverage images were not run again. Continuous assignments are outside Verilator's figures. |
-| CI time | Over the 30-minute aim. The run on record of the tree before took 3,154 s, most of it in building the five top-level images and one top-level image per planted fault of the top-level tests. The 5,500 s of the merged tree's run were measured beside other work and are not a figure of the flow. |
-| Scheduler area | Decoded wakeup vectors shared by all entries were measured for the integer, memory and FP queues and came out larger than the per-entry tag compares (a 256- or 512-to-1 multiplexer per source), so the compares were kept and only the terms of each wakeup slot are formed once (`doc/physical.rst`). `wb_iq_fp` is 90,897 generic cells alone (`syn/unit.sh wb_iq_fp full`). The three queues share the age matrix and the bank-write, wakeup, count and parity-report modules. |
-| Scheduler free counts | The queues write through four banks. A group with two or more micro-ops for one queue can be cut while that queue's free entries sit unevenly in its banks. A single micro-op needs only a free entry in every queue. The counts of the FP queue see a freed entry one cycle later than those of the other queues. |
-| Planted faults | `m09` and `m35` are waived in `dv/mutants/waivers.txt`, `m35` by argument, because eqy did not finish. `m02`, `m06`, `m34` and `m40` left the table because their lines are gone, and `m42` to `m45` were drawn in their place. |
+| Failing tests | The runs of `dv/tests/known_failures.txt` may fail, each with its reason there: `rv_checksum`, `rv_muldiv` and `rv_branchy` on the full build and `rv_branchy` on the one-thread build (a micro-op issues on a source with no live producer, or a register is allocated while the ready table still holds a wakeup of its previous producer), `mem_rand` seed 2 on the full build (the same reallocation assertion), and `err_map_walk` (its last step expects a committed-map error to be logged again, which the check on read no longer does for a check-stopped thread). |
+| Ready-table reallocation | `a_alloc_not_held` of `wb_rat_ready` fires in the runs above: a register is handed out again while a held speculative wakeup of its previous producer is still in the table, and that wakeup could set the new register's ready bit. The cause was not found. |
+| Reduced build over 40,000 and 60,000 cells | 158,940 cells by `make synth` after the area rework (265,931 before). Every unit is over its budget in `doc/physical.rst`. The shadow queue (13,235 cells), the reorder-buffer entry status (11,122), the integer queues (32,142 together), the memory queue (23,806) and the ready table (8,044) are the largest parts. Layout (`make pnr`) stops after synthesis at the 60,000-cell gate, and no routing, DRC or two-corner figure exists. |
+| Setup timing | Worst slack -680 ps in the reduced build at the slow corner before placement, on a path from the kill register of `wb_recover` through the reorder-buffer head, the retire decision, the trap and recovery request and the shadow-queue room into the row release of `wb_rob`. That path crosses four units and was not fixed. The full build's synthesis after the rework is described in `doc/physical.rst`. |
+| T4 miss | 1 of 2,000 flips missed (`make t4`, seed 2, flip 10): a flip in bit 47 of entry 18 of integer queue 1 was followed by a micro-op issuing on a source with no live producer and no log entry, which may be the ready-table fault above rather than the flip. |
+| Issued loads in the memory queue | After a load issues, its entry waits for the LSU report and its fields are not checked again, so a flip in that window is used unchecked (a flipped class bit can free the entry early). Only the head-hang flush recovers such a case. |
+| Window read port | The rollback window's records have one read port. A machine-check PC read has priority over a rollback lookup in the same cycle, and no test places a machine check in the cycle after a rollback start. |
+| Exception record | Each thread keeps one oldest-exception record. A younger exception reported in the cycle in which an older micro-op retires with a report is lost, which needs an exception report on a micro-op that is already done. |
+| Walk and retire share a read port | While a thread has reorder-buffer rows marked for a walk, its row RAM serves the walk, and the thread retires nothing until the walk ends. |
+| Scheduler free counts | The integer queues write through four banks. A group with two or more micro-ops for one queue can be cut while that queue's free entries sit unevenly in its banks. |
+| Speculative-map parity | Every speculative-map entry is still checked in every cycle, not only where it is read as the architecture states, because the rebuild of an idle thread depends on it. |
+| Bounded ownership proof | `freelist_domain` and `freelist_domain_one` prove one owner per register to depth 5 only, which does not reach a walk step. The same property runs as `a_one_owner` in every top-level test. |
+| Divide lost in the cluster | A lost divide holds the shared ALU/MUL/DIV port until its thread's head-hang flush, so the other thread's multiplies and divides wait behind it. |
+| Planted faults | `m09` and `m35` are waived in `dv/mutants/waivers.txt`, `m35` by argument, because eqy did not finish. `m02`, `m06`, `m34`, `m39` and `m40` left the table because their lines are gone, and `m42` to `m46` were drawn in their place. |
 | Refill-queue entries without a register | Every refill-queue entry is checked, also one that holds no free register, so a flip in such an entry ends in a machine check of both threads rather than being ignored. |
-| Head flush not taken | When `wb_recover` does not accept a head flush request of `wb_commit`, the pending flush is cleared anyway. This was found by reading and not run. |
-| Formal scope | The shadow queue and walk buffer have no proof, because their rows are clocked through the clock-gate wrapper. Their walk bound and whole-domain ownership are checked in simulation only. |
 | Free-register refill | Each of the four banks refills one register a cycle. If the free registers gather in fewer than four banks, fewer than four can be allocated in a cycle. |
-| Unprotected control state | Free-list masks and pointers, scheduler ready, valid and age bits, and reorder-buffer status bits carry no parity. |
+| Unprotected control state | Free-list pointers, scheduler ready, valid and age bits, and reorder-buffer status bits carry no parity. |
 | Interrupt behind a non-retryable micro-op | The interrupt waits for that micro-op to issue and retire, about two window drains. |
 | A group of no-issue lanes only | It still takes a reorder-buffer row, and a no-issue branch still takes a checkpoint. |
