@@ -508,7 +508,7 @@ module wb_commit
   end
 
   // trace data behind a clock gate, written only by a retire
-  wb_clk_gate u_rt_gate (
+  wb_clk_gate u_gate (
       .i_clk    (i_clk),
       .i_en     (o_retire_valid),
       .i_test_en(1'b0),
