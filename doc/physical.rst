@@ -269,6 +269,17 @@ reorder-buffer head, the retire decision of ``wb_commit``, its trap and
 recovery request and the shadow-queue room back into the row release of
 ``wb_rob``. That path crosses four units and was not fixed.
 
+The full build was synthesized once on the same tree with the full half of
+the recipe. It counts 626,932 cells (866,435 before the rework), with
+47,876 flops, 249 clock gates, 18 ``fakeregfile_32x46`` and 8
+``fakeregfile_64x64`` macros. The integer queues (101,244 cells), the two
+free-list domains (95,059 and 81,418), the memory queue (81,635), the FP
+scheduler with its domain logic (74,395), the reorder buffer (69,251) and
+``wb_rat`` with its ready table (67,930) are the largest units. Its worst
+setup slack is -1,400 ps (total -11,256,201 ps) on the same path as in the
+reduced build, from the kill register of ``wb_recover`` to the row release
+of ``wb_rob``.
+
 Constraints
 -----------
 
@@ -1234,14 +1245,10 @@ which holds 11 ``fakeregfile_32x46`` macros.
 Not run
 -------
 
-The full build was not synthesized for this revision, so its cell count
-and its failing paths are not known. Its memory and FP queues were
-synthesized alone (see Memory and FP schedulers alone), which does not
-time the paths between units. The two-thread retire select picks
-its thread from the retire masks, so in that build the shadow packing and
-lane parity still follow the thread choice. Layout of the reduced build was not started, because the
-build is over the cell limit. With it the routing, DRC and two-corner slack
-checks of ``make pnr`` are missing, the gate-level checks ran on the
+Layout of the reduced build was not started, because the build is over the
+60,000-cell gate of ``make pnr``. With it the routing, DRC and two-corner
+slack checks of ``make pnr`` are missing, the gate-level checks ran on the
 synthesis netlist instead of the routed one, and ``syn/pnr_check.tcl`` has
-not yet run on a routed database.
-Hold was not checked at any stage, because it needs the clock tree.
+not yet run on a routed database. Hold was not checked at any stage,
+because it needs the clock tree. The full build's netlist was not
+simulated.
