@@ -111,30 +111,30 @@ mode, the nearest served substitute, was not needed.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| T1, two threads, full build | 3.6 retired per cycle | 4.000 | `make test` (`t1_two`) |
-| T1, one thread, full build | 3.4 retired per cycle | 4.000 | `make test` (`t1_one`) |
-| T1, one-thread build | 3.4 retired per cycle | 4.000 | `make test` (`t1_one`, one-thread build) |
-| T2, mispredict with a checkpoint | 2 cycles | 2 cycles for all 70 mispredicts (full and one-thread builds) | `make test` (`t2_latency`) |
-| T3, error report to refetch, 48-entry shadow queue, other thread retiring | 20 cycles | 16 cycles | `make test` (`err_t3`) |
-| T4, single-bit flips under traffic ending correct or in a logged machine check | 99% of 2,000 | 2,000 of 2,000 (100%), seeds 1 to 10 of 200 flips each, on the merged tree before its last change to `wb_commit` | `make t4` |
-| Reduced build cells | under 40,000 | 265,931 | `make synth` |
-| Full build cells | none (the full engine exceeds 40,000 cells) | 866,435 | `make synth` |
-| Worst setup slack at 2.6 ns, slow corner, before placement | 0 or more | -443 ps (reduced), -1,082 ps (full), both on the memory queue's room; the retire path meets timing | `make synth` |
-| RTL line and branch coverage over the test list | 90% each | 99.9% of lines (980 of 981) and 97.4% of branches (670 of 688) over the 80 full-build and 22 reduced-build runs, in images with coverage counters, on the tree before this one's merges. The one-thread, no-FP and no-load-speculation runs and the unit testbenches were not part of this run | `make coverage` |
-| Test-plan cover points | every point reached | 16 of 18 in the same runs. `c_ckpt_ends_walk` and `c_irq_stops_retire` had no count; the interrupt statement was wrong then and has been corrected but not run again | `make coverage` |
-| Formal proofs | every proof passes | all six pass, each unbounded (k-induction with bitwuzla) | `make formal` |
-| Start from X of the reduced netlist | every control output known after reset | every control output known and at its reset value in the 36 cycles after a one-edge reset (netlist of the tree before this one's merges) | `make gate` |
-| CI time from a clean clone | 30 minutes once every unit runs at the top level | 5,500 s in one clean-clone run of the merged tree before its last change to `wb_commit`, on a shared machine that ran two synthesis jobs and testbench builds beside it (lint alone took 1,215 s there). The last run on record of the tree before took 3,154 s | `.ci/run` |
+| T1, two threads, full build | 3.6 retired per cycle | 3.997 | `make test` (`t1_two`) |
+| T1, one thread, full build | 3.4 retired per cycle | 3.997 | `make test` (`t1_one`) |
+| T2, mispredict with a checkpoint | 2 cycles | 2 cycles for all 69 mispredicts of `t2_latency` (full build); `t2_mix` seeds 1 to 5 pass with the T2 cause monitor | `make test` (`t2_latency`, `t2_mix`) |
+| T3, error report to refetch, 48-entry shadow queue, other thread retiring | 20 cycles | 16 cycles, with a window of exactly 48 entries at the report, on the integrated tree before its last changes to the ready table and the free-list assertions | `make test` (`err_t3`) |
+| T4, single-bit flips under traffic ending correct or in a logged machine check | 99% of 2,000 | 1,999 of 2,000 (99.95%), seeds 1 to 10 of 200 flips each, on the integrated tree before its last change to the ready table; the miss is listed under Known issues | `make t4` |
+| Reduced build cells | under 40,000 | 158,940 (265,931 before the area rework) | `make synth` |
+| Full build cells | none (the full engine exceeds 40,000 cells) | 626,932 (866,435 before) | `make synth` |
+| Worst setup slack at 2.6 ns, slow corner, before placement | 0 or more | -680 ps (reduced), -1,400 ps (full), both from the kill register of `wb_recover` through retire into the row release of `wb_rob` | `make synth` |
+| Netlist smoke test and start from X (reduced build) | pass | both pass on the 158,940-cell netlist | `make gate` |
+| RTL line and branch coverage over the test list | 90% each | not measured on this tree; the clean-clone CI run that gives it had not finished when this tree was handed over | `make coverage` |
+| Formal proofs | every proof passes | nine proofs pass in one `make formal` run on the free-list branch; `freelist_domain` and `freelist_domain_one` are bounded at depth 5 | `make formal` |
+| Planted faults | every row killed, at most two waived | not counted on this tree; the same CI run had reached 10 of 30 rows (8 killed, `m09` waived, `m05` survived) | `make test-mutants` |
+| CI time from a clean clone | 30 minutes, CPU time under 200 minutes | not measured: the clean-clone run of this tree had built every image in 33 minutes and was still running its planted faults when the tree was handed over | `.ci/run` |
 
-T1, T2 and T3 come from the runs of `make test` in the clean-clone run of
-`.ci/run` on the merged tree before its last change to `wb_commit`. The
-synthesis figures are of the same RTL, and per-unit figures are in
-`doc/physical.rst`.
+T1 and T2 come from `make test` runs of the integrated tree before its last
+changes to the ready table, the free-list assertions and the clock-gate
+instance name of `wb_commit`. The synthesis figures are of the same tree,
+and per-unit figures are in `doc/physical.rst`.
 
 ## Known issues
 
 | Item | Reason |
 | --- | --- |
+| Planted fault m05 | `m05` of `wb_dispatch` survived its test `starve_idle` in the clean-clone CI run after the dispatch changes of the area rework. It needs a new test or an equivalence argument. |
 | Failing tests | The runs of `dv/tests/known_failures.txt` may fail, each with its reason there: `rv_checksum`, `rv_muldiv` and `rv_branchy` on the full build and `rv_branchy` on the one-thread build (a micro-op issues on a source with no live producer, or a register is allocated while the ready table still holds a wakeup of its previous producer), `mem_rand` seed 2 on the full build (the same reallocation assertion), and `err_map_walk` (its last step expects a committed-map error to be logged again, which the check on read no longer does for a check-stopped thread). |
 | Ready-table reallocation | `a_alloc_not_held` of `wb_rat_ready` fires in the runs above: a register is handed out again while a held speculative wakeup of its previous producer is still in the table, and that wakeup could set the new register's ready bit. The cause was not found. |
 | Reduced build over 40,000 and 60,000 cells | 158,940 cells by `make synth` after the area rework (265,931 before). Every unit is over its budget in `doc/physical.rst`. The shadow queue (13,235 cells), the reorder-buffer entry status (11,122), the integer queues (32,142 together), the memory queue (23,806) and the ready table (8,044) are the largest parts. Layout (`make pnr`) stops after synthesis at the 60,000-cell gate, and no routing, DRC or two-corner figure exists. |
