@@ -122,7 +122,7 @@ mode, the nearest served substitute, was not needed.
 | Netlist smoke test and start from X (reduced build) | pass | both pass on the 158,940-cell netlist | `make gate` |
 | RTL line and branch coverage over the test list | 90% each | not measured on this tree; the clean-clone CI run that gives it had not finished when this tree was handed over | `make coverage` |
 | Formal proofs | every proof passes | nine proofs pass in one `make formal` run on the free-list branch; `freelist_domain` and `freelist_domain_one` are bounded at depth 5 | `make formal` |
-| Planted faults | every row killed, at most two waived | not counted on this tree; the same CI run had reached 10 of 30 rows (8 killed, `m09` waived, `m05` survived) | `make test-mutants` |
+| Planted faults | every row killed, at most two waived | in the clean-clone CI run of this tree, 28 of 30 rows had run when it was handed over: 24 killed, `m09` and `m35` waived, `m05` and `m45` survived (open) | `make test-mutants` |
 | CI time from a clean clone | 30 minutes, CPU time under 200 minutes | not measured: the clean-clone run of this tree had built every image in 33 minutes and was still running its planted faults when the tree was handed over | `.ci/run` |
 
 T1 and T2 come from `make test` runs of the integrated tree before its last
@@ -134,7 +134,7 @@ and per-unit figures are in `doc/physical.rst`.
 
 | Item | Reason |
 | --- | --- |
-| Planted fault m05 | `m05` of `wb_dispatch` survived its test `starve_idle` in the clean-clone CI run after the dispatch changes of the area rework. It needs a new test or an equivalence argument. |
+| Planted faults m05 and m45 | `m05` of `wb_dispatch` survived its test `starve_idle` after the dispatch changes of the area rework and needs a new test. `m45` of `wb_iq_mem` survived `tb_iq_mem`: its extra loop pass reads a window-empty bit one past the last thread, which simulates as zero, so it is likely equivalent but was not proved. Both are listed in `dv/mutants/open.txt`. |
 | Failing tests | The runs of `dv/tests/known_failures.txt` may fail, each with its reason there: `rv_checksum`, `rv_muldiv` and `rv_branchy` on the full build and `rv_branchy` on the one-thread build (a micro-op issues on a source with no live producer, or a register is allocated while the ready table still holds a wakeup of its previous producer), `mem_rand` seed 2 on the full build (the same reallocation assertion), and `err_map_walk` (its last step expects a committed-map error to be logged again, which the check on read no longer does for a check-stopped thread). |
 | Ready-table reallocation | `a_alloc_not_held` of `wb_rat_ready` fires in the runs above: a register is handed out again while a held speculative wakeup of its previous producer is still in the table, and that wakeup could set the new register's ready bit. The cause was not found. |
 | Reduced build over 40,000 and 60,000 cells | 158,940 cells by `make synth` after the area rework (265,931 before). Every unit is over its budget in `doc/physical.rst`. The shadow queue (13,235 cells), the reorder-buffer entry status (11,122), the integer queues (32,142 together), the memory queue (23,806) and the ready table (8,044) are the largest parts. Layout (`make pnr`) stops after synthesis at the 60,000-cell gate, and no routing, DRC or two-corner figure exists. |
