@@ -135,7 +135,7 @@ and per-unit figures are in `doc/physical.rst`.
 | Item | Reason |
 | --- | --- |
 | Planted faults m05 and m45 | `m05` of `wb_dispatch` survived its test `starve_idle` after the dispatch changes of the area rework and needs a new test. `m45` of `wb_iq_mem` survived `tb_iq_mem`: its extra loop pass reads a window-empty bit one past the last thread, which simulates as zero, so it is likely equivalent but was not proved. Both are listed in `dv/mutants/open.txt`. |
-| Failing tests | The runs of `dv/tests/known_failures.txt` may fail, each with its reason there: `rv_checksum`, `rv_muldiv` and `rv_branchy` on the full build and `rv_branchy` on the one-thread build (a micro-op issues on a source with no live producer, or a register is allocated while the ready table still holds a wakeup of its previous producer), `mem_rand` seed 2 on the full build (the same reallocation assertion), and `err_map_walk` (its last step expects a committed-map error to be logged again, which the check on read no longer does for a check-stopped thread). |
+| Failing tests | The runs of `dv/tests/known_failures.txt` may fail, each with its reason there: `rv_checksum`, `rv_muldiv` and `rv_branchy` on the full build and `rv_branchy` on the one-thread build (a micro-op issues on a source with no live producer, or a register is allocated while the ready table still holds a wakeup of its previous producer), `mem_rand` seed 2 and `mem_miss_branch` on the full build and `mem_rand` seed 6 on the no-FP build (the same reallocation assertion; these three passed before the ready-table rework, so they are regressions), and `err_map_walk` (its last step expects a committed-map error to be logged again, which the check on read no longer does for a check-stopped thread). |
 | Ready-table reallocation | `a_alloc_not_held` of `wb_rat_ready` fires in the runs above: a register is handed out again while a held speculative wakeup of its previous producer is still in the table, and that wakeup could set the new register's ready bit. The cause was not found. |
 | Reduced build over 40,000 and 60,000 cells | 158,940 cells by `make synth` after the area rework (265,931 before). Every unit is over its budget in `doc/physical.rst`. The shadow queue (13,235 cells), the reorder-buffer entry status (11,122), the integer queues (32,142 together), the memory queue (23,806) and the ready table (8,044) are the largest parts. Layout (`make pnr`) stops after synthesis at the 60,000-cell gate, and no routing, DRC or two-corner figure exists. |
 | Setup timing | Worst slack -680 ps in the reduced build at the slow corner before placement, on a path from the kill register of `wb_recover` through the reorder-buffer head, the retire decision, the trap and recovery request and the shadow-queue room into the row release of `wb_rob`. That path crosses four units and was not fixed. The full build's synthesis after the rework is described in `doc/physical.rst`. |
