@@ -1755,7 +1755,13 @@ The figures were measured on the shared eight-core machine with
 ``/usr/bin/time``, while other work kept its load average (the Load column)
 far above the eight cores, so the wall times are long against the CPU times.
 
-No whole run of ``.ci/run`` has been timed with these settings.
+One clean-clone run of ``.ci/run`` on eight cores took 3,047 s of wall time
+and 23,532 s of CPU time. Its job times were 5,579 s for the five top-level
+images (the full one 1,415 s), 7,461 s for the 24 unit images, 6,861 s for
+the 30 planted faults, 2,795 s for the 185 top-level runs and 816 s for the
+24 unit runs. Lint and elaboration took 528 s and 531 s beside the queue,
+the coverage report 9 s and the proofs 50 s. The run is over the 30-minute
+aim and the 200-minute CPU budget.
 
 Every run of ``dv/tb/tests.txt`` and every unit testbench runs in CI, and no
 two of them are the same run of one image.

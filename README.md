@@ -114,21 +114,26 @@ mode, the nearest served substitute, was not needed.
 | T1, two threads, full build | 3.6 retired per cycle | 3.997 | `make test` (`t1_two`) |
 | T1, one thread, full build | 3.4 retired per cycle | 3.997 | `make test` (`t1_one`) |
 | T2, mispredict with a checkpoint | 2 cycles | 2 cycles for all 69 mispredicts of `t2_latency` (full build); `t2_mix` seeds 1 to 5 pass with the T2 cause monitor | `make test` (`t2_latency`, `t2_mix`) |
-| T3, error report to refetch, 48-entry shadow queue, other thread retiring | 20 cycles | 16 cycles, with a window of exactly 48 entries at the report, on the integrated tree before its last changes to the ready table and the free-list assertions | `make test` (`err_t3`) |
+| T3, error report to refetch, 48-entry shadow queue, other thread retiring | 20 cycles | 16 cycles, with a window of exactly 48 entries at the report, thread 1 retiring 52 micro-ops meanwhile | `make test` (`err_t3`) |
 | T4, single-bit flips under traffic ending correct or in a logged machine check | 99% of 2,000 | 1,999 of 2,000 (99.95%), seeds 1 to 10 of 200 flips each, on the integrated tree before its last change to the ready table; the miss is listed under Known issues | `make t4` |
 | Reduced build cells | under 40,000 | 158,940 (265,931 before the area rework) | `make synth` |
 | Full build cells | none (the full engine exceeds 40,000 cells) | 626,932 (866,435 before) | `make synth` |
 | Worst setup slack at 2.6 ns, slow corner, before placement | 0 or more | -680 ps (reduced), -1,400 ps (full), both from the kill register of `wb_recover` through retire into the row release of `wb_rob` | `make synth` |
 | Netlist smoke test and start from X (reduced build) | pass | both pass on the 158,940-cell netlist | `make gate` |
-| RTL line and branch coverage over the test list | 90% each | not measured on this tree; the clean-clone CI run that gives it had not finished when this tree was handed over | `make coverage` |
-| Formal proofs | every proof passes | nine proofs pass in one `make formal` run on the free-list branch; `freelist_domain` and `freelist_domain_one` are bounded at depth 5 | `make formal` |
-| Planted faults | every row killed, at most two waived | in the clean-clone CI run of this tree, 28 of 30 rows had run when it was handed over: 24 killed, `m09` and `m35` waived, `m05` and `m45` survived (open) | `make test-mutants` |
-| CI time from a clean clone | 30 minutes, CPU time under 200 minutes | not measured: the clean-clone run of this tree had built every image in 33 minutes and was still running its planted faults when the tree was handed over | `.ci/run` |
+| RTL line and branch coverage over the test list | 90% each | 99.6% of lines (1,118 of 1,123) and 98.0% of branches (782 of 798) over every run of `make test` | `make coverage` |
+| Test-plan cover points | every point reached | 20 of 20 | `make coverage` |
+| Formal proofs | every proof passes | all nine pass in 50 s; `freelist_domain` and `freelist_domain_one` are bounded at depth 5, the others unbounded | `make formal` |
+| Planted faults | every row killed, at most two waived | 26 of 30 killed, `m09` and `m35` waived, `m05` and `m45` survived and are open | `make test-mutants` |
+| CI time from a clean clone | 30 minutes, CPU time under 200 minutes | 3,047 s wall and 23,532 s of CPU time on eight cores, over both aims; the five top-level images took 5,579 s and the unit images 7,461 s of job time, the planted faults 6,861 s and the runs 3,611 s | `.ci/run` |
 
-T1 and T2 come from `make test` runs of the integrated tree before its last
-changes to the ready table, the free-list assertions and the clock-gate
-instance name of `wb_commit`. The synthesis figures are of the same tree,
-and per-unit figures are in `doc/physical.rst`.
+T1 to T3, coverage, proofs and planted faults come from one clean-clone run
+of `.ci/run` on the tree before its last changes to `dv/tests/known_failures.txt`,
+`dv/mutants/open.txt` and the documents. That run failed on `mem_miss_branch`
+(full build) and `mem_rand` seed 6 (no-FP build), which are now listed as
+known failures, and on the two unlisted survivors `m05` and `m45`, now
+listed as open. T4 and the synthesis figures are of the integrated tree
+before its last change to the ready table, and per-unit figures are in
+`doc/physical.rst`.
 
 ## Known issues
 
@@ -138,6 +143,7 @@ and per-unit figures are in `doc/physical.rst`.
 | Failing tests | The runs of `dv/tests/known_failures.txt` may fail, each with its reason there: `rv_checksum`, `rv_muldiv` and `rv_branchy` on the full build and `rv_branchy` on the one-thread build (a micro-op issues on a source with no live producer, or a register is allocated while the ready table still holds a wakeup of its previous producer), `mem_rand` seed 2 and `mem_miss_branch` on the full build and `mem_rand` seed 6 on the no-FP build (the same reallocation assertion; these three passed before the ready-table rework, so they are regressions), and `err_map_walk` (its last step expects a committed-map error to be logged again, which the check on read no longer does for a check-stopped thread). |
 | Ready-table reallocation | `a_alloc_not_held` of `wb_rat_ready` fires in the runs above: a register is handed out again while a held speculative wakeup of its previous producer is still in the table, and that wakeup could set the new register's ready bit. The cause was not found. |
 | Reduced build over 40,000 and 60,000 cells | 158,940 cells by `make synth` after the area rework (265,931 before). Every unit is over its budget in `doc/physical.rst`. The shadow queue (13,235 cells), the reorder-buffer entry status (11,122), the integer queues (32,142 together), the memory queue (23,806) and the ready table (8,044) are the largest parts. Layout (`make pnr`) stops after synthesis at the 60,000-cell gate, and no routing, DRC or two-corner figure exists. |
+| CI time | A clean-clone `.ci/run` took 3,047 s on eight cores with 23,532 s of CPU time, over the 30-minute and 200-minute aims, so a two-core machine would take about three and a half hours. The 30 images (five top-level, 24 unit, each planted fault rebuilt from the cache) take most of it. |
 | Setup timing | Worst slack -680 ps in the reduced build at the slow corner before placement, on a path from the kill register of `wb_recover` through the reorder-buffer head, the retire decision, the trap and recovery request and the shadow-queue room into the row release of `wb_rob`. That path crosses four units and was not fixed. The full build's synthesis after the rework is described in `doc/physical.rst`. |
 | T4 miss | 1 of 2,000 flips missed (`make t4`, seed 2, flip 10): a flip in bit 47 of entry 18 of integer queue 1 was followed by a micro-op issuing on a source with no live producer and no log entry, which may be the ready-table fault above rather than the flip. |
 | Issued loads in the memory queue | After a load issues, its entry waits for the LSU report and its fields are not checked again, so a flip in that window is used unchecked (a flipped class bit can free the entry early). Only the head-hang flush recovers such a case. |
