@@ -40,13 +40,14 @@ mutants:
 SYN_OUT    := $(OUT)/syn
 PNR_OUT    := $(OUT)/pnr
 CELL_LIMIT := 60000
+SYNTH_BUILDS ?= full reduced
 ORFS       = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile NUM_CORES=4
 PNR_ORFS   = $(ORFS) DESIGN_CONFIG=$(CURDIR)/$(PNR_OUT)/src/syn/config.mk WB_BUILD=reduced \
              WORK_HOME=$(CURDIR)/$(PNR_OUT)
 
 .PHONY: pnr gate
 synth:
-	@set -e; for b in full reduced; do \
+	@set -e; for b in $(SYNTH_BUILDS); do \
 	  mkdir -p $(SYN_OUT)/$$b; \
 	  echo "synth $$b: $(SYN_OUT)/$$b/synth.log"; \
 	  $(ORFS) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WB_BUILD=$$b \

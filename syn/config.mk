@@ -45,5 +45,8 @@ export CORE_UTILIZATION = 45
 export PLACE_DENSITY = 0.60
 export TNS_END_PERCENT = 100
 
-# keep large units as modules, so reports name the unit a path crosses
-export SYNTH_HIERARCHICAL = 1
+# The design is flattened before mapping, so that constant ports and unused outputs are
+# removed across unit boundaries (about a quarter of the reduced build's cells). Flop and
+# net names keep the instance path. WB_HIER=1 keeps the units as modules for a count per unit.
+WB_HIER ?= 0
+export SYNTH_HIERARCHICAL = $(WB_HIER)
