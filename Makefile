@@ -45,7 +45,7 @@ ORFS       = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile N
 PNR_ORFS   = $(ORFS) DESIGN_CONFIG=$(CURDIR)/$(PNR_OUT)/src/syn/config.mk WB_BUILD=reduced \
              WORK_HOME=$(CURDIR)/$(PNR_OUT)
 
-.PHONY: pnr gate
+.PHONY: pnr pnr-unit gate
 synth:
 	@set -e; for b in $(SYNTH_BUILDS); do \
 	  mkdir -p $(SYN_OUT)/$$b; \
@@ -84,6 +84,18 @@ pnr:
 	@syn/cells.sh $(PNR_OUT)/reports/asap7/wb_top_reduced/base/synth_stat.txt $(CELL_LIMIT)
 	@$(PNR_ORFS) route >> $(PNR_OUT)/pnr.log 2>&1
 	@$(PNR_ORFS) run RUN_SCRIPT=$(CURDIR)/syn/pnr_check.tcl RUN_LOG_NAME_STEM=pnr_check
+
+# one unit of the reduced build through the same flow and checks, e.g. make pnr-unit
+# UNIT=wb_ras; its ports carry the constraints of the top
+pnr-unit:
+	@rm -rf $(PNR_OUT)/$(UNIT) && mkdir -p $(PNR_OUT)/$(UNIT)/src && cp -rp rtl syn $(PNR_OUT)/$(UNIT)/src/
+	@echo "pnr $(UNIT) reduced: $(PNR_OUT)/$(UNIT)/pnr.log"
+	@$(ORFS) DESIGN_CONFIG=$(CURDIR)/$(PNR_OUT)/$(UNIT)/src/syn/config.mk WB_BUILD=reduced \
+	  WB_TOP=$(UNIT) WORK_HOME=$(CURDIR)/$(PNR_OUT)/$(UNIT) route > $(PNR_OUT)/$(UNIT)/pnr.log 2>&1
+	@syn/cells.sh $(PNR_OUT)/$(UNIT)/reports/asap7/$(UNIT)_reduced/base/synth_stat.txt
+	@$(ORFS) DESIGN_CONFIG=$(CURDIR)/$(PNR_OUT)/$(UNIT)/src/syn/config.mk WB_BUILD=reduced \
+	  WB_TOP=$(UNIT) WORK_HOME=$(CURDIR)/$(PNR_OUT)/$(UNIT) \
+	  run RUN_SCRIPT=$(CURDIR)/syn/pnr_check.tcl RUN_LOG_NAME_STEM=pnr_check
 
 # start from X in Icarus and the smoke test on the reduced build's netlist, which is
 # synthesized first when it is missing
