@@ -262,7 +262,7 @@ Integer registers have read ports only for the first ``INT_SRC_MAX`` (2)
 sources of each lane, because no micro-op names an integer register as its
 third source. FP registers are read for all three.
 
-The scheme relies on four rules of the neighbors, each checked by an
+The scheme relies on three rules of the neighbors, each checked by an
 assertion in ``wb_rat_ready``:
 
 #. A load's poison bit is cleared or killed no later than ``LSU_RPT_LAT``
@@ -275,13 +275,15 @@ assertion in ``wb_rat_ready``:
    compared with ``poison_kill`` over its whole vector, and a wakeup killed
    in its own cycle is never held.
 #. A register is woken again only after the poison of its last wakeup was
-   killed, and by one slot at a time.
-#. A register is allocated again no earlier than the cycle in which its
-   last held wakeup reaches the table. A register leaves the in-flight
-   state at the earliest in the cycle after the kill of its producer and
-   is allocated at the earliest two cycles later, while a held wakeup
-   reaches the table at most two cycles after the kill (a load's
-   speculative wakeup is dropped in the kill cycle).
+   killed or the register was allocated again, and by one slot at a time.
+
+A flush kills a producer without reporting its poison, and its register can
+be released and allocated again while a wakeup of that producer is still
+held. The allocation therefore drops every held stage whose tag matches one
+of its lanes, in the same cycle that it clears the table bit. Without this,
+the stale wakeup would reach the table later and make the register ready
+for its new producer, and a consumer would issue on a source with no live
+producer.
 
 Integer queues
 --------------

@@ -148,12 +148,22 @@ module wb_rat_ready
         logic    valid_r;
         ptag_t   tag_r;
         poison_t poison_r;
+        logic    realloc;
+
+        // A flush kills a producer without a report, and its register can be allocated again
+        // while the wakeup is held. The allocation drops the wakeup, as it clears the bit.
+        always_comb begin
+          realloc = 1'b0;
+          for (int l = 0; l < RENAME_W; l++) begin
+            realloc |= i_alloc[l] && same_reg(i_alloc_tag[l], stage_tag[k][s-1]);
+          end
+        end
 
         always_ff @(posedge i_clk) begin
           if (!i_rst_n) begin
             valid_r <= 1'b0;
           end else begin
-            valid_r <= stage_valid[k][s-1] && !stage_killed[k][s-1];
+            valid_r <= stage_valid[k][s-1] && !stage_killed[k][s-1] && !realloc;
           end
         end
 
@@ -277,16 +287,15 @@ module wb_rat_ready
           i_alloc[l] && i_alloc[m] |-> (i_alloc_tag[l] != i_alloc_tag[m]));
     end
 
-    // a register is released no earlier than its last wakeup has reached the table
+    // an allocated register holds no wakeup of its previous producer
     for (genvar k = 0; k < NUM_WAKE; k++) begin : g_slot
-      for (genvar s = 0; s < hold_cycles(k); s++) begin : g_stage
-        a_alloc_not_held :
+      for (genvar s = 1; s <= hold_cycles(k); s++) begin : g_stage
+        a_alloc_drops_held :
         assert property (@(posedge i_clk) disable iff (!i_rst_n)
-            i_alloc[l] && stage_valid[k][s] && !stage_killed[k][s]
-            |-> !same_reg(
-            i_alloc_tag[l], stage_tag[k][s]
+            i_alloc[l] ##1 stage_valid[k][s] |-> !same_reg(
+            $past(i_alloc_tag[l]), stage_tag[k][s]
         ))
-        else $error("lane %0d allocates a register that slot %0d still holds", l, k);
+        else $error("lane %0d allocated a register that slot %0d still holds", l, k);
       end
     end
   end

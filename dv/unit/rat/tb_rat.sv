@@ -219,8 +219,9 @@ module tb_rat;
         ptag_t tag;
         bit    unique_tag;
         do begin
-          tag        = random_new_tag(int'(dst.fp));
-          unique_tag = cycle > last_wake[tag_domain(tag)][tag_index(tag)] + LSU_RPT_LAT - 1;
+          tag = random_new_tag(int'(dst.fp));
+          unique_tag = ($urandom_range(3) == 0) ||
+              (cycle > last_wake[tag_domain(tag)][tag_index(tag)] + LSU_RPT_LAT - 1);
           for (int j = 0; j < l; j++) begin
             if (d1_lane[j].valid && d1_lane[j].uop.dst.valid && (new_tag[j] == tag)) begin
               unique_tag = 1'b0;
@@ -1285,6 +1286,53 @@ module tb_rat;
     end_test("load_report");
   endtask
 
+  // A flushed producer's register is allocated again while its wakeup is held, in each stage
+  // of the hold, for a load and for a dependent of a load. The new mapping stays not ready
+  // after the old wakeup's report.
+  task automatic test_realloc_held();
+    ptag_t   old_tag;
+    poison_t load;
+    int      slot;
+    int      first;
+    start_test();
+    if (LOAD_SPEC_EN) begin
+      for (int run = 0; run < 2; run++) begin
+        slot  = (run == 0) ? W_MEM0 : W_ALU1;
+        first = (run == 0) ? 1 : 2;
+        for (int delay = 0; delay <= LSU_RPT_LAT - first; delay++) begin
+          set_lane(0, CL_LOAD);
+          set_dst(0, 0, 26);
+          finish_group(0);
+          old_tag = new_tag[0];
+          step();
+          load = load_bit(0, first);
+          for (int age = first; age <= LSU_RPT_LAT + 2; age++) begin
+            if (age == first) begin
+              wake[slot].valid  = 1'b1;
+              wake[slot].tag    = old_tag;
+              wake[slot].poison = load;
+            end
+            if (age == first + delay) begin
+              set_lane(0, CL_ALU);
+              set_dst(0, 0, 27);
+              finish_group(0);
+              new_tag[0] = old_tag;
+            end else if (age > first + delay) begin
+              set_lane(1, CL_ALU);
+              set_src(1, 0, 0, 27);
+              finish_group(0);
+            end
+            if (age == LSU_RPT_LAT) begin
+              poison_clear = load;
+            end
+            step();
+          end
+        end
+      end
+    end
+    end_test("realloc_held");
+  endtask
+
   task automatic test_parity();
     int thread;
     int arch;
@@ -1441,6 +1489,7 @@ module tb_rat;
     test_wakeup();
     test_poison_d1();
     test_load_report();
+    test_realloc_held();
     test_parity();
     do_reset();
     test_random(1, 3000);
