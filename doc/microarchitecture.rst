@@ -173,15 +173,20 @@ has no enable flop and a hold mux per bit would double the array. Larger
 arrays go to the PDK's regfile macros. The checkpoint array and the
 reorder-buffer rows and PC arrays use the wrapper. The reorder-buffer
 instances set the threshold to ``ROB_MACRO_BITS`` of ``wb_pkg``, which is 0
-in every build, so all of them are macros.
+in every build, so all of them are macros. The checkpoint array sets it to
+0 too, so its four rows in the reduced build are macros rather than flops.
 
 Per-entry status that several ports update (completion, parity and result
 errors, FP flags) is written through one decoder per completion port,
 shared by all entries. FP flags are kept only in builds with FP. The
 speculative maps are written through one port per lane and thread, with a
 decoder each. The rename or the walk of the thread takes the port, since
-the two never meet on one thread, and rename writes only the last writer of
-each register. A branch ends its group, so a checkpoint saves the next
+the two never meet on one thread. Rename writes only the last writer of
+each register, and a walk lane gives way to an older walk lane of the same
+register, so at most one port writes an entry and the entry takes the OR of
+the ports that match it. Each map read likewise matches every entry once
+and takes the OR of the matching tag, which all bits of the tag share. A
+branch ends its group, so a checkpoint saves the next
 value of the map and needs no write port of its own. The third source of a
 lane reads only the FP map, and a build without FP has no read for it.
 Without FP the domain bit of every stored tag is zero, so synthesis drops

@@ -262,8 +262,8 @@ read), the per-entry status of the reorder buffer (``wb_rob_entry``, 11,122
 cells), the integer queues' wakeup compares (3,636 cells per queue) and
 payload reads, the memory queue's wakeup compares and payload reads (10,610
 cells together), the speculative map with its twelve reads, and the
-checkpoint rows of ``wb_rat``, which stay in flops in the reduced build
-(4,236 cells). The worst setup slack of that run is -680 ps at the slow
+checkpoint rows of ``wb_rat``, which that run kept in flops (4,236
+cells). The worst setup slack of that run is -680 ps at the slow
 corner, on a path from the kill register of ``wb_recover`` through the
 reorder-buffer head, the retire decision of ``wb_commit``, its trap and
 recovery request and the shadow-queue room back into the row release of
@@ -349,7 +349,8 @@ shallower of the 32x46 and 64x64 regfiles that holds every row and places
 as many side by side as the width needs. The platform offers no other
 regfile but 128x64. A macro counts as one cell in the flow, so the
 reorder-buffer arrays set the threshold to 0 (``ROB_MACRO_BITS``) and are
-macros in every build.
+macros in every build. The checkpoint rows of ``wb_rat`` set it to 0 as
+well.
 
 .. list-table::
    :header-rows: 1
@@ -375,7 +376,7 @@ macros in every build.
    * - checkpoint array (``u_rat.u_ckpt_ram``)
      - 24 x 640
      - 4 x 288
-     - 14 x ``fakeregfile_32x46``, flops
+     - 14 x ``fakeregfile_32x46``, 7 x ``fakeregfile_32x46``
 
 The checkpoint array of the full build holds 20,608 bits for 15,360 (75%,
 4 spare columns) in 1,430 um² of outline. Ten 64x64 macros would hold it
@@ -822,9 +823,8 @@ lanes) take 6,542 of these cells, about 2.4 cells per bit and entry of the
 seven-bit tags (measured with the reads tied off and the wrapper kept as a
 black box, 5,452 cells). The checkpoint array in ``wb_ram_1r1w`` takes
 1,776, since the design counts 11,994 with the wrapper kept as a black
-box. Mapping its four rows to register-file macros, which the RAM rules
-allow below 4,096 bits, would remove these cells and add seven 32x46
-macros to the layout of the reduced build. That was not done. In the
+box. Its four rows now go to seven 32x46 register-file macros, which the
+RAM rules allow below 4,096 bits (see the table below). In the
 full build the design counts 37,675 cells with the checkpoint macros kept
 as black boxes (``syn/unit.sh wb_rat full wb_rat_ready wb_regfile_macro``).
 
@@ -837,13 +837,65 @@ is not renaming. The rebuild of an idle thread in ``wb_recover`` and the
 ``err_map_idle`` test depend on that report.
 
 The area plan gives the reduced build 3,000 ASAP7 cells for the maps and
-checkpoints and 3,500 for the ready table. ``make synth`` was not run on
-this tree, so the two modules have no ASAP7 count here. The first row of
+checkpoints and 3,500 for the ready table. The first row of
 each table is the design that ``make synth`` counted in Cells by unit, at
 21,337 ASAP7 cells for the maps and 31,607 for the ready table, so the
 generic counts run from about equal to 15% above the ASAP7 counts. By that
 measure the maps are four to five times their budget and the ready table
 between two and three times. The map reads alone exceed the maps' budget.
+
+``make synth-unit UNIT=wb_rat BUILD=reduced`` counts the maps, the ready
+table and the checkpoint array in ASAP7 cells, each on its own line of
+``synth_stat.txt``. Each row of the table below adds one change to the row
+above it. The unit's ports carry the constraints of the top, and the worst
+setup slack of every row is positive (71 ps before the changes and 65 ps
+after them).
+
+.. list-table:: ``wb_rat``, reduced build, ``make synth-unit``
+   :header-rows: 1
+   :widths: 52 12 12 12 12
+
+   * - Design
+     - Maps
+     - Ready table
+     - Checkpoints
+     - Total
+   * - Checkpoint rows in flops, slot and lane decoders formed by shifts,
+       held wakeups not dropped at allocation
+     - 11,741
+     - 7,912
+     - 4,236
+     - 23,889
+   * - Held wakeups dropped at allocation, two-level decoders, checkpoint
+       rows in seven ``fakeregfile_32x46`` macros
+     - 11,563
+     - 7,835
+     - 9
+     - 19,407
+   * - Map reads through a one-hot match and an OR
+     - 10,732
+     - 7,796
+     - 9
+     - 18,537
+   * - No kill compare on the bus stage of the held wakeups
+     - 10,518
+     - 7,729
+     - 9
+     - 18,256
+   * - Map writes through one matching port per entry (the design)
+     - 10,280
+     - 7,777
+     - 9
+     - 18,066
+
+The ready table alone (``make synth-unit UNIT=wb_rat_ready BUILD=reduced``)
+counts 8,470 cells with the drop at allocation and the shift decoders, and
+7,693 with the two-level decoders. The drop compares the four allocated
+tags with every held stage. Both parts remain
+over their budgets of 3,000 and 3,500 cells. The map reads, the bypass and
+the entry writes take most of the maps, and the eight integer reads with
+their compares against 14 held stages and the twelve decoders take most of
+the ready table. ``make synth`` was not run on this tree.
 
 One domain alone (``wb_freelist_domain``, integer domain of the reduced
 build with 96 registers) was measured on the tree with the checkpoint

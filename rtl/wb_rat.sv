@@ -77,6 +77,25 @@ module wb_rat
     return CKPT_ROW_W'(id);
   endfunction
 
+  // Map reads select with a one-hot match per entry and an AND-OR, because the match is shared
+  // by every bit of the tag and costs far less than a multiplexer tree per bit.
+  function automatic ptag_t map_read(ptag_t [NUM_THREADS-1:0][NUM_DOMAINS-1:0][ARCH_REGS-1:0] map,
+                                     tid_t tid, logic domain, areg_t arch);
+    ptag_t tag;
+    tag = '0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int d = 0; d < NUM_DOMAINS; d++) begin
+        for (int a = 0; a < ARCH_REGS; a++) begin
+          if (((NUM_THREADS == 1) || (tid == tid_t'(t))) && ((NUM_DOMAINS == 1) || (domain == 1'(d)))
+              && (arch == areg_t'(a))) begin
+            tag |= map[t][d][a];
+          end
+        end
+      end
+    end
+    return tag;
+  endfunction
+
   // binary search for the lowest set bit, the result is unused for an empty vector
   function automatic logic [4:0] lowest_set(logic [ARCH_REGS-1:0] vector);
     logic [15:0] half;
@@ -208,9 +227,9 @@ module wb_rat
 
       // sources past INT_SRC_MAX are FP only
       if (s < INT_SRC_MAX) begin : g_any
-        assign map_tag = map_tag_r[d1_tid][domain_of(src.fp)][src.idx];
+        assign map_tag = map_read(map_tag_r, d1_tid, domain_of(src.fp), src.idx);
       end else if (FP_EN) begin : g_fp
-        assign map_tag = map_tag_r[d1_tid][DOM_FP][src.idx];
+        assign map_tag = map_read(map_tag_r, d1_tid, 1'(DOM_FP), src.idx);
       end else begin : g_none
         assign map_tag = '0;
       end
@@ -238,8 +257,9 @@ module wb_rat
       end
     end
 
-    assign o_prev_tag[l] = i_d1_lane[l].prev_hit ? i_new_tag[i_d1_lane[l].prev_lane]
-                                                 : map_tag_r[d1_tid][lane_domain[l]][lane_arch[l]];
+    assign o_prev_tag[l] = i_d1_lane[l].prev_hit ? i_new_tag[i_d1_lane[l].prev_lane] : map_read(
+        map_tag_r, d1_tid, lane_domain[l], lane_arch[l]
+    );
   end
 
   wb_rat_ready #(
@@ -287,9 +307,12 @@ module wb_rat
   assign save_tag          = map_tag_nxt[d1_tid];
   assign save_par          = map_par_nxt[d1_tid];
 
+  // Every build keeps the checkpoint rows in the macro, because the four rows of the reduced
+  // build cost about 4,200 cells in flops.
   wb_ram_1r1w #(
-      .DEPTH(CKPT_ROWS),
-      .WIDTH(ROW_W)
+      .DEPTH     (CKPT_ROWS),
+      .WIDTH     (ROW_W),
+      .MACRO_BITS(0)
   ) u_ckpt_ram (
       .i_clk  (i_clk),
       .i_we   (o_ckpt_alloc),
@@ -329,8 +352,8 @@ module wb_rat
   assign o_ckpt_bad  = i_ckpt_restore && restore_bad;
 
   // One write port per lane and thread, taken by the walk or by the rename of that thread, which
-  // never meet. Rename writes only the last writer of each register, so the walk's order, oldest
-  // lane last, serves both.
+  // never meet. Rename writes only the last writer of each register, and a walk lane gives way
+  // to an older lane of the same register, so at most one port writes an entry.
   logic  [NUM_THREADS-1:0][RENAME_W-1:0][ARCH_REGS-1:0] port_dec;
   logic  [NUM_THREADS-1:0][RENAME_W-1:0]                port_domain;
   ptag_t [NUM_THREADS-1:0][RENAME_W-1:0]                port_tag;
@@ -340,17 +363,34 @@ module wb_rat
     $error("the map write ports are shared by rename and walk lanes");
   end
 
+  logic [WALK_W-1:0] walk_first;
+
+  always_comb begin
+    for (int l = 0; l < WALK_W; l++) begin
+      walk_first[l] = walk_we[l];
+      for (int j = 0; j < l; j++) begin
+        if (walk_we[j] && (walk_domain[j] == walk_domain[l])
+            && (i_walk_lane[j].arch == i_walk_lane[l].arch)) begin
+          walk_first[l] = 1'b0;
+        end
+      end
+    end
+  end
+
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       for (int l = 0; l < RENAME_W; l++) begin
-        port_dec[t][l] = '0;
         if (i_walk_valid && (walk_tid == tid_t'(t))) begin
-          port_dec[t][l][i_walk_lane[l].arch] = walk_we[l];
+          for (int a = 0; a < ARCH_REGS; a++) begin
+            port_dec[t][l][a] = walk_first[l] && (i_walk_lane[l].arch == areg_t'(a));
+          end
           port_domain[t][l] = walk_domain[l];
           port_tag[t][l] = kept(i_walk_lane[l].prev_tag);
           port_par[t][l] = walk_par[l];
         end else begin
-          port_dec[t][l][lane_arch[l]] = lane_we[l] && (d1_tid == tid_t'(t));
+          for (int a = 0; a < ARCH_REGS; a++) begin
+            port_dec[t][l][a] = lane_we[l] && (d1_tid == tid_t'(t)) && (lane_arch[l] == areg_t'(a));
+          end
           port_domain[t][l] = lane_domain[l];
           port_tag[t][l] = kept(i_new_tag[l]);
           port_par[t][l] = new_par[l];
@@ -364,14 +404,20 @@ module wb_rat
     for (int t = 0; t < NUM_THREADS; t++) begin
       for (int d = 0; d < NUM_DOMAINS; d++) begin
         for (int a = 0; a < ARCH_REGS; a++) begin
-          map_tag_nxt[t][d][a] = map_tag_r[t][d][a];
-          map_par_nxt[t][d][a] = map_par_r[t][d][a];
-
-          for (int l = RENAME_W - 1; l >= 0; l--) begin
+          logic written;
+          written = 1'b0;
+          map_tag_nxt[t][d][a] = '0;
+          map_par_nxt[t][d][a] = 1'b0;
+          for (int l = 0; l < RENAME_W; l++) begin
             if (port_dec[t][l][a] && (port_domain[t][l] == 1'(d))) begin
-              map_tag_nxt[t][d][a] = port_tag[t][l];
-              map_par_nxt[t][d][a] = port_par[t][l];
+              written = 1'b1;
+              map_tag_nxt[t][d][a] |= port_tag[t][l];
+              map_par_nxt[t][d][a] |= port_par[t][l];
             end
+          end
+          if (!written) begin
+            map_tag_nxt[t][d][a] = map_tag_r[t][d][a];
+            map_par_nxt[t][d][a] = map_par_r[t][d][a];
           end
 
           if (restore_go && (restore_tid == tid_t'(t))) begin
@@ -518,6 +564,22 @@ module wb_rat
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
           lane_we[l] && lane_we[m] && (lane_domain[l] == lane_domain[m])
           |-> (lane_arch[l] != lane_arch[m]));
+    end
+  end
+
+  // the entry takes the OR of the ports that write it
+  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_assert_port_thread
+    for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_domain
+      for (genvar a = 0; a < ARCH_REGS; a++) begin : g_arch
+        logic [RENAME_W-1:0] writers;
+
+        for (genvar l = 0; l < RENAME_W; l++) begin : g_lane
+          assign writers[l] = port_dec[t][l][a] && (port_domain[t][l] == 1'(d));
+        end
+
+        a_one_port_per_entry :
+        assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(writers));
+      end
     end
   end
 

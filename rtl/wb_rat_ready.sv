@@ -107,6 +107,23 @@ module wb_rat_ready
     return next;
   endfunction
 
+  // two-level decoder, eight registers per group
+  function automatic logic [TABLE_REGS-1:0] decode(logic enable, preg_t index);
+    logic [TABLE_REGS/8-1:0] group;
+    logic [             7:0] member;
+    logic [  TABLE_REGS-1:0] one_hot;
+    for (int g = 0; g < TABLE_REGS / 8; g++) begin
+      group[g] = enable && (index[PREG_W-1:3] == (PREG_W - 3)'(g));
+    end
+    for (int m = 0; m < 8; m++) begin
+      member[m] = index[2:0] == 3'(m);
+    end
+    for (int p = 0; p < TABLE_REGS; p++) begin
+      one_hot[p] = group[p/8] && member[p%8];
+    end
+    return one_hot;
+  endfunction
+
   function automatic bit same_reg(ptag_t a, ptag_t b);
     return FP_EN ? (a == b) : (a[PREG_W-1:0] == b[PREG_W-1:0]);
   endfunction
@@ -133,8 +150,8 @@ module wb_rat_ready
   for (genvar k = 0; k < NUM_WAKE; k++) begin : g_slot
     localparam int DEPTH = hold_cycles(k);
 
-    // A bus wakeup whose poison is killed in its own cycle is dropped here, because the age mask
-    // leaves out the bits reported in that cycle and stage_killed cannot see them.
+    // A bus wakeup whose poison is killed in its own cycle is dropped here, over its whole
+    // vector, because the age mask leaves out the bits reported in that cycle.
     assign bus_killed[k] = |(i_wake[k].poison & i_poison_kill);
 
     assign stage_valid[k][0]  = BUILT[k] && i_wake[k].valid && !bus_killed[k];
@@ -142,7 +159,11 @@ module wb_rat_ready
     assign stage_poison[k][0] = by_age(i_wake[k].poison, i_poison_slot) & live_ages(k, 0);
 
     for (genvar s = 0; s < AGES; s++) begin : g_stage
-      assign stage_killed[k][s] = |(stage_poison[k][s] & kill_aged);
+      if (s == 0) begin : g_bus
+        assign stage_killed[k][s] = 1'b0;
+      end else begin : g_kill
+        assign stage_killed[k][s] = |(stage_poison[k][s] & kill_aged);
+      end
 
       if ((s > 0) && (s <= DEPTH)) begin : g_held
         logic    valid_r;
@@ -202,16 +223,14 @@ module wb_rat_ready
     always_comb begin
       set_any = '0;
       for (int k = 0; k < NUM_WAKE; k++) begin
-        if (SLOTS[k] && leave[k] && (leave_tag[k][PREG_W] == 1'(d))) begin
-          set_any |= REGS'(1) << leave_tag[k][PREG_W-1:0];
-        end
+        set_any |= REGS'(decode(SLOTS[k] && leave[k] && (leave_tag[k][PREG_W] == 1'(d)),
+                                leave_tag[k][PREG_W-1:0]));
       end
 
       alloc_clr = '0;
       for (int l = 0; l < RENAME_W; l++) begin
-        if (i_alloc[l] && (i_alloc_tag[l][PREG_W] == 1'(d))) begin
-          alloc_clr |= REGS'(1) << i_alloc_tag[l][PREG_W-1:0];
-        end
+        alloc_clr |= REGS
+            '(decode(i_alloc[l] && (i_alloc_tag[l][PREG_W] == 1'(d)), i_alloc_tag[l][PREG_W-1:0]));
       end
     end
 
