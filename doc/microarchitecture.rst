@@ -173,15 +173,20 @@ has no enable flop and a hold mux per bit would double the array. Larger
 arrays go to the PDK's regfile macros. The checkpoint array and the
 reorder-buffer rows and PC arrays use the wrapper. The reorder-buffer
 instances set the threshold to ``ROB_MACRO_BITS`` of ``wb_pkg``, which is 0
-in every build, so all of them are macros.
+in every build, so all of them are macros. The checkpoint array sets it to
+0 too, so its four rows in the reduced build are macros rather than flops.
 
 Per-entry status that several ports update (completion, parity and result
 errors, FP flags) is written through one decoder per completion port,
 shared by all entries. FP flags are kept only in builds with FP. The
 speculative maps are written through one port per lane and thread, with a
 decoder each. The rename or the walk of the thread takes the port, since
-the two never meet on one thread, and rename writes only the last writer of
-each register. A branch ends its group, so a checkpoint saves the next
+the two never meet on one thread. Rename writes only the last writer of
+each register, and a walk lane gives way to an older walk lane of the same
+register, so at most one port writes an entry and the entry takes the OR of
+the ports that match it. Each map read likewise matches every entry once
+and takes the OR of the matching tag, which all bits of the tag share. A
+branch ends its group, so a checkpoint saves the next
 value of the map and needs no write port of its own. The third source of a
 lane reads only the FP map, and a build without FP has no read for it.
 Without FP the domain bit of every stored tag is zero, so synthesis drops
@@ -262,7 +267,7 @@ Integer registers have read ports only for the first ``INT_SRC_MAX`` (2)
 sources of each lane, because no micro-op names an integer register as its
 third source. FP registers are read for all three.
 
-The scheme relies on four rules of the neighbors, each checked by an
+The scheme relies on three rules of the neighbors, each checked by an
 assertion in ``wb_rat_ready``:
 
 #. A load's poison bit is cleared or killed no later than ``LSU_RPT_LAT``
@@ -275,13 +280,15 @@ assertion in ``wb_rat_ready``:
    compared with ``poison_kill`` over its whole vector, and a wakeup killed
    in its own cycle is never held.
 #. A register is woken again only after the poison of its last wakeup was
-   killed, and by one slot at a time.
-#. A register is allocated again no earlier than the cycle in which its
-   last held wakeup reaches the table. A register leaves the in-flight
-   state at the earliest in the cycle after the kill of its producer and
-   is allocated at the earliest two cycles later, while a held wakeup
-   reaches the table at most two cycles after the kill (a load's
-   speculative wakeup is dropped in the kill cycle).
+   killed or the register was allocated again, and by one slot at a time.
+
+A flush kills a producer without reporting its poison, and its register can
+be released and allocated again while a wakeup of that producer is still
+held. The allocation therefore drops every held stage whose tag matches one
+of its lanes, in the same cycle that it clears the table bit. Without this,
+the stale wakeup would reach the table later and make the register ready
+for its new producer, and a consumer would issue on a source with no live
+producer.
 
 Integer queues
 --------------

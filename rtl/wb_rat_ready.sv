@@ -107,6 +107,23 @@ module wb_rat_ready
     return next;
   endfunction
 
+  // two-level decoder, eight registers per group
+  function automatic logic [TABLE_REGS-1:0] decode(logic enable, preg_t index);
+    logic [TABLE_REGS/8-1:0] group;
+    logic [             7:0] member;
+    logic [  TABLE_REGS-1:0] one_hot;
+    for (int g = 0; g < TABLE_REGS / 8; g++) begin
+      group[g] = enable && (index[PREG_W-1:3] == (PREG_W - 3)'(g));
+    end
+    for (int m = 0; m < 8; m++) begin
+      member[m] = index[2:0] == 3'(m);
+    end
+    for (int p = 0; p < TABLE_REGS; p++) begin
+      one_hot[p] = group[p/8] && member[p%8];
+    end
+    return one_hot;
+  endfunction
+
   function automatic bit same_reg(ptag_t a, ptag_t b);
     return FP_EN ? (a == b) : (a[PREG_W-1:0] == b[PREG_W-1:0]);
   endfunction
@@ -133,8 +150,8 @@ module wb_rat_ready
   for (genvar k = 0; k < NUM_WAKE; k++) begin : g_slot
     localparam int DEPTH = hold_cycles(k);
 
-    // A bus wakeup whose poison is killed in its own cycle is dropped here, because the age mask
-    // leaves out the bits reported in that cycle and stage_killed cannot see them.
+    // A bus wakeup whose poison is killed in its own cycle is dropped here, over its whole
+    // vector, because the age mask leaves out the bits reported in that cycle.
     assign bus_killed[k] = |(i_wake[k].poison & i_poison_kill);
 
     assign stage_valid[k][0]  = BUILT[k] && i_wake[k].valid && !bus_killed[k];
@@ -142,18 +159,32 @@ module wb_rat_ready
     assign stage_poison[k][0] = by_age(i_wake[k].poison, i_poison_slot) & live_ages(k, 0);
 
     for (genvar s = 0; s < AGES; s++) begin : g_stage
-      assign stage_killed[k][s] = |(stage_poison[k][s] & kill_aged);
+      if (s == 0) begin : g_bus
+        assign stage_killed[k][s] = 1'b0;
+      end else begin : g_kill
+        assign stage_killed[k][s] = |(stage_poison[k][s] & kill_aged);
+      end
 
       if ((s > 0) && (s <= DEPTH)) begin : g_held
         logic    valid_r;
         ptag_t   tag_r;
         poison_t poison_r;
+        logic    realloc;
+
+        // A flush kills a producer without a report, and its register can be allocated again
+        // while the wakeup is held. The allocation drops the wakeup, as it clears the bit.
+        always_comb begin
+          realloc = 1'b0;
+          for (int l = 0; l < RENAME_W; l++) begin
+            realloc |= i_alloc[l] && same_reg(i_alloc_tag[l], stage_tag[k][s-1]);
+          end
+        end
 
         always_ff @(posedge i_clk) begin
           if (!i_rst_n) begin
             valid_r <= 1'b0;
           end else begin
-            valid_r <= stage_valid[k][s-1] && !stage_killed[k][s-1];
+            valid_r <= stage_valid[k][s-1] && !stage_killed[k][s-1] && !realloc;
           end
         end
 
@@ -192,16 +223,14 @@ module wb_rat_ready
     always_comb begin
       set_any = '0;
       for (int k = 0; k < NUM_WAKE; k++) begin
-        if (SLOTS[k] && leave[k] && (leave_tag[k][PREG_W] == 1'(d))) begin
-          set_any |= REGS'(1) << leave_tag[k][PREG_W-1:0];
-        end
+        set_any |= REGS'(decode(SLOTS[k] && leave[k] && (leave_tag[k][PREG_W] == 1'(d)),
+                                leave_tag[k][PREG_W-1:0]));
       end
 
       alloc_clr = '0;
       for (int l = 0; l < RENAME_W; l++) begin
-        if (i_alloc[l] && (i_alloc_tag[l][PREG_W] == 1'(d))) begin
-          alloc_clr |= REGS'(1) << i_alloc_tag[l][PREG_W-1:0];
-        end
+        alloc_clr |= REGS
+            '(decode(i_alloc[l] && (i_alloc_tag[l][PREG_W] == 1'(d)), i_alloc_tag[l][PREG_W-1:0]));
       end
     end
 
@@ -277,16 +306,15 @@ module wb_rat_ready
           i_alloc[l] && i_alloc[m] |-> (i_alloc_tag[l] != i_alloc_tag[m]));
     end
 
-    // a register is released no earlier than its last wakeup has reached the table
+    // an allocated register holds no wakeup of its previous producer
     for (genvar k = 0; k < NUM_WAKE; k++) begin : g_slot
-      for (genvar s = 0; s < hold_cycles(k); s++) begin : g_stage
-        a_alloc_not_held :
+      for (genvar s = 1; s <= hold_cycles(k); s++) begin : g_stage
+        a_alloc_drops_held :
         assert property (@(posedge i_clk) disable iff (!i_rst_n)
-            i_alloc[l] && stage_valid[k][s] && !stage_killed[k][s]
-            |-> !same_reg(
-            i_alloc_tag[l], stage_tag[k][s]
+            i_alloc[l] ##1 stage_valid[k][s] |-> !same_reg(
+            $past(i_alloc_tag[l]), stage_tag[k][s]
         ))
-        else $error("lane %0d allocates a register that slot %0d still holds", l, k);
+        else $error("lane %0d allocated a register that slot %0d still holds", l, k);
       end
     end
   end
