@@ -35,6 +35,7 @@ module wb_commit
     output logic         [NUM_THREADS-1:0] o_refetch,
     output vaddr_t                         o_refetch_pc,
     input  logic         [NUM_THREADS-1:0] i_mcheck_next,
+    input  logic         [NUM_THREADS-1:0] i_mcheck_early,
     input  logic         [NUM_THREADS-1:0] i_mcheck_kill,
 
     // reorder buffer head
@@ -120,6 +121,8 @@ module wb_commit
   logic     [NUM_THREADS-1:0][      LANE_W-1:0] ret_first;
   rob_rd_t  [NUM_THREADS-1:0]                   ret_first_uop;
   logic     [NUM_THREADS-1:0]                   ret_res_err;
+  logic     [NUM_THREADS-1:0]                   ret_par_nr;
+  logic     [NUM_THREADS-1:0]                   ret_any;
 
   // window of retired groups
   logic     [NUM_THREADS-1:0]                   win_full;
@@ -135,6 +138,7 @@ module wb_commit
   logic     [NUM_THREADS-1:0]                   flush_pend;
   logic     [NUM_THREADS-1:0]                   trap_cand;
   logic     [NUM_THREADS-1:0]                   hang;
+  logic     [NUM_THREADS-1:0]                   hang_second;
   tid_t                                         trap_cand_tid;
   vaddr_t   [NUM_THREADS-1:0]                   mcheck_pc;
 
@@ -188,16 +192,19 @@ module wb_commit
     for (int t = 0; t < NUM_THREADS; t++) begin
       ret_first[t]   = '0;
       ret_res_err[t] = 1'b0;
+      ret_par_nr[t]  = 1'b0;
       for (int l = RETIRE_W - 1; l >= 0; l--) begin
         ret_live[t][l] = i_head_live[t][l];
         ret_clean[t][l] = ret_live[t][l] && i_head[t][l].done && !i_head[t][l].exc &&
             !i_head[t][l].res_err && !i_head_bad[t][l];
         ret_res_err[t] |= ret_live[t][l] && i_head[t][l].done && i_head[t][l].res_err;
+        ret_par_nr[t] |= ret_live[t][l] && i_head_bad[t][l] && i_head[t][l].nonretry;
         if (ret_live[t][l]) begin
           ret_first[t] = LANE_W'(l);
         end
       end
       ret_first_uop[t] = i_head[t][ret_first[t]];
+      ret_any[t] = |ret_live[t];
     end
   end
 
@@ -266,6 +273,7 @@ module wb_commit
       .i_lane_live        (lane_live),
       .i_lane_clean       (lane_clean),
       .i_head_live        (head_live),
+      .i_head_any         (ret_any),
       .i_first_lane       (first_lane),
       .i_first_uop        (first_uop),
       .i_first_killed     (first_killed),
@@ -279,6 +287,7 @@ module wb_commit
       .i_hang_limit       (i_hang_limit),
       .o_evt_hang         (o_evt_hang),
       .o_hang             (hang),
+      .o_hang_second      (hang_second),
       .o_flush_pend       (flush_pend),
       .o_head_err         (o_head_err),
       .o_head_err_nonretry(o_head_err_nonretry),
@@ -420,12 +429,13 @@ module wb_commit
     end
   end
 
-  // the room check of retire takes a superset of the hold that needs no
-  // kill, so any result error at the head of a thread with a window counts
+  // The room check of retire takes a superset of the hold that is formed without the kill and
+  // without the machine-check request, which both pass the head compare. Any result error or
+  // non-retryable bad entry at the head and any armed second hang count as a hold.
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      o_room_hold[t] = i_err_hold[t] || i_rb_hold[t] || (ret_res_err[t] && !window_empty[t]) ||
-          i_mcheck_next[t];
+      o_room_hold[t] = i_err_hold[t] || i_rb_hold[t] || i_mcheck_early[t] || ret_res_err[t] ||
+          ret_par_nr[t] || hang_second[t];
     end
   end
 

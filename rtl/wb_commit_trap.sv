@@ -15,6 +15,7 @@ module wb_commit_trap
     input logic     [NUM_THREADS-1:0][RETIRE_W-1:0] i_lane_live,
     input logic     [NUM_THREADS-1:0][RETIRE_W-1:0] i_lane_clean,
     input logic     [NUM_THREADS-1:0]               i_head_live,
+    input logic     [NUM_THREADS-1:0]               i_head_any,
     input logic     [NUM_THREADS-1:0][  LANE_W-1:0] i_first_lane,
     input rob_rd_t  [NUM_THREADS-1:0]               i_first_uop,
     input logic     [NUM_THREADS-1:0]               i_first_killed,
@@ -30,6 +31,7 @@ module wb_commit_trap
     input  logic         [     HANG_W-1:0] i_hang_limit,
     output logic         [NUM_THREADS-1:0] o_evt_hang,
     output logic         [NUM_THREADS-1:0] o_hang,
+    output logic         [NUM_THREADS-1:0] o_hang_second,
     output logic         [NUM_THREADS-1:0] o_flush_pend,
     output logic         [NUM_THREADS-1:0] o_head_err,
     output logic         [NUM_THREADS-1:0] o_head_err_nonretry,
@@ -213,14 +215,18 @@ module wb_commit_trap
   // The hang comes from the count alone and stops retire itself, because the
   // machine check of a second hang holds H, which reaches the room check of
   // retire and would close a loop through the retire decision.
+  // The head lanes are taken without the kill compare, which the kill flag replaces, so the
+  // hang stays off the kill path into retire.
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      hang[t] = i_head_live[t] && !i_kill[t].valid && !i_retire_block[t] && !i_ckstop[t] &&
-          (i_hang_limit != '0) && (hang_count_r[t] >= i_hang_limit);
-      hang_count_en[t] = i_head_live[t] && !i_retired[t] && !i_kill[t].valid &&
+      logic expired;
+      expired = (i_hang_limit != '0) && (hang_count_r[t] >= i_hang_limit);
+      hang[t] = i_head_any[t] && !i_kill[t].valid && !i_retire_block[t] && !i_ckstop[t] && expired;
+      hang_count_en[t] = i_head_any[t] && !i_retired[t] && !i_kill[t].valid &&
           !i_retire_block[t] && !i_ckstop[t];
       hang_flush[t] = hang[t] && !hang_again_r[t];
       hang_mcheck[t] = hang[t] && hang_again_r[t];
+      o_hang_second[t] = hang_again_r[t] && expired;
     end
   end
 

@@ -59,6 +59,7 @@ module wb_recover
     input  seq_t     [NUM_THREADS-1:0] i_rb_inst_seq,
     input  logic     [NUM_THREADS-1:0] i_rb_done,
     output logic     [NUM_THREADS-1:0] o_mcheck_next,
+    output logic     [NUM_THREADS-1:0] o_mcheck_early,
     output logic     [NUM_THREADS-1:0] o_ckstop_entry,
     output logic     [NUM_THREADS-1:0] o_ckstop,
     output logic     [NUM_THREADS-1:0] o_mcheck_kill,
@@ -601,6 +602,13 @@ module wb_recover
   // cycle that extends the rollback to the instruction's start holds H too.
   assign o_rb_hold = rb_start_r | inst_ext_r;
   assign o_mcheck_next = mc_accept;
+
+  // the machine checks that do not come from the head, for the room check of retire
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      o_mcheck_early[t] = (i_err_act[t].mcheck || nr_hit_r[t]) && !ckstop_r[t];
+    end
+  end
   assign o_ckstop_entry = mc_kill_r;
   assign o_ckstop = ckstop_r;
   assign o_mcheck_kill = mc_kill_r;

@@ -205,6 +205,7 @@ module wb_top
   logic         [NUM_THREADS-1:0]                                 ckstop_entry;
   logic         [NUM_THREADS-1:0]                                 ckstop;
   logic         [NUM_THREADS-1:0]                                 mcheck_next;
+  logic         [NUM_THREADS-1:0]                                 mcheck_early;
   logic         [     HANG_W-1:0]                                 hang_limit;
   logic         [NUM_THREADS-1:0]                                 evt_hang;
   logic         [NUM_THREADS-1:0]                                 mcheck_kill;
@@ -633,6 +634,7 @@ module wb_top
       .o_refetch          (refetch),
       .o_refetch_pc       (refetch_pc),
       .i_mcheck_next      (mcheck_next),
+      .i_mcheck_early     (mcheck_early),
       .i_mcheck_kill      (mcheck_kill),
       .i_head_valid       (head_valid),
       .i_head_row         (head_row),
@@ -803,6 +805,7 @@ module wb_top
       .i_rb_inst_seq     (rb_inst_seq),
       .i_rb_done         (rb_done),
       .o_mcheck_next     (mcheck_next),
+      .o_mcheck_early    (mcheck_early),
       .o_ckstop_entry    (ckstop_entry),
       .o_ckstop          (ckstop),
       .o_mcheck_kill     (mcheck_kill),
