@@ -75,6 +75,7 @@ module wb_commit_trap
   logic         [NUM_THREADS-1:0]             trap_cand_r;
   tid_t                                       trap_cand_tid_r;
   logic         [NUM_THREADS-1:0]             flush_hold_r;
+  logic         [NUM_THREADS-1:0]             flush_taken_r;
   kill_reason_e [NUM_THREADS-1:0]             flush_reason;
 
   // result errors, parity and pending head flushes
@@ -254,10 +255,14 @@ module wb_commit_trap
   assign o_hang = hang;
 
   // candidate and pending flush state
+  // The taken flag of wb_recover clears the pending flush a cycle late, which keeps the
+  // request loop through wb_recover out of this register. The flush hold blocks a second
+  // request in that cycle, and a new head flush in it still wins.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       trap_last_r <= '0;
       flush_hold_r <= '0;
+      flush_taken_r <= '0;
       trap_cand_r <= '0;
       trap_cand_tid_r <= '0;
       flush_pend_r <= '0;
@@ -266,13 +271,16 @@ module wb_commit_trap
       if (trap_any) begin
         trap_last_r <= trap_tid;
       end
-      flush_hold_r <= o_flush_req;
+      flush_hold_r  <= o_flush_req;
+      flush_taken_r <= i_flush_taken;
       for (int t = 0; t < NUM_THREADS; t++) begin
-        if (i_flush_taken[t] || i_rb_start[t] || i_ckstop[t]) begin
+        if (i_rb_start[t] || i_ckstop[t]) begin
           flush_pend_r[t] <= 1'b0;
         end else if (i_head_flush[t] || hang_flush[t]) begin
           flush_pend_r[t] <= 1'b1;
           flush_pend_reason_r[t] <= i_head_flush[t] ? i_head_flush_reason[t] : KR_REBUILD;
+        end else if (flush_taken_r[t]) begin
+          flush_pend_r[t] <= 1'b0;
         end
       end
       for (int t = 0; t < NUM_THREADS; t++) begin
