@@ -99,11 +99,14 @@ module wb_commit
   // retire point, delay line, hardening point
   seq_t     [NUM_THREADS-1:0]                   retire_seq_r;
   seq_t     [NUM_THREADS-1:0]                   retire_seq_nxt;
-  seq_t     [NUM_THREADS-1:0][    RETIRE_W-1:0] lane_point;
   seq_t     [NUM_THREADS-1:0]                   keep_point;
   seq_t     [NUM_THREADS-1:0][HARDEN_DELAY-1:0] delay_r;
   seq_t     [NUM_THREADS-1:0]                   harden_r;
   seq_t     [NUM_THREADS-1:0]                   harden_nxt;
+  logic     [NUM_THREADS-1:0][HARDEN_DELAY-2:0] capped_r;
+  seq_t     [NUM_THREADS-1:0]                   cap_r;
+  seq_t     [NUM_THREADS-1:0]                   cap_nxt;
+  logic     [NUM_THREADS-1:0]                   ahead_capped;
   logic     [NUM_THREADS-1:0]                   window_empty;
 
   // head row decode
@@ -132,6 +135,7 @@ module wb_commit
   vaddr_t   [NUM_THREADS-1:0]                   win_found_pc;
   fflags_t  [NUM_THREADS-1:0]                   win_found_fflags;
   vaddr_t   [NUM_THREADS-1:0]                   last_pc_r;
+  vaddr_t                                       last_pc_nxt;
   seq_t     [NUM_THREADS-1:0]                   trim_seq;
 
   // exceptions, errors and trap hand-off
@@ -167,22 +171,36 @@ module wb_commit
   logic     [   RETIRE_W-1:0]                   rt_nonretry_nxt;
   logic     [   RETIRE_W-1:0]                   rt_fflags_wr_nxt;
 
+  // a build without FP has no flags and no FP destinations at the head
+  rob_rd_t  [NUM_THREADS-1:0][    RETIRE_W-1:0] head;
+
+  always_comb begin
+    head = i_head;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int l = 0; l < RETIRE_W; l++) begin
+        head[t][l].dst_fp    = FP_EN && i_head[t][l].dst_fp;
+        head[t][l].fflags    = FP_EN ? i_head[t][l].fflags : '0;
+        head[t][l].fflags_wr = FP_EN && i_head[t][l].fflags_wr;
+      end
+    end
+  end
+
   // head row lanes
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       head_live[t]  = 1'b0;
       first_lane[t] = '0;
       for (int l = RETIRE_W - 1; l >= 0; l--) begin
-        lane_live[t][l] = i_head_valid[t] && i_head[t][l].valid;
-        lane_clean[t][l] = lane_live[t][l] && i_head[t][l].done && !i_head[t][l].exc &&
-            !i_head[t][l].res_err && !i_head[t][l].par_err &&
-            !(i_kill[t].valid && seq_killed(i_head[t][l].seq, i_kill[t].seq));
+        lane_live[t][l] = i_head_valid[t] && head[t][l].valid;
+        lane_clean[t][l] = lane_live[t][l] && head[t][l].done && !head[t][l].exc &&
+            !head[t][l].res_err && !head[t][l].par_err &&
+            !(i_kill[t].valid && seq_killed(head[t][l].seq, i_kill[t].seq));
         if (lane_live[t][l]) begin
           head_live[t]  = 1'b1;
           first_lane[t] = LANE_W'(l);
         end
       end
-      first_uop[t] = i_head[t][first_lane[t]];
+      first_uop[t] = head[t][first_lane[t]];
       first_killed[t] = i_kill[t].valid && seq_killed(first_uop[t].seq, i_kill[t].seq);
     end
   end
@@ -195,15 +213,15 @@ module wb_commit
       ret_par_nr[t]  = 1'b0;
       for (int l = RETIRE_W - 1; l >= 0; l--) begin
         ret_live[t][l] = i_head_live[t][l];
-        ret_clean[t][l] = ret_live[t][l] && i_head[t][l].done && !i_head[t][l].exc &&
-            !i_head[t][l].res_err && !i_head_bad[t][l];
-        ret_res_err[t] |= ret_live[t][l] && i_head[t][l].done && i_head[t][l].res_err;
-        ret_par_nr[t] |= ret_live[t][l] && i_head_bad[t][l] && i_head[t][l].nonretry;
+        ret_clean[t][l] = ret_live[t][l] && head[t][l].done && !head[t][l].exc &&
+            !head[t][l].res_err && !i_head_bad[t][l];
+        ret_res_err[t] |= ret_live[t][l] && head[t][l].done && head[t][l].res_err;
+        ret_par_nr[t] |= ret_live[t][l] && i_head_bad[t][l] && head[t][l].nonretry;
         if (ret_live[t][l]) begin
           ret_first[t] = LANE_W'(l);
         end
       end
-      ret_first_uop[t] = i_head[t][ret_first[t]];
+      ret_first_uop[t] = head[t][ret_first[t]];
       ret_any[t] = |ret_live[t];
     end
   end
@@ -223,8 +241,8 @@ module wb_commit
       fp_cnt = '0;
       run = 1'b1;
       for (int l = 0; l < RETIRE_W; l++) begin
-        if (ret_live[t][l] && i_head[t][l].dst_valid) begin
-          if (i_head[t][l].dst_fp) begin
+        if (ret_live[t][l] && head[t][l].dst_valid) begin
+          if (head[t][l].dst_fp) begin
             fp_cnt = fp_cnt + 1'b1;
           end else begin
             int_cnt = int_cnt + 1'b1;
@@ -232,7 +250,7 @@ module wb_commit
         end
         room_ok = (ROOM_W'(int_cnt) <= i_shadow_room[DOM_INT]) &&
             ((fp_cnt == '0) || (FP_EN && (ROOM_W'(fp_cnt) <= i_shadow_room[FP_DOM])));
-        nonretry_ok = !i_head[t][l].nonretry || (window_empty[t] && (ret_first[t] == LANE_W'(l)));
+        nonretry_ok = !head[t][l].nonretry || (window_empty[t] && (ret_first[t] == LANE_W'(l)));
         if (LANE_W'(l) >= ret_first[t]) begin
           run = run && ret_clean[t][l] && room_ok && nonretry_ok;
         end
@@ -242,7 +260,7 @@ module wb_commit
       // whole instructions only
       end_seen = 1'b0;
       for (int l = RETIRE_W - 1; l >= 0; l--) begin
-        end_seen = end_seen || (take[l] && i_head[t][l].inst_end);
+        end_seen = end_seen || (take[l] && head[t][l].inst_end);
         lane_mask[t][l] = take[l] && end_seen;
       end
 
@@ -269,7 +287,7 @@ module wb_commit
       .i_ckstop           (i_ckstop),
       .i_rb_start         (i_rb_start),
       .i_head_row         (i_head_row),
-      .i_head             (i_head),
+      .i_head             (head),
       .i_lane_live        (lane_live),
       .i_lane_clean       (lane_clean),
       .i_head_live        (head_live),
@@ -340,14 +358,14 @@ module wb_commit
   // committed map writes and shadow pushes
   always_comb begin
     for (int l = 0; l < RETIRE_W; l++) begin
-      o_retire_map[l].valid = retire_mask[l] && i_head[retire_tid][l].dst_valid;
+      o_retire_map[l].valid = retire_mask[l] && head[retire_tid][l].dst_valid;
       o_retire_map[l].tid = retire_tid;
-      o_retire_map[l].seq = i_head[retire_tid][l].seq;
-      o_retire_map[l].fp = i_head[retire_tid][l].dst_fp;
-      o_retire_map[l].arch = i_head[retire_tid][l].dst_arch;
-      o_retire_map[l].new_tag = i_head[retire_tid][l].new_tag;
-      o_retire_map[l].prev_tag = i_head[retire_tid][l].prev_tag;
-      o_retire_cand[l] = ret_live[retire_tid][l] && i_head[retire_tid][l].dst_valid &&
+      o_retire_map[l].seq = head[retire_tid][l].seq;
+      o_retire_map[l].fp = head[retire_tid][l].dst_fp;
+      o_retire_map[l].arch = head[retire_tid][l].dst_arch;
+      o_retire_map[l].new_tag = head[retire_tid][l].new_tag;
+      o_retire_map[l].prev_tag = head[retire_tid][l].prev_tag;
+      o_retire_cand[l] = ret_live[retire_tid][l] && head[retire_tid][l].dst_valid &&
           (LANE_W'(l) >= ret_first[retire_tid]);
     end
   end
@@ -357,16 +375,16 @@ module wb_commit
     fflags_retired = fflags_r[retire_tid];
     for (int l = 0; l < RETIRE_W; l++) begin
       if (retire_mask[l]) begin
-        if (i_head[retire_tid][l].fflags_wr) begin
-          fflags_retired = i_head[retire_tid][l].fflags;
+        if (head[retire_tid][l].fflags_wr) begin
+          fflags_retired = head[retire_tid][l].fflags;
         end else begin
-          fflags_retired = fflags_retired | i_head[retire_tid][l].fflags;
+          fflags_retired = fflags_retired | head[retire_tid][l].fflags;
         end
       end
     end
   end
 
-  // a rollback to X trims the retire point and every stage to X - 1
+  // a rollback to X trims the retire point and the delay line to X - 1
   function automatic seq_t trim(seq_t seq, logic en, seq_t last);
     return (en && seq_older(last, seq)) ? last : seq;
   endfunction
@@ -377,16 +395,15 @@ module wb_commit
     end
   end
 
-  // the new retire point is the youngest retired lane; every candidate is
-  // trimmed ahead of the late retire mask, which then only selects
+  // the new retire point is the youngest retired lane; a rollback start blocks
+  // retire, so only the kept point needs the trim
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       keep_point[t] = trim(retire_seq_r[t], i_rb_start[t], trim_seq[t]);
       retire_seq_nxt[t] = keep_point[t];
       for (int l = 0; l < RETIRE_W; l++) begin
-        lane_point[t][l] = trim(i_head[t][l].seq, i_rb_start[t], trim_seq[t]);
         if (retire_thread[t] && retire_mask[l]) begin
-          retire_seq_nxt[t] = lane_point[t][l];
+          retire_seq_nxt[t] = head[t][l].seq;
         end
       end
     end
@@ -399,16 +416,46 @@ module wb_commit
       retire_seq_r <= {NUM_THREADS{SEQ_RESET}};
       delay_r <= {(NUM_THREADS * HARDEN_DELAY) {SEQ_RESET}};
       harden_r <= {NUM_THREADS{SEQ_RESET}};
+      capped_r <= '0;
     end else begin
       for (int t = 0; t < NUM_THREADS; t++) begin
         retire_seq_r[t] <= retire_seq_nxt[t];
         delay_r[t][0]   <= retire_seq_nxt[t];
-        for (int k = 1; k < HARDEN_DELAY; k++) begin
-          delay_r[t][k] <= trim(delay_r[t][k-1], i_rb_start[t], trim_seq[t]);
+        for (int k = 1; k < HARDEN_DELAY - 1; k++) begin
+          delay_r[t][k] <= delay_r[t][k-1];
         end
+        delay_r[t][HARDEN_DELAY-1] <= o_harden_ahead[t];
         harden_r[t] <= harden_nxt[t];
+        capped_r[t] <= {capped_r[t][HARDEN_DELAY-3:0] | {(HARDEN_DELAY - 2) {i_rb_start[t]}}, 1'b0};
       end
     end
+  end
+
+  // A stage is trimmed only as it enters the last one. A rollback flags the stages before it
+  // and keeps one limit, the older of its own X - 1 and a limit still in use. Two rollbacks
+  // close together can hold H back for up to twelve cycles this way, which only delays
+  // hardening.
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      logic keep_cap;
+      logic ahead_old;
+      logic ahead_new;
+      keep_cap   = (|capped_r[t]) && seq_older(cap_r[t], trim_seq[t]);
+      cap_nxt[t] = (i_rb_start[t] && !keep_cap) ? trim_seq[t] : cap_r[t];
+
+      // next cycle's H without a hold, with both limits compared in parallel
+      ahead_old  = seq_older(cap_r[t], delay_r[t][HARDEN_DELAY-2]);
+      ahead_new  = seq_older(trim_seq[t], delay_r[t][HARDEN_DELAY-2]);
+      if (i_rb_start[t]) begin
+        ahead_capped[t] = keep_cap ? ahead_old : ahead_new;
+      end else begin
+        ahead_capped[t] = capped_r[t][HARDEN_DELAY-2] && ahead_old;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    cap_r <= cap_nxt;
   end
 
   always_comb begin
@@ -425,7 +472,7 @@ module wb_commit
       o_harden_hold[t] = i_err_hold[t] || i_rb_hold[t] || o_esc_req[t] || i_mcheck_next[t];
       harden_nxt[t] = o_harden_hold[t] ? harden_r[t] : delay_r[t][HARDEN_DELAY-1];
       o_harden_nxt[t] = delay_r[t][HARDEN_DELAY-1];
-      o_harden_ahead[t] = trim(delay_r[t][HARDEN_DELAY-2], i_rb_start[t], trim_seq[t]);
+      o_harden_ahead[t] = ahead_capped[t] ? cap_nxt[t] : delay_r[t][HARDEN_DELAY-2];
     end
   end
 
@@ -495,17 +542,17 @@ module wb_commit
       logic [LANE_W-1:0] src;
       src = ret_first[retire_tid] + LANE_W'(k);
       rt_valid_nxt[k] = retire_mask[src];
-      rt_lane_nxt[k].seq = i_head[retire_tid][src].seq;
+      rt_lane_nxt[k].seq = {head[retire_tid][0].seq[SEQ_W-1:LANE_W], src};
       rt_lane_nxt[k].rob = {i_head_row[retire_tid], src};
       rt_lane_nxt[k].pc = '0;
-      rt_lane_nxt[k].inst_end = i_head[retire_tid][src].inst_end;
-      rt_lane_nxt[k].dst_valid = i_head[retire_tid][src].dst_valid;
-      rt_lane_nxt[k].dst_fp = i_head[retire_tid][src].dst_fp;
-      rt_lane_nxt[k].dst_arch = i_head[retire_tid][src].dst_arch;
-      rt_lane_nxt[k].dst_tag = i_head[retire_tid][src].new_tag;
-      rt_lane_nxt[k].fflags = i_head[retire_tid][src].fflags;
-      rt_nonretry_nxt[k] = i_head[retire_tid][src].nonretry;
-      rt_fflags_wr_nxt[k] = i_head[retire_tid][src].fflags_wr;
+      rt_lane_nxt[k].inst_end = head[retire_tid][src].inst_end;
+      rt_lane_nxt[k].dst_valid = head[retire_tid][src].dst_valid;
+      rt_lane_nxt[k].dst_fp = head[retire_tid][src].dst_fp;
+      rt_lane_nxt[k].dst_arch = head[retire_tid][src].dst_arch;
+      rt_lane_nxt[k].dst_tag = head[retire_tid][src].new_tag;
+      rt_lane_nxt[k].fflags = head[retire_tid][src].fflags;
+      rt_nonretry_nxt[k] = head[retire_tid][src].nonretry;
+      rt_fflags_wr_nxt[k] = head[retire_tid][src].fflags_wr;
     end
   end
 
@@ -534,17 +581,37 @@ module wb_commit
     rt_fflags_before_r <= fflags_r[retire_tid];
   end
 
-  // pc of the last retired micro-op of each thread
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      last_pc_r <= '0;
-    end else if (rt_valid_r[0]) begin
-      for (int k = 0; k < RETIRE_W; k++) begin
-        if (rt_valid_r[k]) begin
-          last_pc_r[rt_tid_r] <= o_rt_lane[k].pc;
-        end
+  // pc of the last retired micro-op of each thread, behind a clock gate that
+  // stays open in reset
+  always_comb begin
+    last_pc_nxt = o_rt_lane[0].pc;
+    for (int k = 1; k < RETIRE_W; k++) begin
+      if (rt_valid_r[k]) begin
+        last_pc_nxt = o_rt_lane[k].pc;
       end
     end
+  end
+
+  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_last_pc
+    logic   last_pc_clk;
+    vaddr_t last_pc_q;
+
+    wb_clk_gate u_gate (
+        .i_clk    (i_clk),
+        .i_en     (!i_rst_n || (rt_valid_r[0] && (rt_tid_r == tid_t'(t)))),
+        .i_test_en(1'b0),
+        .o_gclk   (last_pc_clk)
+    );
+
+    always_ff @(posedge last_pc_clk) begin
+      if (!i_rst_n) begin
+        last_pc_q <= '0;
+      end else begin
+        last_pc_q <= last_pc_nxt;
+      end
+    end
+
+    assign last_pc_r[t] = last_pc_q;
   end
 
   // window of retired groups, one per thread
@@ -615,7 +682,7 @@ module wb_commit
   always_comb begin
     for (int l = 0; l < RETIRE_W; l++) begin
       retire_bad[l] = o_retire_mask[l] && !(lane_live[o_retire_tid][l] &&
-          i_head[o_retire_tid][l].done && !i_head[o_retire_tid][l].exc);
+          head[o_retire_tid][l].done && !head[o_retire_tid][l].exc);
     end
   end
 
@@ -638,6 +705,9 @@ module wb_commit
   a_retire_one_thread :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(retire_thread));
 
+  a_retire_not_in_rollback :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_rb_start & ~i_retire_block) == '0);
+
   a_retire_not_killed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_retire_valid |-> !i_kill[o_retire_tid].valid);
@@ -645,7 +715,35 @@ module wb_commit
   a_room_hold_covers :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_harden_hold & ~o_room_hold) == '0);
 
+  // the delay line trimmed at every stage, against which the limit is checked
+  seq_t [NUM_THREADS-1:0][HARDEN_DELAY-1:0] trimmed_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      trimmed_r <= {(NUM_THREADS * HARDEN_DELAY) {SEQ_RESET}};
+    end else begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        trimmed_r[t][0] <= retire_seq_nxt[t];
+        for (int k = 1; k < HARDEN_DELAY; k++) begin
+          trimmed_r[t][k] <= trim(trimmed_r[t][k-1], i_rb_start[t], trim_seq[t]);
+        end
+      end
+    end
+  end
+
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_assert
+    a_cap_not_past_trim :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !seq_older(
+        trimmed_r[t][HARDEN_DELAY-1], delay_r[t][HARDEN_DELAY-1]
+    ));
+
+    // the trace takes the row part of every lane's sequence number from lane 0
+    for (genvar l = 0; l < RETIRE_W; l++) begin : g_lane
+      a_head_seq_in_row :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          ret_live[t][l] |-> head[t][l].seq == {head[t][0].seq[SEQ_W-1:LANE_W], LANE_W'(l)});
+    end
+
     a_harden_behind_retire :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !seq_older(
         retire_seq_r[t], harden_r[t]

@@ -52,6 +52,12 @@ module wb_commit_window
     OLDEST_BYPASS = 2'd2
   } oldest_src_e;
 
+  // Every live group lies within 72 sequence numbers of H and of a rollback target, so the
+  // per-group compares take the low eight bits only.
+  localparam int NEAR_W = 8;
+
+  typedef logic [NEAR_W-1:0] near_t;
+
   localparam int CNT_W = WIN_W + 1;
   localparam int RECORD_W = $bits(record_t);
   // the records go to a regfile macro in every build
@@ -119,15 +125,17 @@ module wb_commit_window
     hardened_cnt = '0;
     dropped_cnt  = '0;
     for (int g = 0; g < WIN_GROUPS; g++) begin
-      seq_t ahead;
-      logic all_cut;
-      ahead   = i_trim_seq - seq_r[g];
-      all_cut = (ahead == '0) || ahead[SEQ_W-1];
+      near_t ahead;
+      near_t behind;
+      logic  all_cut;
+      ahead   = near_t'(i_trim_seq) - near_t'(seq_r[g]);
+      all_cut = (ahead == '0) || ahead[NEAR_W-1];
       for (int l = 0; l < RETIRE_W; l++) begin
         lane_kept[g][l] = valid_r[g][l] && !(i_trim && (all_cut ||
-            ((ahead < seq_t'(RETIRE_W)) && (LANE_W'(l) >= ahead[LANE_W-1:0]))));
+            ((ahead < near_t'(RETIRE_W)) && (LANE_W'(l) >= ahead[LANE_W-1:0]))));
       end
-      hardened[g] = live_r[g] && !seq_older(i_harden, last_seq(seq_r[g], valid_r[g]));
+      behind = near_t'(last_seq(seq_r[g], valid_r[g])) - near_t'(i_harden);
+      hardened[g] = live_r[g] && ((behind == '0) || behind[NEAR_W-1]);
       group_dropped[g] = live_r[g] && !hardened[g] && (lane_kept[g] == '0);
       hardened_cnt = hardened_cnt + CNT_W'(hardened[g]);
       dropped_cnt = dropped_cnt + CNT_W'(group_dropped[g]);
@@ -315,7 +323,7 @@ module wb_commit_window
   assign o_found = found_r;
   assign o_found_pc = read_pc;
 
-  // flags before the cut lane
+  // flags before the cut lane, none without FP
   always_comb begin
     o_found_fflags = record_rd.fflags_before;
     for (int l = 0; l < RETIRE_W; l++) begin
@@ -326,6 +334,9 @@ module wb_commit_window
           o_found_fflags = o_found_fflags | record_rd.fflags[l];
         end
       end
+    end
+    if (!FP_EN) begin
+      o_found_fflags = '0;
     end
   end
 
@@ -371,6 +382,24 @@ module wb_commit_window
 `ifndef SYNTHESIS
   a_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> count_r < CNT_W'(WIN_GROUPS));
+
+  for (genvar g = 0; g < WIN_GROUPS; g++) begin : g_near
+    seq_t last_distance;
+    seq_t trim_distance;
+
+    assign last_distance = last_seq(seq_r[g], valid_r[g]) - i_harden;
+    assign trim_distance = i_trim_seq - seq_r[g];
+
+    a_near_harden :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        live_r[g] |-> (last_distance < seq_t'(1 << (NEAR_W - 1))) ||
+        (last_distance > seq_t'((1 << SEQ_W) - (1 << (NEAR_W - 1)))));
+
+    a_near_trim :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        live_r[g] && i_trim |-> (trim_distance < seq_t'(1 << (NEAR_W - 1))) ||
+        (trim_distance > seq_t'((1 << SEQ_W) - (1 << (NEAR_W - 1)))));
+  end
 
   a_count_matches :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r == CNT_W'($countones(live_r)));

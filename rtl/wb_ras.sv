@@ -98,6 +98,7 @@ module wb_ras
   logic         [     HANG_W-1:0]            hang_nxt;
 
   err_rpt_t     [    NUM_ERR-1:0]            err_r;
+  logic         [    NUM_ERR-1:0]            err_valid_r;
   logic         [NUM_THREADS-1:0]            rollback_r;
   logic         [NUM_THREADS-1:0]            retry_r;
   logic         [NUM_THREADS-1:0]            mcheck_r;
@@ -252,20 +253,27 @@ module wb_ras
   // parity trees in the other units. Logging and counting lag by one cycle.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      err_r <= '0;
+      err_valid_r <= '0;
       rollback_r <= '0;
       retry_r <= '0;
       mcheck_r <= '0;
       replay_r <= 1'b0;
       hang_evt_r <= '0;
     end else begin
-      err_r <= i_err;
+      for (int n = 0; n < NUM_ERR; n++) begin
+        err_valid_r[n] <= i_err[n].valid;
+      end
       rollback_r <= i_evt_rollback;
       retry_r <= i_evt_retry;
       mcheck_r <= i_evt_mcheck;
       replay_r <= i_evt_replay;
       hang_evt_r <= i_evt_hang;
     end
+  end
+
+  // the report fields are data, qualified by the valid flags above
+  always_ff @(posedge i_clk) begin
+    err_r <= i_err;
   end
 
   // syndrome log
@@ -284,10 +292,11 @@ module wb_ras
     any_err = 1'b0;
     more_err = 1'b0;
     for (int n = 0; n < NUM_ERR; n++) begin
-      err_mcheck[n] = err_r[n].valid && (OUTCOME_ERR[n] || mcheck_src(err_r[n].src));
-      if (err_r[n].valid) begin
+      err_mcheck[n] = err_valid_r[n] && (OUTCOME_ERR[n] || mcheck_src(err_r[n].src));
+      if (err_valid_r[n]) begin
         if (!any_err || (err_mcheck[n] && !first_mcheck)) begin
           first_err = err_r[n];
+          first_err.valid = 1'b1;
           first_mcheck = err_mcheck[n];
         end
         more_err = more_err || any_err;
@@ -336,7 +345,7 @@ module wb_ras
   always_comb begin
     cnt_inc = '0;
     for (int n = 0; n < NUM_ERR; n++) begin
-      cnt_inc[CNT_CE] += INC_W'(err_r[n].valid && !OUTCOME_ERR[n]);
+      cnt_inc[CNT_CE] += INC_W'(err_valid_r[n] && !OUTCOME_ERR[n]);
     end
     for (int t = 0; t < NUM_THREADS; t++) begin
       cnt_inc[CNT_ROLLBACK] += INC_W'(rollback_r[t]);

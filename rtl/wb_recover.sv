@@ -449,30 +449,24 @@ module wb_recover
         ordv_pc_r[t] <= ev_accept[t] && (ev_win[t].reason == KR_ORDER);
         kill_r[t].valid <= ev_accept[t] || mc_accept[t] || rb_accept[t] || rb_finish[t] ||
             refetch_take[t];
-        kill_ext_r[t].valid <= ev_accept[t] || mc_accept[t] || rb_accept[t] || rb_finish[t] ||
-            refetch_take[t];
         kill_r[t].keep_rows <= ev_accept[t] && (ev_win[t].kind != RK_COMMIT_COPY) &&
             !mc_req[t] && !rb_accept[t];
         kill_ext_r[t].refetch <= (ev_accept[t] && ev_win[t].refetch) || rb_finish[t] ||
             refetch_take[t];
         if (mc_accept[t]) begin
           kill_r[t].seq <= i_harden_cur[t] + 1'b1;
-          kill_ext_r[t].seq <= i_harden_cur[t] + 1'b1;
           kill_ext_r[t].reason <= KR_MCHECK;
         end else if (rb_accept[t]) begin
           kill_r[t].seq <= rb_req_seq[t];
-          kill_ext_r[t].seq <= rb_req_seq[t];
           kill_ext_r[t].reason <= KR_ROLLBACK;
         end else if (rb_finish[t]) begin
           kill_r[t].seq <= rb_seq_r[t];
-          kill_ext_r[t].seq <= rb_seq_r[t];
           kill_ext_r[t].reason <= KR_ROLLBACK;
           kill_ext_r[t].pc <= rb_read_r[t] ? i_rb_pc[t] : rb_pc_r[t];
         end else if (refetch_take[t]) begin
           kill_ext_r[t].pc <= i_refetch_pc;
         end else begin
           kill_r[t].seq <= ev_win[t].seq;
-          kill_ext_r[t].seq <= ev_win[t].seq;
           kill_ext_r[t].reason <= ev_win[t].reason;
           kill_ext_r[t].pc <= ev_win[t].pc;
         end
@@ -622,7 +616,8 @@ module wb_recover
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       o_kill_ext[t] = kill_ext_r[t];
-      o_kill_ext[t].valid = i_rst_n && kill_ext_r[t].valid;
+      o_kill_ext[t].valid = i_rst_n && kill_r[t].valid;
+      o_kill_ext[t].seq = kill_r[t].seq;
       if (ordv_pc_r[t]) begin
         o_kill_ext[t].pc = i_ordv_pc[ordv_lane_r];
       end

@@ -45,6 +45,10 @@ module wb_recover_err
   logic     [ NUM_THREADS-1:0]                mcheck;
   err_rpt_t                                   err_nxt;
 
+  // ports that no pipe of the build drives are not classified
+  localparam logic [NUM_PORTS-1:0] PORT_EN = FP_EN ? '1 :
+      ~((NUM_PORTS'(1) << P_FP0) | (NUM_PORTS'(1) << P_FP1));
+
   // a report covered by a kill of its own cycle is dropped
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -53,7 +57,7 @@ module wb_recover_err
       unit_r      <= '0;
     end else begin
       for (int p = 0; p < NUM_PORTS; p++) begin
-        rpt_valid_r[p] <= i_cmpl_valid[p] && i_cmpl[p].res_err &&
+        rpt_valid_r[p] <= PORT_EN[p] && i_cmpl_valid[p] && i_cmpl[p].res_err &&
             !kill_hit(i_kill, i_cmpl[p].tid, i_cmpl[p].seq);
       end
       cluster_r <= i_cluster_err;
