@@ -664,6 +664,15 @@ and rollback), so a report in the last cycle of the window still finds the
 micro-op unhardened. The window of a thread is every micro-op with H < seq <= R, and
 it is empty when H equals R.
 
+A rollback trims the delay line only where a stage enters the last one,
+so stage 11 stays a plain register. Its start cycle flags the stages then
+present and keeps one limit, X - 1, and a flagged stage enters stage 11 as
+the older of its value and the limit. When a second rollback starts while stages of the first are
+still flagged, the limit becomes the older of the two, so H can lag the
+exact value for up to twelve cycles. That only delays hardening. A
+simulation model of the line trimmed at every stage checks that H never
+passes it.
+
 The shadow queue of each domain pops from its head while the head entry is
 a hole or has hardened, and each pop frees the entry's previous mapping.
 At four retires a cycle the queue holds exactly 48 entries, and the pop of
@@ -682,8 +691,17 @@ This room never exceeds the exact one, and it is exact unless a row
 pushed in the previous cycle is already a hole. In a cycle with a hold,
 retire goes ahead only if the room with the held points still takes four
 entries. The hold of that check (``o_room_hold``) is a superset of the
-real one that needs no kill compare: it counts any result error at the
-head of a thread whose window is not empty, which covers an escalation.
+real one that is formed without the kill compare and without the
+machine-check request of ``wb_commit_trap``. It counts any result error at
+the head, which covers an escalation and a retry that ends in a machine
+check, any non-retryable head lane with an entry parity error, a second
+head hang whose count has expired, and the machine checks that
+``wb_recover`` takes from the classifier or from a rollback that reached a
+non-retryable micro-op (``o_mcheck_early``). These come from registers and
+from the head lanes without the kill, so neither the kill nor the request
+through ``wb_recover`` reaches the retire decision. The hang that stops
+retire is formed in the same way, from any live head lane and the kill
+flag.
 
 Each thread also keeps its window in ``wb_commit_window``, a ring of 16
 retire groups written from the retire trace. A group leaves when its last
@@ -692,13 +710,17 @@ two free groups, which happens only when errors hold H for a long time.
 
 What the rollback lookup compares stays in flops: the first sequence number
 of each group, its lane valid bits, the instruction ends of lanes 0 to 2
-and a non-retryable bit. A non-retryable micro-op retires only as the first
+and a non-retryable bit. The compares of every group with H and with X take
+the low eight bits of the sequence numbers. Sixteen groups span at most
+sixteen rows, and H jumps by at most that span, so a live group lies within
+72 of both, and assertions check the margin. A non-retryable micro-op retires only as the first
 lane of its group, so one bit per group is enough. The lane valid bits sit
 in plain flops because a trim rewrites them in every group, and the rest of
 these flops sit behind one row clock gate per group. The group's record
 holds the PC of its first lane, a 4-bit offset for each later lane, each
 lane's FP flags and write-flag bit, and the thread's FP flags before the
-group (80 bits). It is written at the push into a ``wb_ram_1r1w`` of 16
+group (80 bits). A build without FP writes the flag fields as zero and
+restores no flags. The record is written at the push into a ``wb_ram_1r1w`` of 16
 rows and read a cycle after the lookup, and the PC of the lane read is the
 first PC plus its offset. The offsets are the differences of the low four
 PC bits, which is exact because the lanes of a row have consecutive PCs
@@ -717,8 +739,11 @@ taken from a bypass register instead.
 An exception or interrupt is taken at the head once the thread's window is
 empty. ``wb_commit_trap`` requests the flush, and the trap goes out together
 with the kill. A pending head flush (rebuild or head hang) is cleared only
-when ``wb_recover`` takes the request (``o_flush_taken``), by a rollback
-start or by check-stop. A request that loses to another recovery of the
+in the cycle after ``wb_recover`` takes the request (``o_flush_taken``),
+which keeps the request loop through ``wb_recover`` out of the flag, or by
+a rollback start or check-stop. The flush hold of that cycle keeps the flag
+from making a second request, and a head flush that arrives in it is
+kept. A request that loses to another recovery of the
 same thread is made again. Retired FP micro-ops accrue their flags into the
 committed FP flags of the thread.
 
@@ -851,7 +876,8 @@ Error reports are registered in ``wb_recover_err`` and classified in the
 next cycle against the registered H and R and the thread's next allocation
 sequence number. The oldest late report of a thread is found by its
 distance from H in a balanced tree of compares over the eight ports, three
-levels deep. The classifier asks ``wb_recover`` for a rollback, a flush
+levels deep. A build without FP ignores the two FP ports, which no pipe of
+that build drives. The classifier asks ``wb_recover`` for a rollback, a flush
 at the head or a machine check per thread. ``wb_recover`` registers the
 command, so the kill and ``i_rb_start`` of the free list come two cycles
 after the report. No thread retires in the classification cycle, so a
@@ -955,7 +981,7 @@ which the design review lists as open.
 
 A rollback to micro-op X stops the thread's rename and retire and kills its
 in-flight micro-ops. In the start cycle ``wb_commit`` trims the retire
-point and every delay-line stage to X - 1, so H advances no further than
+point and the delay line to X - 1, so H advances no further than
 X - 1 while the walk runs, and ``wb_freelist`` starts the walk of the
 thread's shadow entries at and after X (see Shadow queue and walk
 buffer). In the same cycle the window ring looks X up for the
@@ -1347,6 +1373,12 @@ of the cycle in which they are seen.
    * - ``retire_block[t]``
      - recover, commit
      - Thread *t* may not retire.
+   * - ``mcheck_early[t]``
+     - recover, commit
+     - A machine check of thread *t* that does not come from its head is
+       taken in this cycle (from the classifier, or a rollback that reached
+       a non-retryable micro-op). The room check of retire counts it as a
+       hold.
    * - ``ckpt_alloc``
      - rat, freelist
      - In D1, checkpoint ``id`` of thread ``tid`` is saved for the branch

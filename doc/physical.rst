@@ -267,7 +267,7 @@ checkpoint rows of ``wb_rat``, which stay in flops in the reduced build
 corner, on a path from the kill register of ``wb_recover`` through the
 reorder-buffer head, the retire decision of ``wb_commit``, its trap and
 recovery request and the shadow-queue room back into the row release of
-``wb_rob``. That path crosses four units and was not fixed.
+``wb_rob``.
 
 The full build was synthesized once on the same tree with the full half of
 the recipe. It counts 626,932 cells (866,435 before the rework), with
@@ -279,6 +279,73 @@ scheduler with its domain logic (74,395), the reorder buffer (69,251) and
 setup slack is -1,400 ps (total -11,256,201 ps) on the same path as in the
 reduced build, from the kill register of ``wb_recover`` to the row release
 of ``wb_rob``.
+
+Retire path and the commit units
+--------------------------------
+
+That path was cut in ``wb_commit`` and ``wb_recover``. The room hold of
+retire no longer takes the machine-check request, which passes the kill
+compare at the head and ``wb_recover``. It takes the head lanes without the
+kill and the registered machine-check sources of ``wb_recover``
+(``o_mcheck_early``) instead, and the head hang that stops retire uses the
+kill flag rather than the kill compare (see Retire and hardening in the
+microarchitecture). The reduced half of the ``make synth`` recipe, run
+with only this change to these units, counts 158,816 cells and gives a
+worst slack of -478 ps (total -105,925 ps). Its eight worst paths start at
+the tail pointer of the integer shadow queue and run through the shadow
+row parity check and the free list's error report, the error hold of
+``wb_top`` and the room hold of ``wb_commit``, the held room of the shadow
+queue, the retire mask and the row release of ``wb_rob``
+(``u_rob/u_pool/drop_rows_r`` and ``drop_free_r``). An error report of a
+unit holds H in its own cycle, so that path remains while the reports
+leave their units unregistered. The next two (-393 ps) ran from the kill
+register through the head flush request of ``wb_commit_trap`` and the
+event select of ``wb_recover`` back into the pending flush of the trap
+unit, which now takes the taken flag a cycle late. That change and the
+area changes below were not timed with the whole build, and the full
+build was not synthesized after any of them.
+
+The commit, recovery and RAS units were then reduced. In a build without
+FP the head flags, the flag restore of the window and the FP ports of the
+classifier are not built, the window compares eight sequence-number bits
+per group, the delay line is trimmed at one stage, the retire candidates
+are not trimmed (a rollback start blocks retire), the last retired PC sits
+behind a clock gate, and the report fields of ``wb_ras`` are not reset.
+The figures below are from ``make synth-unit UNIT=<module> BUILD=reduced``,
+the unit alone with the constraints of the top, so they differ from the
+per-unit sums of the whole build above. "Before" is the tree before these
+changes.
+
+.. list-table:: ASAP7 cells, ``make synth-unit``, reduced build
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Module
+     - Before
+     - After
+     - Budget
+   * - ``wb_commit`` (with its window and trap)
+     - 12,291
+     - 9,832
+     - 3,000
+   * - ``wb_recover``
+     - 3,130
+     - 3,181
+     - 2,800 (with the classifier)
+   * - ``wb_recover_err``
+     - 3,586
+     - 2,495
+     -
+   * - ``wb_ras``
+     - 1,950
+     - 1,828
+     - 1,500
+
+The worst path of ``wb_commit`` alone stays the rollback lookup from
+``i_rb_seq`` to ``o_rb_inst_seq`` between the port delays of the top
+(-422 ps after, -417 ps before). Every unit still misses its budget. The window (5,116 cells of
+``wb_commit`` after the change) keeps two compares per group, with H and
+with the rollback target, and a rollback lookup over sixteen groups.
 
 Constraints
 -----------
