@@ -15,6 +15,7 @@ module wb_commit_trap
     input logic     [NUM_THREADS-1:0][RETIRE_W-1:0] i_lane_live,
     input logic     [NUM_THREADS-1:0][RETIRE_W-1:0] i_lane_clean,
     input logic     [NUM_THREADS-1:0]               i_head_live,
+    input logic     [NUM_THREADS-1:0]               i_head_any,
     input logic     [NUM_THREADS-1:0][  LANE_W-1:0] i_first_lane,
     input rob_rd_t  [NUM_THREADS-1:0]               i_first_uop,
     input logic     [NUM_THREADS-1:0]               i_first_killed,
@@ -30,6 +31,7 @@ module wb_commit_trap
     input  logic         [     HANG_W-1:0] i_hang_limit,
     output logic         [NUM_THREADS-1:0] o_evt_hang,
     output logic         [NUM_THREADS-1:0] o_hang,
+    output logic         [NUM_THREADS-1:0] o_hang_second,
     output logic         [NUM_THREADS-1:0] o_flush_pend,
     output logic         [NUM_THREADS-1:0] o_head_err,
     output logic         [NUM_THREADS-1:0] o_head_err_nonretry,
@@ -73,6 +75,7 @@ module wb_commit_trap
   logic         [NUM_THREADS-1:0]             trap_cand_r;
   tid_t                                       trap_cand_tid_r;
   logic         [NUM_THREADS-1:0]             flush_hold_r;
+  logic         [NUM_THREADS-1:0]             flush_taken_r;
   kill_reason_e [NUM_THREADS-1:0]             flush_reason;
 
   // result errors, parity and pending head flushes
@@ -213,14 +216,18 @@ module wb_commit_trap
   // The hang comes from the count alone and stops retire itself, because the
   // machine check of a second hang holds H, which reaches the room check of
   // retire and would close a loop through the retire decision.
+  // The head lanes are taken without the kill compare, which the kill flag replaces, so the
+  // hang stays off the kill path into retire.
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      hang[t] = i_head_live[t] && !i_kill[t].valid && !i_retire_block[t] && !i_ckstop[t] &&
-          (i_hang_limit != '0) && (hang_count_r[t] >= i_hang_limit);
-      hang_count_en[t] = i_head_live[t] && !i_retired[t] && !i_kill[t].valid &&
+      logic expired;
+      expired = (i_hang_limit != '0) && (hang_count_r[t] >= i_hang_limit);
+      hang[t] = i_head_any[t] && !i_kill[t].valid && !i_retire_block[t] && !i_ckstop[t] && expired;
+      hang_count_en[t] = i_head_any[t] && !i_retired[t] && !i_kill[t].valid &&
           !i_retire_block[t] && !i_ckstop[t];
       hang_flush[t] = hang[t] && !hang_again_r[t];
       hang_mcheck[t] = hang[t] && hang_again_r[t];
+      o_hang_second[t] = hang_again_r[t] && expired;
     end
   end
 
@@ -248,10 +255,14 @@ module wb_commit_trap
   assign o_hang = hang;
 
   // candidate and pending flush state
+  // The taken flag of wb_recover clears the pending flush a cycle late, which keeps the
+  // request loop through wb_recover out of this register. The flush hold blocks a second
+  // request in that cycle, and a new head flush in it still wins.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       trap_last_r <= '0;
       flush_hold_r <= '0;
+      flush_taken_r <= '0;
       trap_cand_r <= '0;
       trap_cand_tid_r <= '0;
       flush_pend_r <= '0;
@@ -260,13 +271,16 @@ module wb_commit_trap
       if (trap_any) begin
         trap_last_r <= trap_tid;
       end
-      flush_hold_r <= o_flush_req;
+      flush_hold_r  <= o_flush_req;
+      flush_taken_r <= i_flush_taken;
       for (int t = 0; t < NUM_THREADS; t++) begin
-        if (i_flush_taken[t] || i_rb_start[t] || i_ckstop[t]) begin
+        if (i_rb_start[t] || i_ckstop[t]) begin
           flush_pend_r[t] <= 1'b0;
         end else if (i_head_flush[t] || hang_flush[t]) begin
           flush_pend_r[t] <= 1'b1;
           flush_pend_reason_r[t] <= i_head_flush[t] ? i_head_flush_reason[t] : KR_REBUILD;
+        end else if (flush_taken_r[t]) begin
+          flush_pend_r[t] <= 1'b0;
         end
       end
       for (int t = 0; t < NUM_THREADS; t++) begin
