@@ -41,15 +41,15 @@ Units
        the oldest-exception record (``wb_rob_exc``).
    * - ``wb_iq_int``
      - Two age-ordered integer queues and their four issue ports. The queue
-       (``wb_iq_queue``) holds the entries, their wakeup and the select. Its
-       lane images and bank writes are in ``wb_iq_queue_write`` and its
-       payload read, parity check and packet register in
-       ``wb_iq_queue_issue``. It is built from the scheduler modules that
-       every queue can share: ``wb_iq_bank_write`` (lane steering, entry picks
-       and counts), ``wb_iq_wake`` (wakeup match), ``wb_iq_age`` (age
-       matrix and select), ``wb_iq_count`` (thread counts) and
-       ``wb_iq_par_report`` (payload parity report). The memory and FP
-       queues use the same modules.
+       (``wb_iq_queue``) holds the entries, their wakeup, the bank writes
+       and the select. The lane images, formed once for both queues, are
+       in ``wb_iq_queue_write`` and the payload read, parity check and
+       packet register in ``wb_iq_queue_issue``. It is built from the
+       scheduler modules that every queue can share: ``wb_iq_bank_write``
+       (lane steering, entry picks and counts), ``wb_iq_wake`` (wakeup
+       match), ``wb_iq_age`` (age matrix and select), ``wb_iq_count``
+       (thread counts) and ``wb_iq_par_report`` (payload parity report).
+       The memory and FP queues use the same modules.
    * - ``wb_iq_mem``
      - Memory scheduler, two ports, split store-address and store-data
        issue, load report tracking, execute-at-head gating of fences and
@@ -294,6 +294,13 @@ bank writes its lowest free entry through the entry's row clock gate. The
 ranks and the two counts below are registered from the entries held after
 the cycle's writes and frees (``wb_iq_bank_write``).
 
+Both queues see the same four lanes, and a lane is valid for at most one of
+them, so the lane images are formed once in ``wb_iq_int``
+(``wb_iq_queue_write``) and steered by each queue's own banks. A lane image
+holds the entry fields, the payload with its parity bit, and the ready and
+poison bits of each source after the wakeups of the write cycle. A lane
+that a kill of the write cycle covers is not written.
+
 The queue gives D0 two counts. ``o_free_entries`` is the number of free
 entries. ``o_free_cnt`` is the room of the bank fill order, the sum over the
 banks of min(*f*\ (*b*), *m* + 1), where *f*\ (*b*) is the number of free
@@ -348,10 +355,10 @@ Integer micro-ops read at most two registers, so the queues hold two source
 tags and issue ``src_valid[2]`` as zero. One parity bit, written with the
 payload, covers the entry's own fields and the payload: the issue packet
 without its PC and the flags ``fast``, ``at_head`` and ``pc_used``. It is
-checked in the cycle after select on the word the packet is built from, which joins the thread,
-``seq``, class and destination read through the grant in the select cycle
-with the rest read through the registered index. A bad word is not issued,
-and the report (``ES_IQ_PAYLOAD``) rolls both threads back, because the
+checked in the cycle after select on the word the packet is built from,
+which joins the thread, ``seq``, class, ROB index and destination read
+through the grant in the select cycle with the rest read through the
+registered grant. A bad word is not issued, and the report (``ES_IQ_PAYLOAD``) rolls both threads back, because the
 thread field is suspect. Before its check a flipped field can still act.
 A flipped destination is broadcast once in the select cycle, and the
 rollback then kills every micro-op that the wakeup reached. A flipped
@@ -369,7 +376,7 @@ an AUIPC issues with its PC in the cycle before its 1-cycle dependent. The
 other three ports issue a PC of zero.
 
 The entry keeps the lane's ``pc_used`` bit, and only ALU/BR requests for an
-entry that has it (``i_pc_en`` of ``wb_iq_queue``). Branches and CSR
+entry that has it (parameter ``PC_EN`` of ``wb_iq_queue``). Branches and CSR
 micro-ops are held to ALU/BR by their class already, but an AUIPC is an ALU
 micro-op that ALU0 could otherwise take without its PC. Queue 1 never
 receives a micro-op with ``pc_used``. While the PC array reports

@@ -256,6 +256,11 @@ the build out, so every unit misses its budget and no layout was run.
      - 158,940
      - 39,000
 
+The integer queues were measured again alone after the lane images became
+shared (see Integer scheduler area). ``make synth-unit UNIT=wb_iq_int
+BUILD=reduced`` counts 27,551 cells for them, against 32,126 for the design
+in the table. The whole reduced build was not synthesized again.
+
 The largest remaining parts are the shadow queue of the free list (13,235
 cells, its 48 rows in flops behind row clock gates with a pop and a walk
 read), the per-entry status of the reorder buffer (``wb_rob_entry``, 11,122
@@ -1133,7 +1138,7 @@ banks hold more than half of the unit, and the 3,041 flops of both queues
 alone are close to half of the area plan's 7,000 cells. The payload was
 left in flops behind the row clock gates. Moving it into ``wb_ram_1r1w``
 needs one array per bank and read port, because every bank is written by
-its own lane and both ports read any entry, and was not measured.
+its own lane and both ports read any entry (measured below).
 
 A decoded wakeup vector per slot was synthesized the same way on a block of
 24 sources, 10 slots and 96 registers with 8 poison bits. The tag compares
@@ -1141,6 +1146,45 @@ took 8,854 cells, a decoded ready vector with one register-wide
 multiplexer per source and per-register poison took 53,249, and the
 decoded ready vector with poison still taken from per-slot compares took
 13,168.
+
+The rows below are ASAP7 cells of ``make synth-unit UNIT=wb_iq_int
+BUILD=reduced``, one run per design, each on the design of the row above
+with the change it names. The first row is the design adopted above.
+
+.. list-table:: ``wb_iq_int`` at 2 × 8, reduced build, ``make synth-unit``
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Design
+     - Cells
+     - Flops
+   * - Lane images and lane wakeup in each queue
+     - 32,126
+     - 2,803
+   * - Lane images, lane wakeup, parity and kill check formed once in
+       ``wb_iq_int`` and steered by both queues
+     - 29,691
+     - 2,803
+   * - Port classes and the PC ports as parameters of the queue, PC
+       register only on the ALU/BR packet, ROB index of the payload cycle
+       taken from the select cycle, the rest of the entry read through the
+       registered grant (adopted)
+     - 27,551
+     - 2,710
+
+The read through the registered grant is an and-or over the eight rows. The
+same design with the binary multiplexer of the registered index counted
+29,409 cells against 28,478, both measured before the port classes became
+parameters. Worst setup slack of the unit alone is 298 ps before and 293 ps
+after.
+
+The payload was also placed in ``wb_ram_1r1w`` with one array per bank and
+read port (16 arrays of 2 rows, mapped to ``fakeregfile_32x46`` macros).
+That design counted 27,087 cells, 464 fewer than the adopted one, with a
+worst slack of 219 ps, because the read address now comes from the grant
+late in the select cycle. It was not adopted, because each macro has 32
+rows and holds two, so the 16 macros cost far more layout area than the
+cells they save.
 
 Single-unit counts
 ------------------

@@ -65,41 +65,42 @@ module wb_iq_int
   localparam logic [NUM_CLS-1:0] CLS_PORT_ALUMD = CLS_ALU | CLS_MUL | CLS_DIV;
 
 
-  logic       [NUM_IQ-1:0][    NUM_SEL-1:0][NUM_CLS-1:0] cls_en;
-  logic       [NUM_IQ-1:0][    NUM_SEL-1:0]              port_en;
-  logic       [NUM_IQ-1:0][    NUM_SEL-1:0]              pc_en;
-  logic       [NUM_IQ-1:0][      CNT_W-1:0]              free_cnt;
-  logic       [NUM_IQ-1:0][      CNT_W-1:0]              free_entries;
-  logic       [NUM_IQ-1:0][NUM_THREADS-1:0][  CNT_W-1:0] thread_cnt;
-  logic       [NUM_IQ-1:0][    NUM_SEL-1:0]              sel_valid;
-  logic       [NUM_IQ-1:0][    NUM_SEL-1:0]              sel_cancel;
-  logic       [NUM_IQ-1:0][    NUM_SEL-1:0]              rd_drop;
-  logic       [NUM_IQ-1:0][    NUM_SEL-1:0]              iss_cancel;
-  uop_class_e [NUM_IQ-1:0][    NUM_SEL-1:0]              sel_cls;
-  tid_t       [NUM_IQ-1:0][    NUM_SEL-1:0]              sel_tid;
-  seq_t       [NUM_IQ-1:0][    NUM_SEL-1:0]              sel_seq;
-  rob_idx_t   [NUM_IQ-1:0][    NUM_SEL-1:0]              sel_rob;
-  vaddr_t     [NUM_IQ-1:0][    NUM_SEL-1:0]              rd_pc;
-  wake_t      [NUM_IQ-1:0][    NUM_SEL-1:0]              sel_wake;
-  logic       [NUM_IQ-1:0][    NUM_SEL-1:0]              iss_valid;
-  iss_pkt_t   [NUM_IQ-1:0][    NUM_SEL-1:0]              iss_pkt;
-  poison_t    [NUM_IQ-1:0][    NUM_SEL-1:0]              iss_poison;
-  logic       [NUM_IQ-1:0]                               err;
-  logic       [NUM_IQ-1:0][        IDX_W:0]              err_index;
+  logic         [  NUM_IQ-1:0][    NUM_SEL-1:0][NUM_CLS-1:0] cls_en;
+  logic         [  NUM_IQ-1:0][    NUM_SEL-1:0]              port_en;
+  logic         [  NUM_IQ-1:0][      CNT_W-1:0]              free_cnt;
+  logic         [  NUM_IQ-1:0][      CNT_W-1:0]              free_entries;
+  logic         [  NUM_IQ-1:0][NUM_THREADS-1:0][  CNT_W-1:0] thread_cnt;
+  logic         [  NUM_IQ-1:0][    NUM_SEL-1:0]              sel_valid;
+  logic         [  NUM_IQ-1:0][    NUM_SEL-1:0]              sel_cancel;
+  logic         [  NUM_IQ-1:0][    NUM_SEL-1:0]              rd_drop;
+  logic         [  NUM_IQ-1:0][    NUM_SEL-1:0]              iss_cancel;
+  uop_class_e   [  NUM_IQ-1:0][    NUM_SEL-1:0]              sel_cls;
+  tid_t         [  NUM_IQ-1:0][    NUM_SEL-1:0]              sel_tid;
+  seq_t         [  NUM_IQ-1:0][    NUM_SEL-1:0]              sel_seq;
+  rob_idx_t     [  NUM_IQ-1:0][    NUM_SEL-1:0]              sel_rob;
+  vaddr_t       [  NUM_IQ-1:0][    NUM_SEL-1:0]              rd_pc;
+  wake_t        [  NUM_IQ-1:0][    NUM_SEL-1:0]              sel_wake;
+  logic         [  NUM_IQ-1:0][    NUM_SEL-1:0]              iss_valid;
+  iss_pkt_t     [  NUM_IQ-1:0][    NUM_SEL-1:0]              iss_pkt;
+  poison_t      [  NUM_IQ-1:0][    NUM_SEL-1:0]              iss_poison;
+  logic         [  NUM_IQ-1:0]                               err;
+  logic         [  NUM_IQ-1:0][        IDX_W:0]              err_index;
+  iq_int_lane_t [RENAME_W-1:0]                               wr_lane;
+  logic         [RENAME_W-1:0]                               wr_killed;
 
   // alu/mul/div port state
-  logic                                                  md_sel_alu;
-  logic                                                  md_sel_mul;
-  logic                                                  md_sel_div;
-  logic       [       1:0]                               mul_hist_r;
-  logic                                                  div_busy_r;
-  logic                                                  div_read_r;
-  logic                                                  div_pkt_r;
-  logic                                                  div_iss_r;
-  tid_t                                                  div_tid_r;
-  seq_t                                                  div_seq_r;
-  logic                                                  div_done;
-  logic                                                  mul_wake;
+  logic                                                      md_sel_alu;
+  logic                                                      md_sel_mul;
+  logic                                                      md_sel_div;
+  logic         [         1:0]                               mul_hist_r;
+  logic                                                      div_busy_r;
+  logic                                                      div_read_r;
+  logic                                                      div_pkt_r;
+  logic                                                      div_iss_r;
+  tid_t                                                      div_tid_r;
+  seq_t                                                      div_seq_r;
+  logic                                                      div_done;
+  logic                                                      mul_wake;
 
   // port enables
   always_comb begin
@@ -117,11 +118,6 @@ module wb_iq_int
 
     // the pc copy cannot take a read
     port_en[Q_INT0][1] = !i_alubr_pc_busy;
-
-    // only the alu/br packet carries a pc. queue 1 is never written a micro-op that reads its
-    // pc, so a flipped bit there does not stop the entry before its parity check.
-    pc_en[Q_INT0] = 2'b10;
-    pc_en[Q_INT1] = 2'b11;
   end
 
   // pc read in the select cycle, the lane's pc arrives with the payload read
@@ -133,19 +129,47 @@ module wb_iq_int
     rd_pc[Q_INT0][1] = i_alubr_pc;
   end
 
+  // lane images, shared by both queues
+  wb_iq_queue_write #(
+      .NUM_WR  (RENAME_W),
+      .WAKE_EN (WAKE_EN),
+      .FAST_CLS(FAST_CLS)
+  ) u_write (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_kill        (i_kill),
+      .i_wr_valid    (i_wr_valid[Q_INT0] | i_wr_valid[Q_INT1]),
+      .i_wr_uop      (i_wr_uop),
+      .i_wake        (i_wake),
+      .i_poison_kill (i_poison_kill),
+      .i_poison_clear(i_poison_clear),
+      .o_lane        (wr_lane),
+      .o_killed      (wr_killed)
+  );
+
   // queues
   for (genvar q = 0; q < NUM_IQ; q++) begin : g_queue
+    // only the alu/br packet carries a pc. queue 1 is never written a micro-op that reads its
+    // pc, so a flipped bit there does not stop the entry before its parity check.
+    localparam logic [NUM_SEL-1:0][NUM_CLS-1:0] PORT_CLS = (q == Q_INT0) ?
+        {CLS_PORT_ALUBR, CLS_PORT_ALU} : {CLS_PORT_ALUMD, CLS_PORT_ALU};
+    localparam logic [NUM_SEL-1:0] PC_EN = (q == Q_INT0) ? 2'b10 : 2'b11;
+    localparam logic [NUM_SEL-1:0] PC_READ = (q == Q_INT0) ? 2'b10 : 2'b00;
+
     wb_iq_queue #(
         .DEPTH   (IQ_INT_DEPTH),
         .NUM_WR  (RENAME_W),
         .WAKE_EN (WAKE_EN),
-        .FAST_CLS(FAST_CLS)
+        .PORT_CLS(PORT_CLS),
+        .PC_EN   (PC_EN),
+        .PC_READ (PC_READ)
     ) u_queue (
         .i_clk         (i_clk),
         .i_rst_n       (i_rst_n),
         .i_kill        (i_kill),
         .i_wr_valid    (i_wr_valid[q]),
-        .i_wr_uop      (i_wr_uop),
+        .i_wr_lane     (wr_lane),
+        .i_wr_killed   (wr_killed),
         .o_free_cnt    (free_cnt[q]),
         .o_free_entries(free_entries[q]),
         .o_thread_cnt  (thread_cnt[q]),
@@ -156,7 +180,6 @@ module wb_iq_int
         .i_window_empty(i_window_empty),
         .i_cls_en      (cls_en[q]),
         .i_port_en     (port_en[q]),
-        .i_pc_en       (pc_en[q]),
         .o_sel_valid   (sel_valid[q]),
         .o_sel_cancel  (sel_cancel[q]),
         .o_sel_cls     (sel_cls[q]),

@@ -1,26 +1,29 @@
 module wb_iq_queue
   import wb_pkg::*;
 #(
-    parameter  int                  DEPTH    = IQ_INT_DEPTH,
-    parameter  int                  NUM_WR   = RENAME_W,
-    localparam int                  NUM_CLS  = 2 ** $bits(uop_class_e),
-    parameter  logic [NUM_WAKE-1:0] WAKE_EN  = '1,
-    parameter  logic [ NUM_CLS-1:0] FAST_CLS = '0,
-    localparam int                  NUM_SEL  = 2,
-    localparam int                  IDX_W    = $clog2(DEPTH),
-    localparam int                  CNT_W    = $clog2(DEPTH + 1)
+    parameter  int                               DEPTH    = IQ_INT_DEPTH,
+    parameter  int                               NUM_WR   = RENAME_W,
+    localparam int                               NUM_CLS  = 2 ** $bits(uop_class_e),
+    parameter  logic [NUM_WAKE-1:0]              WAKE_EN  = '1,
+    localparam int                               NUM_SEL  = 2,
+    parameter  logic [ NUM_SEL-1:0][NUM_CLS-1:0] PORT_CLS = '1,
+    parameter  logic [ NUM_SEL-1:0]              PC_EN    = '1,
+    parameter  logic [ NUM_SEL-1:0]              PC_READ  = '1,
+    localparam int                               IDX_W    = $clog2(DEPTH),
+    localparam int                               CNT_W    = $clog2(DEPTH + 1)
 ) (
     input logic i_clk,
     input logic i_rst_n,
 
     input ikill_t [NUM_THREADS-1:0] i_kill,
 
-    // writes from D2
-    input  logic    [     NUM_WR-1:0]            i_wr_valid,
-    input  iq_uop_t [     NUM_WR-1:0]            i_wr_uop,
-    output logic    [      CNT_W-1:0]            o_free_cnt,
-    output logic    [      CNT_W-1:0]            o_free_entries,
-    output logic    [NUM_THREADS-1:0][CNT_W-1:0] o_thread_cnt,
+    // writes from D2, lane images shared by the queues
+    input  logic         [     NUM_WR-1:0]            i_wr_valid,
+    input  iq_int_lane_t [     NUM_WR-1:0]            i_wr_lane,
+    input  logic         [     NUM_WR-1:0]            i_wr_killed,
+    output logic         [      CNT_W-1:0]            o_free_cnt,
+    output logic         [      CNT_W-1:0]            o_free_entries,
+    output logic         [NUM_THREADS-1:0][CNT_W-1:0] o_thread_cnt,
 
     // wakeup
     input wake_t   [NUM_WAKE-1:0] i_wake,
@@ -34,7 +37,6 @@ module wb_iq_queue
     // port controls, port 0 selects first
     input logic [NUM_SEL-1:0][NUM_CLS-1:0] i_cls_en,
     input logic [NUM_SEL-1:0]              i_port_en,
-    input logic [NUM_SEL-1:0]              i_pc_en,
 
     // select cycle
     output logic       [NUM_SEL-1:0] o_sel_valid,
@@ -104,6 +106,7 @@ module wb_iq_queue
   logic            [  NUM_SEL-1:0]            sel_dirty;
 
   // write state
+  logic            [   NUM_WR-1:0]            wr_en;
   logic            [   NUM_WR-1:0][DEPTH-1:0] wr_sel;
   logic            [    DEPTH-1:0]            wr_any;
   iq_int_lane_t    [NUM_BANKS-1:0]            bank_data;
@@ -156,37 +159,44 @@ module wb_iq_queue
     end
   end
 
-  // requests by port class
+  // requests by port class, decoded only for the classes a port can take
   always_comb begin
     for (int p = 0; p < NUM_SEL; p++) begin
       for (int e = 0; e < DEPTH; e++) begin
-        request[p][e] = can_issue[e] && i_cls_en[p][sched_r[e].cls] && (i_pc_en[p] || !pc_used[e]);
+        logic class_ok;
+        class_ok = 1'b0;
+        for (int c = 0; c < NUM_CLS; c++) begin
+          if (PORT_CLS[p][c]) begin
+            class_ok |= (sched_r[e].cls == uop_class_e'(c)) && i_cls_en[p][c];
+          end
+        end
+        request[p][e] = can_issue[e] && class_ok && (PC_EN[p] || !pc_used[e]);
       end
     end
   end
 
-  // write images of the lanes and bank steering
-  wb_iq_queue_write #(
-      .DEPTH   (DEPTH),
-      .NUM_WR  (NUM_WR),
-      .WAKE_EN (WAKE_EN),
-      .FAST_CLS(FAST_CLS)
-  ) u_write (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_kill        (i_kill),
-      .i_wr_valid    (i_wr_valid),
-      .i_wr_uop      (i_wr_uop),
-      .i_wake        (i_wake),
-      .i_poison_kill (i_poison_kill),
-      .i_poison_clear(i_poison_clear),
-      .i_valid       (valid_r),
-      .i_valid_nxt   (valid_nxt),
-      .o_wr_lane     (wr_sel),
-      .o_wr_any      (wr_any),
-      .o_bank_data   (bank_data),
-      .o_room        (o_free_cnt),
-      .o_free        (o_free_entries)
+  // lane to bank steering
+  assign wr_en = i_wr_valid & ~i_wr_killed;
+
+  wb_iq_bank_write #(
+      .DEPTH     (DEPTH),
+      .NUM_WR    (NUM_WR),
+      .NUM_BANKS (NUM_BANKS),
+      .WIDTH     ($bits(iq_int_lane_t)),
+      .INTERLEAVE(1'b0)
+  ) u_bank_write (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_wr_valid (i_wr_valid),
+      .i_wr_en    (wr_en),
+      .i_wr_data  (i_wr_lane),
+      .i_valid    (valid_r),
+      .i_valid_nxt(valid_nxt),
+      .o_wr_lane  (wr_sel),
+      .o_wr_any   (wr_any),
+      .o_bank_data(bank_data),
+      .o_room     (o_free_cnt),
+      .o_free     (o_free_entries)
   );
 
   // wakeup matches of the held entries
@@ -437,7 +447,8 @@ module wb_iq_queue
 
   // payload read and issue packet
   wb_iq_queue_issue #(
-      .DEPTH(DEPTH)
+      .DEPTH  (DEPTH),
+      .PC_READ(PC_READ)
   ) u_issue (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -454,6 +465,7 @@ module wb_iq_queue
       .i_sel_tid     (o_sel_tid),
       .i_sel_seq     (o_sel_seq),
       .i_sel_cls     (o_sel_cls),
+      .i_sel_rob     (o_sel_rob),
       .i_sel_dst     (sel_dst),
       .i_rd_pc       (i_rd_pc),
       .o_free        (late_free),
@@ -480,7 +492,7 @@ module wb_iq_queue
 
     a_sel_pc :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_pc_en[p] || ((grant[p] & pc_used) == '0))
+        PC_EN[p] || ((grant[p] & pc_used) == '0))
     else $error("port %0d selected a micro-op that reads its pc", p);
 
     a_sel_at_head :
@@ -488,6 +500,14 @@ module wb_iq_queue
         (grant[p] & at_head & ~head_hit_r) == '0)
     else $error("port %0d selected an execute-at-head entry away from the head", p);
   end
+
+  a_write_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (wr_any & valid_r) == '0)
+  else $error("write into a valid entry");
+
+  a_write_lost :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(wr_any) == $countones(wr_en))
+  else $error("a lane found no free entry");
 
   a_free_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(o_free_cnt) <= $countones(~valid_r))

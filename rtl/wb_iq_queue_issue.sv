@@ -1,9 +1,10 @@
 module wb_iq_queue_issue
   import wb_pkg::*;
 #(
-    parameter  int DEPTH   = IQ_INT_DEPTH,
-    localparam int NUM_SEL = 2,
-    localparam int IDX_W   = $clog2(DEPTH)
+    parameter  int                 DEPTH   = IQ_INT_DEPTH,
+    localparam int                 NUM_SEL = 2,
+    parameter  logic [NUM_SEL-1:0] PC_READ = '1,
+    localparam int                 IDX_W   = $clog2(DEPTH)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -25,10 +26,13 @@ module wb_iq_queue_issue
     input tid_t       [NUM_SEL-1:0]            i_sel_tid,
     input seq_t       [NUM_SEL-1:0]            i_sel_seq,
     input uop_class_e [NUM_SEL-1:0]            i_sel_cls,
+    input rob_idx_t   [NUM_SEL-1:0]            i_sel_rob,
     input ptag_t      [NUM_SEL-1:0]            i_sel_dst,
 
-    // payload read cycle, the pc read in the select cycle
+    // payload read cycle, the pc read in the select cycle, taken only by the PC_READ ports
+    /* verilator lint_off UNUSEDSIGNAL */
     input vaddr_t [NUM_SEL-1:0] i_rd_pc,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // held entries that the payload and packet stages free, release or cancel
     output logic [DEPTH-1:0] o_free,
@@ -65,6 +69,7 @@ module wb_iq_queue_issue
   tid_t            [NUM_SEL-1:0]            rd_tid_r;
   seq_t            [NUM_SEL-1:0]            rd_seq_r;
   uop_class_e      [NUM_SEL-1:0]            rd_cls_r;
+  rob_idx_t        [NUM_SEL-1:0]            rd_rob_r;
   ptag_t           [NUM_SEL-1:0]            rd_dst_r;
   iq_int_sched_t   [NUM_SEL-1:0]            rd_sched;
   iq_int_payload_t [NUM_SEL-1:0]            rd_payload;
@@ -78,6 +83,7 @@ module wb_iq_queue_issue
   logic            [NUM_SEL-1:0]            pkt_held_r;
   logic            [NUM_SEL-1:0][DEPTH-1:0] pkt_grant_r;
   iss_pkt_t        [NUM_SEL-1:0]            pkt_r;
+  vaddr_t          [NUM_SEL-1:0]            pkt_pc;
   poison_t         [NUM_SEL-1:0]            pkt_poison_r;
   logic            [NUM_SEL-1:0]            pkt_hit;
   logic            [NUM_SEL-1:0]            cancel_r;
@@ -101,6 +107,7 @@ module wb_iq_queue_issue
       rd_tid_r[p]    <= i_sel_tid[p];
       rd_seq_r[p]    <= i_sel_seq[p];
       rd_cls_r[p]    <= i_sel_cls[p];
+      rd_rob_r[p]    <= i_sel_rob[p];
       rd_dst_r[p]    <= i_sel_dst[p];
     end
   end
@@ -109,14 +116,32 @@ module wb_iq_queue_issue
     iq_int_sched_t entry;
     logic          par_bad;
 
-    // thread, number, class and destination were read in the select cycle
+    // one-hot read through the registered grant
+    wb_iq_mux #(
+        .DEPTH(DEPTH),
+        .WIDTH($bits(iq_int_sched_t))
+    ) u_sched_mux (
+        .i_sel (rd_grant_r[p]),
+        .i_data(i_sched),
+        .o_data(entry)
+    );
+
+    wb_iq_mux #(
+        .DEPTH(DEPTH),
+        .WIDTH($bits(iq_int_payload_t))
+    ) u_payload_mux (
+        .i_sel (rd_grant_r[p]),
+        .i_data(i_payload),
+        .o_data(rd_payload[p])
+    );
+
+    // thread, number, class, rob index and destination were read in the select cycle
     always_comb begin
-      entry = i_sched[rd_index_r[p]];
-      rd_payload[p] = i_payload[rd_index_r[p]];
       rd_sched[p] = entry;
       rd_sched[p].tid = rd_tid_r[p];
       rd_sched[p].seq = rd_seq_r[p];
       rd_sched[p].cls = rd_cls_r[p];
+      rd_sched[p].rob = rd_rob_r[p];
       rd_sched[p].dst = rd_dst_r[p];
     end
 
@@ -165,7 +190,6 @@ module wb_iq_queue_issue
   always_ff @(posedge i_clk) begin
     for (int p = 0; p < NUM_SEL; p++) begin
       pkt_r[p]        <= iq_int_pkt(rd_sched[p], rd_payload[p]);
-      pkt_r[p].pc     <= i_rd_pc[p];
       pkt_grant_r[p]  <= rd_grant_r[p];
       pkt_poison_r[p] <= rd_poison_r[p] & ~i_poison_clear;
     end
@@ -178,7 +202,28 @@ module wb_iq_queue_issue
     end
   end
 
-  assign o_iss_pkt    = pkt_r;
+  // pc register only on the ports that read one
+  for (genvar p = 0; p < NUM_SEL; p++) begin : g_pc
+    if (PC_READ[p]) begin : g_read
+      vaddr_t pc_r;
+
+      always_ff @(posedge i_clk) begin
+        pc_r <= i_rd_pc[p];
+      end
+
+      assign pkt_pc[p] = pc_r;
+    end else begin : g_zero
+      assign pkt_pc[p] = '0;
+    end
+  end
+
+  always_comb begin
+    o_iss_pkt = pkt_r;
+    for (int p = 0; p < NUM_SEL; p++) begin
+      o_iss_pkt[p].pc = pkt_pc[p];
+    end
+  end
+
   assign o_iss_poison = pkt_poison_r;
   assign o_iss_cancel = i_rst_n ? cancel_r : '0;
 

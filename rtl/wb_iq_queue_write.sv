@@ -1,13 +1,10 @@
 module wb_iq_queue_write
   import wb_pkg::*;
 #(
-    parameter  int                  DEPTH     = IQ_INT_DEPTH,
-    parameter  int                  NUM_WR    = RENAME_W,
-    localparam int                  NUM_CLS   = 2 ** $bits(uop_class_e),
-    parameter  logic [NUM_WAKE-1:0] WAKE_EN   = '1,
-    parameter  logic [ NUM_CLS-1:0] FAST_CLS  = '0,
-    localparam int                  NUM_BANKS = IQ_INT_BANKS,
-    localparam int                  CNT_W     = $clog2(DEPTH + 1)
+    parameter  int                  NUM_WR   = RENAME_W,
+    localparam int                  NUM_CLS  = 2 ** $bits(uop_class_e),
+    parameter  logic [NUM_WAKE-1:0] WAKE_EN  = '1,
+    parameter  logic [ NUM_CLS-1:0] FAST_CLS = '0
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -23,24 +20,14 @@ module wb_iq_queue_write
     input poison_t                i_poison_kill,
     input poison_t                i_poison_clear,
 
-    // occupied entries in this cycle and the next
-    input logic [DEPTH-1:0] i_valid,
-    input logic [DEPTH-1:0] i_valid_nxt,
-
-    // entry writes, per lane and merged, and the image of each bank
-    output logic         [   NUM_WR-1:0][DEPTH-1:0] o_wr_lane,
-    output logic         [    DEPTH-1:0]            o_wr_any,
-    output iq_int_lane_t [NUM_BANKS-1:0]            o_bank_data,
-
-    // room of the bank fill order, and free entries
-    output logic [CNT_W-1:0] o_room,
-    output logic [CNT_W-1:0] o_free
+    // lane images with this cycle's wakeups, and lanes a kill of this cycle covers
+    output iq_int_lane_t [NUM_WR-1:0] o_lane,
+    output logic         [NUM_WR-1:0] o_killed
 );
 
   localparam int SRCS = INT_SRC_MAX;
 
   iq_int_lane_t [     NUM_WR-1:0] lane;
-  logic         [     NUM_WR-1:0] wr_en;
   ptag_t        [NUM_WR*SRCS-1:0] lane_tag;
   logic         [NUM_WR*SRCS-1:0] lane_hit;
   // a killed slot wakes nothing here, so this is always 0
@@ -117,30 +104,10 @@ module wb_iq_queue_write
         .o_parity(parity)
     );
 
-    assign wr_en[l] = i_wr_valid[l] && !kill_hit(i_kill, i_wr_uop[l].tid, i_wr_uop[l].seq);
+    assign o_killed[l] = kill_hit(i_kill, i_wr_uop[l].tid, i_wr_uop[l].seq);
   end
 
-  // lane to bank steering and free entry picks
-  wb_iq_bank_write #(
-      .DEPTH     (DEPTH),
-      .NUM_WR    (NUM_WR),
-      .NUM_BANKS (NUM_BANKS),
-      .WIDTH     ($bits(iq_int_lane_t)),
-      .INTERLEAVE(1'b0)
-  ) u_bank_write (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_wr_valid (i_wr_valid),
-      .i_wr_en    (wr_en),
-      .i_wr_data  (lane),
-      .i_valid    (i_valid),
-      .i_valid_nxt(i_valid_nxt),
-      .o_wr_lane  (o_wr_lane),
-      .o_wr_any   (o_wr_any),
-      .o_bank_data(o_bank_data),
-      .o_room     (o_room),
-      .o_free     (o_free)
-  );
+  assign o_lane = lane;
 
 `ifndef SYNTHESIS
   logic [NUM_WR-1:0] src_extra;
@@ -150,18 +117,6 @@ module wb_iq_queue_write
       src_extra[l] = |(i_wr_uop[l].src_valid >> SRCS);
     end
   end
-
-  a_write_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_wr_any & i_valid) == '0)
-  else $error("write into a valid entry");
-
-  a_write_lost :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
-      o_wr_any
-  ) == $countones(
-      wr_en
-  ))
-  else $error("a lane found no free entry");
 
   a_no_src2 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_wr_valid & src_extra) == '0)
