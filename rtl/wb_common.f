@@ -26,6 +26,7 @@ rtl/wb_iq_age.sv
 rtl/wb_iq_bank_write.sv
 rtl/wb_iq_wake.sv
 rtl/wb_iq_count.sv
+rtl/wb_iq_head.sv
 rtl/wb_iq_par_report.sv
 rtl/wb_iq_queue_write.sv
 rtl/wb_iq_queue_issue.sv

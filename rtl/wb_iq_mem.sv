@@ -109,7 +109,8 @@ module wb_iq_mem
   logic         [        DEPTH-1:0]                               killed;
   logic         [        DEPTH-1:0]                               head_ok;
   logic         [        DEPTH-1:0]                               head_hit_r;
-  logic         [        DEPTH-1:0]                               head_hit_nxt;
+  tid_t         [        DEPTH-1:0]                               head_tid;
+  seq_t         [        DEPTH-1:0]                               head_seq;
   logic         [     NUM_PART-1:0][      DEPTH-1:0]              busy;
   logic         [     NUM_PART-1:0][      DEPTH-1:0]              part_req;
   logic         [     NUM_PART-1:0][      DEPTH-1:0]              part_back_ok;
@@ -208,26 +209,26 @@ module wb_iq_mem
     end
   end
 
-  // The head compare is registered to keep the head sequence number of wb_commit off the
-  // select path. A match stays true until the entry issues, because the head cannot retire
-  // past it and the window cannot fill while it waits.
+  // execute-at-head match, registered
   always_comb begin
     for (int e = 0; e < DEPTH; e++) begin
-      head_hit_nxt[e] = 1'b0;
-      for (int t = 0; t < NUM_THREADS; t++) begin
-        head_hit_nxt[e] |= !wr_any[e] && (entry_r[e].body.tid == tid_t'(t)) && i_window_empty[t]
-                           && (entry_r[e].body.seq == i_head_seq[t]);
-      end
+      head_tid[e] = entry_r[e].body.tid;
+      head_seq[e] = entry_r[e].body.seq;
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      head_hit_r <= '0;
-    end else begin
-      head_hit_r <= head_hit_nxt;
-    end
-  end
+  wb_iq_head #(
+      .DEPTH(DEPTH)
+  ) u_head (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_tid         (head_tid),
+      .i_seq         (head_seq),
+      .i_wr          (wr_any),
+      .i_head_seq    (i_head_seq),
+      .i_window_empty(i_window_empty),
+      .o_hit         (head_hit_r)
+  );
 
   // an entry in the payload or packet stage is busy in that part
   always_comb begin
