@@ -1044,12 +1044,13 @@ surviving micro-ops.
 Shadow queue and walk buffer
 ----------------------------
 
-Each domain keeps one array of 48 rows in flops. The shadow queue is a
-circular buffer over it with a head, a tail and a count. In two-thread
-builds the walk buffer is a set of rows of the same array marked by a held
+The shadow queue of each domain is a circular buffer of 48 rows with a
+head, a tail and a count. In two-thread builds the rows are kept in flops,
+and the walk buffer is a set of rows of the same array marked by a held
 bit per row, so a row moves into the walk buffer without being copied, and
 the shared capacity of the two is the number of rows. One-thread builds
-have no walk buffer, and the walk reads the queue in place from its tail.
+have no walk buffer. Their rows sit in RAM banks, and the walk reads the
+queue in place from its tail.
 
 .. list-table::
    :header-rows: 1
@@ -1059,16 +1060,24 @@ have no walk buffer, and the walk reads the queue in place from its tail.
      - Meaning
    * - row data, parity
      - Thread, sequence number, architectural register, previous and new
-       mapping, and even parity over them. Written only by a push, through
-       a clock gate per row whose enable is decoded once from the tail
-       pointer. Not reset. The rows are interleaved over four banks by
-       index, so the four rows that a push, the pop lanes or the walk
-       lanes touch are one row of each bank. Each bank has one 12-to-1
-       read multiplexer per port and no write multiplexer.
+       mapping, and even parity over them. Written only by a push and not
+       reset. In two-thread builds each row is written through its own
+       clock gate, whose enable is decoded once from the tail pointer. The
+       rows are interleaved over four banks by index, so the four rows that
+       a push, the pop lanes or the walk lanes touch are one row of each
+       bank, and each bank has one 12-to-1 read multiplexer per port. In
+       one-thread builds the rows are spread over eight ``wb_ram_1r1w``
+       banks (see Banks of the one-thread queue).
    * - ``live_r``
-     - The row is in the shadow queue (between head and tail).
+     - Two-thread builds. The row is in the shadow queue (between head and
+       tail).
    * - ``hole_r``
-     - The row pops without freeing its previous mapping.
+     - Two-thread builds. The row pops without freeing its previous
+       mapping.
+   * - ``holes_r``
+     - One-thread builds. The number of holes, which are always the oldest
+       rows, because a check-stop turns every row of the only thread into
+       one.
    * - ``head_r``, ``tail_r``, ``count_r``
      - Shadow queue pointers and its number of rows, holes included.
    * - ``held_r``
@@ -1077,8 +1086,9 @@ have no walk buffer, and the walk reads the queue in place from its tail.
    * - ``walk_r``
      - Two-thread builds. Scan pointer of the walk. No held row lies
        between it and the oldest row of the queue in age order.
-   * - ``busy_r``, ``target_r``
-     - One-thread builds. The walk is running, and its target X.
+   * - ``busy_r``, ``target_r``, ``young_r``
+     - One-thread builds. The walk is running, its target X, and the
+       sequence number of the youngest row.
 
 Rows are checked for parity where they are read. The head lanes are read
 in every cycle, and each of them that lies in the queue and is not a hole
@@ -1141,17 +1151,49 @@ younger lanes. Each taken row restores its previous mapping into the
 committed map, frees its new mapping and leaves the queue, so the tail and
 the count go back by the number of rows taken. Because every later lane
 and every later cycle holds an older row, a plain write leaves the oldest
-previous mapping, and the committed map keeps no restore state. Pops of
-rows older than X go on at the head in the same cycles, through their own
-read port.
+previous mapping, and the committed map keeps no restore state. The
+thread never retires while it walks, so its committed map has one set of
+four write lanes, taken by retire or, while ``o_rb_busy`` is set, by the
+walk lanes in reverse order, and the last lane wins in both cases. For the
+same reason a lane of the queue frees either a popped previous mapping or
+a walked new mapping, never both, and the two share one tag decoder.
 
-A start compares only the youngest row with X. If it is older than X, or
-the queue is empty, nothing is held and ``o_rb_done`` follows in the next
+A start compares only the youngest row with X, whose sequence number is
+kept in ``young_r``. If it is older than X, or the queue holds no row
+other than holes, nothing is held and ``o_rb_done`` follows in the next
 cycle. Otherwise ``o_rb_busy`` is set from the next cycle until a cycle in
 which fewer than four rows are taken or no row is left below them. A start
 while the walk runs keeps the older of the two targets, which extends the
-walk by an older error. A check-stop pulse ends the walk and turns the live
-rows into holes.
+walk by an older error, and always reads the tail rows again. A check-stop
+pulse ends the walk and turns every row into a hole.
+
+Banks of the one-thread queue
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The 48 rows of a one-thread queue are interleaved over eight banks (bank
+*b* holds rows 8\ *i* + *b*), each a ``wb_ram_1r1w`` of six rows mapped to
+a ``fakeregfile_32x46`` macro. Any eight consecutive rows are one row of
+each bank, so a push of four rows writes four banks, and one read of every
+bank returns the eight rows from a pointer. The read is registered, so the
+address is formed from the next pointers: the eight rows from the next
+head, or during a walk the rows below the next tail. The four lanes from
+the pointer serve as pop lanes or as walk lanes, and the eight rows from
+the head give the room of the next cycle (the rows that can pop then lie
+among them, so each is compared with the point that H takes next, and the
+result is registered).
+
+Because the walk takes the read ports, no row of the thread pops in a cycle
+in which ``o_rb_busy`` is set, in either domain. Rows older than X that
+harden during the walk pop after it, four a cycle. In the cycle after a
+walk the head rows have just been read again, so the room given to retire
+counts no pops in that cycle. Retire is stopped until the map copy, so
+neither costs throughput.
+
+A read of a row that a push writes on the same edge returns the old row.
+Such a row is marked stale for its first cycle, in which it neither pops
+nor counts for the room, and its parity is not checked. A pushed row
+hardens 12 cycles after its retire at the earliest, so no pop waits for
+it.
 
 Walk timing
 ~~~~~~~~~~~
@@ -1169,7 +1211,8 @@ table for a rollback that starts in cycle *s*.
      - Event
    * - *s*
      - ``i_rb_start[t]``. With a walk buffer, rows at and after X become
-       holes and held at the end of the cycle. In place, X is registered.
+       holes and held at the end of the cycle. In place, X is registered
+       and the banks read the rows below the tail.
    * - *s* + 1 to *s* + 12
      - walk, four rows a cycle per domain, ``o_rb_busy[t]`` set
    * - at most *s* + 13

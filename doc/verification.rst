@@ -655,7 +655,8 @@ Unit testbenches
        (``ckstop_walk``), held and advanced hardening points, and random
        rollbacks with extensions and held points. In one-thread builds the
        model drops walked rows from the tail of its queue, as the in-place
-       walk does. Parity flips in the free vector, refill queue, committed
+       walk does, pops no row while the thread walks, and takes the room
+       of the cycle after a walk as a lower bound only. Parity flips in the free vector, refill queue, committed
        map (also during a walk), shadow queue, in-flight mask and a
        checkpoint mask, each first where nothing reads it, which must stay
        silent, and then where it is read (refill, allocation, copy, head or
@@ -1321,7 +1322,7 @@ requests meet.
        checkpoints, release in-flight registers, walk, start or extend a
        post-retire rollback and walk it in place, and check-stop a thread,
        within the caller duties below.
-     - pass, bounded at depth 5 (steps 0 to 4 from reset), 106 s
+     - pass, bounded at depth 5 (steps 0 to 4 from reset), 246 s
    * - ``freelist_domain``
      - as ``freelist_domain_one`` with two threads: 12 registers (8
        committed and 4 in the refill queue), the walk buffer
@@ -1479,7 +1480,14 @@ registers (``i_release`` of ``u_pool`` tied to zero).
 The shadow queue and walk buffer (``wb_freelist_shadow``) write their rows
 through row clock gates, which a single-clock proof does not model. With
 ``WB_FORMAL_SMALL`` defined the rows are plain flops with the gate's enable
-as their write enable. That define also shrinks the package and sets the
+as their write enable. The one-thread queue (``wb_freelist_shadow_ram``)
+keeps its rows in eight ``wb_ram_1r1w`` banks, which the proof reads through
+the simulation model of the macro, and its harness keeps the hardening
+point at least a cycle behind the retire point, because a row read in the
+cycle after its push is stale (the delay line of the product keeps it 12
+cycles behind). The shared write lanes of the one-thread committed map are
+covered by this proof and by ``tb_freelist``, not by ``freelist_cmap``,
+which uses the two-thread package. That define also shrinks the package and sets the
 depth of the refill queue, and no file list of the product sets it. The
 domain proofs are bounded (``abc bmc3``), because k-induction would need
 the relation between the shadow rows and the committed map as an invariant.

@@ -11,6 +11,7 @@ rtl/wb_rat.sv
 rtl/wb_freelist_pool.sv
 rtl/wb_freelist_masks.sv
 rtl/wb_freelist_shadow.sv
+rtl/wb_freelist_shadow_ram.sv
 rtl/wb_freelist_cmap.sv
 rtl/wb_freelist_domain.sv
 rtl/wb_freelist.sv

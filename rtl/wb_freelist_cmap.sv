@@ -30,8 +30,6 @@ module wb_freelist_cmap
   logic  [NUM_THREADS-1:0][ARCH_REGS-1:0] par_r;
   logic  [NUM_THREADS-1:0][ARCH_REGS-1:0] par_nxt;
   logic  [NUM_THREADS-1:0][ARCH_REGS-1:0] entry_err;
-  logic  [   RETIRE_W-1:0]                write_par;
-  logic  [     WALK_W-1:0]                walk_par;
   logic  [     WALK_W-1:0]                walk_wins;
 
 `ifndef SYNTHESIS
@@ -39,24 +37,6 @@ module wb_freelist_cmap
   logic [NUM_THREADS-1:0][ARCH_REGS-1:0] restored_view;
   seq_t [NUM_THREADS-1:0][ARCH_REGS-1:0] restored_seq_view;
 `endif
-
-  for (genvar l = 0; l < RETIRE_W; l++) begin : g_lane
-    wb_parity #(
-        .WIDTH(PREG_W)
-    ) u_write_par (
-        .i_data  (i_retire[l].new_tag[PREG_W-1:0]),
-        .o_parity(write_par[l])
-    );
-  end
-
-  for (genvar j = 0; j < WALK_W; j++) begin : g_walk
-    wb_parity #(
-        .WIDTH(PREG_W)
-    ) u_walk_par (
-        .i_data  (i_walk_prev[j]),
-        .o_parity(walk_par[j])
-    );
-  end
 
   // the walk buffer is scanned oldest first, so a lane restores only if no
   // older entry did; the in-place walk of one-thread builds reads from the
@@ -115,29 +95,97 @@ module wb_freelist_cmap
 `endif
   end
 
-  always_comb begin
-    map_nxt = map_r;
-    par_nxt = par_r;
-    // younger lanes first, so the oldest winning lane is written last
-    for (int j = WALK_W - 1; j >= 0; j--) begin
-      for (int t = 0; t < NUM_THREADS; t++) begin
-        if (walk_wins[j] && (int'(i_walk_tid[j]) == t || NUM_THREADS == 1)) begin
-          map_nxt[t][i_walk_arch[j]] = i_walk_prev[j];
-          par_nxt[t][i_walk_arch[j]] = walk_par[j];
+  // two threads may walk and retire in the same cycle, each on its own map
+  if (NUM_THREADS > 1) begin : g_write
+    logic [RETIRE_W-1:0] write_par;
+    logic [  WALK_W-1:0] walk_par;
+
+    for (genvar l = 0; l < RETIRE_W; l++) begin : g_lane
+      wb_parity #(
+          .WIDTH(PREG_W)
+      ) u_write_par (
+          .i_data  (i_retire[l].new_tag[PREG_W-1:0]),
+          .o_parity(write_par[l])
+      );
+    end
+
+    for (genvar j = 0; j < WALK_W; j++) begin : g_walk
+      wb_parity #(
+          .WIDTH(PREG_W)
+      ) u_walk_par (
+          .i_data  (i_walk_prev[j]),
+          .o_parity(walk_par[j])
+      );
+    end
+
+    always_comb begin
+      map_nxt = map_r;
+      par_nxt = par_r;
+      // younger lanes first, so the oldest winning lane is written last
+      for (int j = WALK_W - 1; j >= 0; j--) begin
+        for (int t = 0; t < NUM_THREADS; t++) begin
+          if (walk_wins[j] && (int'(i_walk_tid[j]) == t || NUM_THREADS == 1)) begin
+            map_nxt[t][i_walk_arch[j]] = i_walk_prev[j];
+            par_nxt[t][i_walk_arch[j]] = walk_par[j];
+          end
+        end
+      end
+
+      // retire writes come last because their enables are late; a thread never
+      // retires while it walks, so the order never changes a value
+      for (int l = 0; l < RETIRE_W; l++) begin
+        for (int t = 0; t < NUM_THREADS; t++) begin
+          if (i_write[l] && (int'(i_retire[l].tid) == t)) begin
+            map_nxt[t][i_retire[l].arch] = i_retire[l].new_tag[PREG_W-1:0];
+            par_nxt[t][i_retire[l].arch] = write_par[l];
+          end
+        end
+      end
+    end
+  end else begin : g_write
+    logic  [RETIRE_W-1:0] lane_en;
+    areg_t [RETIRE_W-1:0] lane_arch;
+    preg_t [RETIRE_W-1:0] lane_tag;
+    logic  [RETIRE_W-1:0] lane_par;
+
+    // the only thread never retires while it walks, so walk and retire share
+    // four lanes; walk lanes go in reverse so that the last lane wins in both
+    always_comb begin
+      for (int l = 0; l < RETIRE_W; l++) begin
+        if (!i_walk_idle[0]) begin
+          lane_en[l]   = walk_wins[WALK_W-1-l];
+          lane_arch[l] = i_walk_arch[WALK_W-1-l];
+          lane_tag[l]  = i_walk_prev[WALK_W-1-l];
+        end else begin
+          lane_en[l]   = i_write[l];
+          lane_arch[l] = i_retire[l].arch;
+          lane_tag[l]  = i_retire[l].new_tag[PREG_W-1:0];
         end
       end
     end
 
-    // retire writes come last because their enables are late; a thread never
-    // retires while it walks, so the order never changes a value
-    for (int l = 0; l < RETIRE_W; l++) begin
-      for (int t = 0; t < NUM_THREADS; t++) begin
-        if (i_write[l] && (int'(i_retire[l].tid) == t)) begin
-          map_nxt[t][i_retire[l].arch] = i_retire[l].new_tag[PREG_W-1:0];
-          par_nxt[t][i_retire[l].arch] = write_par[l];
+    for (genvar l = 0; l < RETIRE_W; l++) begin : g_lane
+      wb_parity #(
+          .WIDTH(PREG_W)
+      ) u_lane_par (
+          .i_data  (lane_tag[l]),
+          .o_parity(lane_par[l])
+      );
+    end
+
+    always_comb begin
+      map_nxt = map_r;
+      par_nxt = par_r;
+      for (int l = 0; l < RETIRE_W; l++) begin
+        if (lane_en[l]) begin
+          map_nxt[0][lane_arch[l]] = lane_tag[l];
+          par_nxt[0][lane_arch[l]] = lane_par[l];
         end
       end
     end
+
+    logic unused_lanes;
+    assign unused_lanes = ^{i_walk_tid, i_walk_seq, i_retire[0].tid};
   end
 
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_thread

@@ -67,6 +67,7 @@ module wb_freelist_domain
   vec_t                                       walk_vec;
   vec_t                                       pop_vec;
   vec_t                                       undo_vec;
+  vec_t                                       shadow_vec;
   vec_t      [NUM_THREADS-1:0]                leave_vec;
   vec_t                                       release_vec;
   logic      [   RETIRE_W-1:0]                pop_free;
@@ -97,8 +98,13 @@ module wb_freelist_domain
   tid_t                                       shadow_perr_tid;
   logic      [   SHADOW_W-1:0]                shadow_perr_index;
 
+  // a compare per register maps to a smaller decoder than a shift of a one
   function automatic vec_t decode(preg_t tag);
-    return vec_t'(1) << tag;
+    vec_t vec;
+    for (int i = 0; i < PREGS; i++) begin
+      vec[i] = (tag == preg_t'(i));
+    end
+    return vec;
   endfunction
 
   function automatic word_vec_t word_of(preg_t tag);
@@ -145,6 +151,35 @@ module wb_freelist_domain
     end
   end
 
+  // the only thread pops nothing while it walks, so pops and walk steps share
+  // one decode per lane
+  if (NUM_THREADS > 1) begin : g_shadow_free
+    assign shadow_vec = pop_vec | undo_vec;
+  end else begin : g_shadow_free
+    vec_t [RETIRE_W-1:0] lane_hot;
+
+    for (genvar l = 0; l < RETIRE_W; l++) begin : g_lane
+      assign lane_hot[l] = (pop_free[l] || undo[l]) ? decode(
+          undo[l] ? undo_new[l] : pop_free_tag[l]
+      ) : '0;
+    end
+
+    always_comb begin
+      shadow_vec = '0;
+      for (int l = 0; l < RETIRE_W; l++) begin
+        shadow_vec |= lane_hot[l];
+      end
+    end
+
+`ifndef SYNTHESIS
+    a_pop_apart_from_walk :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) (pop_free & undo) == '0);
+
+    a_shadow_free_lanes :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) shadow_vec == (pop_vec | undo_vec));
+`endif
+  end
+
   // mask words whose parity flips, one per tag that enters or leaves
   always_comb begin
     alloc_flip = '0;
@@ -177,7 +212,7 @@ module wb_freelist_domain
       .i_alloc     (i_alloc),
       .o_tag       (o_tag),
       .o_avail     (o_avail),
-      .i_free      (walk_vec | pop_vec | undo_vec),
+      .i_free      (walk_vec | shadow_vec),
       .i_release   (release_vec),
       .o_perr      (pool_perr),
       .o_perr_index(pool_perr_index),
@@ -208,36 +243,102 @@ module wb_freelist_domain
       .o_perr_mask       (masks_perr_mask)
   );
 
-  wb_freelist_shadow u_shadow (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_push        (i_retire_valid),
-      .i_push_cand   (i_retire_cand),
-      .i_retire      (i_retire),
-      .i_harden_cur  (i_harden_cur),
-      .i_harden_nxt  (i_harden_nxt),
-      .i_harden_ahead(i_harden_ahead),
-      .i_harden_hold (i_harden_hold),
-      .i_room_hold   (i_room_hold),
-      .o_room        (o_shadow_room),
-      .o_held_ok     (o_shadow_held_ok),
-      .o_free        (pop_free),
-      .o_free_tag    (pop_free_tag),
-      .i_rb_start    (i_rb_start),
-      .i_rb_seq      (i_rb_seq),
-      .i_ckstop      (i_ckstop),
-      .o_walk        (undo),
-      .o_walk_tid    (undo_tid),
-      .o_walk_seq    (undo_seq),
-      .o_walk_arch   (undo_arch),
-      .o_walk_prev   (undo_prev),
-      .o_walk_new    (undo_new),
-      .o_held_nxt    (o_held_nxt),
-      .o_perr        (shadow_perr),
-      .o_perr_walk   (shadow_perr_walk),
-      .o_perr_tid    (shadow_perr_tid),
-      .o_perr_index  (shadow_perr_index)
-  );
+`ifndef SYNTHESIS
+  // shadow rows as the ownership check below sees them
+  typedef struct packed {
+    tid_t  tid;
+    seq_t  seq;
+    areg_t arch;
+    preg_t prev_tag;
+    preg_t new_tag;
+  } row_view_t;
+
+  row_view_t [SHADOW_DEPTH-1:0] row_view;
+  logic      [SHADOW_DEPTH-1:0] held_view;
+  logic      [SHADOW_DEPTH-1:0] live_view;
+  logic      [SHADOW_DEPTH-1:0] hole_view;
+  logic      [SHADOW_DEPTH-1:0] pop_view;
+`endif
+
+  // walk buffer with two threads, in-place walk from RAM banks with one
+  if (NUM_THREADS > 1) begin : g_buffer
+    wb_freelist_shadow u_shadow (
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_push        (i_retire_valid),
+        .i_push_cand   (i_retire_cand),
+        .i_retire      (i_retire),
+        .i_harden_cur  (i_harden_cur),
+        .i_harden_nxt  (i_harden_nxt),
+        .i_harden_ahead(i_harden_ahead),
+        .i_harden_hold (i_harden_hold),
+        .i_room_hold   (i_room_hold),
+        .o_room        (o_shadow_room),
+        .o_held_ok     (o_shadow_held_ok),
+        .o_free        (pop_free),
+        .o_free_tag    (pop_free_tag),
+        .i_rb_start    (i_rb_start),
+        .i_rb_seq      (i_rb_seq),
+        .i_ckstop      (i_ckstop),
+        .o_walk        (undo),
+        .o_walk_tid    (undo_tid),
+        .o_walk_seq    (undo_seq),
+        .o_walk_arch   (undo_arch),
+        .o_walk_prev   (undo_prev),
+        .o_walk_new    (undo_new),
+        .o_held_nxt    (o_held_nxt),
+        .o_perr        (shadow_perr),
+        .o_perr_walk   (shadow_perr_walk),
+        .o_perr_tid    (shadow_perr_tid),
+        .o_perr_index  (shadow_perr_index)
+    );
+`ifndef SYNTHESIS
+    assign row_view  = u_shadow.data_r;
+    assign held_view = u_shadow.held_r;
+    assign live_view = u_shadow.live_r;
+    assign hole_view = u_shadow.hole_r;
+    assign pop_view  = u_shadow.pop_clear;
+`endif
+  end else begin : g_tail
+    wb_freelist_shadow_ram u_shadow (
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_push        (i_retire_valid),
+        .i_push_cand   (i_retire_cand),
+        .i_retire      (i_retire),
+        .i_harden_cur  (i_harden_cur),
+        .i_harden_nxt  (i_harden_nxt),
+        .i_harden_ahead(i_harden_ahead),
+        .i_harden_hold (i_harden_hold),
+        .i_room_hold   (i_room_hold),
+        .o_room        (o_shadow_room),
+        .o_held_ok     (o_shadow_held_ok),
+        .o_free        (pop_free),
+        .o_free_tag    (pop_free_tag),
+        .i_rb_start    (i_rb_start),
+        .i_rb_seq      (i_rb_seq),
+        .i_ckstop      (i_ckstop),
+        .i_rb_busy     (i_rb_busy),
+        .o_walk        (undo),
+        .o_walk_tid    (undo_tid),
+        .o_walk_seq    (undo_seq),
+        .o_walk_arch   (undo_arch),
+        .o_walk_prev   (undo_prev),
+        .o_walk_new    (undo_new),
+        .o_held_nxt    (o_held_nxt),
+        .o_perr        (shadow_perr),
+        .o_perr_walk   (shadow_perr_walk),
+        .o_perr_tid    (shadow_perr_tid),
+        .o_perr_index  (shadow_perr_index)
+    );
+`ifndef SYNTHESIS
+    assign row_view  = u_shadow.data_r;
+    assign held_view = u_shadow.held_r;
+    assign live_view = u_shadow.live_r;
+    assign hole_view = u_shadow.hole_r;
+    assign pop_view  = u_shadow.pop_clear;
+`endif
+  end
 
   wb_freelist_cmap u_cmap (
       .i_clk      (i_clk),
@@ -307,23 +408,23 @@ module wb_freelist_domain
     for (int e = 0; e < SHADOW_DEPTH; e++) begin
       tid_t  tid;
       areg_t arch;
-      tid = (NUM_THREADS > 1) ? u_shadow.data_r[e].tid : '0;
-      arch = u_shadow.data_r[e].arch;
+      tid = (NUM_THREADS > 1) ? row_view[e].tid : '0;
+      arch = row_view[e].arch;
       held_owned[e] = (u_cmap.restored_view[tid][arch] &&
-                       seq_older(u_cmap.restored_seq_view[tid][arch], u_shadow.data_r[e].seq)) ?
-          u_shadow.data_r[e].new_tag : u_shadow.data_r[e].prev_tag;
+                       seq_older(u_cmap.restored_seq_view[tid][arch], row_view[e].seq)) ?
+          row_view[e].new_tag : row_view[e].prev_tag;
     end
   end
 
   always_comb begin
     stopped_nxt = stopped_r;
     for (int e = 0; e < SHADOW_DEPTH; e++) begin
-      if (i_ckstop[u_shadow.data_r[e].tid]) begin
-        if (u_shadow.held_r[e]) begin
+      if (i_ckstop[row_view[e].tid]) begin
+        if (held_view[e]) begin
           stopped_nxt |= decode(held_owned[e]);
-        end else if (u_shadow.live_r[e] && !u_shadow.hole_r[e] && !u_shadow.pop_clear[e]) begin
+        end else if (live_view[e] && !hole_view[e] && !pop_view[e]) begin
           // a row that pops in the entry cycle has freed its register already
-          stopped_nxt |= decode(u_shadow.data_r[e].prev_tag);
+          stopped_nxt |= decode(row_view[e].prev_tag);
         end
       end
     end
@@ -360,13 +461,12 @@ module wb_freelist_domain
       end
     end
     for (int e = 0; e < SHADOW_DEPTH; e++) begin
-      if (u_shadow.held_r[e]) begin
+      if (held_view[e]) begin
         if (int'(held_owned[e]) < PREGS) begin
           own_count[held_owned[e]] += 1;
         end
-      end else if (u_shadow.live_r[e] && !u_shadow.hole_r[e] &&
-                   (int'(u_shadow.data_r[e].prev_tag) < PREGS)) begin
-        own_count[u_shadow.data_r[e].prev_tag] += 1;
+      end else if (live_view[e] && !hole_view[e] && (int'(row_view[e].prev_tag) < PREGS)) begin
+        own_count[row_view[e].prev_tag] += 1;
       end
     end
     own_ok  = 1'b1;

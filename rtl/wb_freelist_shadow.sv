@@ -412,7 +412,7 @@ module wb_freelist_shadow
     end
   end
 
-  // walk buffer in two-thread builds, in-place walk from the tail in one-thread builds
+  // walk buffer
   if (NUM_THREADS > 1) begin : g_buffer
     logic                  any_held;
     logic                  walk_behind;
@@ -571,94 +571,8 @@ module wb_freelist_shadow
     a_held_after_scan :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) held_outside == '0);
 `endif
-  end else begin : g_tail
-    logic               busy_r;
-    logic               busy_nxt;
-    seq_t               target_r;
-    seq_t               target_nxt;
-    sptr_t              base;
-    logic               start;
-    logic               found;
-    logic  [WALK_W-1:0] take;
-
-    // the thread's rows at and after X are the youngest, so the walk reads
-    // the queue itself from the tail and returns each row it walks
-    assign lag     = '0;
-    assign extract = '0;
-    assign held_r  = '0;
-    assign base    = ptr_add(tail_r, scount_t'(DEPTH - WALK_W));
-
-    for (genvar j = 0; j < WALK_W; j++) begin : g_lane_row
-      assign walk_row[j] = ptr_add(base, scount_t'(j));
-    end
-
-    // the four rows below the tail, youngest in the last lane
-    always_comb begin
-      shadow_data_t [NUM_BANKS-1:0] bank_out;
-      logic [NUM_BANKS-1:0] bank_out_par;
-      for (int b = 0; b < NUM_BANKS; b++) begin
-        sptr_t row;
-        row             = sptr_t'({bank_row(base, b), BANK_W'(b)});
-        bank_out[b]     = data_r[row];
-        bank_out_par[b] = par_r[row];
-      end
-      for (int j = 0; j < WALK_W; j++) begin
-        logic [BANK_W-1:0] bank;
-        bank         = base[BANK_W-1:0] + BANK_W'(j);
-        walk_data[j] = bank_out[bank];
-        walk_par[j]  = bank_out_par[bank];
-        walk_held[j] = busy_r && (scount_t'(WALK_W - j) <= count_r);
-      end
-    end
-
-    // a lane is walked while it and every younger lane are at or after X
-    always_comb begin
-      logic run;
-      run        = busy_r && !i_ckstop[0];
-      retract    = '0;
-      walk_clear = '0;
-      for (int j = WALK_W - 1; j >= 0; j--) begin
-        run     = run && walk_held[j] && !seq_older(walk_data[j].seq, target_r);
-        take[j] = run;
-        retract = retract + scount_t'(run);
-        walk_clear |= run ? decode(walk_row[j]) : '0;
-      end
-    end
-
-    for (genvar j = 0; j < WALK_W; j++) begin : g_walk
-      assign o_walk[j]      = take[j];
-      assign o_walk_tid[j]  = walk_data[j].tid;
-      assign o_walk_seq[j]  = walk_data[j].seq;
-      assign o_walk_arch[j] = walk_data[j].arch;
-      assign o_walk_prev[j] = walk_data[j].prev_tag;
-      assign o_walk_new[j]  = walk_data[j].new_tag;
-    end
-
-    // a start finds rows if the youngest one is at or after X, and an older
-    // start while walking moves the target back
-    assign start = i_rb_start[0] && !i_ckstop[0];
-    assign found = (count_r != '0) && !seq_older(walk_data[WALK_W-1].seq, i_rb_seq[0]);
-    assign target_nxt = (start && (!busy_r || seq_older(
-        i_rb_seq[0], target_r
-    ))) ? i_rb_seq[0] : target_r;
-    assign busy_nxt = !i_ckstop[0] &&
-        ((start && found) || (take[0] && (count_r > scount_t'(WALK_W))));
-    assign o_held_nxt = busy_nxt;
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        busy_r   <= 1'b0;
-        target_r <= '0;
-      end else begin
-        busy_r   <= busy_nxt;
-        target_r <= target_nxt;
-      end
-    end
-
-`ifndef SYNTHESIS
-    a_walk_no_push :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(busy_r && (push_count != '0)));
-`endif
+  end else begin : g_one_thread
+    $error("wb_freelist_shadow: one-thread builds use wb_freelist_shadow_ram");
   end
 
   // row state

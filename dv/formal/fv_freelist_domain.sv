@@ -338,6 +338,11 @@ module fv_freelist_domain
         rollback_ok &= !stop_r[t] && i_inflight_release[t];
       end
       harden_ok &= in_window(i_harden_ahead[t], harden_eff[t], retired_nxt[t]);
+      // a one-thread queue reads its banks a cycle late, so hardening stays at
+      // least a cycle behind retire there, as the delay line keeps it anyway
+      if (NUM_THREADS == 1) begin
+        harden_ok &= in_window(i_harden_ahead[t], harden_eff[t], retired_r[t]);
+      end
       harden_ok &= !i_harden_hold[t] || i_room_hold[t];
     end
   end
@@ -403,10 +408,10 @@ module fv_freelist_domain
       end
     end
     for (int e = 0; e < SHADOW_DEPTH; e++) begin
-      if (u_domain.u_shadow.held_r[e]) begin
+      if (u_domain.held_view[e]) begin
         owner_vec = decode(u_domain.held_owned[e]);
-      end else if (u_domain.u_shadow.live_r[e] && !u_domain.u_shadow.hole_r[e]) begin
-        owner_vec = decode(u_domain.u_shadow.data_r[e].prev_tag);
+      end else if (u_domain.live_view[e] && !u_domain.hole_view[e]) begin
+        owner_vec = decode(u_domain.row_view[e].prev_tag);
       end else begin
         owner_vec = '0;
       end

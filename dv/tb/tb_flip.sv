@@ -292,15 +292,39 @@ module tb_flip
       end
     end
 
-    for (genvar e = 0; e < SHADOW_DEPTH; e++) begin : g_shadow
-      always @(row_ev) begin
-        if (row_dom == d && row_entry == e) begin
-          if (row_site == SITE_SHADOW)
-            tb_top.u_dut.u_freelist.g_domain[d].u_domain.u_shadow.g_row[e].data_q[row_bit] =
-                ~tb_top.u_dut.u_freelist.g_domain[d].u_domain.u_shadow.g_row[e].data_q[row_bit];
-          else if (row_site == SITE_SHADOW_PAR)
-            tb_top.u_dut.u_freelist.g_domain[d].u_domain.u_shadow.g_row[e].par_q =
-                ~tb_top.u_dut.u_freelist.g_domain[d].u_domain.u_shadow.g_row[e].par_q;
+    // with one thread the rows sit in eight RAM banks, row r in bank r % 8, and a
+    // row that the banks have already read is flipped in the read register too
+    if (NUM_THREADS > 1) begin : g_shadow_rows
+      for (genvar e = 0; e < SHADOW_DEPTH; e++) begin : g_shadow
+        always @(row_ev) begin
+          if (row_dom == d && row_entry == e) begin
+            if (row_site == SITE_SHADOW)
+              tb_top.u_dut.u_freelist.g_domain[d].u_domain.g_buffer.u_shadow.g_row[e].data_q[row_bit] =
+                  ~tb_top.u_dut.u_freelist.g_domain[d].u_domain.g_buffer.u_shadow.g_row[e].data_q[row_bit];
+            else if (row_site == SITE_SHADOW_PAR)
+              tb_top.u_dut.u_freelist.g_domain[d].u_domain.g_buffer.u_shadow.g_row[e].par_q =
+                  ~tb_top.u_dut.u_freelist.g_domain[d].u_domain.g_buffer.u_shadow.g_row[e].par_q;
+          end
+        end
+      end
+    end else begin : g_shadow_banks
+      localparam int SHADOW_BANKS = 2 * RETIRE_W;
+      localparam int SHADOW_PAR_BIT = THREAD_W + SEQ_W + ARCH_W + 2 * PREG_W;
+
+      for (genvar b = 0; b < SHADOW_BANKS; b++) begin : g_bank
+        always @(row_ev) begin
+          int pos;
+          int base;
+          if (row_dom == d && row_entry % SHADOW_BANKS == b &&
+              (row_site == SITE_SHADOW || row_site == SITE_SHADOW_PAR)) begin
+            pos  = (row_site == SITE_SHADOW) ? row_bit : SHADOW_PAR_BIT;
+            base = int'(tb_top.u_dut.u_freelist.g_domain[d].u_domain.g_tail.u_shadow.base_r);
+            tb_top.u_dut.u_freelist.g_domain[d].u_domain.g_tail.u_shadow.g_bank[b].u_ram.g_macro.u_macro.mem_r[row_entry/SHADOW_BANKS][pos] =
+                ~tb_top.u_dut.u_freelist.g_domain[d].u_domain.g_tail.u_shadow.g_bank[b].u_ram.g_macro.u_macro.mem_r[row_entry/SHADOW_BANKS][pos];
+            if ((row_entry - base + SHADOW_DEPTH) % SHADOW_DEPTH < SHADOW_BANKS)
+              tb_top.u_dut.u_freelist.g_domain[d].u_domain.g_tail.u_shadow.g_bank[b].u_ram.g_macro.u_macro.rdata_r[pos] =
+                  ~tb_top.u_dut.u_freelist.g_domain[d].u_domain.g_tail.u_shadow.g_bank[b].u_ram.g_macro.u_macro.rdata_r[pos];
+          end
         end
       end
     end

@@ -733,11 +733,15 @@ module tb_freelist;
         free_pops++;
       end
 
+      // with one thread the walk reads the queue banks, so no row pops under it
       pops[d] = 0;
       while (pops[d] < RETIRE_W && shadow_q[d].size() > 0) begin
         shadow_t e;
         e = shadow_q[d][0];
         if (!e.hole && seq_older(seq_t'(h_eff[e.tid]), seq_t'(e.seq))) begin
+          break;
+        end
+        if (NUM_THREADS == 1 && rb_walking[e.tid]) begin
           break;
         end
         void'(shadow_q[d].pop_front());
@@ -757,7 +761,10 @@ module tb_freelist;
       if (stop_holes[d] && room_seen[d] == room_free) begin
         stop_holes[d] = 1'b0;
       end
-      if (rb_any_walking() || stop_holes[d]) begin
+      // the head rows are read again in the cycle a one-thread walk ends, so
+      // the room of that cycle counts no pops
+      if (rb_any_walking() || stop_holes[d] ||
+          (NUM_THREADS == 1 && rb_done_cycle[0] == cycle_cnt)) begin
         if (room_seen[d] > room_free) begin
           fail($sformatf(
                "dom %0d shadow room %0d above the free rows %0d", d, room_seen[d], room_free));
@@ -1574,8 +1581,8 @@ module tb_freelist;
 
     // a shadow row away from the head, then one in the head group
     parity_setup();
-    head = int'(dut.g_domain[0].u_domain.u_shadow.head_r);
-    if (dut.g_domain[0].u_domain.u_shadow.count_r < 7) fail("too few shadow rows");
+    head = int'(shadow_head);
+    if (shadow_count < 7) fail("too few shadow rows");
     row = (head + 6) % SHADOW_DEPTH;
     force_row_parity(row);
     #1;
@@ -1641,8 +1648,8 @@ module tb_freelist;
     row = -1;
     for (int k = 0; k < 2 * SHADOW_DEPTH / WALK_W && row < 0; k++) begin
       for (int j = WALK_W - 1; j >= 0; j--) begin
-        if (dut.g_domain[0].u_domain.u_shadow.walk_held[j]) begin
-          row = int'(dut.g_domain[0].u_domain.u_shadow.walk_row[j]);
+        if (shadow_walk_held[j]) begin
+          row = int'(shadow_walk_row[j]);
         end
       end
       if (row < 0) begin
@@ -1651,7 +1658,7 @@ module tb_freelist;
       end
     end
     if (row < 0) fail("no row under the walk");
-    if (NUM_THREADS > 1 && !dut.g_domain[0].u_domain.u_shadow.held_r[row]) begin
+    if (NUM_THREADS > 1 && !shadow_held[row]) begin
       fail("row under the walk not in the walk buffer");
     end
     if (!rb_busy[0]) fail("walk not running");
@@ -1676,14 +1683,53 @@ module tb_freelist;
   endtask
 
   // a generate index must be constant, so each row has its own flipper
-  event flip_event;
-  int   flip_row_sel;
+  event                                  flip_event;
+  int                                    flip_row_sel;
+  logic [    SHADOW_W-1:0]               shadow_head;
+  logic [      SHADOW_W:0]               shadow_count;
+  logic [      WALK_W-1:0]               shadow_walk_held;
+  logic [      WALK_W-1:0][SHADOW_W-1:0] shadow_walk_row;
+  logic [SHADOW_DEPTH-1:0]               shadow_held;
 
-  for (genvar g = 0; g < SHADOW_DEPTH; g++) begin : g_flip
-    always @(flip_event) begin
-      if (flip_row_sel == g) begin
-        dut.g_domain[0].u_domain.u_shadow.g_row[g].par_q =
-            ~dut.g_domain[0].u_domain.u_shadow.g_row[g].par_q;
+  if (NUM_THREADS > 1) begin : g_flip_rows
+    assign shadow_head      = dut.g_domain[0].u_domain.g_buffer.u_shadow.head_r;
+    assign shadow_count     = dut.g_domain[0].u_domain.g_buffer.u_shadow.count_r;
+    assign shadow_walk_held = dut.g_domain[0].u_domain.g_buffer.u_shadow.walk_held;
+    assign shadow_walk_row  = dut.g_domain[0].u_domain.g_buffer.u_shadow.walk_row;
+    assign shadow_held      = dut.g_domain[0].u_domain.g_buffer.u_shadow.held_r;
+
+    for (genvar g = 0; g < SHADOW_DEPTH; g++) begin : g_flip
+      always @(flip_event) begin
+        if (flip_row_sel == g) begin
+          dut.g_domain[0].u_domain.g_buffer.u_shadow.g_row[g].par_q =
+              ~dut.g_domain[0].u_domain.g_buffer.u_shadow.g_row[g].par_q;
+        end
+      end
+    end
+  end else begin : g_flip_banks
+    // rows sit in eight banks, row r in bank r % 8; a row held in the read
+    // register is flipped there too, so the check sees it in the same cycle
+    localparam int FLIP_BANKS = 2 * RETIRE_W;
+    localparam int PAR_BIT = THREAD_W + SEQ_W + ARCH_W + 2 * PREG_W;
+
+    assign shadow_head      = dut.g_domain[0].u_domain.g_tail.u_shadow.head_r;
+    assign shadow_count     = dut.g_domain[0].u_domain.g_tail.u_shadow.count_r;
+    assign shadow_walk_held = dut.g_domain[0].u_domain.g_tail.u_shadow.walk_held;
+    assign shadow_walk_row  = dut.g_domain[0].u_domain.g_tail.u_shadow.walk_row;
+    assign shadow_held      = '0;
+
+    for (genvar b = 0; b < FLIP_BANKS; b++) begin : g_flip
+      always @(flip_event) begin
+        if (flip_row_sel % FLIP_BANKS == b) begin
+          int base;
+          base = int'(dut.g_domain[0].u_domain.g_tail.u_shadow.base_r);
+          dut.g_domain[0].u_domain.g_tail.u_shadow.g_bank[b].u_ram.g_macro.u_macro.mem_r[flip_row_sel / FLIP_BANKS][PAR_BIT] =
+              ~dut.g_domain[0].u_domain.g_tail.u_shadow.g_bank[b].u_ram.g_macro.u_macro.mem_r[flip_row_sel / FLIP_BANKS][PAR_BIT];
+          if ((flip_row_sel - base + SHADOW_DEPTH) % SHADOW_DEPTH < FLIP_BANKS) begin
+            dut.g_domain[0].u_domain.g_tail.u_shadow.g_bank[b].u_ram.g_macro.u_macro.rdata_r[PAR_BIT] =
+                ~dut.g_domain[0].u_domain.g_tail.u_shadow.g_bank[b].u_ram.g_macro.u_macro.rdata_r[PAR_BIT];
+          end
+        end
       end
     end
   end
