@@ -681,9 +681,53 @@ tags costs less than an exclusive-or over the changed bits of each word,
 which needs a gate per bit of every mask. That alternative was not
 synthesized.
 
-The shadow rows stay in flops behind row clock gates. Moving them into
-``wb_ram_1r1w`` needs the pop to work from a registered read, and that was
-not done, so the unit stays far above its budget of 5,000 ASAP7 cells.
+In one-thread builds the shadow rows now sit in eight ``wb_ram_1r1w``
+banks, each mapped to a ``fakeregfile_32x46`` macro, and the pop and the
+walk share their registered read. The committed map takes retire and walk
+through one set of four write lanes, a pop and a walk step share one tag
+decoder per lane, and the tag decoders compare each register index
+instead of shifting a one. The table gives ASAP7 cells of
+``make synth-unit UNIT=wb_freelist BUILD=reduced``, before the change and
+after it. Each figure includes the part's submodules, and each macro counts
+as three cells (the macro and two tie cells).
+
+.. list-table:: ``wb_freelist``, reduced build, ``make synth-unit``
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Part
+     - Before
+     - After
+   * - shadow queue
+     - 13,715
+     - 5,332
+   * - committed map
+     - 4,412
+     - 2,885
+   * - domain glue
+     - 4,286
+     - 3,452
+   * - allocation masks
+     - 3,120
+     - 3,028
+   * - free vector and allocation queue
+     - 2,589
+     - 2,620
+   * - ``wb_freelist`` itself
+     - 87
+     - 87
+   * - total
+     - 28,209
+     - 17,404
+
+The masks and the allocation queue were not changed, so their figures show
+the spread of the mapping between runs. The worst setup slack of the unit
+alone went from -90 ps to -71 ps, both on the path from the checkpoint
+restore inputs through the released mask and the refill to ``o_avail``.
+The unit stays well above its budget of 5,000 cells. Most of the shadow
+queue's remaining logic moves the four lanes between the banks and the pop
+and walk ports (a rotation on each side), checks parity and compares
+sequence numbers.
 
 Commit and recovery units
 -------------------------
