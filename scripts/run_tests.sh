@@ -56,8 +56,14 @@ fi
 # unit and top-level runs: "<kind> <filelist> <test> <seed>"
 runs=()
 for list in full one_thread no_fp reduced; do
-  runs+=("unit_rat $list all 1" "unit_freelist $list all 1" "unit_ras $list all 1")
-  runs+=("unit_rob $list all 1")
+  runs+=("unit_rat $list all 1" "unit_freelist $list all 1" "unit_rob $list all 1")
+done
+
+# The FP and reduced builds change only the build word and the reset caps of wb_ras, which
+# apb_regs reads back on the top-level images of both, so tb_ras runs on the builds that
+# change its thread count.
+for list in full one_thread; do
+  runs+=("unit_ras $list all 1")
 done
 for list in full one_thread reduced; do
   runs+=("unit_iq_mem $list all 1" "unit_iq_int $list all 1")

@@ -15,8 +15,12 @@ export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file
 # top-level image is compiled at -O1, because its tests run about eight times slower at -O0,
 # and -Os took more CPU time to compile without running faster. The unit tests run for
 # seconds, so their images are compiled at -O0.
+#
+# A unit testbench calls its per-cycle checks from dozens of places, and Verilator inlines
+# every call with its loops unrolled, which made the ROB testbench 267 MB of C++ (31 MB with
+# loops of more than four passes kept as loops). The unit images therefore keep such loops.
 verilate() {
-  local opt=-O0 cache= top= dir= arg extra=()
+  local opt=-O0 cache= top= dir= arg extra=(--unroll-count 4)
   [[ $1 == tb ]] && opt=-O1 extra=(dv/tb/tb_cover.sv)
   command -v ccache >/dev/null && cache=ccache
   shift
