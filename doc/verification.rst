@@ -247,6 +247,17 @@ its reason.
        back and is taken while holding at least six scheduler entries more
        than thread 0, it must have waited at least STARVE minus four
        cycles, so the guard does not fire early after an idle stretch.
+   * - ``starve_capped``
+     - full
+     - Thread 1 fills its scheduler cap of 24 entries behind two chained
+       divides and stays blocked by the cap for about one divide latency.
+       The first divide frees about a dozen entries while the dependents of
+       the second keep thread 1 the fuller thread. When it is taken while
+       holding at least six scheduler entries more than thread 0, it must
+       have waited at least STARVE minus four cycles (STARVE is 16), so the
+       cycles blocked by its own cap do not count towards the limit. The run
+       needs five stretches blocked by the cap for over twice the limit and
+       five such takes.
    * - ``br_steer``
      - full
      - Every group of four holds three independent ALU micro-ops and a

@@ -1801,6 +1801,59 @@ module tb_top;
     for (int t = 0; t < NUM_THREADS; t++) expect_retired(t, 300);
   endtask
 
+  // thread 1 fills its own scheduler cap behind two chained divides and is held by
+  // the cap for about a divide latency, while the dependents of the second divide
+  // keep it the fuller thread, so once room returns only the guard lets it in
+  task automatic test_starve_capped();
+    wb_prog_gen gen;
+    int top;
+    int limit = 16;
+    int iq_cap = 24;
+    int blocked;
+    int stretches;
+    if (NUM_THREADS < 2) begin
+      env.note("starve_capped needs two threads, nothing to check in this build");
+      env.pass();
+      return;
+    end
+    guard_programs(0);
+    env.prog[STARVED].insts.delete();
+    gen = new(env.prog[STARVED]);
+    gen.li(10, 100000);
+    gen.li(11, 7);
+    top = gen.here();
+    gen.div(12, 10, 11);
+    for (int i = 0; i < 10; i++) gen.alu(OP_ADD, 13 + i % 4, 12, 12);
+    gen.div(20, 12, 11);
+    for (int i = 0; i < 16; i++) gen.alu(OP_ADD, 21 + i % 4, 20, 20);
+    for (int i = 0; i < 24; i++) gen.li(25 + i % 4, i);
+    gen.jump_to(top);
+    guard_setup(limit, iq_cap, 160);
+    guard_restart(limit, 1'b1, 1'b1);
+
+    // cap-blocked stretches longer than twice the limit
+    blocked = 0;
+    stretches = 0;
+    for (int c = 0; c < 4000; c++) begin
+      run(1);
+      if (i_dec_valid[STARVED][0] && iq_used[STARVED] >= iq_cap) blocked++;
+      else begin
+        if (blocked > 2 * limit) stretches++;
+        blocked = 0;
+      end
+    end
+    guard_watch = 1'b0;
+    $display("STARVE %0d, scheduler cap %0d: %0d stretches blocked by the cap, %0d takes judged, longest wait %0d cycles",
+             limit, iq_cap, stretches, guard_early_checked, guard_wait_max);
+    env.check(stretches >= 5, $sformatf("thread %0d was blocked by its cap for over %0d cycles only %0d times",
+                                        STARVED, 2 * limit, stretches));
+    env.check(guard_early_checked >= 5,
+              $sformatf("only %0d takes of thread %0d came while it held more scheduler entries",
+                        guard_early_checked, STARVED));
+    expect_retired(0, 300);
+    expect_retired(STARVED, 100);
+  endtask
+
   `include "tests_rv.svh"
 
 
@@ -1897,6 +1950,7 @@ module tb_top;
       "starve_idle": test_starve_idle();
       "br_steer": test_br_steer();
       "starve_hold": test_starve_hold();
+      "starve_capped": test_starve_capped();
       "walk_after_long_run": test_walk_after_long_run();
       "exc_head": test_exc_head();
       "pc_b2b": test_pc_b2b();
