@@ -755,9 +755,11 @@ Unit testbenches
        each against its own register model.
 
 The unit testbenches are built for the full, one-thread, no-FP and reduced
-builds (``tb_rat``, ``tb_freelist``, ``tb_ras``, ``tb_rob``), the full,
-one-thread and reduced builds (``tb_iq_int``, ``tb_iq_mem``) and the full
-and one-thread builds (``tb_iq_fp``).
+builds (``tb_rat``, ``tb_freelist``, ``tb_rob``), the full, one-thread and
+reduced builds (``tb_iq_int``, ``tb_iq_mem``) and the full and one-thread
+builds (``tb_iq_fp``, ``tb_ras``). The no-FP and reduced builds change only
+the build word and the reset caps of ``wb_ras``, and ``apb_regs`` reads both
+back on the top-level images of those builds.
 
 Cover points
 ------------
@@ -1652,7 +1654,8 @@ A missing tool, image, program or report fails the step that needs it.
 
 ``scripts/run_tests.sh`` keeps one queue of image builds, runs and planted
 faults. Each file list has one top-level image, built once and used by all
-of its runs, and each unit testbench has one image per file list. A run
+of its runs, and each unit testbench has one image per file list it runs
+on. A run
 waits only for its own image, and a planted fault waits for the image that
 it modifies. ``JOBS`` sets how many jobs run at once (all cores by default)
 and ``TOP_BUILDS`` how many of them may build a top-level image.
@@ -1674,6 +1677,18 @@ gcc needs more than four minutes of CPU time for its file at ``-O1`` and
 more than nine at ``-Os``, against 51 s at ``-O0``. The coroutine waits on
 clock edges for most of a run, so a file that holds a coroutine over 10,000
 lines is compiled at ``-O0``.
+
+Verilator inlines every task call and unrolls the loops inside it.
+``tb_rob`` calls its per-cycle checks from 29 places, so its image for the
+full build became 267 MB of C++ from 11 MB of sources, and Verilator alone
+needed 134 s of CPU time and 2.4 GB for it. That image is therefore
+verilated with ``--unroll-count 4``, which keeps longer loops as loops. It
+is then 31 MB, Verilator needs 16 s and 253 MB, and gcc 227 s at ``-O0``
+from an empty cache. Its run takes 45 s of CPU time instead of 27 s and
+reaches the same 208 of 213 RTL coverage points. The other images keep the
+default, because their runs were not timed with loops kept. With
+``--unroll-count 4`` the full top-level image would be 65 MB instead of
+132 MB, and Verilator would need 65 s instead of 102 s of CPU time.
 
 .. list-table:: Build figures
    :header-rows: 1
