@@ -1103,11 +1103,13 @@ the source tag of a waiting entry itself.
        once the failed divide has retired.
    * - ``err_map_walk``
      - full
-     - A committed-map flip while a rollback walks: machine check of that
-       thread and thread 1 finishes. ``SYND`` first holds the late report
+     - A committed-map flip while a rollback walks, in an entry (x30 of
+       thread 0) that no walked entry restores, so the copy into the
+       speculative map reads it: machine check of that thread and thread 1
+       finishes. ``SYND`` first holds the late report
        that started the rollback, with overflow set. After ``SYND_CLR`` it
-       must log ``ES_COMMIT_MAP``, because the struck entry is checked in
-       every cycle.
+       must stay empty for 100 cycles, because the map is checked only
+       where it is read and a check-stopped thread never reads it again.
    * - ``err_ckpt_walk``
      - full, one-thread
      - One bit of every checkpoint that thread 0 saves is inverted in the

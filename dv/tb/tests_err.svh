@@ -949,21 +949,26 @@
       @(posedge i_clk);
     env.check(errs.last_rollback_cycle[0] >= errs.late[id].present,
               "no rollback to flip the committed map under");
-    u_flip.flip(SITE_CMAP, DOM_INT, 7, 0);
+
+    // the dense program never writes x30, so no walked entry restores it before the copy into
+    // the speculative map reads it
+    u_flip.flip(SITE_CMAP, DOM_INT, 30, 0);
     run_until_done(20000);
     env.check(errs.mchecks[0] == 1, $sformatf("%0d machine checks after the map flip during the walk",
                                               errs.mchecks[0]));
     if (NUM_THREADS > 1) expect_done(1);
 
     // the late report that started the rollback is logged first, and the map error, a machine
-    // check, replaces it with overflow set; the log is then cleared and must catch the bad
-    // entry again, which is checked in every cycle
+    // check, replaces it with overflow set
     u_apb.read(12'h040, data, err);
     env.check(!err && data[0] && data[1] && data[5:2] == 4'(ES_COMMIT_MAP),
               $sformatf("SYND %h, expected the committed-map error with overflow", data));
+
+    // the map is checked only where it is read, and a check-stopped thread never reads it again
     u_apb.write(12'h044, 32'd1, 4'b0001, err);
-    run(4);
-    expect_synd(ES_COMMIT_MAP, 0, 1'b1);
+    run(100);
+    u_apb.read(12'h040, data, err);
+    env.check(!err && !data[0], $sformatf("SYND %h after the clear, expected empty", data));
   endtask
 
   // a bad head entry in every thread in one cycle: each is reported, every thread is flushed and
