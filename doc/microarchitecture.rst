@@ -53,7 +53,9 @@ Units
    * - ``wb_iq_mem``
      - Memory scheduler, two ports, split store-address and store-data
        issue, load report tracking, execute-at-head gating of fences and
-       MMIO loads. Its bank images are formed in ``wb_iq_mem_write``.
+       MMIO loads. Its bank images are formed in ``wb_iq_mem_write``, and
+       its payload sits in ``wb_ram_1r1w`` instances. The registered
+       execute-at-head match is ``wb_iq_head``, which the FP queue shares.
    * - ``wb_iq_fp``
      - FP scheduler of 32 entries in four write banks, pipes FP0 and FP1,
        divide tracking on FP1. Its bank images are formed in
@@ -429,8 +431,8 @@ MEM0 selects the oldest ready entry and MEM1 the oldest of the rest, so an
 entry issues at most one packet per cycle. The issue pipeline is the same as
 in the integer queues: select in *s*, payload read and parity check in
 *s* + 1, packet register in *s* + 2. The execute-at-head match is
-registered per entry as in the integer queues, and an entry marked MMIO by
-its report uses the same match.
+registered per entry in ``wb_iq_head``, and an entry marked MMIO by its
+report uses the same match.
 
 A store is written once and issues as two parts. The address part reads
 every valid source except ``src[1]``, and the data part reads ``src[1]``
@@ -481,13 +483,32 @@ The queue reports ``o_free_entries`` and the room ``o_free_cnt`` to D0,
 which uses them as it uses the integer queues' counts, so a single memory
 micro-op needs only a free entry.
 
+An entry is stored twice. The fields that wakeup, select, kill and the
+head match read (thread, sequence number, class, source valid bits and
+tags, and ``at_head``) are kept in flops behind a clock gate per entry.
+The packet fields, which are the same fields without ``at_head`` plus the
+ROB index, control, immediate and destination, go to a payload RAM. Each
+bank has one ``wb_ram_1r1w`` per port, and entry *e* is row *e* / 4 of
+bank *e* mod 4, so the four banks take the four writes of a cycle and the
+two ports read on their own. Every payload RAM maps to
+``fakeregfile_32x46`` macros in every build (two per RAM in the reduced
+build, three in the full build), because a macro counts as one cell and
+replaces both the flops and the read multiplexers. The row address is
+formed from the grant in the select cycle, and the RAM returns the row in
+*s* + 1, where each port picks the bank of its grant. A granted entry is
+never written in the same cycle, because a write takes only an entry that
+is neither valid nor in flight.
+
 Each source compares its tag only with the wakeup slots that can write its
 register file. The address source ``src[0]`` skips ``W_FDIV``, because the
 FP divider writes only FP registers. The store data source ``src[1]`` takes
 every slot. ``src[2]`` names only FP registers, so it skips the integer
 ports, and without the FP domain it is never valid and is not stored. A
 build without the FP domain also drops ``W_FP0``, ``W_FP1`` and ``W_FDIV``
-from every source. A slot whose poison
+from every source, and since every tag is then an integer tag, the entry
+keeps and compares only the index bits of its tags (``wb_iq_wake`` with
+``INT_ONLY`` set). A one-thread build writes thread 0 into every entry,
+and synthesis removes the constant flops. A slot whose poison
 meets ``poison_kill`` in its own cycle wakes nothing, and poison is taken
 only from the slots of ``WAKE_POISON_EN`` (``wb_iq_wake`` with
 ``KILL_DROP`` set). The D2 write applies the cycle's wakeups, poison kills
@@ -500,12 +521,16 @@ killed select or payload stage is dropped, and a killed packet is not
 issued. An entry that is selected, in its payload stage or in its packet
 stage is not written by a new micro-op, even if a parity drop freed it.
 
-One parity bit covers every field of an entry, the payload together with
-the fields that wakeup and select read (sources, destination, thread,
-sequence number, class, ROB index and ``at_head``). It is checked at the
-payload read of each part. A failing word is not issued, its entry is
-freed, and ``ES_IQ_PAYLOAD`` is reported in the cycle the packet would
-have left, with index ``{2'd2, port, entry}``.
+Each copy of an entry has its own parity bit, the flop word over its
+fields and ``at_head``, the payload word over every field it holds. Both
+bits are formed in D2 from one shared term over the fields held twice.
+Both words are checked at the payload read of each part. The payload word
+is checked after the bank select. The flop word is checked in every entry,
+and the result of the granted entry is taken in *s* + 1, because the parity
+trees of all entries cost less than one port's read multiplexer. A
+failing word is not issued, its entry is freed, and ``ES_IQ_PAYLOAD`` is
+reported in the cycle the packet would have left, with index
+``{2'd2, port, entry}``.
 
 FP scheduler
 ------------
@@ -541,9 +566,9 @@ nothing (``KILL_DROP``), so a source takes its ready bit and poison from
 the matching slot alone. Unused source fields take no wakeup and no
 poison, since they may hold any tag.
 
-The execute-at-head match is registered per entry, as in the memory
-queue, so an execute-at-head micro-op is selected one cycle after its
-thread's head and empty window first name it.
+The execute-at-head match is registered per entry by ``wb_iq_head``, the
+module the memory queue uses, so an execute-at-head micro-op is selected
+one cycle after its thread's head and empty window first name it.
 
 A divide holds FP1 from its select. The hold ends in the cycle of its
 ``W_FDIV`` report, so FP1 can select in that cycle, and it ends early when

@@ -42,16 +42,51 @@ module wb_iq_mem
 
   localparam int NUM_SEL = NUM_MEM_PORTS;
   localparam int NUM_BANKS = RENAME_W;
+  localparam int BANK_DEPTH = DEPTH / NUM_BANKS;
+  localparam int ROW_W = $clog2(BANK_DEPTH);
+
+  // without FP registers src[2] is never valid and every tag is an integer tag
+  localparam int MEM_SRCS = FP_EN ? NUM_SRC : SRC_FP_ONLY;
+  localparam int TAG_W = FP_EN ? PTAG_W : PTAG_W - 1;
+
+  // the payload banks go to regfile macros even though they are small, because a macro
+  // replaces both the flops and the two read multiplexers
+  localparam int PAYLOAD_MACRO_BITS = 0;
 
   // part index of the per-entry issue state
   localparam int PART_A = 0;
   localparam int PART_D = 1;
   localparam int NUM_PART = 2;
 
+  // fields that wakeup, select and kill read, kept in the entry flops and in the payload row
   typedef struct packed {
-    iq_mem_body_t body;
-    logic parity;
-  } entry_t;
+    tid_t                           tid;
+    seq_t                           seq;
+    uop_class_e                     cls;
+    logic [MEM_SRCS-1:0]            src_valid;
+    logic [MEM_SRCS-1:0][TAG_W-1:0] src;
+  } core_t;
+
+  typedef struct packed {
+    core_t core;
+    logic  at_head;
+    logic  parity;
+  } sched_word_t;
+
+  // the packet without its part, in one RAM per bank and port
+  typedef struct packed {
+    core_t             core;
+    rob_idx_t          rob;
+    logic [CTRL_W-1:0] ctrl;
+    logic [IMM_W-1:0]  imm;
+    logic              dst_valid;
+    ptag_t             dst;
+  } payload_t;
+
+  typedef struct packed {
+    payload_t payload;
+    logic     parity;
+  } payload_word_t;
 
   typedef struct packed {
     logic             valid;
@@ -65,23 +100,44 @@ module wb_iq_mem
     return data_part ? PART_STD : PART_STA;
   endfunction
 
-  // at_head only gates select
+  // at_head goes to the entry flops alone
   // verilator lint_off UNUSEDSIGNAL
-  function automatic iss_pkt_t pkt_of(iq_mem_body_t en, logic data_part);
-    // verilator lint_on UNUSEDSIGNAL
+  function automatic payload_t payload_of(iq_mem_body_t body);
+    payload_t payload;
+    payload.core.tid = (NUM_THREADS > 1) ? body.tid : '0;
+    payload.core.seq = body.seq;
+    payload.core.cls = body.cls;
+    for (int s = 0; s < MEM_SRCS; s++) begin
+      payload.core.src_valid[s] = body.src_valid[s];
+      payload.core.src[s] = body.src[s][TAG_W-1:0];
+    end
+    payload.rob = body.rob;
+    payload.ctrl = body.ctrl;
+    payload.imm = body.imm;
+    payload.dst_valid = body.dst_valid;
+    payload.dst = body.dst;
+    return payload;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  function automatic iss_pkt_t pkt_of(payload_t payload, logic data_part);
     iss_pkt_t pkt;
-    pkt.tid = en.tid;
-    pkt.rob = en.rob;
-    pkt.seq = en.seq;
-    pkt.cls = en.cls;
-    pkt.part = part_of(en.cls, data_part);
-    pkt.ctrl = en.ctrl;
-    pkt.imm = en.imm;
+    pkt.tid = payload.core.tid;
+    pkt.rob = payload.rob;
+    pkt.seq = payload.core.seq;
+    pkt.cls = payload.core.cls;
+    pkt.part = part_of(payload.core.cls, data_part);
+    pkt.ctrl = payload.ctrl;
+    pkt.imm = payload.imm;
     pkt.pc = '0;
-    pkt.src_valid = en.src_valid & mem_part_srcs(pkt.part);
-    pkt.src = en.src;
-    pkt.dst_valid = en.dst_valid && (en.cls == CL_LOAD);
-    pkt.dst = en.dst;
+    pkt.src_valid = '0;
+    pkt.src = '0;
+    for (int s = 0; s < MEM_SRCS; s++) begin
+      pkt.src_valid[s] = payload.core.src_valid[s] && mem_part_srcs(pkt.part) [s];
+      pkt.src[s] = ptag_t'(payload.core.src[s]);
+    end
+    pkt.dst_valid = payload.dst_valid && (payload.core.cls == CL_LOAD);
+    pkt.dst = payload.dst;
     return pkt;
   endfunction
 
@@ -95,93 +151,102 @@ module wb_iq_mem
   endfunction
 
   // entry state
-  logic         [        DEPTH-1:0]                               valid_r;
-  logic         [        DEPTH-1:0]                               valid_nxt;
-  entry_t       [        DEPTH-1:0]                               entry_r;
-  logic         [        DEPTH-1:0][    NUM_SRC-1:0]              ready_r;
-  logic         [        DEPTH-1:0][    NUM_SRC-1:0]              ready_nxt;
-  poison_t      [        DEPTH-1:0][    NUM_SRC-1:0]              poison_r;
-  poison_t      [        DEPTH-1:0][    NUM_SRC-1:0]              poison_nxt;
-  logic         [     NUM_PART-1:0][      DEPTH-1:0]              done_r;
-  logic         [     NUM_PART-1:0][      DEPTH-1:0]              done_nxt;
-  logic         [        DEPTH-1:0]                               mmio_r;
-  logic         [        DEPTH-1:0]                               mmio_nxt;
-  logic         [        DEPTH-1:0]                               killed;
-  logic         [        DEPTH-1:0]                               head_ok;
-  logic         [        DEPTH-1:0]                               head_hit_r;
-  tid_t         [        DEPTH-1:0]                               head_tid;
-  seq_t         [        DEPTH-1:0]                               head_seq;
-  logic         [     NUM_PART-1:0][      DEPTH-1:0]              busy;
-  logic         [     NUM_PART-1:0][      DEPTH-1:0]              part_req;
-  logic         [     NUM_PART-1:0][      DEPTH-1:0]              part_back_ok;
-  poison_t      [     NUM_PART-1:0][      DEPTH-1:0]              part_poison;
-  logic         [     NUM_PART-1:0][      DEPTH-1:0][NUM_SRC-1:0] part_srcs;
-  poison_t      [        DEPTH-1:0]                               req_poison;
-  logic         [        DEPTH-1:0]                               cancelled;
-  logic         [        DEPTH-1:0][    NUM_SRC-1:0]              src_hit;
-  poison_t      [        DEPTH-1:0][    NUM_SRC-1:0]              src_woken;
+  logic          [        DEPTH-1:0]                               valid_r;
+  logic          [        DEPTH-1:0]                               valid_nxt;
+  sched_word_t   [        DEPTH-1:0]                               entry_r;
+  tid_t          [        DEPTH-1:0]                               entry_tid;
+  logic          [        DEPTH-1:0][    NUM_SRC-1:0]              ready_r;
+  logic          [        DEPTH-1:0][    NUM_SRC-1:0]              ready_nxt;
+  poison_t       [        DEPTH-1:0][    NUM_SRC-1:0]              poison_r;
+  poison_t       [        DEPTH-1:0][    NUM_SRC-1:0]              poison_nxt;
+  logic          [     NUM_PART-1:0][      DEPTH-1:0]              done_r;
+  logic          [     NUM_PART-1:0][      DEPTH-1:0]              done_nxt;
+  logic          [        DEPTH-1:0]                               mmio_r;
+  logic          [        DEPTH-1:0]                               mmio_nxt;
+  logic          [        DEPTH-1:0]                               killed;
+  logic          [        DEPTH-1:0]                               head_ok;
+  logic          [        DEPTH-1:0]                               head_hit_r;
+  tid_t          [        DEPTH-1:0]                               head_tid;
+  seq_t          [        DEPTH-1:0]                               head_seq;
+  logic          [     NUM_PART-1:0][      DEPTH-1:0]              busy;
+  logic          [     NUM_PART-1:0][      DEPTH-1:0]              part_req;
+  logic          [     NUM_PART-1:0][      DEPTH-1:0]              part_back_ok;
+  poison_t       [     NUM_PART-1:0][      DEPTH-1:0]              part_poison;
+  logic          [     NUM_PART-1:0][      DEPTH-1:0][NUM_SRC-1:0] part_srcs;
+  poison_t       [        DEPTH-1:0]                               req_poison;
+  logic          [        DEPTH-1:0]                               cancelled;
+  logic          [        DEPTH-1:0][   MEM_SRCS-1:0]              src_hit;
+  poison_t       [        DEPTH-1:0][   MEM_SRCS-1:0]              src_woken;
 
   // write state
-  iq_mem_body_t [    NUM_BANKS-1:0]                               bank_body;
-  logic         [    NUM_BANKS-1:0]                               bank_parity;
-  logic         [    NUM_BANKS-1:0][    NUM_SRC-1:0]              bank_ready;
-  poison_t      [    NUM_BANKS-1:0][    NUM_SRC-1:0]              bank_poison;
-  logic         [        DEPTH-1:0]                               taken;
-  logic         [        DEPTH-1:0]                               wr_any;
-  logic         [     RENAME_W-1:0][      DEPTH-1:0]              lane_wr;
+  iq_mem_body_t  [    NUM_BANKS-1:0]                               bank_body;
+  sched_word_t   [    NUM_BANKS-1:0]                               bank_sched;
+  payload_word_t [    NUM_BANKS-1:0]                               bank_payload;
+  logic          [    NUM_BANKS-1:0]                               bank_we;
+  logic          [    NUM_BANKS-1:0][      ROW_W-1:0]              bank_row;
+  logic          [    NUM_BANKS-1:0][    NUM_SRC-1:0]              bank_ready;
+  poison_t       [    NUM_BANKS-1:0][    NUM_SRC-1:0]              bank_poison;
+  logic          [        DEPTH-1:0]                               taken;
+  logic          [        DEPTH-1:0]                               wr_any;
+  logic          [     RENAME_W-1:0][      DEPTH-1:0]              lane_wr;
 
   // select stage
-  logic         [      NUM_SEL-1:0][      DEPTH-1:0]              request;
-  logic         [      NUM_SEL-1:0][      DEPTH-1:0]              grant;
-  logic         [      NUM_SEL-1:0]                               sel_any;
-  logic         [      NUM_SEL-1:0]                               sel_std;
-  logic         [      NUM_SEL-1:0]                               sel_killed;
-  poison_t      [      NUM_SEL-1:0]                               sel_poison;
-  logic         [      NUM_SEL-1:0]                               sel_pkill;
-  logic         [      NUM_SEL-1:0]                               sel_live;
+  logic          [      NUM_SEL-1:0][      DEPTH-1:0]              request;
+  logic          [      NUM_SEL-1:0][      DEPTH-1:0]              grant;
+  logic          [      NUM_SEL-1:0]                               sel_any;
+  logic          [      NUM_SEL-1:0]                               sel_std;
+  logic          [      NUM_SEL-1:0]                               sel_killed;
+  poison_t       [      NUM_SEL-1:0]                               sel_poison;
+  logic          [      NUM_SEL-1:0]                               sel_pkill;
+  logic          [      NUM_SEL-1:0]                               sel_live;
 
   // payload read stage
-  logic         [      NUM_SEL-1:0]                               rd_valid_r;
-  logic         [      NUM_SEL-1:0][      DEPTH-1:0]              rd_grant_r;
-  logic         [      NUM_SEL-1:0]                               rd_std_r;
-  poison_t      [      NUM_SEL-1:0]                               rd_poison_r;
-  entry_t       [      NUM_SEL-1:0]                               rd_entry;
-  logic         [      NUM_SEL-1:0]                               rd_par_err;
-  logic         [      NUM_SEL-1:0]                               rd_killed;
-  logic         [      NUM_SEL-1:0]                               rd_pkill;
-  logic         [      NUM_SEL-1:0]                               rd_live;
+  logic          [      NUM_SEL-1:0]                               rd_valid_r;
+  logic          [      NUM_SEL-1:0][      DEPTH-1:0]              rd_grant_r;
+  logic          [      NUM_SEL-1:0]                               rd_std_r;
+  poison_t       [      NUM_SEL-1:0]                               rd_poison_r;
+  logic          [      NUM_SEL-1:0][      ROW_W-1:0]              sel_row;
+  logic          [      NUM_SEL-1:0][  NUM_BANKS-1:0]              sel_bank;
+  payload_word_t [      NUM_SEL-1:0][  NUM_BANKS-1:0]              rd_bank_word;
+  logic          [      NUM_SEL-1:0][  NUM_BANKS-1:0]              rd_bank;
+  logic          [        DEPTH-1:0]                               sched_bad;
+  payload_word_t [      NUM_SEL-1:0]                               rd_payload;
+  logic          [      NUM_SEL-1:0]                               rd_par_err;
+  logic          [      NUM_SEL-1:0]                               rd_killed;
+  logic          [      NUM_SEL-1:0]                               rd_pkill;
+  logic          [      NUM_SEL-1:0]                               rd_live;
 
   // packet stage
-  logic         [      NUM_SEL-1:0]                               pkt_valid_r;
-  iss_pkt_t     [      NUM_SEL-1:0]                               pkt_r;
-  logic         [      NUM_SEL-1:0][      DEPTH-1:0]              pkt_grant_r;
-  logic         [      NUM_SEL-1:0]                               pkt_std_r;
-  poison_t      [      NUM_SEL-1:0]                               pkt_poison_r;
-  logic         [      NUM_SEL-1:0]                               iss_pkill;
-  logic         [      NUM_SEL-1:0]                               confirm;
-  logic         [      NUM_SEL-1:0]                               cancel_r;
-  logic         [      NUM_SEL-1:0][      IDX_W-1:0]              rd_index;
-  logic                                                           err;
-  logic         [          IDX_W:0]                               err_index;
+  logic          [      NUM_SEL-1:0]                               pkt_valid_r;
+  iss_pkt_t      [      NUM_SEL-1:0]                               pkt_r;
+  logic          [      NUM_SEL-1:0][      DEPTH-1:0]              pkt_grant_r;
+  logic          [      NUM_SEL-1:0]                               pkt_std_r;
+  poison_t       [      NUM_SEL-1:0]                               pkt_poison_r;
+  logic          [      NUM_SEL-1:0]                               iss_pkill;
+  logic          [      NUM_SEL-1:0]                               confirm;
+  logic          [      NUM_SEL-1:0]                               cancel_r;
+  logic          [      NUM_SEL-1:0][      IDX_W-1:0]              rd_index;
+  logic                                                            err;
+  logic          [          IDX_W:0]                               err_index;
 
   // load reports
-  ring_t        [NUM_MEM_PORTS-1:0][LSU_RPT_LAT-1:0]              ring_r;
-  logic         [NUM_MEM_PORTS-1:0][      DEPTH-1:0]              rpt_sel;
-  logic         [        DEPTH-1:0]                               rpt_free;
-  logic         [        DEPTH-1:0]                               rpt_retry;
-  logic         [        DEPTH-1:0]                               rpt_mmio;
+  ring_t         [NUM_MEM_PORTS-1:0][LSU_RPT_LAT-1:0]              ring_r;
+  logic          [NUM_MEM_PORTS-1:0][      DEPTH-1:0]              rpt_sel;
+  logic          [        DEPTH-1:0]                               rpt_free;
+  logic          [        DEPTH-1:0]                               rpt_retry;
+  logic          [        DEPTH-1:0]                               rpt_mmio;
 
   // counts
-  logic         [        CNT_W-1:0]                               room;
-  logic         [        CNT_W-1:0]                               free_entries;
-  logic         [  NUM_THREADS-1:0][      CNT_W-1:0]              thread_cnt;
-  tid_t         [        DEPTH-1:0]                               tid_r;
-  tid_t         [        DEPTH-1:0]                               tid_nxt;
+  logic          [        CNT_W-1:0]                               room;
+  logic          [        CNT_W-1:0]                               free_entries;
+  logic          [  NUM_THREADS-1:0][      CNT_W-1:0]              thread_cnt;
+  tid_t          [        DEPTH-1:0]                               tid_r;
+  tid_t          [        DEPTH-1:0]                               tid_nxt;
 
   // sources and poison of each part
   always_comb begin
     for (int e = 0; e < DEPTH; e++) begin
-      part_srcs[PART_A][e] = mem_part_srcs(part_of(entry_r[e].body.cls, 1'b0));
+      part_srcs[PART_A][e] = mem_part_srcs(part_of(entry_r[e].core.cls, 1'b0));
       part_srcs[PART_D][e] = mem_part_srcs(PART_STD);
       for (int j = 0; j < NUM_PART; j++) begin
         part_poison[j][e] = '0;
@@ -197,8 +262,8 @@ module wb_iq_mem
     for (int e = 0; e < DEPTH; e++) begin
       logic [NUM_PART-1:0] src_ok;
 
-      killed[e]  = valid_r[e] && kill_hit(i_kill, entry_r[e].body.tid, entry_r[e].body.seq);
-      head_ok[e] = !(entry_r[e].body.at_head || mmio_r[e]) || head_hit_r[e];
+      killed[e]  = valid_r[e] && kill_hit(i_kill, entry_tid[e], entry_r[e].core.seq);
+      head_ok[e] = !(entry_r[e].at_head || mmio_r[e]) || head_hit_r[e];
 
       for (int j = 0; j < NUM_PART; j++) begin
         src_ok[j] = &(ready_r[e] | ~part_srcs[j][e]);
@@ -212,8 +277,8 @@ module wb_iq_mem
   // execute-at-head match, registered
   always_comb begin
     for (int e = 0; e < DEPTH; e++) begin
-      head_tid[e] = entry_r[e].body.tid;
-      head_seq[e] = entry_r[e].body.seq;
+      head_tid[e] = entry_tid[e];
+      head_seq[e] = entry_r[e].core.seq;
     end
   end
 
@@ -257,17 +322,46 @@ module wb_iq_mem
       .o_wr_any      (wr_any),
       .o_lane_wr     (lane_wr),
       .o_bank_body   (bank_body),
-      .o_bank_parity (bank_parity),
       .o_bank_ready  (bank_ready),
       .o_bank_poison (bank_poison),
       .o_room        (room),
       .o_free        (free_entries)
   );
 
+  // bank words, whose parity bits share the term of the fields held twice
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
+    payload_t payload;
+    logic     core_parity;
+    logic     rest_parity;
+
+    assign payload = payload_of(bank_body[b]);
+
+    wb_parity #(
+        .WIDTH($bits(core_t))
+    ) u_core_parity (
+        .i_data  (payload.core),
+        .o_parity(core_parity)
+    );
+
+    wb_parity #(
+        .WIDTH($bits(payload_t) - $bits(core_t))
+    ) u_rest_parity (
+        .i_data  (payload[$bits(payload_t)-$bits(core_t)-1:0]),
+        .o_parity(rest_parity)
+    );
+
+    assign bank_sched[b] = '{
+            core: payload.core,
+            at_head: bank_body[b].at_head,
+            parity: core_parity ^ bank_body[b].at_head
+        };
+    assign bank_payload[b] = '{payload: payload, parity: core_parity ^ rest_parity};
+  end
+
   // entry rows, clock gated and fed by their own bank only
   for (genvar e = 0; e < DEPTH; e++) begin : g_entry
-    logic   entry_clk;
-    entry_t entry_q;
+    logic        entry_clk;
+    sched_word_t sched_q;
 
     wb_clk_gate u_gate (
         .i_clk    (i_clk),
@@ -277,14 +371,25 @@ module wb_iq_mem
     );
 
     always_ff @(posedge entry_clk) begin
-      entry_q <= '{body: bank_body[e%NUM_BANKS], parity: bank_parity[e%NUM_BANKS]};
+      sched_q <= bank_sched[e%NUM_BANKS];
     end
 
-    assign entry_r[e] = entry_q;
+    assign entry_r[e]   = sched_q;
+    assign entry_tid[e] = (NUM_THREADS > 1) ? sched_q.core.tid : '0;
+  end
+
+  // payload rows, entry e in row e / NUM_BANKS of bank e % NUM_BANKS
+  always_comb begin
+    bank_we  = '0;
+    bank_row = '0;
+    for (int e = 0; e < DEPTH; e++) begin
+      bank_we[e%NUM_BANKS] |= wr_any[e];
+      bank_row[e%NUM_BANKS] |= wr_any[e] ? ROW_W'(e / NUM_BANKS) : '0;
+    end
   end
 
   // wakeup matches, one set of slot terms per source
-  for (genvar s = 0; s < NUM_SRC; s++) begin : g_src_wake
+  for (genvar s = 0; s < MEM_SRCS; s++) begin : g_src_wake
     ptag_t   [DEPTH-1:0] tag;
     logic    [DEPTH-1:0] hit;
     // a killed slot wakes nothing here, so this output is always 0
@@ -295,7 +400,7 @@ module wb_iq_mem
 
     always_comb begin
       for (int e = 0; e < DEPTH; e++) begin
-        tag[e] = entry_r[e].body.src[s];
+        tag[e] = ptag_t'(entry_r[e].core.src[s]);
         src_hit[e][s] = hit[e];
         src_woken[e][s] = woken[e];
       end
@@ -304,7 +409,7 @@ module wb_iq_mem
     wb_iq_wake #(
         .NUM_TAGS (DEPTH),
         .WAKE_EN  (mem_src_wake_en(s)),
-        .INT_ONLY (1'b0),
+        .INT_ONLY (!FP_EN),
         .KILL_DROP(1'b1)
     ) u_wake (
         .i_wake        (i_wake),
@@ -320,14 +425,13 @@ module wb_iq_mem
   // ready bits, every source every cycle
   always_comb begin
     for (int e = 0; e < DEPTH; e++) begin
-      for (int s = 0; s < NUM_SRC; s++) begin
-        if (!FP_EN && (s == SRC_FP_ONLY)) begin
-          ready_nxt[e][s]  = 1'b1;
-          poison_nxt[e][s] = '0;
-        end else if (wr_any[e]) begin
+      ready_nxt[e]  = '1;
+      poison_nxt[e] = '0;
+      for (int s = 0; s < MEM_SRCS; s++) begin
+        if (wr_any[e]) begin
           ready_nxt[e][s]  = bank_ready[e%NUM_BANKS][s];
           poison_nxt[e][s] = bank_poison[e%NUM_BANKS][s];
-        end else if (entry_r[e].body.src_valid[s] && src_hit[e][s]) begin
+        end else if (entry_r[e].core.src_valid[s] && src_hit[e][s]) begin
           ready_nxt[e][s]  = 1'b1;
           poison_nxt[e][s] = src_woken[e][s];
         end else if (|(poison_r[e][s] & i_poison_kill)) begin
@@ -453,29 +557,84 @@ module wb_iq_mem
     rd_std_r   <= sel_std;
   end
 
+  // payload row of each grant, read into the RAM's output register
+  always_comb begin
+    sel_row  = '0;
+    sel_bank = '0;
+    for (int p = 0; p < NUM_SEL; p++) begin
+      for (int e = 0; e < DEPTH; e++) begin
+        sel_bank[p][e%NUM_BANKS] |= grant[p][e];
+        sel_row[p] |= grant[p][e] ? ROW_W'(e / NUM_BANKS) : '0;
+      end
+    end
+  end
+
+  // Every port has its own copy of each bank. A granted entry is never written in the same
+  // cycle, because the write picks only entries that are neither valid nor in flight.
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_payload
+    for (genvar p = 0; p < NUM_SEL; p++) begin : g_port
+      wb_ram_1r1w #(
+          .DEPTH     (BANK_DEPTH),
+          .WIDTH     ($bits(payload_word_t)),
+          .MACRO_BITS(PAYLOAD_MACRO_BITS)
+      ) u_ram (
+          .i_clk  (i_clk),
+          .i_we   (bank_we[b]),
+          .i_waddr(bank_row[b]),
+          .i_wdata(bank_payload[b]),
+          .i_re   (sel_bank[p][b]),
+          .i_raddr(sel_row[p]),
+          .o_rdata(rd_bank_word[p][b])
+      );
+    end
+  end
+
+  always_comb begin
+    rd_bank = '0;
+    for (int p = 0; p < NUM_SEL; p++) begin
+      for (int e = 0; e < DEPTH; e++) begin
+        rd_bank[p][e%NUM_BANKS] |= rd_grant_r[p][e];
+      end
+    end
+  end
+
+  // The entry flops are checked in every entry and the result of the granted one is taken,
+  // because the parity trees of all entries cost less than one port's read multiplexer.
+  for (genvar e = 0; e < DEPTH; e++) begin : g_sched_chk
+    wb_parity_chk #(
+        .WIDTH($bits(sched_word_t) - 1)
+    ) u_chk (
+        .i_data  ({entry_r[e].core, entry_r[e].at_head}),
+        .i_parity(entry_r[e].parity),
+        .o_err   (sched_bad[e])
+    );
+  end
+
   for (genvar p = 0; p < NUM_SEL; p++) begin : g_rd
-    logic par_bad;
+    logic payload_bad;
 
     wb_iq_mux #(
-        .DEPTH(DEPTH),
-        .WIDTH($bits(entry_t))
+        .DEPTH(NUM_BANKS),
+        .WIDTH($bits(payload_word_t))
     ) u_payload_mux (
-        .i_sel (rd_grant_r[p]),
-        .i_data(entry_r),
-        .o_data(rd_entry[p])
+        .i_sel (rd_bank[p]),
+        .i_data(rd_bank_word[p]),
+        .o_data(rd_payload[p])
     );
 
     wb_parity_chk #(
-        .WIDTH($bits(iq_mem_body_t))
-    ) u_parity_chk (
-        .i_data  (rd_entry[p].body),
-        .i_parity(rd_entry[p].parity),
-        .o_err   (par_bad)
+        .WIDTH($bits(payload_t))
+    ) u_payload_chk (
+        .i_data  (rd_payload[p].payload),
+        .i_parity(rd_payload[p].parity),
+        .o_err   (payload_bad)
     );
 
     // a bad word is reported even when a kill covers it, since its tid and seq are suspect
-    assign rd_par_err[p] = rd_valid_r[p] && par_bad;
-    assign rd_killed[p] = kill_hit(i_kill, rd_entry[p].body.tid, rd_entry[p].body.seq);
+    assign rd_par_err[p] = rd_valid_r[p] && (|(rd_grant_r[p] & sched_bad) || payload_bad);
+    assign rd_killed[p] = kill_hit(
+        i_kill, rd_payload[p].payload.core.tid, rd_payload[p].payload.core.seq
+    );
     assign rd_pkill[p] = |(rd_poison_r[p] & i_poison_kill);
     assign rd_live[p] = rd_valid_r[p] && !rd_par_err[p] && !rd_killed[p] && !rd_pkill[p];
   end
@@ -510,7 +669,7 @@ module wb_iq_mem
 
   always_ff @(posedge i_clk) begin
     for (int p = 0; p < NUM_SEL; p++) begin
-      pkt_r[p] <= pkt_of(rd_entry[p].body, rd_std_r[p]);
+      pkt_r[p] <= pkt_of(rd_payload[p].payload, rd_std_r[p]);
     end
     pkt_grant_r <= rd_grant_r;
     pkt_std_r   <= rd_std_r;
@@ -604,7 +763,7 @@ module wb_iq_mem
         mmio_nxt[e] = mmio_r[e] || rpt_mmio[e];
       end
       issue_free[e] = done_nxt[PART_A][e] && done_nxt[PART_D][e]
-                      && (entry_r[e].body.cls != CL_LOAD);
+                      && (entry_r[e].core.cls != CL_LOAD);
     end
 
     valid_nxt = (valid_r & ~killed & ~issue_free & ~rpt_free & ~par_free) | wr_any;
@@ -626,8 +785,8 @@ module wb_iq_mem
   // thread counts of the next cycle
   always_comb begin
     for (int e = 0; e < DEPTH; e++) begin
-      tid_r[e]   = entry_r[e].body.tid;
-      tid_nxt[e] = wr_any[e] ? bank_body[e%NUM_BANKS].tid : entry_r[e].body.tid;
+      tid_r[e]   = entry_tid[e];
+      tid_nxt[e] = wr_any[e] ? bank_sched[e%NUM_BANKS].core.tid : entry_tid[e];
     end
   end
 
@@ -692,7 +851,7 @@ module wb_iq_mem
     a_report_seq :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (ring_r[m][i_poison_slot].valid && i_lsu_rpt_valid[m])
-      |-> (i_lsu_rpt[m].seq == entry_r[ring_r[m][i_poison_slot].index].body.seq))
+      |-> (i_lsu_rpt[m].seq == entry_r[ring_r[m][i_poison_slot].index].core.seq))
     else $error("report on port %0d names another load", m);
   end
 

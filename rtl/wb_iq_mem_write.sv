@@ -25,7 +25,6 @@ module wb_iq_mem_write
     output logic         [    DEPTH-1:0]              o_wr_any,
     output logic         [ RENAME_W-1:0][  DEPTH-1:0] o_lane_wr,
     output iq_mem_body_t [NUM_BANKS-1:0]              o_bank_body,
-    output logic         [NUM_BANKS-1:0]              o_bank_parity,
     output logic         [NUM_BANKS-1:0][NUM_SRC-1:0] o_bank_ready,
     output poison_t      [NUM_BANKS-1:0][NUM_SRC-1:0] o_bank_poison,
 
@@ -34,22 +33,56 @@ module wb_iq_mem_write
     output logic [CNT_W-1:0] o_free
 );
 
-  logic     [ RENAME_W-1:0]              wr_en;
-  iq_lane_t [ RENAME_W-1:0]              lane;
-  iq_lane_t [NUM_BANKS-1:0]              bank_lane;
-  ptag_t    [NUM_BANKS-1:0][NUM_SRC-1:0] bank_tag;
-  logic     [NUM_BANKS-1:0][NUM_SRC-1:0] bank_hit;
-  poison_t  [NUM_BANKS-1:0][NUM_SRC-1:0] bank_woken;
-  logic     [    DEPTH-1:0]              view;
-  logic     [    DEPTH-1:0]              view_r;
-  logic     [ RENAME_W-1:0][  DEPTH-1:0] claim;
-  logic     [    DEPTH-1:0]              claim_any;
+  // without FP registers src[2] is never valid and every tag is an integer tag
+  localparam int MEM_SRCS = FP_EN ? NUM_SRC : SRC_FP_ONLY;
+  localparam int TAG_W = FP_EN ? PTAG_W : PTAG_W - 1;
+
+  // the lane as the banks need it
+  typedef struct packed {
+    tid_t                           tid;
+    rob_idx_t                       rob;
+    seq_t                           seq;
+    uop_class_e                     cls;
+    logic [CTRL_W-1:0]              ctrl;
+    logic [IMM_W-1:0]               imm;
+    logic [MEM_SRCS-1:0]            src_valid;
+    logic [MEM_SRCS-1:0][TAG_W-1:0] src;
+    logic [MEM_SRCS-1:0]            src_ready;
+    poison_t [MEM_SRCS-1:0]         src_poison;
+    logic                           dst_valid;
+    ptag_t                          dst;
+    logic                           at_head;
+  } lane_t;
+
+  logic    [ RENAME_W-1:0]               wr_en;
+  lane_t   [ RENAME_W-1:0]               lane;
+  lane_t   [NUM_BANKS-1:0]               bank_lane;
+  logic    [NUM_BANKS-1:0][MEM_SRCS-1:0] bank_hit;
+  poison_t [NUM_BANKS-1:0][MEM_SRCS-1:0] bank_woken;
+  logic    [    DEPTH-1:0]               view;
+  logic    [    DEPTH-1:0]               view_r;
+  logic    [ RENAME_W-1:0][   DEPTH-1:0] claim;
+  logic    [    DEPTH-1:0]               claim_any;
 
   // lanes as written
   always_comb begin
     for (int l = 0; l < RENAME_W; l++) begin
       wr_en[l] = i_wr_valid[l] && !kill_hit(i_kill, i_wr_uop[l].tid, i_wr_uop[l].seq);
-      lane[l]  = iq_lane_of(i_wr_uop[l]);
+      lane[l].tid = (NUM_THREADS > 1) ? i_wr_uop[l].tid : '0;
+      lane[l].rob = i_wr_uop[l].rob;
+      lane[l].seq = i_wr_uop[l].seq;
+      lane[l].cls = i_wr_uop[l].cls;
+      lane[l].ctrl = i_wr_uop[l].ctrl;
+      lane[l].imm = i_wr_uop[l].imm;
+      for (int s = 0; s < MEM_SRCS; s++) begin
+        lane[l].src_valid[s] = i_wr_uop[l].src_valid[s];
+        lane[l].src[s] = i_wr_uop[l].src[s][TAG_W-1:0];
+        lane[l].src_ready[s] = i_wr_uop[l].src_ready[s];
+        lane[l].src_poison[s] = i_wr_uop[l].src_poison[s];
+      end
+      lane[l].dst_valid = i_wr_uop[l].dst_valid;
+      lane[l].dst = i_wr_uop[l].dst;
+      lane[l].at_head = i_wr_uop[l].at_head;
     end
   end
 
@@ -72,7 +105,7 @@ module wb_iq_mem_write
       .DEPTH     (DEPTH),
       .NUM_WR    (RENAME_W),
       .NUM_BANKS (NUM_BANKS),
-      .WIDTH     ($bits(iq_lane_t)),
+      .WIDTH     ($bits(lane_t)),
       .INTERLEAVE(1'b1)
   ) u_bank_write (
       .i_clk      (i_clk),
@@ -99,13 +132,7 @@ module wb_iq_mem_write
   end
 
   // wakeups of the D2 cycle on the bank images
-  always_comb begin
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      bank_tag[b] = bank_lane[b].src;
-    end
-  end
-
-  for (genvar s = 0; s < NUM_SRC; s++) begin : g_src_wake
+  for (genvar s = 0; s < MEM_SRCS; s++) begin : g_src_wake
     ptag_t   [NUM_BANKS-1:0] tag;
     logic    [NUM_BANKS-1:0] hit;
     // a killed slot wakes nothing here, so this output is always 0
@@ -116,7 +143,7 @@ module wb_iq_mem_write
 
     always_comb begin
       for (int b = 0; b < NUM_BANKS; b++) begin
-        tag[b] = bank_tag[b][s];
+        tag[b] = ptag_t'(bank_lane[b].src[s]);
         bank_hit[b][s] = hit[b];
         bank_woken[b][s] = woken[b];
       end
@@ -125,7 +152,7 @@ module wb_iq_mem_write
     wb_iq_wake #(
         .NUM_TAGS (NUM_BANKS),
         .WAKE_EN  (mem_src_wake_en(s)),
-        .INT_ONLY (1'b0),
+        .INT_ONLY (!FP_EN),
         .KILL_DROP(1'b1)
     ) u_wake (
         .i_wake        (i_wake),
@@ -140,8 +167,6 @@ module wb_iq_mem_write
 
   // bank images
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
-    logic parity;
-
     always_comb begin
       o_bank_body[b].tid = bank_lane[b].tid;
       o_bank_body[b].rob = bank_lane[b].rob;
@@ -149,18 +174,19 @@ module wb_iq_mem_write
       o_bank_body[b].cls = bank_lane[b].cls;
       o_bank_body[b].ctrl = bank_lane[b].ctrl;
       o_bank_body[b].imm = bank_lane[b].imm;
-      o_bank_body[b].src_valid = bank_lane[b].src_valid;
-      o_bank_body[b].src = bank_lane[b].src;
-      if (!FP_EN) begin
-        o_bank_body[b].src_valid[SRC_FP_ONLY] = 1'b0;
-        o_bank_body[b].src[SRC_FP_ONLY] = '0;
+      o_bank_body[b].src_valid = '0;
+      o_bank_body[b].src = '0;
+      for (int s = 0; s < MEM_SRCS; s++) begin
+        o_bank_body[b].src_valid[s] = bank_lane[b].src_valid[s];
+        o_bank_body[b].src[s] = ptag_t'(bank_lane[b].src[s]);
       end
       o_bank_body[b].dst_valid = bank_lane[b].dst_valid;
       o_bank_body[b].dst = bank_lane[b].dst;
       o_bank_body[b].at_head = bank_lane[b].at_head || (bank_lane[b].cls == CL_FENCE);
-      o_bank_parity[b] = parity;
 
-      for (int s = 0; s < NUM_SRC; s++) begin
+      o_bank_ready[b] = '1;
+      o_bank_poison[b] = '0;
+      for (int s = 0; s < MEM_SRCS; s++) begin
         if (!o_bank_body[b].src_valid[s]) begin
           o_bank_ready[b][s]  = 1'b1;
           o_bank_poison[b][s] = '0;
@@ -175,20 +201,13 @@ module wb_iq_mem_write
         end
       end
     end
-
-    wb_parity #(
-        .WIDTH($bits(iq_mem_body_t))
-    ) u_parity (
-        .i_data  (o_bank_body[b]),
-        .o_parity(parity)
-    );
   end
 
-  // the pc is not sent on memory ports
+  // the pc is not sent on memory ports, and src[2] and the tag domain bit need FP
   // verilator lint_off UNUSEDSIGNAL
-  logic unused_pc;
+  logic unused_uop;
   // verilator lint_on UNUSEDSIGNAL
-  assign unused_pc = ^i_wr_uop;
+  assign unused_uop = ^i_wr_uop;
 
 `ifndef SYNTHESIS
   // src[2] names an FP register, so it is never valid without the FP domain
@@ -201,6 +220,18 @@ module wb_iq_mem_write
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(i_wr_valid[l] && i_wr_uop[l].src_valid[SRC_FP_ONLY] && !fp_ok))
     else $error("lane %0d names a non-FP register in src[2]", l);
+  end
+
+  // every tag is an integer tag without the FP domain
+  if (!FP_EN) begin : g_int_chk
+    for (genvar l = 0; l < RENAME_W; l++) begin : g_lane
+      for (genvar s = 0; s < NUM_SRC; s++) begin : g_src
+        a_int_tag :
+        assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          !(i_wr_valid[l] && i_wr_uop[l].src_valid[s] && i_wr_uop[l].src[s][PTAG_W-1]))
+        else $error("lane %0d src %0d names an FP register", l, s);
+      end
+    end
   end
 
   a_view_covers :

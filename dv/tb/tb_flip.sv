@@ -111,15 +111,33 @@ module tb_flip
     end
   end
 
-  // memory and FP scheduler entries, every field with its parity bit
+  // A memory entry bit is named in {iq_mem_body_t, parity} and flipped where the field is
+  // stored, in the entry's flops or in both port copies of its payload row. src[2] and the
+  // tag domain bit exist only with FP, and a bit of them flips nothing in other builds.
+  localparam int MEM_SRCS = FP_EN ? NUM_SRC : SRC_FP_ONLY;
+  localparam int MEM_TAG_W = FP_EN ? PTAG_W : PTAG_W - 1;
+
   for (genvar e = 0; e < IQ_MEM_DEPTH; e++) begin : g_iq_mem
-    always @(row_ev) begin
-      if (row_site == SITE_IQ_MEM && row_entry == e)
-        tb_top.u_dut.u_iq_mem.g_entry[e].entry_q[row_bit] =
-            ~tb_top.u_dut.u_iq_mem.g_entry[e].entry_q[row_bit];
+    for (genvar p = 0; p < NUM_MEM_PORTS; p++) begin : g_port
+      always @(row_ev) begin
+        iq_mem_body_t m;
+        logic par;
+        logic [MEM_SRCS-1:0][MEM_TAG_W-1:0] src;
+        if (row_site == SITE_IQ_MEM && row_entry == e) begin
+          {m, par} = IQ_MEM_ENTRY_W'(1) << row_bit;
+          for (int k = 0; k < MEM_SRCS; k++) src[k] = m.src[k][MEM_TAG_W-1:0];
+          if (p == 0)
+            tb_top.u_dut.u_iq_mem.g_entry[e].sched_q = tb_top.u_dut.u_iq_mem.g_entry[e].sched_q
+                ^ {m.tid, m.seq, m.cls, m.src_valid[MEM_SRCS-1:0], src, m.at_head, par};
+          tb_top.u_dut.u_iq_mem.g_payload[e%RENAME_W].g_port[p].u_ram.g_macro.u_macro.mem_r[e/RENAME_W] =
+              tb_top.u_dut.u_iq_mem.g_payload[e%RENAME_W].g_port[p].u_ram.g_macro.u_macro.mem_r[e/RENAME_W]
+              ^ {m.rob, m.ctrl, m.imm, m.dst_valid, m.dst, 1'b0};
+        end
+      end
     end
   end
 
+  // FP scheduler entries, every field with its parity bit
   if (FP_EN) begin : g_fp
     for (genvar e = 0; e < IQ_FP_DEPTH; e++) begin : g_iq_fp
       always @(row_ev) begin
@@ -238,7 +256,7 @@ module tb_flip
           f.src[k-10] = '1;
         end
       endcase
-      if (s == SITE_IQ_MEM && m == '0) continue;
+      if (s == SITE_IQ_MEM && (m == '0 || (k - 10 >= MEM_SRCS))) continue;
       if (s == SITE_IQ_FP && f == '0) continue;
       name.push_back(n);
       bit_idx.push_back(base + ((s == SITE_IQ_MEM) ? low_bit(256'(m)) : low_bit(256'(f))));

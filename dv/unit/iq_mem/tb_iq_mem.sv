@@ -150,16 +150,18 @@ module tb_iq_mem;
   int  flip_entry;
   bit  flip_req;
 
-  // the row holds the forced word after the release, as a flop with a flipped bit would
-  for (genvar e = 0; e < IQ_MEM_DEPTH; e++) begin : g_flip
-    logic [IMM_W-1:0] flipped;
+  // The payload word ends in {imm, dst_valid, dst, parity}, with one copy per port in the
+  // entry's bank, and the flip goes to imm bit 3 of both copies.
+  localparam int FLIP_BIT = 1 + $bits(ptag_t) + 1 + 3;
 
-    always @(negedge clk) begin
-      if (flip_req && (flip_entry == e)) begin
-        flipped = dut.g_entry[e].entry_q.body.imm ^ IMM_W'(8);
-        force dut.g_entry[e].entry_q.body.imm = flipped;
-        @(posedge clk);
-        release dut.g_entry[e].entry_q.body.imm;
+  for (genvar e = 0; e < IQ_MEM_DEPTH; e++) begin : g_flip
+    for (genvar p = 0; p < NUM_MEM_PORTS; p++) begin : g_port
+      always begin
+        @(negedge clk);
+        if (flip_req && (flip_entry == e)) begin
+          dut.g_payload[e%RENAME_W].g_port[p].u_ram.g_macro.u_macro.mem_r[e/RENAME_W][FLIP_BIT] =
+              ~dut.g_payload[e%RENAME_W].g_port[p].u_ram.g_macro.u_macro.mem_r[e/RENAME_W][FLIP_BIT];
+        end
       end
     end
   end
@@ -1038,19 +1040,16 @@ module tb_iq_mem;
     step();
     entry = -1;
     for (int e = 0; e < IQ_MEM_DEPTH; e++) begin
-      if (dut.valid_r[e] && (dut.entry_r[e].body.seq == uops[load].seq)) begin
+      if (dut.valid_r[e] && (dut.entry_r[e].core.seq == uops[load].seq)) begin
         entry = e;
       end
     end
     flip_entry = entry;
     flip_req = 1'b1;
     if ($test$plusargs("verbose")) begin
-      $display("flip entry %0d imm %h", entry, dut.entry_r[entry].body.imm);
+      $display("flip entry %0d", entry);
     end
     step();
-    if ($test$plusargs("verbose")) begin
-      $display("after flip imm %h", dut.entry_r[entry].body.imm);
-    end
     repeat (19) step();
     if (uops[load].issues != 0) begin
       fail("a load with a flipped payload issued");
@@ -1083,7 +1082,7 @@ module tb_iq_mem;
     step();
     entry = -1;
     for (int e = 0; e < IQ_MEM_DEPTH; e++) begin
-      if (dut.valid_r[e] && (dut.entry_r[e].body.seq == uops[younger].seq)) begin
+      if (dut.valid_r[e] && (dut.entry_r[e].core.seq == uops[younger].seq)) begin
         entry = e;
       end
     end
