@@ -280,6 +280,39 @@ setup slack is -1,400 ps (total -11,256,201 ps) on the same path as in the
 reduced build, from the kill register of ``wb_recover`` to the row release
 of ``wb_rob``.
 
+The memory scheduler and ``wb_replay`` were later reworked and measured
+alone with ``make synth-unit UNIT=<module> BUILD=reduced``, before and after,
+on the same tree. The whole build was not synthesized again, so the totals
+above do not include these changes.
+
+.. list-table:: ASAP7 cells of one unit, reduced build, ``make synth-unit``
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Unit
+     - Before
+     - After
+     - Budget
+   * - ``wb_iq_mem``
+     - 23,834
+     - 18,896
+     - 4,500
+   * - ``wb_replay``
+     - 1,603
+     - 1,639
+     - 1,200
+
+In ``wb_iq_mem`` the payload moved into sixteen ``fakeregfile_32x46``
+macros, and the entry flops shrank from 1,236 to 384. Of the 18,896 cells,
+the wakeup compares of the entries take 5,484 (two sources), those of the
+D2 bank images 1,964, lane steering and picks 1,456, the age matrix 1,162,
+and the rest of the queue 8,798, which includes the per-entry kill
+compares, the poison and ready updates, the bank select of both read ports
+and the parity trees. ``wb_replay`` lost 18 flops, but the area mapping
+traded them for more small gates, so its count rose. The worst setup slack
+of ``wb_iq_mem`` alone is 581 ps after the rework (598 ps before), on the
+path from ``i_wr_valid`` to the thread count.
+
 Constraints
 -----------
 

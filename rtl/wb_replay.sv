@@ -112,12 +112,13 @@ module wb_replay
           .o_gclk   (rec_clk)
       );
 
+      // a one-thread build keeps no thread, and a build without FP no tag domain bit
       always_ff @(posedge rec_clk) begin
         rec_q.spec <= spec_now[m];
-        rec_q.tid <= i_iss_pkt[m].tid;
+        rec_q.tid <= (NUM_THREADS > 1) ? i_iss_pkt[m].tid : '0;
         rec_q.seq <= i_iss_pkt[m].seq;
         rec_q.dst_valid <= i_iss_pkt[m].dst_valid;
-        rec_q.dst <= i_iss_pkt[m].dst;
+        rec_q.dst <= FP_EN ? i_iss_pkt[m].dst : {1'b0, i_iss_pkt[m].dst[PTAG_W-2:0]};
       end
 
       assign rec_r[m][k] = rec_q;
@@ -179,7 +180,7 @@ module wb_replay
 
     always_ff @(posedge i_clk) begin
       for (int m = 0; m < NUM_MEM_PORTS; m++) begin
-        wake_tag_r[m] <= i_iss_pkt[m].dst;
+        wake_tag_r[m] <= FP_EN ? i_iss_pkt[m].dst : {1'b0, i_iss_pkt[m].dst[PTAG_W-2:0]};
         wake_poison_r[m] <= own_bit(m, slot_r) | (i_iss_poison[m] & ~poison_clear);
       end
     end
@@ -275,6 +276,11 @@ module wb_replay
 
 `ifndef SYNTHESIS
   for (genvar m = 0; m < NUM_MEM_PORTS; m++) begin : g_rpt_chk
+    a_int_load :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(!FP_EN && load_iss[m] && i_iss_pkt[m].dst_valid && i_iss_pkt[m].dst[PTAG_W-1]))
+    else $error("load on memory port %0d names an FP register without the FP domain", m);
+
     a_report_has_load :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_lsu_rpt_valid[m] |-> (rec_valid_r[m][slot_r]
