@@ -303,7 +303,9 @@ above do not include these changes.
      - 1,200
 
 In ``wb_iq_mem`` the payload moved into sixteen ``fakeregfile_32x46``
-macros, and the entry flops shrank from 1,236 to 384. Of the 18,896 cells,
+macros, and the entry flops shrank from 1,236 to 384. The macros are larger
+than the flops and gates they replace, so the unit's area in the same
+report rises from about 3,200 to 3,749 square microns. Of the 18,896 cells,
 the wakeup compares of the entries take 5,484 (two sources), those of the
 D2 bank images 1,964, lane steering and picks 1,456, the age matrix 1,162,
 and the rest of the queue 8,798, which includes the per-entry kill
