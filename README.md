@@ -123,7 +123,7 @@ mode, the nearest served substitute, was not needed.
 | RTL line and branch coverage over the test list | 90% each | 99.6% of lines (1,118 of 1,123) and 98.0% of branches (782 of 798) over every run of `make test` | `make coverage` |
 | Test-plan cover points | every point reached | 20 of 20 | `make coverage` |
 | Formal proofs | every proof passes | all nine pass in 50 s; `freelist_domain` and `freelist_domain_one` are bounded at depth 5, the others unbounded | `make formal` |
-| Planted faults | every row killed, at most two waived | 26 of 30 killed, `m09` and `m35` waived, `m05` and `m45` survived and are open | `make test-mutants` |
+| Planted faults | every row killed, at most two waived | 26 of 30 killed, `m09` and `m35` waived, `m05` and `m45` survived and are open; `m05` has since been killed by its new test `starve_capped` on a full-build image with the fault applied, outside `make test-mutants` | `make test-mutants` |
 | CI time from a clean clone | 30 minutes, CPU time under 200 minutes | 3,047 s wall and 23,532 s of CPU time on eight cores, over both aims; the five top-level images took 5,579 s and the unit images 7,461 s of job time, the planted faults 6,861 s and the runs 3,611 s | `.ci/run` |
 
 T1 to T3, coverage, proofs and planted faults come from one clean-clone run
@@ -139,11 +139,11 @@ before its last change to the ready table, and per-unit figures are in
 
 | Item | Reason |
 | --- | --- |
-| Planted faults m05 and m45 | `m05` of `wb_dispatch` survived its test `starve_idle` after the dispatch changes of the area rework and needs a new test. `m45` of `wb_iq_mem` survived `tb_iq_mem`: its extra loop pass reads a window-empty bit one past the last thread, which simulates as zero, so it is likely equivalent but was not proved. Both are listed in `dv/mutants/open.txt`. |
+| Planted fault m45 | `m45` of `wb_iq_mem` survived `tb_iq_mem`: its extra loop pass reads a window-empty bit one past the last thread, which simulates as zero, so it is likely equivalent but was not proved. It is listed in `dv/mutants/open.txt`. |
 | Failing tests | The runs of `dv/tests/known_failures.txt` may fail, each with its reason there: `rv_checksum`, `rv_muldiv` and `rv_branchy` on the full build and `rv_branchy` on the one-thread build (a micro-op issues on a source with no live producer, or a register is allocated while the ready table still holds a wakeup of its previous producer), `mem_rand` seed 2 and `mem_miss_branch` on the full build and `mem_rand` seed 6 on the no-FP build (the same reallocation assertion; these three passed before the ready-table rework, so they are regressions), and `err_map_walk` (its last step expects a committed-map error to be logged again, which the check on read no longer does for a check-stopped thread). |
 | Ready-table reallocation | `a_alloc_not_held` of `wb_rat_ready` fires in the runs above: a register is handed out again while a held speculative wakeup of its previous producer is still in the table, and that wakeup could set the new register's ready bit. The cause was not found. |
 | Reduced build over 40,000 and 60,000 cells | 158,940 cells by `make synth` after the area rework (265,931 before). Every unit is over its budget in `doc/physical.rst`. The shadow queue (13,235 cells), the reorder-buffer entry status (11,122), the integer queues (32,142 together), the memory queue (23,806) and the ready table (8,044) are the largest parts. Layout (`make pnr`) stops after synthesis at the 60,000-cell gate, and no routing, DRC or two-corner figure exists. |
-| CI time | A clean-clone `.ci/run` took 3,047 s on eight cores with 23,532 s of CPU time, over the 30-minute and 200-minute aims, so a two-core machine would take about three and a half hours. The 30 images (five top-level, 24 unit, each planted fault rebuilt from the cache) take most of it. |
+| CI time | A clean-clone `.ci/run` took 3,047 s on eight cores with 23,532 s of CPU time, over the 30-minute and 200-minute aims, so a two-core machine would take about three and a half hours. The images take most of it. Since then the `tb_rob` image keeps its long loops (Verilator 16 s instead of 134 s of CPU time, 31 MB of C++ instead of 267 MB) and `tb_ras` runs on two builds instead of four, which removes two unit images. No clean-clone run of the tree with these changes has finished, so the saving in CI time is not measured. The five top-level images (about 5,600 s of job time) are now the largest part, and keeping their long loops would halve their C++ (65 MB instead of 132 MB for the full build), but the run time of the tests with loops kept was not measured. |
 | Setup timing | Worst slack -680 ps in the reduced build at the slow corner before placement, on a path from the kill register of `wb_recover` through the reorder-buffer head, the retire decision, the trap and recovery request and the shadow-queue room into the row release of `wb_rob`. That path crosses four units and was not fixed. The full build's synthesis after the rework is described in `doc/physical.rst`. |
 | T4 miss | 1 of 2,000 flips missed (`make t4`, seed 2, flip 10): a flip in bit 47 of entry 18 of integer queue 1 was followed by a micro-op issuing on a source with no live producer and no log entry, which may be the ready-table fault above rather than the flip. |
 | Issued loads in the memory queue | After a load issues, its entry waits for the LSU report and its fields are not checked again, so a flip in that window is used unchecked (a flipped class bit can free the entry early). Only the head-hang flush recovers such a case. |
