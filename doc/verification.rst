@@ -1787,7 +1787,10 @@ images (the full one 1,415 s), 7,461 s for the 24 unit images, 6,861 s for
 the 30 planted faults, 2,795 s for the 185 top-level runs and 816 s for the
 24 unit runs. Lint and elaboration took 528 s and 531 s beside the queue,
 the coverage report 9 s and the proofs 50 s. The run is over the 30-minute
-aim and the 200-minute CPU budget.
+aim and the 200-minute CPU budget. A clean-clone run of the tree with the
+``tb_rob`` and ``tb_ras`` changes above was stopped after 55 minutes, before
+its first top-level image was built, while the load average of the shared
+machine was near 60, so the CI time of the present tree is not measured.
 
 Every run of ``dv/tb/tests.txt`` and every unit testbench runs in CI, and no
 two of them are the same run of one image.
