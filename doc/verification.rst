@@ -258,6 +258,14 @@ its reason.
        cycles blocked by its own cap do not count towards the limit. The run
        needs five stretches blocked by the cap for over twice the limit and
        five such takes.
+   * - ``cap_write_edge``
+     - full
+     - Thread 1 waits at a scheduler cap of two behind a divide while thread
+       0 holds a queue of divide dependents. Its cap is raised over APB
+       within 30 cycles of the divide's issue, and thread 1 must not rename
+       in the cycle of the write, whose rename decision uses the old cap. It
+       must rename within eight cycles after the write. The cap is raised
+       and lowered again at least five times.
    * - ``br_steer``
      - full
      - Every group of four holds three independent ALU micro-ops and a

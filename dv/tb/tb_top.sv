@@ -1854,6 +1854,121 @@ module tb_top;
     expect_retired(STARVED, 100);
   endtask
 
+  // cap write monitor on the last thread
+  bit cap_edge_watch;
+  bit cap_edge_raise;
+  bit cap_edge_pending;
+  int cap_edge_early;
+  int cap_edge_delay;
+  int cap_edge_delay_max;
+  int cap_edge_blocked;
+  longint cap_edge_div_cycle;
+
+  always @(posedge i_clk) begin
+    logic write_edge;
+    logic taken;
+    if (!i_rst_n || !cap_edge_watch) begin
+      cap_edge_pending = 1'b0;
+      cap_edge_blocked = 0;
+    end else begin
+      write_edge = i_psel && i_penable && i_pwrite && o_pready && (i_paddr == 12'h014);
+      taken = (o_dec_ready[STARVED] & i_dec_valid[STARVED]) != '0;
+      if (write_edge && cap_edge_raise && taken) begin
+        cap_edge_early++;
+        env.fail($sformatf("thread %0d renamed in the cycle of the CAP_T1 write that raised its scheduler cap from %0d",
+                           STARVED, starve_iq_cap));
+      end
+      if (cap_edge_pending && taken) begin
+        cap_edge_pending = 1'b0;
+        if (cap_edge_delay > cap_edge_delay_max) cap_edge_delay_max = cap_edge_delay;
+      end else if (cap_edge_pending) cap_edge_delay++;
+      if (write_edge && cap_edge_raise) begin
+        cap_edge_pending = 1'b1;
+        cap_edge_delay = 0;
+      end
+
+      // cycles held at the cap with a lane waiting while thread 0 holds more entries
+      if (!taken && i_dec_valid[STARVED][0] && iq_used[STARVED] >= starve_iq_cap &&
+          iq_used[0] >= iq_used[STARVED] + 4)
+        cap_edge_blocked++;
+      else cap_edge_blocked = 0;
+      for (int p = 0; p < NUM_PORTS; p++)
+        if (o_iss_valid[p] && o_iss_pkt[p].tid == tid_t'(STARVED) && o_iss_pkt[p].cls == CL_DIV)
+          cap_edge_div_cycle = cyc;
+    end
+  end
+
+  // thread 1 sits at a scheduler cap of two behind a divide while thread 0 holds a
+  // queue of divide dependents, so thread 1 wins select once its cap is raised. The
+  // raise is written within 30 cycles of the divide's issue, well before its result
+  // at 60 or more, so only the new cap could let thread 1 in during the write cycle.
+  task automatic test_cap_write_edge();
+    wb_prog_gen gen;
+    int top;
+    int raises;
+    logic err;
+    logic [31:0] caps;
+    if (NUM_THREADS < 2) begin
+      env.note("cap_write_edge needs two threads, nothing to check in this build");
+      env.pass();
+      return;
+    end
+    clear_programs();
+    gen = new(env.prog[0]);
+    gen.li(10, 100000);
+    gen.li(11, 7);
+    top = gen.here();
+    gen.div(12, 10, 11);
+    for (int i = 0; i < IQ_INT_DEPTH; i++) gen.alu(OP_ADD, 13 + i % 8, 12, 12);
+    for (int i = 0; i < 60; i++) gen.li(21 + i % 8, i);
+    gen.jump_to(top);
+    gen = new(env.prog[STARVED]);
+    gen.li(10, 90000);
+    gen.li(11, 3);
+    top = gen.here();
+    gen.div(12, 10, 11);
+    for (int i = 0; i < 6; i++) gen.alu(OP_ADD, 13 + i % 4, 12, 12);
+    for (int i = 0; i < 20; i++) gen.li(21 + i % 4, i);
+    gen.jump_to(top);
+    for (int t = 0; t < NUM_THREADS; t++) env.fe_bubble_pct[t] = 0;
+    env.div_min = 60;
+    env.div_max = 70;
+    reset_dut(8);
+    u_apb.read(12'h014, caps, err);
+    env.check(!err, "CAP_T1 read raised PSLVERR");
+    starve_iq_cap = 2;
+    u_apb.write(12'h014, {16'd0, 8'd2, caps[7:0]}, 4'b0011, err);
+    env.check(!err, "CAP_T1 write raised PSLVERR");
+    cap_edge_early = 0;
+    cap_edge_delay_max = 0;
+    cap_edge_div_cycle = -1000;
+    cap_edge_raise = 1'b0;
+    cap_edge_watch = 1'b1;
+
+    raises = 0;
+    for (int c = 0; c < 8000 && raises < 10; c++) begin
+      run(1);
+      if (cap_edge_blocked < 4 || cyc - cap_edge_div_cycle > 30) continue;
+      cap_edge_raise = 1'b1;
+      u_apb.write(12'h014, caps, 4'b0011, err);
+      env.check(!err, "CAP_T1 write raised PSLVERR");
+      cap_edge_raise = 1'b0;
+      raises++;
+      for (int w = 0; w < 64 && cap_edge_pending; w++) run(1);
+      u_apb.write(12'h014, {16'd0, 8'd2, caps[7:0]}, 4'b0011, err);
+      env.check(!err, "CAP_T1 write raised PSLVERR");
+    end
+    cap_edge_watch = 1'b0;
+    $display("CAP_T1 scheduler cap raised %0d times from 2 while thread %0d waited at it, first take after at most %0d cycles",
+             raises, STARVED, cap_edge_delay_max);
+    env.check(raises >= 5, $sformatf("thread %0d was held at its cap only %0d times", STARVED, raises));
+    env.check(!cap_edge_pending && cap_edge_delay_max <= 8,
+              $sformatf("thread %0d took up to %0d cycles to rename after its cap was raised",
+                        STARVED, cap_edge_pending ? 64 : cap_edge_delay_max));
+    expect_retired(0, 100);
+    expect_retired(STARVED, 40);
+  endtask
+
   `include "tests_rv.svh"
 
 
@@ -1951,6 +2066,7 @@ module tb_top;
       "br_steer": test_br_steer();
       "starve_hold": test_starve_hold();
       "starve_capped": test_starve_capped();
+      "cap_write_edge": test_cap_write_edge();
       "walk_after_long_run": test_walk_after_long_run();
       "exc_head": test_exc_head();
       "pc_b2b": test_pc_b2b();
