@@ -1693,7 +1693,10 @@ needed 134 s of CPU time and 2.4 GB for it. That image is therefore
 verilated with ``--unroll-count 4``, which keeps longer loops as loops. It
 is then 31 MB, Verilator needs 16 s and 253 MB, and gcc 227 s at ``-O0``
 from an empty cache. Its run takes 45 s of CPU time instead of 27 s and
-reaches the same 208 of 213 RTL coverage points. The other images keep the
+reaches the same 208 of 213 RTL coverage points. The one-thread, no-FP and
+reduced ``tb_rob`` images were built with it and run in 724 s of CPU time
+altogether (``ONLY='^unit_rob (one_thread|no_fp|reduced) '
+scripts/run_tests.sh``), and all three runs pass. The other images keep the
 default, because their runs were not timed with loops kept. With
 ``--unroll-count 4`` the full top-level image would be 65 MB instead of
 132 MB, and Verilator would need 65 s instead of 102 s of CPU time.
