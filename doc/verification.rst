@@ -258,6 +258,14 @@ its reason.
        cycles blocked by its own cap do not count towards the limit. The run
        needs five stretches blocked by the cap for over twice the limit and
        five such takes.
+   * - ``cap_write_edge``
+     - full
+     - Thread 1 waits at a scheduler cap of two behind a divide while thread
+       0 holds a queue of divide dependents. Its cap is raised over APB
+       within 30 cycles of the divide's issue, and thread 1 must not rename
+       in the cycle of the write, whose rename decision uses the old cap. It
+       must rename within eight cycles after the write. The cap is raised
+       and lowered again at least five times.
    * - ``br_steer``
      - full
      - Every group of four holds three independent ALU micro-ops and a
@@ -1695,7 +1703,10 @@ needed 134 s of CPU time and 2.4 GB for it. That image is therefore
 verilated with ``--unroll-count 4``, which keeps longer loops as loops. It
 is then 31 MB, Verilator needs 16 s and 253 MB, and gcc 227 s at ``-O0``
 from an empty cache. Its run takes 45 s of CPU time instead of 27 s and
-reaches the same 208 of 213 RTL coverage points. The other images keep the
+reaches the same 208 of 213 RTL coverage points. The one-thread, no-FP and
+reduced ``tb_rob`` images were built with it and run in 724 s of CPU time
+altogether (``ONLY='^unit_rob (one_thread|no_fp|reduced) '
+scripts/run_tests.sh``), and all three runs pass. The other images keep the
 default, because their runs were not timed with loops kept. With
 ``--unroll-count 4`` the full top-level image would be 65 MB instead of
 132 MB, and Verilator would need 65 s instead of 102 s of CPU time.
@@ -1797,7 +1808,10 @@ images (the full one 1,415 s), 7,461 s for the 24 unit images, 6,861 s for
 the 30 planted faults, 2,795 s for the 185 top-level runs and 816 s for the
 24 unit runs. Lint and elaboration took 528 s and 531 s beside the queue,
 the coverage report 9 s and the proofs 50 s. The run is over the 30-minute
-aim and the 200-minute CPU budget.
+aim and the 200-minute CPU budget. A clean-clone run of the tree with the
+``tb_rob`` and ``tb_ras`` changes above was stopped after 55 minutes, before
+its first top-level image was built, while the load average of the shared
+machine was near 60, so the CI time of the present tree is not measured.
 
 Every run of ``dv/tb/tests.txt`` and every unit testbench runs in CI, and no
 two of them are the same run of one image.
