@@ -31,7 +31,8 @@ module wb_dispatch
     output logic     [   RENAME_W-1:0]                o_rob_wr_lane,
     output logic     [   RENAME_W-1:0]                o_rob_wr_done,
     output rob_wr_t  [   RENAME_W-1:0]                o_rob_wr,
-    output vaddr_t   [   RENAME_W-1:0]                o_rob_wr_pc,
+    output vaddr_t                                    o_rob_wr_pc,
+    output logic     [   RENAME_W-1:1][          1:0] o_rob_wr_pc_step,
     output logic     [      IMM_W-1:0]                o_rob_wr_tval,
 
     // free lists
@@ -64,25 +65,27 @@ module wb_dispatch
   localparam int LANE_CNT_W = 3;
   localparam int STARVE_W = 8;
   localparam int CAP_W = 8;
+  localparam int PC_STEP_W = 2;
 
   // pipeline registers
-  logic                                    d1_valid_r;
-  tid_t                                    d1_tid_r;
-  d1_lane_t [  RENAME_W-1:0]               d1_lane_r;
-  logic                                    d2_valid_r;
-  tid_t                                    d2_tid_r;
-  rob_row_t                                d2_row_r;
-  rob_wr_t  [  RENAME_W-1:0]               d2_rob_wr_r;
-  logic     [  RENAME_W-1:0]               d2_rob_lane_r;
-  logic     [  RENAME_W-1:0]               d2_rob_done_r;
-  iq_uop_t  [  RENAME_W-1:0]               d2_iq_uop_r;
-  logic     [NUM_QUEUES-1:0][RENAME_W-1:0] d2_iq_wr_r;
+  logic                                     d1_valid_r;
+  tid_t                                     d1_tid_r;
+  logic                                     d2_valid_r;
+  tid_t                                     d2_tid_r;
+  rob_row_t                                 d2_row_r;
+  rob_wr_t  [  RENAME_W-1:0]                d2_rob_wr_r;
+  vaddr_t                                   d2_pc_r;
+  logic     [  RENAME_W-1:1][PC_STEP_W-1:0] d2_pc_step_r;
+  logic     [  RENAME_W-1:0]                d2_rob_lane_r;
+  logic     [  RENAME_W-1:0]                d2_rob_done_r;
+  iq_uop_t  [  RENAME_W-1:0]                d2_iq_uop_r;
+  logic     [NUM_QUEUES-1:0][ RENAME_W-1:0] d2_iq_wr_r;
 
   // stage kills
-  logic                                    d1_killed;
-  logic                                    d2_killed;
-  logic                                    d1_live;
-  logic                                    d2_live;
+  logic                                     d1_killed;
+  logic                                     d2_killed;
+  logic                                     d1_live;
+  logic                                     d2_live;
 
   always_comb begin
     d1_killed = 1'b0;
@@ -109,8 +112,8 @@ module wb_dispatch
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
       for (int l = 0; l < RENAME_W; l++) begin
-        d1_iq_wr[q][l] = d1_lane_r[l].valid && !d1_lane_r[l].no_issue
-            && (d1_lane_r[l].iq_sel == 2'(q));
+        d1_iq_wr[q][l] = o_d1_lane[l].valid && !o_d1_lane[l].no_issue
+            && (o_d1_lane[l].iq_sel == 2'(q));
       end
     end
   end
@@ -208,12 +211,21 @@ module wb_dispatch
   end
 
   // group formation, one per thread
-  logic     [NUM_THREADS-1:0][  RENAME_W-1:0]                 take;
-  d1_lane_t [NUM_THREADS-1:0][  RENAME_W-1:0]                 group_lane;
-  logic     [NUM_THREADS-1:0][NUM_QUEUES-1:0][LANE_CNT_W-1:0] group_queue_cnt;
-  logic     [NUM_THREADS-1:0][LANE_CNT_W-1:0]                 group_issue_cnt;
-  logic     [NUM_THREADS-1:0]                                 can_go;
-  logic     [NUM_THREADS-1:0]                                 eligible;
+  logic     [NUM_THREADS-1:0][  RENAME_W-1:0]                             take;
+  d1_lane_t [NUM_THREADS-1:0][  RENAME_W-1:0]                             group_lane;
+  logic     [NUM_THREADS-1:0][  RENAME_W-1:0]                             group_illegal;
+  logic     [NUM_THREADS-1:0][  RENAME_W-1:0]                             group_dst_ren;
+  logic     [NUM_THREADS-1:0][  RENAME_W-1:0]                             group_no_issue;
+  logic     [NUM_THREADS-1:0][  RENAME_W-1:0][           1:0]             group_iq_sel;
+  logic     [NUM_THREADS-1:0][  RENAME_W-1:0][   NUM_SRC-1:0]             group_src_hit;
+  logic     [NUM_THREADS-1:0][  RENAME_W-1:0][   NUM_SRC-1:0][LANE_W-1:0] group_src_lane;
+  logic     [NUM_THREADS-1:0][  RENAME_W-1:0]                             group_prev_hit;
+  logic     [NUM_THREADS-1:0][  RENAME_W-1:0][    LANE_W-1:0]             group_prev_lane;
+  logic     [NUM_THREADS-1:0][  RENAME_W-1:0]                             group_map_we;
+  logic     [NUM_THREADS-1:0][NUM_QUEUES-1:0][LANE_CNT_W-1:0]             group_queue_cnt;
+  logic     [NUM_THREADS-1:0][LANE_CNT_W-1:0]                             group_issue_cnt;
+  logic     [NUM_THREADS-1:0]                                             can_go;
+  logic     [NUM_THREADS-1:0]                                             eligible;
 
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_group
     wb_dispatch_group u_group (
@@ -226,12 +238,47 @@ module wb_dispatch
         .i_alu_split(alu_split_r),
         .i_alu_q1   (alu_q1_r),
         .o_take     (take[t]),
-        .o_lane     (group_lane[t]),
+        .o_illegal  (group_illegal[t]),
+        .o_dst_ren  (group_dst_ren[t]),
+        .o_no_issue (group_no_issue[t]),
+        .o_iq_sel   (group_iq_sel[t]),
+        .o_src_hit  (group_src_hit[t]),
+        .o_src_lane (group_src_lane[t]),
+        .o_prev_hit (group_prev_hit[t]),
+        .o_prev_lane(group_prev_lane[t]),
+        .o_map_we   (group_map_we[t]),
         .o_queue_cnt(group_queue_cnt[t]),
         .o_issue_cnt(group_issue_cnt[t])
     );
 
     assign can_go[t] = take[t][0] && !i_rename_block[t] && !i_kill[t].valid;
+
+    // D1 lanes of this thread's group
+    always_comb begin
+      for (int l = 0; l < RENAME_W; l++) begin
+        group_lane[t][l] = '0;
+        group_lane[t][l].valid = take[t][l];
+        group_lane[t][l].uop = i_dec_uop[t][l];
+        if (group_illegal[t][l]) begin
+          group_lane[t][l].uop.exc   = 1'b1;
+          group_lane[t][l].uop.cause = CAUSE_ILLEGAL;
+          group_lane[t][l].uop.imm   = '0;
+        end
+        group_lane[t][l].uop.dst.valid = group_dst_ren[t][l];
+        if (group_no_issue[t][l]) begin
+          for (int s = 0; s < NUM_SRC; s++) begin
+            group_lane[t][l].uop.src[s].valid = 1'b0;
+          end
+        end
+        group_lane[t][l].src_hit   = group_src_hit[t][l];
+        group_lane[t][l].src_lane  = group_src_lane[t][l];
+        group_lane[t][l].prev_hit  = group_prev_hit[t][l];
+        group_lane[t][l].prev_lane = group_prev_lane[t][l];
+        group_lane[t][l].map_we    = group_map_we[t][l];
+        group_lane[t][l].iq_sel    = group_iq_sel[t][l];
+        group_lane[t][l].no_issue  = group_no_issue[t][l];
+      end
+    end
 
     // waiting for rename, whether or not the shared resources have room now
     assign eligible[t] = dec_valid[t][0] && !i_rename_block[t] && !i_kill[t].valid
@@ -340,6 +387,16 @@ module wb_dispatch
     end
   end
 
+  // the lanes of a group have consecutive pcs, so D2 carries lane 0's pc and the halfword
+  // step to each further lane, as the reorder buffer keeps them
+  logic [RENAME_W-1:1][PC_STEP_W-1:0] pc_step_nxt;
+
+  always_comb begin
+    for (int l = 1; l < RENAME_W; l++) begin
+      pc_step_nxt[l] = o_d1_lane[l].uop.pc[PC_STEP_W:1] - o_d1_lane[l-1].uop.pc[PC_STEP_W:1];
+    end
+  end
+
   // D1
   seq_t d1_seq;
 
@@ -352,6 +409,8 @@ module wb_dispatch
     end
   end
 
+  // the lane valids are not masked by the kill, so every reader qualifies them with
+  // o_d1_valid
   assign o_d1_valid = d1_live;
   assign o_d1_tid = d1_tid_r;
   assign o_d1_seq = d1_seq;
@@ -360,10 +419,8 @@ module wb_dispatch
 
   always_comb begin
     for (int l = 0; l < RENAME_W; l++) begin
-      o_d1_lane[l] = d1_lane_r[l];
-      o_d1_lane[l].valid = d1_live && d1_lane_r[l].valid;
-      o_fl_alloc[l] = o_d1_lane[l].valid && d1_lane_r[l].uop.dst.valid;
-      o_fl_alloc_fp[l] = o_fl_alloc[l] && d1_lane_r[l].uop.dst.fp;
+      o_fl_alloc[l] = d1_live && o_d1_lane[l].valid && o_d1_lane[l].uop.dst.valid;
+      o_fl_alloc_fp[l] = o_fl_alloc[l] && o_d1_lane[l].uop.dst.fp;
     end
   end
 
@@ -373,33 +430,34 @@ module wb_dispatch
 
   always_comb begin
     for (int l = 0; l < RENAME_W; l++) begin
-      rob_wr_nxt[l].inst_end = d1_lane_r[l].uop.inst_end;
-      rob_wr_nxt[l].nonretry = d1_lane_r[l].uop.nonretry;
-      rob_wr_nxt[l].exc = d1_lane_r[l].uop.exc;
-      rob_wr_nxt[l].cause = d1_lane_r[l].uop.cause;
-      rob_wr_nxt[l].dst_valid = d1_lane_r[l].uop.dst.valid;
-      rob_wr_nxt[l].dst_fp = d1_lane_r[l].uop.dst.fp;
-      rob_wr_nxt[l].dst_arch = d1_lane_r[l].uop.dst.idx;
+      rob_wr_nxt[l].inst_end = o_d1_lane[l].uop.inst_end;
+      rob_wr_nxt[l].nonretry = o_d1_lane[l].uop.nonretry;
+      rob_wr_nxt[l].exc = o_d1_lane[l].uop.exc;
+      rob_wr_nxt[l].cause = o_d1_lane[l].uop.cause;
+      rob_wr_nxt[l].dst_valid = o_d1_lane[l].uop.dst.valid;
+      rob_wr_nxt[l].dst_fp = o_d1_lane[l].uop.dst.fp;
+      rob_wr_nxt[l].dst_arch = o_d1_lane[l].uop.dst.idx;
       rob_wr_nxt[l].new_tag = i_fl_new_tag[l];
       rob_wr_nxt[l].prev_tag = i_rat_prev_tag[l];
 
       iq_uop_nxt[l].tid = d1_tid_r;
       iq_uop_nxt[l].rob = {i_rob_alloc_row, LANE_W'(l)};
-      iq_uop_nxt[l].seq = d1_seq + SEQ_W'(l);
-      iq_uop_nxt[l].cls = d1_lane_r[l].uop.cls;
-      iq_uop_nxt[l].ctrl = d1_lane_r[l].uop.ctrl;
-      iq_uop_nxt[l].imm = d1_lane_r[l].uop.imm;
-      iq_uop_nxt[l].pc = d1_lane_r[l].uop.pc;
-      iq_uop_nxt[l].pc_used = d1_lane_r[l].uop.pc_used;
+      iq_uop_nxt[l].seq = {d1_seq[SEQ_W-1:LANE_W], LANE_W'(l)};
+      iq_uop_nxt[l].cls = o_d1_lane[l].uop.cls;
+      iq_uop_nxt[l].ctrl = o_d1_lane[l].uop.ctrl;
+      iq_uop_nxt[l].imm = o_d1_lane[l].uop.imm;
+      // the schedulers read pcs from the reorder buffer's copy
+      iq_uop_nxt[l].pc = '0;
+      iq_uop_nxt[l].pc_used = o_d1_lane[l].uop.pc_used;
       for (int s = 0; s < NUM_SRC; s++) begin
-        iq_uop_nxt[l].src_valid[s] = d1_lane_r[l].uop.src[s].valid;
+        iq_uop_nxt[l].src_valid[s] = o_d1_lane[l].uop.src[s].valid;
       end
       iq_uop_nxt[l].src = i_rat_src_tag[l];
       iq_uop_nxt[l].src_ready = i_rat_src_ready[l];
       iq_uop_nxt[l].src_poison = i_rat_src_poison[l];
-      iq_uop_nxt[l].dst_valid = d1_lane_r[l].uop.dst.valid;
+      iq_uop_nxt[l].dst_valid = o_d1_lane[l].uop.dst.valid;
       iq_uop_nxt[l].dst = i_fl_new_tag[l];
-      iq_uop_nxt[l].at_head = d1_lane_r[l].uop.nonretry;
+      iq_uop_nxt[l].at_head = o_d1_lane[l].uop.nonretry;
     end
   end
 
@@ -442,14 +500,16 @@ module wb_dispatch
 
   // payload moves every cycle and is qualified by the stage valid
   always_ff @(posedge i_clk) begin
-    d1_lane_r   <= d1_lane_nxt;
+    o_d1_lane      <= d1_lane_nxt;
     d1_queue_cnt_r <= d1_queue_cnt_nxt;
     d1_issue_cnt_r <= d1_issue_cnt_nxt;
-    d2_row_r    <= i_rob_alloc_row;
-    d2_rob_wr_r <= rob_wr_nxt;
+    d2_row_r       <= i_rob_alloc_row;
+    d2_rob_wr_r    <= rob_wr_nxt;
+    d2_pc_r        <= o_d1_lane[0].uop.pc;
+    d2_pc_step_r   <= pc_step_nxt;
     for (int l = 0; l < RENAME_W; l++) begin
-      d2_rob_lane_r[l] <= d1_lane_r[l].valid;
-      d2_rob_done_r[l] <= d1_lane_r[l].no_issue;
+      d2_rob_lane_r[l] <= o_d1_lane[l].valid;
+      d2_rob_done_r[l] <= o_d1_lane[l].no_issue;
     end
     d2_iq_uop_r <= iq_uop_nxt;
     d2_iq_wr_r  <= d1_iq_wr;
@@ -460,6 +520,8 @@ module wb_dispatch
   assign o_rob_wr_valid = d2_valid_r;
   assign o_rob_wr_tid = d2_tid_r;
   assign o_rob_wr_row = d2_row_r;
+  assign o_rob_wr_pc = d2_pc_r;
+  assign o_rob_wr_pc_step = d2_pc_step_r;
   assign o_iq_wr_valid = d2_live ? d2_iq_wr_r : '0;
   assign o_iq_wr_uop = d2_iq_uop_r;
 
@@ -468,7 +530,6 @@ module wb_dispatch
       o_rob_wr[l] = d2_rob_wr_r[l];
       o_rob_wr_lane[l] = d2_valid_r && d2_rob_lane_r[l];
       o_rob_wr_done[l] = d2_rob_done_r[l];
-      o_rob_wr_pc[l] = d2_iq_uop_r[l].pc;
     end
   end
 
@@ -571,7 +632,7 @@ module wb_dispatch
   always_comb begin
     d1_lane_issue = '0;
     for (int l = 0; l < RENAME_W; l++) begin
-      d1_lane_issue += PIPE_W'(d1_lane_r[l].valid && !d1_lane_r[l].no_issue);
+      d1_lane_issue += PIPE_W'(o_d1_lane[l].valid && !o_d1_lane[l].no_issue);
     end
   end
 
@@ -589,6 +650,11 @@ module wb_dispatch
   a_d1_issue_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       d1_valid_r |-> (d1_lane_issue == PIPE_W'(d1_issue_cnt_r)));
+
+  // scheduler lanes take their sequence numbers from the row's count
+  a_alloc_seq_row :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_d1_valid |-> (o_d1_seq[LANE_W-1:0] == '0));
 
   a_no_ready_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> (o_dec_ready == '0));

@@ -17,8 +17,17 @@ module wb_dispatch_group
     input logic i_alu_split,
     input logic i_alu_q1,
 
-    output logic     [RENAME_W-1:0] o_take,
-    output d1_lane_t [RENAME_W-1:0] o_lane,
+    // lanes taken, and what rename adds to each decoded micro-op
+    output logic [RENAME_W-1:0]                          o_take,
+    output logic [RENAME_W-1:0]                          o_illegal,
+    output logic [RENAME_W-1:0]                          o_dst_ren,
+    output logic [RENAME_W-1:0]                          o_no_issue,
+    output logic [RENAME_W-1:0][        1:0]             o_iq_sel,
+    output logic [RENAME_W-1:0][NUM_SRC-1:0]             o_src_hit,
+    output logic [RENAME_W-1:0][NUM_SRC-1:0][LANE_W-1:0] o_src_lane,
+    output logic [RENAME_W-1:0]                          o_prev_hit,
+    output logic [RENAME_W-1:0][ LANE_W-1:0]             o_prev_lane,
+    output logic [RENAME_W-1:0]                          o_map_we,
 
     // scheduler lanes of the taken group
     output logic [NUM_QUEUES-1:0][2:0] o_queue_cnt,
@@ -252,44 +261,37 @@ module wb_dispatch_group
     end
   end
 
+  // the decoded fields go to D1 from the decode queue, and only these are added
   always_comb begin
     for (int l = 0; l < RENAME_W; l++) begin
-      o_lane[l] = '0;
-      o_lane[l].valid = o_take[l];
-      o_lane[l].uop = i_dec_uop[l];
-      if (illegal_fp[l] && !i_dec_uop[l].exc) begin
-        o_lane[l].uop.exc   = 1'b1;
-        o_lane[l].uop.cause = CAUSE_ILLEGAL;
-        o_lane[l].uop.imm   = '0;
-      end
-      o_lane[l].uop.dst.valid = dst_ren[l];
-      if (no_issue[l]) begin
-        for (int s = 0; s < NUM_SRC; s++) begin
-          o_lane[l].uop.src[s].valid = 1'b0;
-        end
-      end
-      o_lane[l].iq_sel   = iq_sel[l];
-      o_lane[l].no_issue = no_issue[l];
+      o_illegal[l] = illegal_fp[l] && !i_dec_uop[l].exc;
+      o_dst_ren[l] = dst_ren[l];
+      o_no_issue[l] = no_issue[l];
+      o_iq_sel[l] = iq_sel[l];
+      o_src_hit[l] = '0;
+      o_src_lane[l] = '0;
+      o_prev_hit[l] = 1'b0;
+      o_prev_lane[l] = '0;
 
       for (int j = 0; j < l; j++) begin
         for (int s = 0; s < NUM_SRC; s++) begin
           if (!no_issue[l] && i_dec_uop[l].src[s].valid && dst_ren[j]
               && (i_dec_uop[l].src[s].fp == dst_fp[j])
               && (i_dec_uop[l].src[s].idx == i_dec_uop[j].dst.idx)) begin
-            o_lane[l].src_hit[s]  = 1'b1;
-            o_lane[l].src_lane[s] = LANE_W'(j);
+            o_src_hit[l][s]  = 1'b1;
+            o_src_lane[l][s] = LANE_W'(j);
           end
         end
         if (same_dst[l][j]) begin
-          o_lane[l].prev_hit  = 1'b1;
-          o_lane[l].prev_lane = LANE_W'(j);
+          o_prev_hit[l]  = 1'b1;
+          o_prev_lane[l] = LANE_W'(j);
         end
       end
 
-      o_lane[l].map_we = dst_ren[l];
+      o_map_we[l] = dst_ren[l];
       for (int k = l + 1; k < RENAME_W; k++) begin
         if (o_take[k] && same_dst[k][l]) begin
-          o_lane[l].map_we = 1'b0;
+          o_map_we[l] = 1'b0;
         end
       end
     end

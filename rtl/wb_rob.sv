@@ -15,14 +15,15 @@ module wb_rob
     output logic     [NUM_THREADS-1:0][ROB_CNT_W-1:0] o_thread_rows,
 
     // row write, D2
-    input logic                    i_wr_valid,
-    input tid_t                    i_wr_tid,
-    input rob_row_t                i_wr_row,
-    input logic     [RENAME_W-1:0] i_wr_lane,
-    input logic     [RENAME_W-1:0] i_wr_done,
-    input rob_wr_t  [RENAME_W-1:0] i_wr,
-    input vaddr_t   [RENAME_W-1:0] i_wr_pc,
-    input logic     [   IMM_W-1:0] i_wr_tval,
+    input logic                         i_wr_valid,
+    input tid_t                         i_wr_tid,
+    input rob_row_t                     i_wr_row,
+    input logic     [RENAME_W-1:0]      i_wr_lane,
+    input logic     [RENAME_W-1:0]      i_wr_done,
+    input rob_wr_t  [RENAME_W-1:0]      i_wr,
+    input vaddr_t                       i_wr_pc,
+    input logic     [RENAME_W-1:1][1:0] i_wr_pc_step,
+    input logic     [   IMM_W-1:0]      i_wr_tval,
 
     // completion
     input  logic      [NUM_PORTS-1:0] i_cmpl_valid,
@@ -86,6 +87,7 @@ module wb_rob
   localparam int CTL_W = 3 + CAUSE_W;
   localparam int ERR_IDX_W = 8;
   localparam int NUM_ERR_SRC = WALK_W + NUM_THREADS * RETIRE_W;
+  localparam int FLAG_ROWS = FP_EN ? ROB_ROWS : 1;
 
   // only csr micro-ops and memory accesses can trap after issue in RV64GC
   localparam logic [NUM_RPT-1:0] EXC_RPT = (NUM_RPT'(1) << P_ALUBR)
@@ -97,28 +99,32 @@ module wb_rob
   logic      [   ROB_ROWS-1:0]                free_r;
   logic      [   ROB_ROWS-1:0]                busy_r;
   logic      [   ROB_ROWS-1:0]                row_empty;
-  tid_t                                       row_tid_r        [ROB_ROWS];
-  logic      [      CNT_W-1:0]                row_cnt_r        [ROB_ROWS];
+  tid_t                                       row_tid_r        [ ROB_ROWS];
+  tid_t                                       pool_row_tid     [ ROB_ROWS];
+  logic      [      CNT_W-1:0]                row_cnt_r        [ ROB_ROWS];
   rob_row_t                                   alloc_row_r;
+  logic      [      CNT_W-1:0]                wr_cnt_r;
   logic      [  ROB_CNT_W-1:0]                free_cnt_r;
 
   // entry status
-  logic      [   RENAME_W-1:0]                live_r           [ROB_ROWS];
-  logic      [   RENAME_W-1:0]                live_early       [ROB_ROWS];
-  logic      [   RENAME_W-1:0]                live_nxt         [ROB_ROWS];
-  logic      [   RENAME_W-1:0]                walk_r           [ROB_ROWS];
-  logic      [   RENAME_W-1:0]                walk_nxt         [ROB_ROWS];
-  logic      [   RENAME_W-1:0]                done_r           [ROB_ROWS];
-  logic      [   RENAME_W-1:0]                res_err_r        [ROB_ROWS];
-  logic      [   RENAME_W-1:0]                mmio_r           [ROB_ROWS];
-  logic      [   RENAME_W-1:0]                end_r            [ROB_ROWS];
-  logic      [   RENAME_W-1:0]                fflags_wr_r      [ROB_ROWS];
-  fflags_t   [   RENAME_W-1:0]                fflags_r         [ROB_ROWS];
-  logic      [   RENAME_W-1:0]                ret_row          [ROB_ROWS];
+  logic      [   RENAME_W-1:0]                live_r           [ ROB_ROWS];
+  logic      [   RENAME_W-1:0]                live_early       [ ROB_ROWS];
+  logic      [   RENAME_W-1:0]                live_nxt         [ ROB_ROWS];
+  logic      [   RENAME_W-1:0]                walk_r           [ ROB_ROWS];
+  logic      [   RENAME_W-1:0]                walk_nxt         [ ROB_ROWS];
+  logic      [   RENAME_W-1:0]                done_r           [ ROB_ROWS];
+  logic      [   RENAME_W-1:0]                res_err_r        [ ROB_ROWS];
+  logic      [   RENAME_W-1:0]                mmio_r           [ ROB_ROWS];
+  logic      [   RENAME_W-1:0]                end_r            [ ROB_ROWS];
+  logic      [   RENAME_W-1:0]                fflags_wr_r      [FLAG_ROWS];
+  fflags_t   [   RENAME_W-1:0]                fflags_r         [FLAG_ROWS];
+  fflags_t   [NUM_THREADS-1:0][ RETIRE_W-1:0] head_fflags;
+  logic      [NUM_THREADS-1:0][ RETIRE_W-1:0] head_fflags_wr;
+  logic      [   RENAME_W-1:0]                ret_row          [ ROB_ROWS];
 
   // kill per row
   logic      [   ROB_ROWS-1:0]                row_keep;
-  logic      [   RENAME_W-1:0]                lane_kill        [ROB_ROWS];
+  logic      [   RENAME_W-1:0]                lane_kill        [ ROB_ROWS];
 
   // row write
   rob_slot_t [   RENAME_W-1:0]                wr_slot;
@@ -198,8 +204,10 @@ module wb_rob
       walk_step_thread[t] = i_walk_req && (i_walk_tid == tid_t'(t)) && walk_pend_r[t]
           && walk_ready[t];
       for (int l = 0; l < RETIRE_W; l++) begin
-        head_kill[t][l] = i_kill[t].valid && seq_killed({head_cnt[t], LANE_W'(l)}, i_kill[t].seq);
-        head_ret[t][l]  = i_retire_valid && (i_retire_tid == tid_t'(t)) && i_retire_mask[l];
+        head_kill[t][l] = i_kill[t].valid && (seq_killed({head_cnt[t], LANE_W'(0)}, i_kill[t].seq)
+                                              || ((head_cnt[t] == i_kill[t].seq[SEQ_W-1:LANE_W]) &&
+                                                  (LANE_W'(l) >= i_kill[t].seq[LANE_W-1:0])));
+        head_ret[t][l] = i_retire_valid && (i_retire_tid == tid_t'(t)) && i_retire_mask[l];
       end
     end
   end
@@ -258,6 +266,13 @@ module wb_rob
 
   // exception reports, from the ports that can raise one
   always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      rpt[p] = i_cmpl[p];
+    end
+    rpt[RPT_FILL] = i_fill.cmpl;
+  end
+
+  always_comb begin
     int k;
     k = 0;
     for (int p = 0; p < NUM_RPT; p++) begin
@@ -286,7 +301,7 @@ module wb_rob
       if (i_wr_valid && i_wr_lane[l] && i_wr[l].exc && !lane_kill[i_wr_row][l]) begin
         dec_exc_valid = 1'b1;
         dec_exc_cause = i_wr[l].cause;
-        dec_exc_seq   = {row_cnt_r[i_wr_row], LANE_W'(l)};
+        dec_exc_seq   = {wr_cnt_r, LANE_W'(l)};
       end
     end
   end
@@ -308,7 +323,8 @@ module wb_rob
   end
 
   wb_rob_exc #(
-      .NUM_RPT(NUM_EXC_RPT + 1)
+      .NUM_RPT      (NUM_EXC_RPT + 1),
+      .LAST_YOUNGEST(1'b1)
   ) u_exc (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
@@ -385,7 +401,6 @@ module wb_rob
       .i_fill_cmpl    (i_fill.cmpl),
       .i_lsu_rpt_valid(i_lsu_rpt_valid),
       .i_lsu_rpt      (i_lsu_rpt),
-      .o_rpt          (rpt),
       .o_rpt_acc      (rpt_acc),
       .i_row_tid      (row_tid_r),
       .i_row_cnt      (row_cnt_r),
@@ -444,13 +459,34 @@ module wb_rob
       .o_free         (free_r),
       .o_free_cnt     (free_cnt_r),
       .o_busy         (busy_r),
-      .o_row_tid      (row_tid_r),
+      .o_row_tid      (pool_row_tid),
       .o_row_cnt      (row_cnt_r),
       .o_walk_pend    (walk_pend_r),
       .o_walk_pend_nxt(walk_pend_nxt)
   );
 
   assign o_alloc_row = alloc_row_r;
+
+  // a one-thread build owns every row
+  for (genvar r = 0; r < ROB_ROWS; r++) begin : g_row_tid
+    assign row_tid_r[r] = (NUM_THREADS > 1) ? pool_row_tid[r] : '0;
+  end
+
+  // row count of the row written in D2, taken at its allocation
+  logic [CNT_W-1:0] alloc_cnt;
+
+  always_comb begin
+    alloc_cnt = tail_cnt[0];
+    for (int t = 1; t < NUM_THREADS; t++) begin
+      if (i_alloc_tid == tid_t'(t)) begin
+        alloc_cnt = tail_cnt[t];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    wr_cnt_r <= alloc_cnt;
+  end
 
   // row payload, one copy per thread
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_read
@@ -485,6 +521,7 @@ module wb_rob
       .i_wr_valid      (i_wr_valid),
       .i_wr_row        (i_wr_row),
       .i_wr_pc         (i_wr_pc),
+      .i_wr_pc_step    (i_wr_pc_step),
       .i_rd_row        (i_pc_rd_row),
       .o_rd_pc         (o_pc_rd),
       .i_alubr_rd_valid(i_alubr_pc_rd_valid),
@@ -530,6 +567,24 @@ module wb_rob
     end
   end
 
+  // flags of the head rows
+  if (FP_EN) begin : g_head_flags
+    always_comb begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        for (int l = 0; l < RETIRE_W; l++) begin
+          head_fflags[t][l]    = fflags_r[head_row[t]][l];
+          head_fflags_wr[t][l] = fflags_wr_r[head_row[t]][l];
+        end
+      end
+    end
+  end else begin : g_no_head_flags
+    logic unused_flags;
+
+    assign head_fflags    = '0;
+    assign head_fflags_wr = '0;
+    assign unused_flags   = ^{fflags_r[0], fflags_wr_r[0]};
+  end
+
   // head read
   // a reported exception stays out of its entry, because the per-thread register holds the
   // oldest one and no younger one can reach the head before that trap kills it
@@ -551,8 +606,8 @@ module wb_rob
         head_rd[t][l].exc = uop.exc || held;
         head_rd[t][l].cause = held ? exc_hold_cause[t] : uop.cause;
         head_rd[t][l].res_err = res_err_r[row][l];
-        head_rd[t][l].fflags = fflags_r[row][l];
-        head_rd[t][l].fflags_wr = fflags_wr_r[row][l];
+        head_rd[t][l].fflags = head_fflags[t][l];
+        head_rd[t][l].fflags_wr = head_fflags_wr[t][l];
         head_rd[t][l].dst_valid = uop.dst_valid;
         head_rd[t][l].dst_fp = uop.dst_fp;
         head_rd[t][l].dst_arch = uop.dst_arch;

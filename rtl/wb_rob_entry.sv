@@ -2,7 +2,9 @@ module wb_rob_entry
   import wb_pkg::*;
 #(
     localparam int NUM_RPT = NUM_PORTS + 1,
-    localparam int CNT_W   = SEQ_W - LANE_W
+    localparam int CNT_W = SEQ_W - LANE_W,
+    // a build without FP keeps no flags, and one row of zeros stands in for them
+    localparam int FLAG_ROWS = FP_EN ? ROB_ROWS : 1
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -16,7 +18,6 @@ module wb_rob_entry
     input  cmpl_t                        i_fill_cmpl,
     input  logic     [NUM_MEM_PORTS-1:0] i_lsu_rpt_valid,
     input  lsu_rpt_t [NUM_MEM_PORTS-1:0] i_lsu_rpt,
-    output cmpl_t    [      NUM_RPT-1:0] o_rpt,
     output logic     [      NUM_RPT-1:0] o_rpt_acc,
 
     // row owners and kills
@@ -37,17 +38,17 @@ module wb_rob_entry
     input logic [ROB_ROWS-1:0] i_walk_hit,
     input logic [RENAME_W-1:0] i_ret     [ROB_ROWS],
 
-    output logic    [RENAME_W-1:0] o_live      [ROB_ROWS],
-    output logic    [RENAME_W-1:0] o_live_early[ROB_ROWS],
-    output logic    [RENAME_W-1:0] o_live_nxt  [ROB_ROWS],
-    output logic    [RENAME_W-1:0] o_walk      [ROB_ROWS],
-    output logic    [RENAME_W-1:0] o_walk_nxt  [ROB_ROWS],
-    output logic    [RENAME_W-1:0] o_done      [ROB_ROWS],
-    output logic    [RENAME_W-1:0] o_res_err   [ROB_ROWS],
-    output logic    [RENAME_W-1:0] o_mmio      [ROB_ROWS],
-    output logic    [RENAME_W-1:0] o_end       [ROB_ROWS],
-    output fflags_t [RENAME_W-1:0] o_fflags    [ROB_ROWS],
-    output logic    [RENAME_W-1:0] o_fflags_wr [ROB_ROWS]
+    output logic    [RENAME_W-1:0] o_live      [ ROB_ROWS],
+    output logic    [RENAME_W-1:0] o_live_early[ ROB_ROWS],
+    output logic    [RENAME_W-1:0] o_live_nxt  [ ROB_ROWS],
+    output logic    [RENAME_W-1:0] o_walk      [ ROB_ROWS],
+    output logic    [RENAME_W-1:0] o_walk_nxt  [ ROB_ROWS],
+    output logic    [RENAME_W-1:0] o_done      [ ROB_ROWS],
+    output logic    [RENAME_W-1:0] o_res_err   [ ROB_ROWS],
+    output logic    [RENAME_W-1:0] o_mmio      [ ROB_ROWS],
+    output logic    [RENAME_W-1:0] o_end       [ ROB_ROWS],
+    output fflags_t [RENAME_W-1:0] o_fflags    [FLAG_ROWS],
+    output logic    [RENAME_W-1:0] o_fflags_wr [FLAG_ROWS]
 );
 
   localparam int RPT_FILL = NUM_PORTS;
@@ -67,42 +68,62 @@ module wb_rob_entry
       '1 : ~((NUM_RPT'(1) << P_FP0) | (NUM_RPT'(1) << P_FP1));
 
   // status, done is both halves seen
-  logic     [RENAME_W-1:0]                  live_r       [ROB_ROWS];
-  logic     [RENAME_W-1:0]                  live_early   [ROB_ROWS];
-  logic     [RENAME_W-1:0]                  live_nxt     [ROB_ROWS];
-  logic     [RENAME_W-1:0]                  walk_r       [ROB_ROWS];
-  logic     [RENAME_W-1:0]                  walk_nxt     [ROB_ROWS];
-  logic     [RENAME_W-1:0]                  sta_r        [ROB_ROWS];
-  logic     [RENAME_W-1:0]                  sta_nxt      [ROB_ROWS];
-  logic     [RENAME_W-1:0]                  std_r        [ROB_ROWS];
-  logic     [RENAME_W-1:0]                  std_nxt      [ROB_ROWS];
-  logic     [RENAME_W-1:0]                  res_err_r    [ROB_ROWS];
-  logic     [RENAME_W-1:0]                  res_err_nxt  [ROB_ROWS];
-  logic     [RENAME_W-1:0]                  mmio_r       [ROB_ROWS];
-  logic     [RENAME_W-1:0]                  mmio_nxt     [ROB_ROWS];
-  logic     [RENAME_W-1:0]                  end_r        [ROB_ROWS];
-  logic     [RENAME_W-1:0]                  end_nxt      [ROB_ROWS];
-  logic     [RENAME_W-1:0]                  fflags_wr_r  [ROB_ROWS];
-  fflags_t  [RENAME_W-1:0]                  fflags_r     [ROB_ROWS];
-  // the flag updates are unread in a build without FP
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic     [RENAME_W-1:0]                  fflags_wr_nxt[ROB_ROWS];
-  fflags_t  [RENAME_W-1:0]                  fflags_nxt   [ROB_ROWS];
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic     [RENAME_W-1:0]               live_r     [ ROB_ROWS];
+  logic     [RENAME_W-1:0]               live_early [ ROB_ROWS];
+  logic     [RENAME_W-1:0]               live_nxt   [ ROB_ROWS];
+  logic     [RENAME_W-1:0]               walk_r     [ ROB_ROWS];
+  logic     [RENAME_W-1:0]               walk_nxt   [ ROB_ROWS];
+  logic     [RENAME_W-1:0]               sta_r      [ ROB_ROWS];
+  logic     [RENAME_W-1:0]               sta_nxt    [ ROB_ROWS];
+  logic     [RENAME_W-1:0]               std_r      [ ROB_ROWS];
+  logic     [RENAME_W-1:0]               std_nxt    [ ROB_ROWS];
+  logic     [RENAME_W-1:0]               res_err_r  [ ROB_ROWS];
+  logic     [RENAME_W-1:0]               res_err_nxt[ ROB_ROWS];
+  logic     [RENAME_W-1:0]               mmio_r     [ ROB_ROWS];
+  logic     [RENAME_W-1:0]               mmio_nxt   [ ROB_ROWS];
+  logic     [RENAME_W-1:0]               end_r      [ ROB_ROWS];
+  logic     [RENAME_W-1:0]               fflags_wr_r[FLAG_ROWS];
+  fflags_t  [RENAME_W-1:0]               fflags_r   [FLAG_ROWS];
 
   // reports
-  cmpl_t    [ NUM_RPT-1:0]                  rpt;
-  logic     [ NUM_RPT-1:0]                  rpt_valid;
-  logic     [ NUM_RPT-1:0]                  rpt_acc;
-  rob_row_t [ NUM_RPT-1:0]                  rpt_row;
-  logic     [ NUM_RPT-1:0][ROB_ENTRIES-1:0] rpt_hit;
-  logic     [ NUM_RPT-1:0]                  rpt_whole;
-  logic     [ NUM_RPT-1:0]                  rpt_sta;
-  logic     [ NUM_RPT-1:0]                  rpt_std;
-  logic     [ NUM_RPT-1:0]                  rpt_err;
-  logic     [ROB_ROWS-1:0]                  wr_hit;
+  cmpl_t    [ NUM_RPT-1:0]               rpt;
+  logic     [ NUM_RPT-1:0]               rpt_valid;
+  logic     [ NUM_RPT-1:0]               rpt_acc;
+  rob_row_t [ NUM_RPT-1:0]               rpt_row;
+  logic     [ NUM_RPT-1:0][  LANE_W-1:0] rpt_lane;
+  logic     [ NUM_RPT-1:0][ROB_ROWS-1:0] row_hit;
+  logic     [ NUM_RPT-1:0][RENAME_W-1:0] lane_sta;
+  logic     [ NUM_RPT-1:0][RENAME_W-1:0] lane_std;
+  logic     [ NUM_RPT-1:0][RENAME_W-1:0] lane_err;
+  logic     [ROB_ROWS-1:0]               wr_hit;
 
-  // report acceptance
+  // the report names its own row, lane and owner, so each check is made once per port
+  // on the row it names, through a one-hot row select
+  function automatic logic rpt_owned(rob_row_t row, logic [LANE_W-1:0] lane, tid_t tid, seq_t seq);
+    logic [RENAME_W-1:0] row_live;
+    logic [   CNT_W-1:0] row_cnt;
+    tid_t                row_tid;
+    logic                ok;
+    row_live = '0;
+    row_cnt  = '0;
+    row_tid  = '0;
+    for (int r = 0; r < ROB_ROWS; r++) begin
+      if (row == rob_row_t'(r)) begin
+        row_live |= live_r[r];
+        row_cnt |= i_row_cnt[r];
+        row_tid |= i_row_tid[r];
+      end
+    end
+    ok = row_live[lane] && (row_cnt == seq[SEQ_W-1:LANE_W]) && (lane == seq[LANE_W-1:0]);
+    if (NUM_THREADS > 1) begin
+      ok &= (row_tid == tid) && !kill_hit(i_kill, tid, seq);
+    end else begin
+      ok &= !(i_kill[0].valid && seq_killed(seq, i_kill[0].seq));
+    end
+    return ok;
+  endfunction
+
+  // report acceptance and decode
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       rpt[p] = i_cmpl[p];
@@ -112,46 +133,44 @@ module wb_rob_entry
     rpt_valid[RPT_FILL] = i_fill_valid;
 
     for (int p = 0; p < NUM_RPT; p++) begin
-      logic in_range;
+      logic whole;
       rpt_row[p] = rpt[p].rob[ROB_IDX_W-1:LANE_W];
-      in_range = 32'(rpt_row[p]) < ROB_ROWS;
-      rpt_acc[p] = rpt_valid[p] && in_range && live_r[rpt_row[p]][rpt[p].rob[LANE_W-1:0]]
-          && (i_row_tid[rpt_row[p]] == rpt[p].tid)
-          && (i_row_cnt[rpt_row[p]] == rpt[p].seq[SEQ_W-1:LANE_W])
-          && (rpt[p].rob[LANE_W-1:0] == rpt[p].seq[LANE_W-1:0])
-          && !kill_hit(i_kill, rpt[p].tid, rpt[p].seq);
+      rpt_lane[p] = rpt[p].rob[LANE_W-1:0];
+      rpt_acc[p] = rpt_valid[p] && rpt_owned(rpt_row[p], rpt_lane[p], rpt[p].tid, rpt[p].seq);
 
-      rpt_hit[p] = '0;
-      rpt_hit[p][rpt[p].rob] = rpt_acc[p];
-      rpt_whole[p] = !HALF_RPT[p] || (rpt[p].part == PART_WHOLE);
-      rpt_sta[p] = HALF_RPT[p] && (rpt[p].part == PART_STA);
-      rpt_std[p] = HALF_RPT[p] && (rpt[p].part == PART_STD);
-      rpt_err[p] = rpt[p].res_err;
-
+      whole = !HALF_RPT[p] || (rpt[p].part == PART_WHOLE);
+      for (int r = 0; r < ROB_ROWS; r++) begin
+        row_hit[p][r] = rpt_acc[p] && (rpt_row[p] == rob_row_t'(r));
+      end
+      for (int l = 0; l < RENAME_W; l++) begin
+        logic here;
+        here = rpt_lane[p] == LANE_W'(l);
+        lane_sta[p][l] = here && (whole || (HALF_RPT[p] && (rpt[p].part == PART_STA)));
+        lane_std[p][l] = here && (whole || (HALF_RPT[p] && (rpt[p].part == PART_STD)));
+        lane_err[p][l] = here && rpt[p].res_err;
+      end
     end
   end
 
-  // mmio reports, one decoder per port
-  logic [NUM_MEM_PORTS-1:0][ROB_ENTRIES-1:0] mmio_hit;
-  logic [ROB_ENTRIES-1:0] mmio_set;
+  // mmio reports
+  logic [NUM_MEM_PORTS-1:0][ROB_ROWS-1:0] mmio_row;
+  logic [NUM_MEM_PORTS-1:0][RENAME_W-1:0] mmio_lane;
 
   always_comb begin
     for (int m = 0; m < NUM_MEM_PORTS; m++) begin
-      rob_row_t row;
-      logic     acc;
+      rob_row_t              row;
+      logic     [LANE_W-1:0] lane;
+      logic                  acc;
       row = i_lsu_rpt[m].rob[ROB_IDX_W-1:LANE_W];
-      acc = i_lsu_rpt_valid[m] && i_lsu_rpt[m].mmio && (32'(row) < ROB_ROWS)
-          && live_r[row][i_lsu_rpt[m].rob[LANE_W-1:0]]
-          && (i_row_tid[row] == i_lsu_rpt[m].tid)
-          && (i_row_cnt[row] == i_lsu_rpt[m].seq[SEQ_W-1:LANE_W])
-          && (i_lsu_rpt[m].rob[LANE_W-1:0] == i_lsu_rpt[m].seq[LANE_W-1:0])
-          && !kill_hit(i_kill, i_lsu_rpt[m].tid, i_lsu_rpt[m].seq);
-      mmio_hit[m] = '0;
-      mmio_hit[m][i_lsu_rpt[m].rob] = acc;
-    end
-    mmio_set = '0;
-    for (int m = 0; m < NUM_MEM_PORTS; m++) begin
-      mmio_set |= mmio_hit[m];
+      lane = i_lsu_rpt[m].rob[LANE_W-1:0];
+      acc = i_lsu_rpt_valid[m] && i_lsu_rpt[m].mmio &&
+          rpt_owned(row, lane, i_lsu_rpt[m].tid, i_lsu_rpt[m].seq);
+      for (int r = 0; r < ROB_ROWS; r++) begin
+        mmio_row[m][r] = acc && (row == rob_row_t'(r));
+      end
+      for (int l = 0; l < RENAME_W; l++) begin
+        mmio_lane[m][l] = lane == LANE_W'(l);
+      end
     end
   end
 
@@ -161,42 +180,38 @@ module wb_rob_entry
       wr_hit[r] = i_wr_valid && (i_wr_row == rob_row_t'(r));
 
       for (int l = 0; l < RENAME_W; l++) begin
-        logic    [NUM_RPT-1:0] hit;
-        fflags_t               ff;
-        logic                  ff_wr;
+        logic sta_set;
+        logic std_set;
+        logic err_set;
+        logic mmio_set;
+        sta_set  = 1'b0;
+        std_set  = 1'b0;
+        err_set  = 1'b0;
+        mmio_set = 1'b0;
         for (int p = 0; p < NUM_RPT; p++) begin
-          hit[p] = rpt_hit[p][r*RENAME_W+l];
+          sta_set |= row_hit[p][r] && lane_sta[p][l];
+          std_set |= row_hit[p][r] && lane_std[p][l];
+          err_set |= row_hit[p][r] && lane_err[p][l];
         end
-        ff = '0;
-        ff_wr = 1'b0;
-        for (int p = 0; p < NUM_RPT; p++) begin
-          if (FFLAGS_RPT[p]) begin
-            ff |= hit[p] ? rpt[p].fflags : '0;
-            ff_wr |= hit[p] && rpt[p].fflags_wr;
-          end
+        for (int m = 0; m < NUM_MEM_PORTS; m++) begin
+          mmio_set |= mmio_row[m][r] && mmio_lane[m][l];
         end
 
         if (wr_hit[r]) begin
           live_early[r][l] = i_wr_lane[l] && !i_lane_kill[r][l];
           walk_nxt[r][l] = i_wr_lane[l] && i_lane_kill[r][l] && i_row_keep[r];
-          end_nxt[r][l] = i_wr[l].inst_end;
           sta_nxt[r][l] = i_wr_done[l];
           std_nxt[r][l] = i_wr_done[l];
           res_err_nxt[r][l] = 1'b0;
           mmio_nxt[r][l] = 1'b0;
-          fflags_nxt[r][l] = '0;
-          fflags_wr_nxt[r][l] = 1'b0;
         end else begin
           live_early[r][l] = live_r[r][l] && !i_lane_kill[r][l];
           walk_nxt[r][l] = (walk_r[r][l] && !i_walk_hit[r] && !(i_lane_kill[r][l] && !i_row_keep[r])
               && !i_row_drop[r]) || (live_r[r][l] && i_lane_kill[r][l] && i_row_keep[r]);
-          end_nxt[r][l] = end_r[r][l];
-          sta_nxt[r][l] = sta_r[r][l] || ((hit & (rpt_whole | rpt_sta)) != '0);
-          std_nxt[r][l] = std_r[r][l] || ((hit & (rpt_whole | rpt_std)) != '0);
-          res_err_nxt[r][l] = res_err_r[r][l] || ((hit & rpt_err) != '0);
-          mmio_nxt[r][l] = mmio_r[r][l] || mmio_set[r*RENAME_W+l];
-          fflags_nxt[r][l] = ((hit & FFLAGS_RPT) != '0) ? ff : fflags_r[r][l];
-          fflags_wr_nxt[r][l] = ((hit & FFLAGS_RPT) != '0) ? ff_wr : fflags_wr_r[r][l];
+          sta_nxt[r][l] = sta_r[r][l] || sta_set;
+          std_nxt[r][l] = std_r[r][l] || std_set;
+          res_err_nxt[r][l] = res_err_r[r][l] || err_set;
+          mmio_nxt[r][l] = mmio_r[r][l] || mmio_set;
         end
         live_nxt[r][l] = live_early[r][l] && !i_ret[r][l];
       end
@@ -221,7 +236,6 @@ module wb_rob_entry
   // entry status is qualified by live, so it carries no reset
   always_ff @(posedge i_clk) begin
     for (int r = 0; r < ROB_ROWS; r++) begin
-      end_r[r] <= end_nxt[r];
       sta_r[r] <= sta_nxt[r];
       std_r[r] <= std_nxt[r];
       res_err_r[r] <= res_err_nxt[r];
@@ -229,25 +243,64 @@ module wb_rob_entry
     end
   end
 
+  // instruction ends change only at the row write
+  for (genvar r = 0; r < ROB_ROWS; r++) begin : g_end
+    logic                row_clk;
+    logic [RENAME_W-1:0] row_end_r;
+
+    wb_clk_gate u_gate (
+        .i_clk    (i_clk),
+        .i_en     (wr_hit[r]),
+        .i_test_en(1'b0),
+        .o_gclk   (row_clk)
+    );
+
+    always_ff @(posedge row_clk) begin
+      for (int l = 0; l < RENAME_W; l++) begin
+        row_end_r[l] <= i_wr[l].inst_end;
+      end
+    end
+
+    assign end_r[r] = row_end_r;
+  end
+
   // only the FP pipes report flags, so a build without FP keeps none
   if (FP_EN) begin : g_fflags
     always_ff @(posedge i_clk) begin
       for (int r = 0; r < ROB_ROWS; r++) begin
-        fflags_r[r] <= fflags_nxt[r];
-        fflags_wr_r[r] <= fflags_wr_nxt[r];
+        for (int l = 0; l < RENAME_W; l++) begin
+          logic    hit;
+          fflags_t flags;
+          logic    flags_wr;
+          hit = 1'b0;
+          flags = '0;
+          flags_wr = 1'b0;
+          for (int p = 0; p < NUM_RPT; p++) begin
+            if (FFLAGS_RPT[p] && row_hit[p][r] && (rpt_lane[p] == LANE_W'(l))) begin
+              hit = 1'b1;
+              flags |= rpt[p].fflags;
+              flags_wr |= rpt[p].fflags_wr;
+            end
+          end
+          if (wr_hit[r]) begin
+            fflags_r[r][l] <= '0;
+            fflags_wr_r[r][l] <= 1'b0;
+          end else if (hit) begin
+            fflags_r[r][l] <= flags;
+            fflags_wr_r[r][l] <= flags_wr;
+          end
+        end
       end
     end
   end else begin : g_no_fflags
-    always_comb begin
-      for (int r = 0; r < ROB_ROWS; r++) begin
-        fflags_r[r] = '0;
-        fflags_wr_r[r] = '0;
-      end
-    end
+    assign fflags_r[0]    = '0;
+    assign fflags_wr_r[0] = '0;
   end
 
-  assign o_rpt = rpt;
   assign o_rpt_acc = rpt_acc;
+
+  assign o_fflags    = fflags_r;
+  assign o_fflags_wr = fflags_wr_r;
 
   always_comb begin
     for (int r = 0; r < ROB_ROWS; r++) begin
@@ -260,8 +313,6 @@ module wb_rob_entry
       o_res_err[r]    = res_err_r[r];
       o_mmio[r]       = mmio_r[r];
       o_end[r]        = end_r[r];
-      o_fflags[r]     = fflags_r[r];
-      o_fflags_wr[r]  = fflags_wr_r[r];
     end
   end
 

@@ -1,7 +1,8 @@
 module wb_rob_exc
   import wb_pkg::*;
 #(
-    parameter int NUM_RPT = NUM_PORTS + 1
+    parameter int NUM_RPT       = NUM_PORTS + 1,
+    parameter bit LAST_YOUNGEST = 1'b0
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -39,11 +40,17 @@ module wb_rob_exc
   logic   [NUM_THREADS-1:0]              keep;
 
   // report i goes ahead of report j, ties to the lower index
+  // the last report may be the row written in this cycle, which is younger than every
+  // report and every held exception of its thread, so it needs no compare
   always_comb begin
     for (int i = 0; i < NUM_RPT; i++) begin
       for (int j = 0; j < NUM_RPT; j++) begin
         if (i == j) begin
           ahead[i][j] = 1'b1;
+        end else if (LAST_YOUNGEST && (j == NUM_RPT - 1)) begin
+          ahead[i][j] = 1'b1;
+        end else if (LAST_YOUNGEST && (i == NUM_RPT - 1)) begin
+          ahead[i][j] = 1'b0;
         end else if (i < j) begin
           ahead[i][j] = !seq_older(i_rpt_seq[j], i_rpt_seq[i]);
         end else begin
@@ -53,47 +60,57 @@ module wb_rob_exc
     end
   end
 
+  function automatic logic rpt_thread(tid_t tid, tid_t t);
+    return (NUM_THREADS == 1) || (tid == t);
+  endfunction
+
   // oldest report per thread against the held one
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       keep[t] = hold_r[t] && !i_drop[t] &&
           !(i_kill[t].valid && seq_killed(seq_r[t], i_kill[t].seq));
       for (int i = 0; i < NUM_RPT; i++) begin
-        win[t][i] = i_rpt_valid[i] && (i_rpt_tid[i] == tid_t'(t)) &&
-            (!keep[t] || seq_older(i_rpt_seq[i], seq_r[t]));
+        win[t][i] = i_rpt_valid[i] && rpt_thread(i_rpt_tid[i], tid_t'(t));
+        if (LAST_YOUNGEST && (i == NUM_RPT - 1)) begin
+          win[t][i] &= !keep[t];
+        end else begin
+          win[t][i] &= !keep[t] || seq_older(i_rpt_seq[i], seq_r[t]);
+        end
         for (int j = 0; j < NUM_RPT; j++) begin
-          if (i_rpt_valid[j] && (i_rpt_tid[j] == tid_t'(t)) && !ahead[i][j]) begin
+          if (i_rpt_valid[j] && rpt_thread(i_rpt_tid[j], tid_t'(t)) && !ahead[i][j]) begin
             win[t][i] = 1'b0;
           end
         end
       end
 
+      // at most one report wins, so the new record is an OR of the winner's fields
       hold_nxt[t]  = keep[t] || (win[t] != '0);
-      seq_nxt[t]   = seq_r[t];
-      cause_nxt[t] = cause_r[t];
-      tval_nxt[t]  = tval_r[t];
+      seq_nxt[t]   = (win[t] == '0) ? seq_r[t] : '0;
+      cause_nxt[t] = (win[t] == '0) ? cause_r[t] : '0;
+      tval_nxt[t]  = (win[t] == '0) ? tval_r[t] : '0;
       for (int i = 0; i < NUM_RPT; i++) begin
-        if (win[t][i]) begin
-          seq_nxt[t]   = i_rpt_seq[i];
-          cause_nxt[t] = i_rpt_cause[i];
-          tval_nxt[t]  = i_rpt_tval[i];
-        end
+        seq_nxt[t] |= win[t][i] ? i_rpt_seq[i] : '0;
+        cause_nxt[t] |= win[t][i] ? i_rpt_cause[i] : '0;
+        tval_nxt[t] |= win[t][i] ? i_rpt_tval[i] : '0;
       end
     end
   end
 
+  // the trap value leaves the unit in every cycle, so it is reset with the valid bit
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      hold_r  <= '0;
-      seq_r   <= '0;
-      cause_r <= '0;
-      tval_r  <= '0;
+      hold_r <= '0;
+      tval_r <= '0;
     end else begin
-      hold_r  <= hold_nxt;
-      seq_r   <= seq_nxt;
-      cause_r <= cause_nxt;
-      tval_r  <= tval_nxt;
+      hold_r <= hold_nxt;
+      tval_r <= tval_nxt;
     end
+  end
+
+  // the sequence number and cause are read only while held
+  always_ff @(posedge i_clk) begin
+    seq_r   <= seq_nxt;
+    cause_r <= cause_nxt;
   end
 
   assign o_valid = hold_r;

@@ -4,10 +4,11 @@ module wb_rob_pc
     input logic i_clk,
     input logic i_rst_n,
 
-    // row write, D2, lanes with consecutive pcs
-    input logic                    i_wr_valid,
-    input rob_row_t                i_wr_row,
-    input vaddr_t   [RENAME_W-1:0] i_wr_pc,
+    // row write, D2, lane 0's pc and the halfword step to each further lane
+    input logic                         i_wr_valid,
+    input rob_row_t                     i_wr_row,
+    input vaddr_t                       i_wr_pc,
+    input logic     [RENAME_W-1:1][1:0] i_wr_pc_step,
 
     // retire read, lane pcs one cycle after the row
     input  rob_row_t                i_rd_row,
@@ -58,12 +59,8 @@ module wb_rob_pc
   // row as written
   pc_row_t wr_row;
 
-  always_comb begin
-    wr_row.pc = i_wr_pc[0];
-    for (int l = 1; l < RENAME_W; l++) begin
-      wr_row.step[l] = i_wr_pc[l][STEP_W:1] - i_wr_pc[l-1][STEP_W:1];
-    end
-  end
+  assign wr_row.pc   = i_wr_pc;
+  assign wr_row.step = i_wr_pc_step;
 
   // retire copy
   pc_row_t rd_row;

@@ -31,11 +31,11 @@ module wb_rob_pool
 
   logic     [   ROB_ROWS-1:0]                free_r;
   logic     [   ROB_ROWS-1:0]                free_nxt;
-  logic     [   ROB_ROWS-1:0]                busy_r;
   logic     [   ROB_ROWS-1:0]                busy_nxt;
   logic     [   ROB_ROWS-1:0]                alloc_hit;
   tid_t                                      row_tid_r       [ROB_ROWS];
   logic     [      CNT_W-1:0]                row_cnt_r       [ROB_ROWS];
+  logic     [      CNT_W-1:0]                alloc_cnt;
   rob_row_t                                  alloc_row_r;
   rob_row_t                                  alloc_row_nxt;
   logic     [  ROB_CNT_W-1:0]                free_cnt_r;
@@ -85,11 +85,13 @@ module wb_rob_pool
   endfunction
 
   // pool next state
+  // a row is busy exactly when it is not free, so only the free mask is kept
   always_comb begin
-    alloc_hit = '0;
-    alloc_hit[alloc_row_r] = i_alloc;
+    for (int r = 0; r < ROB_ROWS; r++) begin
+      alloc_hit[r] = i_alloc && (alloc_row_r == rob_row_t'(r));
+    end
     free_nxt = (free_r & ~alloc_hit) | i_row_empty;
-    busy_nxt = (busy_r & ~i_row_empty) | alloc_hit;
+    busy_nxt = ~free_nxt;
     alloc_row_nxt = first_row(free_nxt);
     free_cnt_nxt = count_rows(free_nxt);
 
@@ -99,14 +101,30 @@ module wb_rob_pool
       logic [ROB_ROWS-1:0] marked;
       walk_pend_nxt[t] = 1'b0;
       for (int r = 0; r < ROB_ROWS; r++) begin
-        owned[r] = busy_nxt[r]
-            && (alloc_hit[r] ? (i_alloc_tid == tid_t'(t)) : (row_tid_r[r] == tid_t'(t)));
+        owned[r] = busy_nxt[r];
+        if (NUM_THREADS > 1) begin
+          owned[r] &= alloc_hit[r] ? (i_alloc_tid == tid_t'(t)) : (row_tid_r[r] == tid_t'(t));
+        end
         marked[r] = owned[r] && !alloc_hit[r] && (i_live_nxt[r] == '0) && (i_walk_nxt[r] != '0);
         walk_pend_nxt[t] |= owned[r] && (i_walk_nxt[r] != '0);
       end
-      thread_rows_nxt[t] = count_rows(owned);
-      drop_rows_nxt[t]   = count_rows(owned & ~marked);
-      drop_free_nxt[t]   = count_rows(free_nxt | marked);
+      if (NUM_THREADS > 1) begin
+        thread_rows_nxt[t] = count_rows(owned);
+      end else begin
+        thread_rows_nxt[t] = ROB_CNT_W'(ROB_ROWS) - free_cnt_nxt;
+      end
+      drop_rows_nxt[t] = count_rows(owned & ~marked);
+      drop_free_nxt[t] = count_rows(free_nxt | marked);
+    end
+  end
+
+  // count of the allocating thread's next row
+  always_comb begin
+    alloc_cnt = i_tail_cnt[0];
+    for (int t = 1; t < NUM_THREADS; t++) begin
+      if (i_alloc_tid == tid_t'(t)) begin
+        alloc_cnt = i_tail_cnt[t];
+      end
     end
   end
 
@@ -114,36 +132,52 @@ module wb_rob_pool
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       free_r <= '1;
-      busy_r <= '0;
       alloc_row_r <= '0;
       free_cnt_r <= ROB_CNT_W'(ROB_ROWS);
       thread_rows_r <= '0;
       drop_free_r <= '0;
       drop_rows_r <= '0;
       walk_pend_r <= '0;
-      for (int r = 0; r < ROB_ROWS; r++) begin
-        row_tid_r[r] <= '0;
-        row_cnt_r[r] <= '0;
-      end
     end else begin
       free_r <= free_nxt;
-      busy_r <= busy_nxt;
       alloc_row_r <= alloc_row_nxt;
       free_cnt_r <= free_cnt_nxt;
       thread_rows_r <= thread_rows_nxt;
       drop_free_r <= drop_free_nxt;
       drop_rows_r <= drop_rows_nxt;
       walk_pend_r <= walk_pend_nxt;
-      for (int r = 0; r < ROB_ROWS; r++) begin
-        if (alloc_hit[r]) begin
-          row_tid_r[r] <= i_alloc_tid;
-          for (int t = 0; t < NUM_THREADS; t++) begin
-            if (i_alloc_tid == tid_t'(t)) begin
-              row_cnt_r[r] <= i_tail_cnt[t];
-            end
-          end
-        end
+    end
+  end
+
+  // owner and row count, written at allocation through a clock gate per row; a free row's
+  // owner is never read, so these carry no reset
+  for (genvar r = 0; r < ROB_ROWS; r++) begin : g_row
+    logic             row_clk;
+    logic [CNT_W-1:0] cnt_r;
+
+    wb_clk_gate u_gate (
+        .i_clk    (i_clk),
+        .i_en     (alloc_hit[r]),
+        .i_test_en(1'b0),
+        .o_gclk   (row_clk)
+    );
+
+    always_ff @(posedge row_clk) begin
+      cnt_r <= alloc_cnt;
+    end
+
+    assign row_cnt_r[r] = cnt_r;
+
+    if (NUM_THREADS > 1) begin : g_tid
+      tid_t tid_r;
+
+      always_ff @(posedge row_clk) begin
+        tid_r <= i_alloc_tid;
       end
+
+      assign row_tid_r[r] = tid_r;
+    end else begin : g_one_thread
+      assign row_tid_r[r] = '0;
     end
   end
 
@@ -164,7 +198,7 @@ module wb_rob_pool
     o_free_rows = free_out - ROB_CNT_W'(i_alloc);
     o_free = free_r;
     o_free_cnt = free_cnt_r;
-    o_busy = busy_r;
+    o_busy = ~free_r;
     o_walk_pend = walk_pend_r;
     o_walk_pend_nxt = walk_pend_nxt;
     for (int t = 0; t < NUM_THREADS; t++) begin

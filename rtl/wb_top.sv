@@ -119,7 +119,8 @@ module wb_top
   logic         [   RENAME_W-1:0]                                 rob_wr_lane;
   logic         [   RENAME_W-1:0]                                 rob_wr_done;
   rob_wr_t      [   RENAME_W-1:0]                                 rob_wr;
-  vaddr_t       [   RENAME_W-1:0]                                 rob_wr_pc;
+  vaddr_t                                                         rob_wr_pc;
+  logic         [   RENAME_W-1:1][            1:0]                rob_wr_pc_step;
   logic         [      IMM_W-1:0]                                 rob_wr_tval;
   logic         [NUM_DOMAINS-1:0][            2:0]                fl_avail;
   logic         [   RENAME_W-1:0]                                 fl_alloc;
@@ -267,6 +268,7 @@ module wb_top
       .o_rob_wr_done    (rob_wr_done),
       .o_rob_wr         (rob_wr),
       .o_rob_wr_pc      (rob_wr_pc),
+      .o_rob_wr_pc_step (rob_wr_pc_step),
       .o_rob_wr_tval    (rob_wr_tval),
       .i_fl_avail       (fl_avail),
       .o_fl_alloc       (fl_alloc),
@@ -427,6 +429,7 @@ module wb_top
       .i_wr_done          (rob_wr_done),
       .i_wr               (rob_wr),
       .i_wr_pc            (rob_wr_pc),
+      .i_wr_pc_step       (rob_wr_pc_step),
       .i_wr_tval          (rob_wr_tval),
       .i_cmpl_valid       (cmpl_valid),
       .i_cmpl             (i_cmpl),

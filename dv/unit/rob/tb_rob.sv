@@ -23,6 +23,7 @@ module tb_rob;
   logic       [   RENAME_W-1:0]                 wr_done;
   rob_wr_t    [   RENAME_W-1:0]                 wr;
   vaddr_t     [   RENAME_W-1:0]                 wr_pc;
+  logic       [   RENAME_W-1:1][           1:0] wr_pc_step;
   logic       [      IMM_W-1:0]                 wr_tval;
   logic       [  NUM_PORTS-1:0]                 cmpl_valid;
   cmpl_t      [  NUM_PORTS-1:0]                 cmpl;
@@ -83,7 +84,8 @@ module tb_rob;
       .i_wr_lane          (wr_lane),
       .i_wr_done          (wr_done),
       .i_wr               (wr),
-      .i_wr_pc            (wr_pc),
+      .i_wr_pc            (wr_pc[0]),
+      .i_wr_pc_step       (wr_pc_step),
       .i_wr_tval          (wr_tval),
       .i_cmpl_valid       (cmpl_valid),
       .i_cmpl             (cmpl),
@@ -250,6 +252,7 @@ module tb_rob;
     wr_done        = '0;
     wr             = '0;
     wr_pc          = '0;
+    wr_pc_step     = '0;
     wr_tval        = '0;
     cmpl_valid     = '0;
     cmpl           = '0;
@@ -339,7 +342,8 @@ module tb_rob;
   endtask
 
   // D2 write of the row allocated in the last cycle; the pcs of lanes that end an
-  // instruction step by 4 and the others repeat
+  // instruction step by 4 and the others repeat, and the port takes lane 0's pc with the
+  // halfword step to each further lane
   task automatic drive_write(int lanes, bit all_done, vaddr_t pc);
     wr_valid = 1'b1;
     wr_tid = d1_tid;
@@ -358,6 +362,9 @@ module tb_rob;
       if (wr[l].exc && (wr_tval == '0)) begin
         wr_tval = IMM_W'(pc);
       end
+    end
+    for (int l = 1; l < RENAME_W; l++) begin
+      wr_pc_step[l] = wr_pc[l][2:1] - wr_pc[l-1][2:1];
     end
   endtask
 
