@@ -107,10 +107,12 @@ D0
   registered into D1.
 
 D1
-  ``wb_dispatch`` drives ``o_d1_*``, already masked by the kill of the
-  group's thread. In the same cycle ``wb_rob`` hands out the row at
-  ``o_alloc_row`` with sequence base ``o_alloc_seq[tid]`` (``i_alloc``),
-  ``wb_freelist`` hands out one new tag per requesting lane
+  ``wb_dispatch`` drives ``o_d1_*``. ``o_d1_valid`` is already masked by
+  the kill of the group's thread, and the lane valids of ``o_d1_lane`` are
+  not, so they count only with ``o_d1_valid``. In the same cycle
+  ``wb_rob`` hands out the row at ``o_alloc_row`` with sequence base
+  ``o_alloc_seq[tid]`` (``i_alloc``), ``wb_freelist`` hands out one new
+  tag per requesting lane
   (``o_new_tag``), and ``wb_rat`` reads sources and previous mappings,
   applies the intra-group bypass, writes the last writer of each
   architectural register, and saves a checkpoint when the group holds a
@@ -177,7 +179,13 @@ in every build, so all of them are macros.
 
 Per-entry status that several ports update (completion, parity and result
 errors, FP flags) is written through one decoder per completion port,
-shared by all entries. FP flags are kept only in builds with FP. The
+shared by all entries. Each report reads the live bits, owner and row count
+of the row it names once, through a one-hot row select, and is then decoded
+into its row and its lane, so no entry compares a report itself. FP flags
+are kept only in builds with FP. The instruction ends of the reorder buffer
+and the owner and count of each row change only at the row write or the
+allocation and are written through a clock gate per row. A row is busy
+exactly when it is not free, so the pool keeps only the free mask. The
 speculative maps are written through one port per lane and thread, with a
 decoder each. The rename or the walk of the thread takes the port, since
 the two never meet on one thread, and rename writes only the last writer of
@@ -1238,7 +1246,11 @@ not enter the entries. Each thread keeps the oldest one (sequence number,
 cause and trap value) in ``wb_rob_exc``, and the head shows the exception
 of the lane it names. A completion in the cycle before retire is therefore
 seen by the head in the next cycle, and two exceptions reported on two
-ports in one cycle are resolved by age in the record. A report that names a
+ports in one cycle are resolved by age in the record. A decode exception
+enters the record at its row write. That row is younger than every micro-op
+of the thread that can report in the same cycle, so it is recorded without
+an age compare, and only when the thread holds no exception and has no
+other report in that cycle. A report that names a
 lane retiring in its own cycle leaves the record holding a retired
 micro-op, which is dropped once the head has passed it. A younger exception
 reported in that same cycle loses to it and is not recorded. This needs an
@@ -1255,7 +1267,10 @@ the entry.
 The PC arrays keep one PC per row, that of lane 0, and a 2-bit halfword
 step from each lane to the next, 45 bits a row, because the lanes of a row
 have consecutive PCs. A lane PC is lane 0's PC plus the sum of the steps
-before it. ``wb_commit`` reads the first copy a cycle ahead of the trap,
+before it. ``wb_dispatch`` forms the steps from the D1 lanes and carries
+only lane 0's PC and the steps into D2 (``o_rob_wr_pc``,
+``o_rob_wr_pc_step``). The schedulers take PCs from the second copy, so the
+``pc`` field of ``o_iq_wr_uop`` is driven to zero. ``wb_commit`` reads the first copy a cycle ahead of the trap,
 refetch and retire trace that need it. The second copy serves the ALU/BR
 port and the ordering-violation lookup.
 

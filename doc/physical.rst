@@ -460,61 +460,88 @@ reorder buffer (71,200), the in-flight and checkpoint masks (53,565 and
 Reorder buffer and dispatch alone
 ---------------------------------
 
-``wb_rob`` and ``wb_dispatch`` are counted alone with ``syn/unit.sh`` in
-Yosys generic cells, reduced build, with every module below them. In the
-plain count the row RAM and the two PC arrays are synthesized from the
-simulation model of ``wb_regfile_macro`` as flops, because the script reads
-``rtl/wb_reduced.f``. The second count keeps ``wb_regfile_macro`` as a black
-box, which is closer to the flow, where each of those arrays is a
-``fakeregfile`` macro. "Before" is the tree before the row rework, whose
-rows and PC array were flops.
+``wb_rob`` and ``wb_dispatch`` are synthesized alone with ``make synth-unit
+UNIT=<unit> BUILD=reduced``, which runs the ORFS synthesis of the flow on
+one unit and keeps its submodules as modules. Each figure counts ASAP7
+cells with the submodules, and a ``fakeregfile_32x46`` macro counts as one
+cell. "Before" is the tree ahead of the changes below. "After" was
+measured on this tree before its last edits, which changed only formatting,
+comments and assertions.
 
-.. list-table:: Generic cells, reduced build, ``syn/unit.sh``
+.. list-table:: ASAP7 cells, reduced build, ``make synth-unit``
    :header-rows: 1
-   :widths: 44 12 12 12 20
+   :widths: 40 15 15 15
 
-   * - Unit
-     - After
+   * - Module
      - Before
+     - After
      - Budget
-     - Command
    * - ``wb_rob``
-     - 28,146
-     - 37,576
+     - 21,484
+     - 16,489
      - 4,000
-     - ``syn/unit.sh wb_rob reduced``
-   * - ``wb_rob``, regfile macros as black boxes
-     - 17,115
+   * - of which ``wb_rob_entry``
+     - 11,902
+     - 8,386
      -
-     - 4,000
-     - ``syn/unit.sh wb_rob reduced wb_regfile_macro``
-   * - of which entry status
-     - 8,812
+   * - of which ``wb_rob_exc``
+     - 2,397
+     - 1,992
      -
+   * - of which ``wb_rob_pool``
+     - 1,481
+     - 918
      -
-     - ``syn/unit.sh wb_rob_entry reduced``
-   * - of which exception record
-     - 4,588
+   * - of which ``wb_rob_pc``
+     - 1,256
+     - 1,256
      -
+   * - of which ``wb_rob`` itself, with ``wb_rob_list`` and ``wb_rob_read``
+     - 4,436
+     - 3,925
      -
-     - ``syn/unit.sh wb_rob_exc reduced``
-   * - of which row pool
-     - 1,193
-     -
-     -
-     - ``syn/unit.sh wb_rob_pool reduced``
-   * - ``wb_dispatch`` with ``wb_dispatch_group``
-     - 4,175
-     - 4,109
+   * - ``wb_dispatch``
+     - 5,604
+     - 4,601
      - 2,500
-     - ``syn/unit.sh wb_dispatch reduced``
+   * - of which ``wb_dispatch_group``
+     - 2,194
+     - 1,735
+     -
 
-Both budgets are missed. With the arrays in macros, most of what remains of
-``wb_rob`` is the per-entry status and its update from the completion
-ports, the fill and the two MMIO reports, each of which decodes its entry
-and checks the row owner and row count, and the exception record, which
-orders five reports by age and selects a 64-bit trap value. The flow
-(``make synth``) was not run on this tree.
+The worst setup slack of the unit runs, with the ports constrained as in
+the top, is 348 ps for ``wb_rob`` (275 ps before) and −76 ps for
+``wb_dispatch`` (−102 ps before, from ``i_iq_thread_cnt`` to
+``o_dec_ready``). Both budgets are still missed.
+
+The changes were these. Each completion, fill and MMIO report reads the
+live bits, owner and count of the row it names through one one-hot row
+select and is then decoded once by row and once by lane, and a one-thread
+build compares no thread. The instruction ends and the owner and count of
+each row are written through a clock gate per row, the busy mask is
+replaced by the complement of the free mask, and a one-thread build counts
+its rows from the free count. The decode exception is the youngest report
+of its cycle and takes no age compare in ``wb_rob_exc``, whose record is
+selected by an AND-OR of the one winner. The row count of a decode
+exception comes from a register set at allocation instead of a read of
+the row counts. In ``wb_dispatch`` the D2 stage carries lane 0's PC and
+the steps instead of four PCs, the D1 lane register is the output port
+itself, and ``wb_dispatch_group`` sends only what it adds to the decoded
+lanes.
+
+The flow inserts a buffer for every bit of a module output that is driven
+by a constant, by an input, by another output, or by a signal of another
+name that logic inside the module also reads. The constant FP flags of a
+build without FP, the report fields that ``wb_rob_entry`` passed on to its
+parent and the D1 lanes of ``wb_dispatch`` cost about 2,300 such buffers
+before. The fields
+that the scheduler write shares with the reorder-buffer write (thread,
+row, sequence number and destination) still cost about 250 in
+``wb_dispatch``. Most of what remains of ``wb_rob`` is the entry status
+with its per-port row select and decode, which these changes did not
+halve. The flow (``make synth``) was not run on this tree. The reduced
+build's top-level list (``make test`` with ``ONLY='^tb reduced '``) passed
+25 of 25 on it.
 
 Cells by unit
 -------------
