@@ -541,7 +541,9 @@ row, sequence number and destination) still cost about 250 in
 with its per-port row select and decode, which these changes did not
 halve. The flow (``make synth``) was not run on this tree. The reduced
 build's top-level list (``make test`` with ``ONLY='^tb reduced '``) passed
-25 of 25 on it.
+25 of 25 on it, and ``tb_rob`` passed in the one-thread and reduced
+builds. The unit testbench of the full and no-FP builds and the top-level
+tests of the other builds were not run on it.
 
 Cells by unit
 -------------
