@@ -172,22 +172,16 @@ module wb_dispatch_group
   end
 
   // needs of each prefix
-  logic [  RENAME_W-1:0][   CNT_W-1:0]            need_int;
-  logic [  RENAME_W-1:0][   CNT_W-1:0]            need_fp;
   logic [  RENAME_W-1:0][   CNT_W-1:0]            need_issue;
   logic [NUM_QUEUES-1:0][RENAME_W-1:0][CNT_W-1:0] need_queue;
 
   always_comb begin
     for (int l = 0; l < RENAME_W; l++) begin
-      need_int[l] = CNT_W'(dst_ren[l] && !dst_fp[l]);
-      need_fp[l] = CNT_W'(dst_ren[l] && dst_fp[l]);
       need_issue[l] = CNT_W'(!no_issue[l]);
       for (int q = 0; q < NUM_QUEUES; q++) begin
         need_queue[q][l] = CNT_W'(!no_issue[l] && (iq_sel[l] == 2'(q)));
       end
       if (l > 0) begin
-        need_int[l] += need_int[l-1];
-        need_fp[l] += need_fp[l-1];
         need_issue[l] += need_issue[l-1];
         for (int q = 0; q < NUM_QUEUES; q++) begin
           need_queue[q][l] += need_queue[q][l-1];
@@ -196,23 +190,56 @@ module wb_dispatch_group
     end
   end
 
+  // Room is checked on lane counts kept as thermometers (bit n-1 set for n or more lanes),
+  // so no adder or compare sits between the lane decode and the take, which reaches
+  // o_dec_ready in the same cycle.
+  function automatic logic [RENAME_W-1:0] at_least(logic [RENAME_W-1:0] lanes);
+    logic [RENAME_W-1:0] count;
+    count = '0;
+    for (int l = 0; l < RENAME_W; l++) begin
+      if (lanes[l]) begin
+        count = {count[RENAME_W-2:0], 1'b1};
+      end
+    end
+    return count;
+  endfunction
+
+  // exact count, one-hot in n-1, none for zero
+  function automatic logic [RENAME_W-1:0] exactly(logic [RENAME_W-1:0] count);
+    return count & ~(count >> 1);
+  endfunction
+
+  function automatic logic [RENAME_W-1:0] room(logic [2:0] avail);
+    logic [RENAME_W-1:0] free;
+    for (int n = 1; n <= RENAME_W; n++) begin
+      free[n-1] = avail >= 3'(n);
+    end
+    return free;
+  endfunction
+
   // longest prefix that fits and ends an instruction
-  logic [RENAME_W-1:0] fp_fits;
-  logic [RENAME_W-1:0] fits;
-  logic [RENAME_W-1:0] prefix_ok;
+  logic [  RENAME_W-1:0]               int_lanes;
+  logic [NUM_QUEUES-1:0][RENAME_W-1:0] queue_lanes;
+  logic [  RENAME_W-1:0]               fp_fits;
+  logic [  RENAME_W-1:0]               fits;
+  logic [  RENAME_W-1:0]               prefix_ok;
 
   always_comb begin
     for (int l = 0; l < RENAME_W; l++) begin
-      fits[l] = i_rob_ok && (need_int[l] <= i_fl_avail[DOM_INT]) && fp_fits[l];
-      for (int n = 1; n <= RENAME_W; n++) begin
-        if (need_issue[l] == CNT_W'(n)) begin
-          fits[l] &= i_cap_fit[n-1];
-        end
-        for (int q = 0; q < NUM_QUEUES; q++) begin
-          if (need_queue[q][l] == CNT_W'(n)) begin
-            fits[l] &= i_queue_fit[q][n-1];
-          end
-        end
+      int_lanes[l] = dst_ren[l] && !dst_fp[l];
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        queue_lanes[q][l] = !no_issue[l] && (iq_sel[l] == 2'(q));
+      end
+    end
+
+    for (int l = 0; l < RENAME_W; l++) begin
+      logic [RENAME_W-1:0] upto;
+      upto = RENAME_W'((1 << (l + 1)) - 1);
+      fits[l] = i_rob_ok && fp_fits[l] &&
+          ((at_least(int_lanes & upto) & ~room(i_fl_avail[DOM_INT])) == '0) &&
+          ((exactly(at_least(~no_issue & upto)) & ~i_cap_fit) == '0);
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        fits[l] &= (exactly(at_least(queue_lanes[q] & upto)) & ~i_queue_fit[q]) == '0;
       end
       prefix_ok[l] = candidate[l] && inst_end[l] && fits[l];
     end
@@ -241,7 +268,8 @@ module wb_dispatch_group
   if (FP_EN) begin : g_fp_need
     always_comb begin
       for (int l = 0; l < RENAME_W; l++) begin
-        fp_fits[l] = need_fp[l] <= i_fl_avail[DOM_FP];
+        fp_fits[l] = (at_least(dst_ren & dst_fp &
+                               RENAME_W'((1 << (l + 1)) - 1)) & ~room(i_fl_avail[DOM_FP])) == '0;
       end
     end
   end else begin : g_no_fp_need
