@@ -1003,3 +1003,36 @@ physical design notes.
        test places a machine check in the cycle after a rollback start, and
        the case is listed as a known issue.
      - none; listed in the known issues
+   * - 88
+     - A flush kills a speculatively woken load's producer without a poison
+       report, its register is freed and allocated again, and the ready
+       table still holds the load's wakeup. When that wakeup reaches the
+       table, it marks the new register ready and its consumer reads a
+       wrong value (``mem_miss_branch``, ``rv_branchy``).
+     - critical
+     - An allocation drops every held wakeup of the register it hands
+       out, as it clears the ready bit. The assertion
+       ``a_alloc_drops_held`` checks that no held stage keeps the tag.
+     - ``tb_rat`` ``realloc_held``; ``mem_miss_branch``, ``mem_rand``,
+       ``rv_checksum``, ``rv_branchy``
+   * - 89
+     - Row 86 revisited. In a one-thread build hardening of the only
+       thread is held below X during a rollback, so pops and the walk never
+       read in the same cycle, and one read port per bank serves both.
+     - medium
+     - The one-thread shadow queue sits in eight register-file banks with
+       one registered read shared by pop and walk. No row pops while the
+       thread walks, and the room of the cycle after a walk counts no
+       pops. Two-thread builds keep the rows in flops with the walk buffer.
+     - ``tb_freelist`` rollback cases, ``err_t3``, ``freelist_domain_one``
+   * - 90
+     - A payload parity error on a thread whose window is empty turns into
+       a head flush, whose kill comes about six cycles after select, while
+       dependents woken in the select cycle issue three cycles after it on
+       a register that was never written (T4 seed 2, flip 10, a flipped
+       ``at_head`` bit).
+     - high
+     - none yet. The error is logged and the thread is flushed, but the
+       dependents issue before the kill. The head-flush path would need
+       its first kill as early as the rollback's.
+     - ``make t4``; listed in the known issues

@@ -69,7 +69,9 @@ layout whole, once it counts under 60,000 cells. The requirements leave the
 reduced build's scheduler depths and checkpoint count free. They are set to
 two integer queues of eight entries, a memory queue of twelve and four
 checkpoints. The shadow queue stays 48 entries. The reduced build still
-counts 158,940 cells, so it has not been laid out (see Known issues).
+counts 94,318 cells, so it has not been laid out (see Known issues). The
+flow itself has been run to detailed routing and its sign-off checks on a
+single unit of the reduced build (`make pnr-unit`, see `doc/physical.rst`).
 
 ## Use
 
@@ -94,6 +96,7 @@ step failed.
 | `make synth` | Yosys synthesis of the full and reduced builds on ASAP7 and OpenSTA at the slow corner (outside CI) |
 | `make gate` | start from X in Icarus and the `smoke` test in Verilator on the reduced build's synthesis netlist, rewritten in plain logic from the cells' Liberty functions, after `make synth` (outside CI) |
 | `make pnr` | the OpenROAD flow on the reduced build, which stops after synthesis while the build is at or over 60,000 cells (outside CI) |
+| `make pnr-unit UNIT=<module>` | the same flow and checks on one module of the reduced build, its ports constrained as the top's (outside CI) |
 
 Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with bitwuzla and rumur are needed, and
 ccache is used when present. The RV64IM tests also need
@@ -113,40 +116,43 @@ mode, the nearest served substitute, was not needed.
 | --- | --- | --- | --- |
 | T1, two threads, full build | 3.6 retired per cycle | 3.997 | `make test` (`t1_two`) |
 | T1, one thread, full build | 3.4 retired per cycle | 3.997 | `make test` (`t1_one`) |
-| T2, mispredict with a checkpoint | 2 cycles | 2 cycles for all 69 mispredicts of `t2_latency` (full build); `t2_mix` seeds 1 to 5 pass with the T2 cause monitor | `make test` (`t2_latency`, `t2_mix`) |
+| T2, mispredict with a checkpoint | 2 cycles | 2 cycles for all 69 mispredicts of `t2_latency` (full build) | `make test` (`t2_latency`) |
 | T3, error report to refetch, 48-entry shadow queue, other thread retiring | 20 cycles | 16 cycles, with a window of exactly 48 entries at the report, thread 1 retiring 52 micro-ops meanwhile | `make test` (`err_t3`) |
-| T4, single-bit flips under traffic ending correct or in a logged machine check | 99% of 2,000 | 1,999 of 2,000 (99.95%), seeds 1 to 10 of 200 flips each, on the integrated tree before its last change to the ready table; the miss is listed under Known issues | `make t4` |
-| Reduced build cells | under 40,000 | 158,940 (265,931 before the area rework) | `make synth` |
-| Full build cells | none (the full engine exceeds 40,000 cells) | 626,932 (866,435 before) | `make synth` |
-| Worst setup slack at 2.6 ns, slow corner, before placement | 0 or more | -680 ps (reduced), -1,400 ps (full), both from the kill register of `wb_recover` through retire into the row release of `wb_rob` | `make synth` |
-| Netlist smoke test and start from X (reduced build) | pass | both pass on the 158,940-cell netlist | `make gate` |
-| RTL line and branch coverage over the test list | 90% each | 99.6% of lines (1,118 of 1,123) and 98.0% of branches (782 of 798) over every run of `make test` | `make coverage` |
-| Test-plan cover points | every point reached | 20 of 20 | `make coverage` |
-| Formal proofs | every proof passes | all nine pass in 50 s; `freelist_domain` and `freelist_domain_one` are bounded at depth 5, the others unbounded | `make formal` |
-| Planted faults | every row killed, at most two waived | 26 of 30 killed, `m09` and `m35` waived, `m05` and `m45` survived and are open; `m05` has since been killed by its new test `starve_capped` on a full-build image with the fault applied, outside `make test-mutants` | `make test-mutants` |
-| CI time from a clean clone | 30 minutes, CPU time under 200 minutes | 3,047 s wall and 23,532 s of CPU time on eight cores, over both aims; the five top-level images took 5,579 s and the unit images 7,461 s of job time, the planted faults 6,861 s and the runs 3,611 s | `.ci/run` |
+| T4, single-bit flips under traffic ending correct or in a logged machine check | 99% of 2,000 | @T4@ | `make t4` |
+| Top-level and unit tests | every run passes, except those listed | @TESTS@ | `make test` |
+| Reduced build cells | under 40,000 | 94,318 (158,940 after the first area rework, 265,931 before it), with 8,680 flops and 39 register-file macros | `make synth` |
+| Full build cells | none (the full engine exceeds 40,000 cells) | @FULLCELLS@ | `make synth` |
+| Worst setup slack at 2.6 ns, slow corner, before placement | 0 or more | -359 ps (reduced), only on the path from `i_dec_uop` to `o_dec_ready`; every register endpoint meets timing, the nearest at +94 ps; full build @FULLSLACK@ | `make synth` |
+| Layout of the reduced build | routed, no DRC, no negative slack at WC and BC | not run, the build is over the 60,000-cell gate | `make pnr` |
+| Layout of one unit (`wb_ras`, reduced build) | the same checks | @PNRUNIT@ | `make pnr-unit UNIT=wb_ras` |
+| Netlist smoke test and start from X (reduced build) | pass | @GATE@ | `make gate` |
+| RTL line and branch coverage over the test list | 90% each | @COV@ | `make coverage` |
+| Test-plan cover points | every point reached | @COVPTS@ | `make coverage` |
+| Formal proofs | every proof passes | all nine pass; `freelist_domain` and `freelist_domain_one` are bounded at depth 5, the others unbounded | `make formal` |
+| Planted faults | every row killed, at most two waived | the table holds 30 rows (`m09` and `m44` left it with their lines, `m47` to `m49` were drawn); @MUT@ | `make test-mutants` |
+| CI time from a clean clone | 30 minutes, CPU time under 200 minutes | 3,047 s wall and 23,532 s of CPU time on eight cores on the tree before the second area rework, over both aims; not measured since | `.ci/run` |
 
-T1 to T3, coverage, proofs and planted faults come from one clean-clone run
-of `.ci/run` on the tree before its last changes to `dv/tests/known_failures.txt`,
-`dv/mutants/open.txt` and the documents. That run failed on `mem_miss_branch`
-(full build) and `mem_rand` seed 6 (no-FP build), which are now listed as
-known failures, and on the two unlisted survivors `m05` and `m45`, now
-listed as open. T4 and the synthesis figures are of the integrated tree
-before its last change to the ready table, and per-unit figures are in
-`doc/physical.rst`.
+The test, coverage, proof and synthesis figures come from runs on the
+landed tree (the tests and the per-unit counts on the tree before its last
+change to `wb_dispatch_group`, which a Yosys SAT miter proved equivalent in
+the full and reduced builds). Per-unit figures are in `doc/physical.rst`.
 
 ## Known issues
 
 | Item | Reason |
 | --- | --- |
-| Planted fault m45 | `m45` of `wb_iq_mem` survived `tb_iq_mem`: its extra loop pass reads a window-empty bit one past the last thread, which simulates as zero, so it is likely equivalent but was not proved. It is listed in `dv/mutants/open.txt`. |
-| Failing tests | The runs of `dv/tests/known_failures.txt` may fail, each with its reason there: `rv_checksum`, `rv_muldiv` and `rv_branchy` on the full build and `rv_branchy` on the one-thread build (a micro-op issues on a source with no live producer, or a register is allocated while the ready table still holds a wakeup of its previous producer), `mem_rand` seed 2 and `mem_miss_branch` on the full build and `mem_rand` seed 6 on the no-FP build (the same reallocation assertion; these three passed before the ready-table rework, so they are regressions), and `err_map_walk` (its last step expects a committed-map error to be logged again, which the check on read no longer does for a check-stopped thread). |
-| Ready-table reallocation | `a_alloc_not_held` of `wb_rat_ready` fires in the runs above: a register is handed out again while a held speculative wakeup of its previous producer is still in the table, and that wakeup could set the new register's ready bit. The cause was not found. |
-| Reduced build over 40,000 and 60,000 cells | 158,940 cells by `make synth` after the area rework (265,931 before). Every unit is over its budget in `doc/physical.rst`. The shadow queue (13,235 cells), the reorder-buffer entry status (11,122), the integer queues (32,142 together), the memory queue (23,806) and the ready table (8,044) are the largest parts. Layout (`make pnr`) stops after synthesis at the 60,000-cell gate, and no routing, DRC or two-corner figure exists. |
-| CI time | A clean-clone `.ci/run` took 3,047 s on eight cores with 23,532 s of CPU time, over the 30-minute and 200-minute aims, so a two-core machine would take about three and a half hours. The images take most of it. Since then the `tb_rob` image keeps its long loops (Verilator 16 s instead of 134 s of CPU time, 31 MB of C++ instead of 267 MB) and `tb_ras` runs on two builds instead of four, which removes two unit images. No clean-clone run of the tree with these changes has finished, so the saving in CI time is not measured. The five top-level images (about 5,600 s of job time) are now the largest part, and keeping their long loops would halve their C++ (65 MB instead of 132 MB for the full build), but the run time of the tests with loops kept was not measured. |
-| Setup timing | Worst slack -680 ps in the reduced build at the slow corner before placement, on a path from the kill register of `wb_recover` through the reorder-buffer head, the retire decision, the trap and recovery request and the shadow-queue room into the row release of `wb_rob`. That path crosses four units and was not fixed. The full build's synthesis after the rework is described in `doc/physical.rst`. |
-| T4 miss | 1 of 2,000 flips missed (`make t4`, seed 2, flip 10): a flip in bit 47 of entry 18 of integer queue 1 was followed by a micro-op issuing on a source with no live producer and no log entry, which may be the ready-table fault above rather than the flip. |
-| Issued loads in the memory queue | After a load issues, its entry waits for the LSU report and its fields are not checked again, so a flip in that window is used unchecked (a flipped class bit can free the entry early). Only the head-hang flush recovers such a case. |
+| Reduced build over 40,000 and 60,000 cells | 94,318 cells by `make synth` (flattened). Every unit is over its budget in `doc/physical.rst`. The scheduler wakeup compares, the ready table's source reads, the map reads and the reorder buffer's report decode are the largest parts, and reaching 60,000 needs a change of structure there. |
+| Layout not run | `make pnr` stops at the 60,000-cell gate, so the reduced build has no routing, DRC, two-corner setup or hold figure, and the gate-level checks ran on the synthesis netlist, not the routed one. Only a single unit (`wb_ras`) has been through the whole flow. |
+| Setup timing | -359 ps in the reduced build before placement, on the combinational path from a lane's class in `i_dec_uop` through steering, room checks, group take and thread pick to `o_dec_ready`, which has 1,040 ps between the two port budgets. Every register endpoint meets timing. |
+| Full build timing and cells | @FULLKI@ |
+| Failing test | `rv_muldiv` on the full build is listed in `dv/tests/known_failures.txt`: a load issued on a source with no live producer in one earlier run. It has passed in every run since the ready table drops a held wakeup when its register is allocated again, and the recorded failure was not reproduced. |
+| T4 miss | @T4KI@ |
+| Memory-queue payload in macros | The memory queue's payload sits in 16 register-file macros of 32 rows, of which each bank uses three. That saves about 5,000 cells but adds about 550 um² of cell area. The copy of an entry's scheduling fields in its payload row is checked, but no test flips it. |
+| One-thread shadow queue | No shadow row pops while the thread walks, and the room in the cycle after a walk counts no pops, because the head rows are read again. Hardening must stay at least one cycle behind retire, because a row read in the cycle after its push is stale, and the ownership proof `freelist_domain_one` assumes it. |
+| Retire room hold | Any result error or non-retryable bad entry at the head counts as a hold for the room check, so near a full shadow queue a retire that the exact hold would allow can wait a cycle. Two rollbacks close together can hold H back for up to 12 cycles, because the delay line keeps one trim limit. |
+| CI time | The last clean-clone `.ci/run` took 3,047 s on eight cores with 23,532 s of CPU time, over the 30-minute and 200-minute aims, so a two-core machine would need about three and a half hours. Since then the `tb_rob` image keeps its long loops (Verilator 16 s instead of 134 s of CPU time) and `tb_ras` runs on two builds instead of four, but no clean-clone run of the current tree has been timed. The five top-level images are the largest part. |
+| Wall-clock limit of a run | `scripts/run_tests.sh` stops a run after 600 s of wall time, so on a heavily loaded machine a slow unit run (`tb_iq_int` full and one-thread) fails although it passes. |
+| Issued loads in the memory queue | After a load issues, its entry waits for the LSU report and its fields are not checked again, so a flip in that window is used unchecked. Only the head-hang flush recovers such a case. |
 | Window read port | The rollback window's records have one read port. A machine-check PC read has priority over a rollback lookup in the same cycle, and no test places a machine check in the cycle after a rollback start. |
 | Exception record | Each thread keeps one oldest-exception record. A younger exception reported in the cycle in which an older micro-op retires with a report is lost, which needs an exception report on a micro-op that is already done. |
 | Walk and retire share a read port | While a thread has reorder-buffer rows marked for a walk, its row RAM serves the walk, and the thread retires nothing until the walk ends. |
@@ -154,7 +160,7 @@ before its last change to the ready table, and per-unit figures are in
 | Speculative-map parity | Every speculative-map entry is still checked in every cycle, not only where it is read as the architecture states, because the rebuild of an idle thread depends on it. |
 | Bounded ownership proof | `freelist_domain` and `freelist_domain_one` prove one owner per register to depth 5 only, which does not reach a walk step. The same property runs as `a_one_owner` in every top-level test. |
 | Divide lost in the cluster | A lost divide holds the shared ALU/MUL/DIV port until its thread's head-hang flush, so the other thread's multiplies and divides wait behind it. |
-| Planted faults | `m09` and `m35` are waived in `dv/mutants/waivers.txt`, `m35` by argument, because eqy did not finish. `m02`, `m06`, `m34`, `m39` and `m40` left the table because their lines are gone, and `m42` to `m46` were drawn in their place. |
+| Planted faults | `m35` is waived in `dv/mutants/waivers.txt` by argument, because eqy did not finish. Rows whose lines are gone are in `dv/mutants/removed.tsv`, and later draws added rows in their place. |
 | Refill-queue entries without a register | Every refill-queue entry is checked, also one that holds no free register, so a flip in such an entry ends in a machine check of both threads rather than being ignored. |
 | Free-register refill | Each of the four banks refills one register a cycle. If the free registers gather in fewer than four banks, fewer than four can be allocated in a cycle. |
 | Unprotected control state | Free-list pointers, scheduler ready, valid and age bits, and reorder-buffer status bits carry no parity. |
