@@ -809,9 +809,11 @@ point is the one written to reach it.
        and within twice the walk's row count plus four cycles
      - ``ckpt_ends_walk``
    * - Mispredict on a bad checkpoint, walk instead of the copy
+     - none, the test checks the walk
      - ``err_ckpt_walk``
    * - Walk, after a mispredict without a checkpoint and after an ordering
        violation, more than half the row range after the previous walk
+     - none, the test checks the walk
      - ``walk_after_long_run``
    * - Both threads recovering in one cycle
      - ``g_two.c_both_recover``, a kill on both threads

@@ -118,18 +118,18 @@ mode, the nearest served substitute, was not needed.
 | T1, one thread, full build | 3.4 retired per cycle | 3.997 | `make test` (`t1_one`) |
 | T2, mispredict with a checkpoint | 2 cycles | 2 cycles for all 69 mispredicts of `t2_latency` (full build) | `make test` (`t2_latency`) |
 | T3, error report to refetch, 48-entry shadow queue, other thread retiring | 20 cycles | 16 cycles, with a window of exactly 48 entries at the report, thread 1 retiring 52 micro-ops meanwhile | `make test` (`err_t3`) |
-| T4, single-bit flips under traffic ending correct or in a logged machine check | 99% of 2,000 | @T4@ | `make t4` |
-| Top-level and unit tests | every run passes, except those listed | @TESTS@ | `make test` |
+| T4, single-bit flips under traffic ending correct or in a logged machine check | 99% of 2,000 | 1,999 of 2,000 (99.95%), seeds 1 to 10 of 200 flips each, on the tree before the second area rework; not measured on this tree before landing; the miss is listed under Known issues | `make t4` |
+| Top-level and unit tests | every run passes, except those listed | 209 of 209 runs pass (187 top-level runs over five builds and 22 unit-testbench runs), with no known failure listed | `make test` |
 | Reduced build cells | under 40,000 | 94,318 (158,940 after the first area rework, 265,931 before it), with 8,680 flops and 39 register-file macros | `make synth` |
-| Full build cells | none (the full engine exceeds 40,000 cells) | @FULLCELLS@ | `make synth` |
-| Worst setup slack at 2.6 ns, slow corner, before placement | 0 or more | -359 ps (reduced), only on the path from `i_dec_uop` to `o_dec_ready`; every register endpoint meets timing, the nearest at +94 ps; full build @FULLSLACK@ | `make synth` |
+| Full build cells | none (the full engine exceeds 40,000 cells) | not synthesized on this tree; 626,932 with the units kept as modules after the first area rework | `make synth` |
+| Worst setup slack at 2.6 ns, slow corner, before placement | 0 or more | -359 ps (reduced), only on the path from `i_dec_uop` to `o_dec_ready`; every register endpoint meets timing, the nearest at +94 ps; full build not timed on this tree (-1,400 ps after the first area rework) | `make synth` |
 | Layout of the reduced build | routed, no DRC, no negative slack at WC and BC | not run, the build is over the 60,000-cell gate | `make pnr` |
-| Layout of one unit (`wb_ras`, reduced build) | the same checks | @PNRUNIT@ | `make pnr-unit UNIT=wb_ras` |
-| Netlist smoke test and start from X (reduced build) | pass | @GATE@ | `make gate` |
-| RTL line and branch coverage over the test list | 90% each | @COV@ | `make coverage` |
-| Test-plan cover points | every point reached | @COVPTS@ | `make coverage` |
+| Layout of one unit (`wb_ras`, reduced build) | the same checks | every net routed, no router DRC violation, WC setup +320.0 ps and hold +6.6 ps, BC setup +720.5 ps and hold +11.2 ps, on the tree before the second area rework; on this tree the unit stops in clock-tree synthesis at the flow's hold-buffer limit (see `doc/physical.rst`) | `make pnr-unit UNIT=wb_ras` |
+| Netlist smoke test and start from X (reduced build) | pass | start from X passes on the 94,318-cell netlist; @SMOKE@ | `make gate` |
+| RTL line and branch coverage over the test list | 90% each | 99.6% of lines (1,256 of 1,261) and 97.8% of branches (886 of 906) over every run of `make test` | `make coverage` |
+| Test-plan cover points | every point reached | 20 of 20 | `make coverage` |
 | Formal proofs | every proof passes | all nine pass; `freelist_domain` and `freelist_domain_one` are bounded at depth 5, the others unbounded | `make formal` |
-| Planted faults | every row killed, at most two waived | the table holds 30 rows (`m09` and `m44` left it with their lines, `m47` to `m49` were drawn); @MUT@ | `make test-mutants` |
+| Planted faults | every row killed, at most two waived | the table holds 30 rows (`m09` and `m44` left it with their lines, `m47` to `m49` were drawn); on this tree `m49` and `m50` are killed, `m47` is waived as equivalent and `m48` did not elaborate and left the table; the other rows were killed by the clean-clone run before the rework and were not run again before landing | `make test-mutants` |
 | CI time from a clean clone | 30 minutes, CPU time under 200 minutes | 3,047 s wall and 23,532 s of CPU time on eight cores on the tree before the second area rework, over both aims; not measured since | `.ci/run` |
 
 The test, coverage, proof and synthesis figures come from runs on the
@@ -144,9 +144,9 @@ the full and reduced builds). Per-unit figures are in `doc/physical.rst`.
 | Reduced build over 40,000 and 60,000 cells | 94,318 cells by `make synth` (flattened). Every unit is over its budget in `doc/physical.rst`. The scheduler wakeup compares, the ready table's source reads, the map reads and the reorder buffer's report decode are the largest parts, and reaching 60,000 needs a change of structure there. |
 | Layout not run | `make pnr` stops at the 60,000-cell gate, so the reduced build has no routing, DRC, two-corner setup or hold figure, and the gate-level checks ran on the synthesis netlist, not the routed one. Only a single unit (`wb_ras`) has been through the whole flow. |
 | Setup timing | -359 ps in the reduced build before placement, on the combinational path from a lane's class in `i_dec_uop` through steering, room checks, group take and thread pick to `o_dec_ready`, which has 1,040 ps between the two port budgets. Every register endpoint meets timing. |
-| Full build timing and cells | @FULLKI@ |
+| Full build timing and cells | The full build has not been synthesized or timed since the first area rework (626,932 cells with the units kept as modules, worst slack -1,400 ps on the kill path that has since been cut). |
 | Failing test | `rv_muldiv` on the full build is listed in `dv/tests/known_failures.txt`: a load issued on a source with no live producer in one earlier run. It has passed in every run since the ready table drops a held wakeup when its register is allocated again, and the recorded failure was not reproduced. |
-| T4 miss | @T4KI@ |
+| T4 miss | 1 of 2,000 flips missed (`make t4`, seed 2, flip 10, on the tree before the second area rework). The flip set the `at_head` bit of an ALU micro-op in integer queue 1. Entry parity caught it at select and the payload error was logged (`ES_IQ_PAYLOAD`), but the thread's window was empty, so the rollback became a head flush whose kill came about six cycles after select, while two dependents woken in the select cycle issued three cycles after it on a register that was never written. The head-flush path needs its first kill as early as the rollback's (design review row 90). |
 | Memory-queue payload in macros | The memory queue's payload sits in 16 register-file macros of 32 rows, of which each bank uses three. That saves about 5,000 cells but adds about 550 um² of cell area. The copy of an entry's scheduling fields in its payload row is checked, but no test flips it. |
 | One-thread shadow queue | No shadow row pops while the thread walks, and the room in the cycle after a walk counts no pops, because the head rows are read again. Hardening must stay at least one cycle behind retire, because a row read in the cycle after its push is stale, and the ownership proof `freelist_domain_one` assumes it. |
 | Retire room hold | Any result error or non-retryable bad entry at the head counts as a hold for the room check, so near a full shadow queue a retire that the exact hold would allow can wait a cycle. Two rollbacks close together can hold H back for up to 12 cycles, because the delay line keeps one trim limit. |
