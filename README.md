@@ -125,11 +125,11 @@ mode, the nearest served substitute, was not needed.
 | Worst setup slack at 2.6 ns, slow corner, before placement | 0 or more | -359 ps (reduced), only on the path from `i_dec_uop` to `o_dec_ready`; every register endpoint meets timing, the nearest at +94 ps; full build not timed on this tree (-1,400 ps after the first area rework) | `make synth` |
 | Layout of the reduced build | routed, no DRC, no negative slack at WC and BC | not run, the build is over the 60,000-cell gate | `make pnr` |
 | Layout of one unit (`wb_ras`, reduced build) | the same checks | every net routed, no router DRC violation, WC setup +320.0 ps and hold +6.6 ps, BC setup +720.5 ps and hold +11.2 ps, on the tree before the second area rework; on this tree the unit stops in clock-tree synthesis at the flow's hold-buffer limit (see `doc/physical.rst`) | `make pnr-unit UNIT=wb_ras` |
-| Netlist smoke test and start from X (reduced build) | pass | start from X passes on the 94,318-cell netlist; @SMOKE@ | `make gate` |
+| Netlist smoke test and start from X (reduced build) | pass | both pass on the 94,318-cell netlist (`smoke`, 87,695 checks, 0 failed) | `make gate` |
 | RTL line and branch coverage over the test list | 90% each | 99.6% of lines (1,256 of 1,261) and 97.8% of branches (886 of 906) over every run of `make test` | `make coverage` |
 | Test-plan cover points | every point reached | 20 of 20 | `make coverage` |
 | Formal proofs | every proof passes | all nine pass; `freelist_domain` and `freelist_domain_one` are bounded at depth 5, the others unbounded | `make formal` |
-| Planted faults | every row killed, at most two waived | the table holds 30 rows (`m09` and `m44` left it with their lines, `m47` to `m49` were drawn); on this tree `m49` and `m50` are killed, `m47` is waived as equivalent and `m48` did not elaborate and left the table; the other rows were killed by the clean-clone run before the rework and were not run again before landing | `make test-mutants` |
+| Planted faults | every row killed, at most two waived | the table holds 30 rows (`m09` and `m44` left it with their lines, `m47` to `m49` were drawn); on this tree `m49` and `m50` are killed, `m47` is waived as equivalent and `m48` did not elaborate and left the table; `m05` is killed by its new test `starve_capped` on a full-build image with the fault applied, outside `make test-mutants`; the other rows were killed by the clean-clone run before the rework and were not run again before landing | `make test-mutants` |
 | CI time from a clean clone | 30 minutes, CPU time under 200 minutes | 3,047 s wall and 23,532 s of CPU time on eight cores on the tree before the second area rework, over both aims; not measured since | `.ci/run` |
 
 The test, coverage, proof and synthesis figures come from runs on the
