@@ -118,7 +118,7 @@ mode, the nearest served substitute, was not needed.
 | T1, one thread, full build | 3.4 retired per cycle | 3.997 | `make test` (`t1_one`) |
 | T2, mispredict with a checkpoint | 2 cycles | 2 cycles for all 69 mispredicts of `t2_latency` (full build) | `make test` (`t2_latency`) |
 | T3, error report to refetch, 48-entry shadow queue, other thread retiring | 20 cycles | 16 cycles, with a window of exactly 48 entries at the report, thread 1 retiring 52 micro-ops meanwhile | `make test` (`err_t3`) |
-| T4, single-bit flips under traffic ending correct or in a logged machine check | 99% of 2,000 | 1,999 of 2,000 (99.95%), seeds 1 to 10 of 200 flips each, on the tree before the second area rework; not measured on this tree before landing; the miss is listed under Known issues | `make t4` |
+| T4, single-bit flips under traffic ending correct or in a logged machine check | 99% of 2,000 | 1,999 of 2,000 (99.95%), seeds 1 to 10 of 200 flips each from the `make t4` image (seeds 2 to 10 run side by side with the target's command line); the miss is listed under Known issues | `make t4` |
 | Top-level and unit tests | every run passes, except those listed | 209 of 209 runs pass (187 top-level runs over five builds and 22 unit-testbench runs), with no known failure listed | `make test` |
 | Reduced build cells | under 40,000 | 94,318 (158,940 after the first area rework, 265,931 before it), with 8,680 flops and 39 register-file macros | `make synth` |
 | Full build cells | none (the full engine exceeds 40,000 cells) | not synthesized on this tree; 626,932 with the units kept as modules after the first area rework | `make synth` |
@@ -146,7 +146,7 @@ the full and reduced builds). Per-unit figures are in `doc/physical.rst`.
 | Setup timing | -359 ps in the reduced build before placement, on the combinational path from a lane's class in `i_dec_uop` through steering, room checks, group take and thread pick to `o_dec_ready`, which has 1,040 ps between the two port budgets. Every register endpoint meets timing. |
 | Full build timing and cells | The full build has not been synthesized or timed since the first area rework (626,932 cells with the units kept as modules, worst slack -1,400 ps on the kill path that has since been cut). |
 | Failing test | `rv_muldiv` on the full build is listed in `dv/tests/known_failures.txt`: a load issued on a source with no live producer in one earlier run. It has passed in every run since the ready table drops a held wakeup when its register is allocated again, and the recorded failure was not reproduced. |
-| T4 miss | 1 of 2,000 flips missed (`make t4`, seed 2, flip 10, on the tree before the second area rework). The flip set the `at_head` bit of an ALU micro-op in integer queue 1. Entry parity caught it at select and the payload error was logged (`ES_IQ_PAYLOAD`), but the thread's window was empty, so the rollback became a head flush whose kill came about six cycles after select, while two dependents woken in the select cycle issued three cycles after it on a register that was never written. The head-flush path needs its first kill as early as the rollback's (design review row 90). |
+| T4 miss | 1 of 2,000 flips missed (`make t4`, seed 2, flip 10, the same flip before and after the second area rework). The flip set the `at_head` bit of an ALU micro-op in integer queue 1. Entry parity caught it at select and the payload error was logged (`ES_IQ_PAYLOAD`), but the thread's window was empty, so the rollback became a head flush whose kill came about six cycles after select, while two dependents woken in the select cycle issued three cycles after it on a register that was never written. The head-flush path needs its first kill as early as the rollback's (design review row 90). |
 | Memory-queue payload in macros | The memory queue's payload sits in 16 register-file macros of 32 rows, of which each bank uses three. That saves about 5,000 cells but adds about 550 um² of cell area. The copy of an entry's scheduling fields in its payload row is checked, but no test flips it. |
 | One-thread shadow queue | No shadow row pops while the thread walks, and the room in the cycle after a walk counts no pops, because the head rows are read again. Hardening must stay at least one cycle behind retire, because a row read in the cycle after its push is stale, and the ownership proof `freelist_domain_one` assumes it. |
 | Retire room hold | Any result error or non-retryable bad entry at the head counts as a hold for the room check, so near a full shadow queue a retire that the exact hold would allow can wait a cycle. Two rollbacks close together can hold H back for up to 12 cycles, because the delay line keeps one trim limit. |
