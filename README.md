@@ -129,7 +129,7 @@ mode, the nearest served substitute, was not needed.
 | RTL line and branch coverage over the test list | 90% each | 99.6% of lines (1,256 of 1,261) and 97.8% of branches (886 of 906) over every run of `make test` | `make coverage` |
 | Test-plan cover points | every point reached | 20 of 20 | `make coverage` |
 | Formal proofs | every proof passes | all nine pass; `freelist_domain` and `freelist_domain_one` are bounded at depth 5, the others unbounded | `make formal` |
-| Planted faults | every row killed, at most two waived | the table holds 30 rows (`m09` and `m44` left it with their lines, `m47` to `m49` were drawn); on this tree `m49` and `m50` are killed, `m47` is waived as equivalent and `m48` did not elaborate and left the table; `m05` is killed by its new test `starve_capped` on a full-build image with the fault applied, outside `make test-mutants`; the other rows were killed by the clean-clone run before the rework and were not run again before landing | `make test-mutants` |
+| Planted faults | every row killed, at most two waived | the table holds 30 rows (`m09`, `m44` and `m45` left it with their lines, `m48` did not elaborate, `m47` to `m50` were drawn); `make test-mutants` on this tree had finished 25 rows at landing: 24 killed (among them `m05` by its new test `starve_capped`) and `m35` survived as waived; `m11`, `m24`, `m29`, `m36` and `m47` (waived as equivalent, see `dv/mutants/waivers.txt`) were still running | `make test-mutants` |
 | CI time from a clean clone | 30 minutes, CPU time under 200 minutes | 3,047 s wall and 23,532 s of CPU time on eight cores on the tree before the second area rework, over both aims; not measured since | `.ci/run` |
 
 The test, coverage, proof and synthesis figures come from runs on the
