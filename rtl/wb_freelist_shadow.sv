@@ -56,41 +56,13 @@ module wb_freelist_shadow
     preg_t new_tag;
   } shadow_data_t;
 
-  typedef logic [SHADOW_W-1:0] sptr_t;
-  typedef logic [SHADOW_W:0] scount_t;
-  typedef logic [DEPTH-1:0] row_vec_t;
+  typedef shadow_ptr_t sptr_t;
+  typedef shadow_cnt_t scount_t;
+  typedef shadow_vec_t row_vec_t;
   typedef logic [BANK_ROW_W-1:0] brow_t;
-
-  function automatic sptr_t ptr_add(sptr_t ptr, scount_t offset);
-    logic [SHADOW_W+1:0] sum;
-    sum = (SHADOW_W + 2)'(ptr) + (SHADOW_W + 2)'(offset);
-    if (sum >= (SHADOW_W + 2)'(2 * DEPTH)) begin
-      sum = sum - (SHADOW_W + 2)'(2 * DEPTH);
-    end else if (sum >= (SHADOW_W + 2)'(DEPTH)) begin
-      sum = sum - (SHADOW_W + 2)'(DEPTH);
-    end
-    return sptr_t'(sum);
-  endfunction
 
   function automatic scount_t ptr_sub(sptr_t a, sptr_t b);
     return (a >= b) ? scount_t'(a - b) : scount_t'(DEPTH) - scount_t'(b - a);
-  endfunction
-
-  function automatic row_vec_t decode(sptr_t ptr);
-    row_vec_t vec;
-    for (int e = 0; e < DEPTH; e++) begin
-      vec[e] = (ptr == sptr_t'(e));
-    end
-    return vec;
-  endfunction
-
-  // one-hot pointer moved on by a fixed offset
-  function automatic row_vec_t rotate(row_vec_t vec, int offset);
-    row_vec_t out;
-    for (int e = 0; e < DEPTH; e++) begin
-      out[(e+offset)%DEPTH] = vec[e];
-    end
-    return out;
   endfunction
 
   // rows are interleaved over four banks (bank b holds row 4*i+b), so four
@@ -174,15 +146,15 @@ module wb_freelist_shadow
     $error("wb_freelist_shadow: four lanes over four banks are assumed");
   end
 
-  assign head_hot = decode(head_r);
-  assign tail_hot = decode(tail_r);
+  assign head_hot = shadow_decode(head_r);
+  assign tail_hot = shadow_decode(tail_r);
 
   for (genvar j = 0; j < POP_W; j++) begin : g_pop_hot
-    assign pop_hot[j] = rotate(head_hot, j);
+    assign pop_hot[j] = shadow_rotate(head_hot, j);
   end
 
   for (genvar j = 0; j < RETIRE_W; j++) begin : g_push_hot
-    assign push_hot[j] = rotate(tail_hot, j);
+    assign push_hot[j] = shadow_rotate(tail_hot, j);
   end
 
   // lanes that push if retired are packed to the front in lane order; the
@@ -428,11 +400,11 @@ module wb_freelist_shadow
     row_vec_t [WALK_W-1:0] scan_hot;
     scount_t               freed;
 
-    assign walk_hot = decode(walk_r);
+    assign walk_hot = shadow_decode(walk_r);
 
     for (genvar j = 0; j < WALK_W; j++) begin : g_scan_hot
-      assign scan_hot[j] = rotate(walk_hot, j);
-      assign walk_row[j] = ptr_add(walk_r, scount_t'(j));
+      assign scan_hot[j] = shadow_rotate(walk_hot, j);
+      assign walk_row[j] = shadow_ptr_add(walk_r, scount_t'(j));
     end
 
     // walk-buffer rows behind the head still hold their slots
@@ -493,9 +465,9 @@ module wb_freelist_shadow
       if (restart) begin
         walk_nxt = head_nxt;
       end else if (walk_behind) begin
-        walk_nxt = ptr_add(walk_r, scan_len);
+        walk_nxt = shadow_ptr_add(walk_r, scan_len);
       end else begin
-        walk_nxt = ptr_add(head_r, past_free);
+        walk_nxt = shadow_ptr_add(head_r, past_free);
       end
     end
 
@@ -590,17 +562,17 @@ module wb_freelist_shadow
   always_comb begin
     scount_t popped;
     popped    = count_r - pop_count - retract;
-    tail_nxt  = ptr_add(tail_r, scount_t'(DEPTH) - retract);
+    tail_nxt  = shadow_ptr_add(tail_r, scount_t'(DEPTH) - retract);
     count_nxt = popped;
     for (int k = 1; k <= RETIRE_W; k++) begin
       if (push_count == scount_t'(k)) begin
-        tail_nxt  = ptr_add(tail_r, scount_t'(k));
+        tail_nxt  = shadow_ptr_add(tail_r, scount_t'(k));
         count_nxt = popped + scount_t'(k);
       end
     end
   end
 
-  assign head_nxt = ptr_add(head_r, pop_count);
+  assign head_nxt = shadow_ptr_add(head_r, pop_count);
 
   // rows are checked where they are read, the head rows that may pop and
   // the rows under the walk, and only from registered state
@@ -651,7 +623,7 @@ module wb_freelist_shadow
         o_perr       = 1'b1;
         o_perr_walk  = 1'b0;
         o_perr_tid   = pop_data[j].tid;
-        o_perr_index = ptr_add(head_r, scount_t'(j));
+        o_perr_index = shadow_ptr_add(head_r, scount_t'(j));
       end
     end
   end
@@ -702,7 +674,9 @@ module wb_freelist_shadow
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pop_count <= count_r);
 
   a_tail_follows_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) tail_r == ptr_add(head_r, count_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tail_r == shadow_ptr_add(
+      head_r, count_r
+  ));
 
   a_live_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(live_r) == int'(count_r));

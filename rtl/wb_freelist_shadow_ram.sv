@@ -62,38 +62,11 @@ module wb_freelist_shadow_ram
     shadow_data_t data;
   } shadow_word_t;
 
-  typedef logic [SHADOW_W-1:0] sptr_t;
-  typedef logic [SHADOW_W:0] scount_t;
-  typedef logic [DEPTH-1:0] row_vec_t;
+  typedef shadow_ptr_t sptr_t;
+  typedef shadow_cnt_t scount_t;
+  typedef shadow_vec_t row_vec_t;
   typedef logic [RAM_ROW_W-1:0] brow_t;
   typedef logic [BANK_W-1:0] bank_t;
-
-  function automatic sptr_t ptr_add(sptr_t ptr, scount_t offset);
-    logic [SHADOW_W+1:0] sum;
-    sum = (SHADOW_W + 2)'(ptr) + (SHADOW_W + 2)'(offset);
-    if (sum >= (SHADOW_W + 2)'(2 * DEPTH)) begin
-      sum = sum - (SHADOW_W + 2)'(2 * DEPTH);
-    end else if (sum >= (SHADOW_W + 2)'(DEPTH)) begin
-      sum = sum - (SHADOW_W + 2)'(DEPTH);
-    end
-    return sptr_t'(sum);
-  endfunction
-
-  function automatic row_vec_t decode(sptr_t ptr);
-    row_vec_t vec;
-    for (int e = 0; e < DEPTH; e++) begin
-      vec[e] = (ptr == sptr_t'(e));
-    end
-    return vec;
-  endfunction
-
-  function automatic row_vec_t rotate(row_vec_t vec, int offset);
-    row_vec_t out;
-    for (int e = 0; e < DEPTH; e++) begin
-      out[(e+offset)%DEPTH] = vec[e];
-    end
-    return out;
-  endfunction
 
   // bank b holds rows 8i+b, so the eight rows from any pointer are one row of each bank
   function automatic brow_t bank_row(sptr_t ptr, int bank);
@@ -235,7 +208,7 @@ module wb_freelist_shadow_ram
 
   // every cycle reads the eight rows from the next head, or during a walk the
   // rows below the next tail
-  assign base_nxt = busy_nxt ? ptr_add(tail_nxt, scount_t'(DEPTH - WALK_W)) : head_nxt;
+  assign base_nxt = busy_nxt ? shadow_ptr_add(tail_nxt, scount_t'(DEPTH - WALK_W)) : head_nxt;
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     assign bank_raddr[b] = bank_row(base_nxt, b);
@@ -409,17 +382,17 @@ module wb_freelist_shadow_ram
   always_comb begin
     scount_t popped;
     popped    = count_r - pop_count - retract;
-    tail_nxt  = ptr_add(tail_r, scount_t'(DEPTH) - retract);
+    tail_nxt  = shadow_ptr_add(tail_r, scount_t'(DEPTH) - retract);
     count_nxt = popped;
     for (int k = 1; k <= RETIRE_W; k++) begin
       if (push_count == scount_t'(k)) begin
-        tail_nxt  = ptr_add(tail_r, scount_t'(k));
+        tail_nxt  = shadow_ptr_add(tail_r, scount_t'(k));
         count_nxt = popped + scount_t'(k);
       end
     end
   end
 
-  assign head_nxt = ptr_add(head_r, pop_count);
+  assign head_nxt = shadow_ptr_add(head_r, pop_count);
 
   // holes are always the oldest rows, since a check-stop turns every row of
   // the only thread into one
@@ -451,7 +424,7 @@ module wb_freelist_shadow_ram
         lane        = bank_t'(j);
       end
     end
-    o_perr_index = ptr_add(base_r, scount_t'(lane));
+    o_perr_index = shadow_ptr_add(base_r, scount_t'(lane));
   end
 
   always_ff @(posedge i_clk) begin
@@ -493,23 +466,23 @@ module wb_freelist_shadow_ram
   always_comb begin
     row_vec_t head_hot;
     row_vec_t tail_hot;
-    head_hot   = decode(head_r);
-    tail_hot   = decode(tail_r);
+    head_hot   = shadow_decode(head_r);
+    tail_hot   = shadow_decode(tail_r);
     held_r     = '0;
     row_write  = '0;
     pop_clear  = '0;
     walk_clear = '0;
     for (int j = 0; j < LANES; j++) begin
       if (scount_t'(j) < push_count) begin
-        row_write |= rotate(tail_hot, j);
+        row_write |= shadow_rotate(tail_hot, j);
       end
       if (pop[j]) begin
-        pop_clear |= rotate(head_hot, j);
+        pop_clear |= shadow_rotate(head_hot, j);
       end
       if (take[j]) begin
-        walk_clear |= rotate(tail_hot, DEPTH - WALK_W + j);
+        walk_clear |= shadow_rotate(tail_hot, DEPTH - WALK_W + j);
       end
-      walk_row[j] = ptr_add(base_r, scount_t'(j));
+      walk_row[j] = shadow_ptr_add(base_r, scount_t'(j));
     end
     for (int e = 0; e < DEPTH; e++) begin
       scount_t offset;
@@ -538,13 +511,13 @@ module wb_freelist_shadow_ram
     end
     for (int j = 0; j < LANES; j++) begin
       sptr_t row;
-      row = ptr_add(head_r, scount_t'(j));
+      row = shadow_ptr_add(head_r, scount_t'(j));
       stale_hardened[j] = !busy_r && lane_stale[j] && (scount_t'(j) < count_r) && !hole_r[row] &&
           (!seq_older(i_harden_cur[0], data_r[row].seq) ||
           !seq_older(i_harden_nxt[0], data_r[row].seq));
     end
     young_ok = busy_r || (count_r == holes_r) ||
-        (young_r == data_r[ptr_add(tail_r, scount_t'(DEPTH-1))].seq);
+        (young_r == data_r[shadow_ptr_add(tail_r, scount_t'(DEPTH-1))].seq);
   end
 
   a_push_first_cand :
@@ -566,7 +539,9 @@ module wb_freelist_shadow_ram
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pop_count + retract <= count_r);
 
   a_tail_follows_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) tail_r == ptr_add(head_r, count_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tail_r == shadow_ptr_add(
+      head_r, count_r
+  ));
 
   a_walk_no_push :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !((busy_r || start) && (push_count != '0)));

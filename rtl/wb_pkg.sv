@@ -150,6 +150,9 @@ package wb_pkg;
   typedef logic [THREAD_W-1:0] tid_t;
   typedef logic [SEQ_W-1:0] seq_t;
   typedef logic [ROB_ROW_W-1:0] rob_row_t;
+  typedef logic [SHADOW_W-1:0] shadow_ptr_t;
+  typedef logic [SHADOW_W:0] shadow_cnt_t;
+  typedef logic [SHADOW_DEPTH-1:0] shadow_vec_t;
   typedef logic [ROB_IDX_W-1:0] rob_idx_t;
   typedef logic [ARCH_W-1:0] areg_t;
   typedef logic [PREG_W-1:0] preg_t;
@@ -667,6 +670,35 @@ package wb_pkg;
     logic        at_head;
     logic        parity;
   } iq_fp_entry_t;
+
+  // shadow-queue pointer moved on by up to twice the depth
+  function automatic shadow_ptr_t shadow_ptr_add(shadow_ptr_t ptr, shadow_cnt_t offset);
+    logic [SHADOW_W+1:0] sum;
+    sum = (SHADOW_W + 2)'(ptr) + (SHADOW_W + 2)'(offset);
+    if (sum >= (SHADOW_W + 2)'(2 * SHADOW_DEPTH)) begin
+      sum = sum - (SHADOW_W + 2)'(2 * SHADOW_DEPTH);
+    end else if (sum >= (SHADOW_W + 2)'(SHADOW_DEPTH)) begin
+      sum = sum - (SHADOW_W + 2)'(SHADOW_DEPTH);
+    end
+    return shadow_ptr_t'(sum);
+  endfunction
+
+  function automatic shadow_vec_t shadow_decode(shadow_ptr_t ptr);
+    shadow_vec_t vec;
+    for (int e = 0; e < SHADOW_DEPTH; e++) begin
+      vec[e] = (ptr == shadow_ptr_t'(e));
+    end
+    return vec;
+  endfunction
+
+  // one-hot shadow pointer moved on by a fixed offset
+  function automatic shadow_vec_t shadow_rotate(shadow_vec_t vec, int offset);
+    shadow_vec_t out;
+    for (int e = 0; e < SHADOW_DEPTH; e++) begin
+      out[(e+offset)%SHADOW_DEPTH] = vec[e];
+    end
+    return out;
+  endfunction
 
   // wrapped sequence compare, a is older than b
   function automatic logic seq_older(seq_t a, seq_t b);
