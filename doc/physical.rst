@@ -52,143 +52,101 @@ build's ready table in 13 minutes.
 Area plan
 ---------
 
-The reduced build counted 265,931 cells with 27,719 flops before the area
-rework, against a limit of 40,000. The plan below sets a budget per unit
-and estimates each unit from its flops, read and write ports, compares and
-parity trees. A flop counts as one cell, a flop written by row behind a
-clock gate needs no hold multiplexer, a read port costs about 0.6 cells per
-bit and row it selects from, an 8-bit tag compare about ten cells, and a
-register-file macro one cell. The reduced build's sizes are one thread, 16
-ROB rows, 96 integer registers (8-bit tags), four checkpoints, a 48-entry
-shadow queue, eight poison bits and eight integer wakeup slots. The plan
-sets the scheduler depths of the reduced build to 2 x 8 integer entries and
-12 memory entries, which the requirements leave free. The full build keeps
-every size of the requirements.
+Each unit has a budget, and the reduced build must count under 40,000 cells
+by ``make synth``. The plan estimates each unit from its flops, read ports,
+compares and parity trees. A flop counts as one cell, a flop written by row
+behind a clock gate needs no hold multiplexer, a read port costs about 0.6
+cells per bit and row it selects from, an 8-bit tag compare about ten
+cells, and a register-file macro one cell. The reduced build's sizes are
+one thread, 16 ROB rows, 96 integer registers (8-bit tags), four
+checkpoints, a 48-entry shadow queue, two integer queues of eight entries,
+a memory queue of twelve, eight poison bits and eight integer wakeup slots.
+The full build keeps every size of the requirements.
 
-.. list-table:: Area plan, reduced build (ASAP7 cells by ``make synth``)
+The units kept as modules (``make synth WB_HIER=1``) counted 122,266 cells
+and the flattened build 94,318 before the changes below. Most of the
+remaining cells sit where a tag is compared or read in many places, so
+the changes remove repeated compares and reads rather than features.
+
+.. list-table:: Changes of structure, reduced build
    :header-rows: 1
-   :widths: 16 9 31 28 8 8
+   :widths: 18 10 44 10 8
 
    * - Unit
      - Before
-     - Structures after the change
      - Change
      - Estimate
      - Budget
+   * - ``wb_rat`` with the ready table
+     - 18,196
+     - The ready table is read in D2 beside the scheduler write and
+       applies the bus of that cycle once per source, so the D1 bypass of
+       the bus and its held stages goes. A build without FP reads two
+       sources per lane, not three. The map read is measured in one-hot
+       and binary form, and the group bypass selects by the lane index
+       from the dependency check of ``wb_dispatch``.
+     - 8,000
+     - 6,500
    * - ``wb_dispatch``
-     - 4,969
-     - D1 and D2 lane registers (about 580 flops), 18 five-bit source
-       compares, caps and counts
-     - a branch ends its group, a PC break starts one, PC users steered
-       to queue 0
+     - 4,616
+     - The lane counts are formed once, as thermometers, for the room
+       checks and the queue counts. The dependency check drives the map
+       bypass, so no second set of source compares is needed.
      - 3,000
      - 2,500
-   * - ``wb_rat`` maps and checkpoints
-     - 21,337
-     - map of 32 tags with a parity bit each (288 flops), 12 reads of 32
-       entries, four-lane bypass, checkpoint rows in ``wb_ram_1r1w``
-     - checkpoint rows in the RAM wrapper, parity checked on the entries
-       read, copied and restored
-     - 3,000
-     - 3,000
-   * - ``wb_rat_ready``
-     - 31,607
-     - ready bit and eight poison bits per register (864 flops), eight
-       integer source reads of 96 registers, slot decode
-     - one poison write per poison-carrying slot, reads only where a
-       source can be of the domain, D1 bypass only from slots that can
-       wake in D1
-     - 7,000
-     - 3,500
-   * - ``wb_freelist``, integer domain
-     - 38,377
-     - free vector, in-flight and four checkpoint masks (576 flops) with
-       word parity, committed map (288 flops), refill queue, shadow rows
-       in ``wb_ram_1r1w``
-     - check on read, word parity updated with each change, in-place walk
-       from the shadow tail
-     - 5,000
-     - 5,000
-   * - ``wb_rob``
-     - 41,738
-     - per-entry done, exception, error and non-retryable flops (256),
-       one oldest-exception record, completion decode of eight ports,
-       head read-ahead registers, row payload and both PC copies in
-       register-file macros
-     - rows in the RAM wrapper with a registered read, one PC per row with
-       lane offsets, late fields in flops
-     - 4,000
-     - 4,000
    * - ``wb_iq_int``, both queues
-     - 52,233
-     - 16 entries of about 62 flops, 2 sources x 8 slots of tag compares
-       and poison select per entry, two 8 x 8 age matrices, payload of 53
-       bits per entry read by four ports, four packet registers, four
-       parity trees
-     - entry and payload split, slots restricted per source, entry parity,
-       depth 2 x 8
-     - 9,600
+     - 27,208
+     - The write images take ready and poison from the table read in D2
+       and no longer compare against the bus. The payload goes into the
+       RAM wrapper where that is smaller, and the entry keeps what wakeup
+       and select read.
+     - 14,000
      - 7,000
    * - ``wb_iq_mem``
-     - 38,331
-     - 12 entries, 3 sources x 8 slots of compares and poison select,
-       payload read by two ports, split store issue, at-head match from
-       registers
-     - the same split, room counted from registers, depth 12
-     - 8,500
+     - 19,125
+     - The same write path as the integer queues, no third source without
+       FP, and wakeup slots restricted per source field.
+     - 9,000
      - 4,500
-   * - ``wb_replay``
-     - 2,155
-     - load shadows, poison kill, backoff counters
-     - none planned beyond synthesis of the smaller ports
-     - 1,500
-     - 1,200
+   * - ``wb_rob``
+     - 15,530
+     - A report selects its row through a registered decode or its late
+       status is grouped by port, whichever is smaller, with the rule that
+       no row retires from a read that missed a write of the same edge.
+     - 8,000
+     - 4,000
+   * - ``wb_freelist``, integer domain
+     - 16,684
+     - Shadow pushes go by lane into fixed banks, so no lane rotation sits
+       in front of the banks, and the pop compares against H once a row.
+     - 9,000
+     - 5,000
    * - ``wb_commit``
-     - 26,756
-     - retire select, 12-stage hardening line (120 flops), window
-       sequence numbers in flops (160), window PCs and flags in
-       ``wb_ram_1r1w``
-     - per retire group one PC with lane offsets, the fflags before it and
-       each lane's flags
-     - 3,500
+     - 9,906
+     - The window is a ring indexed by retire row, so the rollback lookup
+       is an index and not a compare per row.
+     - 5,000
      - 3,000
    * - ``wb_recover``, ``wb_recover_err``
-     - 6,495
-     - kill bundle, walk sequencing, error classifier
-     - none planned beyond the changed ports
-     - 3,000
+     - 5,656
+     - measured per structure, and cut where a structure repeats
+     - 4,000
      - 2,800
-   * - ``wb_ras``
-     - 2,239
-     - APB registers, syndrome, counters
-     - a head-hang limit field
-     - 1,500
-     - 1,500
-   * - ``wb_top`` glue
-     - 1,618
+   * - ``wb_replay``, ``wb_ras``, ``wb_top`` glue
+     - 5,345
+     - measured per structure
+     - 4,500
+     - 3,700
+   * - total, units kept as modules
+     - 122,266
      -
-     -
-     - 1,000
-     - 1,000
-   * - total
-     - 265,931
-     -
-     -
-     - 50,600
+     - 64,500
      - 39,000
 
-The budgets sum to 39,000, under the limit, but the estimates sum to about
-50,600. The difference sits in three places where every feature needs its
-compares and reads: the wakeup tag compares and poison selection of the
-integer and memory schedulers (about 7,900 cells at the planned depths),
-and the eight source reads of the ready table with their poison (about
-4,300). Load-hit speculation with exact poison cancel needs the poison of
-every woken source, and back-to-back wakeup needs the compares in every
-entry, so neither can be dropped. The smallest total the plan can show
-with every feature is therefore about 50,600 cells, under the 60,000 cells
-at which ``make pnr`` lays the build out. A count between 40,000 and 60,000
-is listed as a miss of the budget.
-
+Flattening removed about 23% of the cells of the modular count, so the
+estimates correspond to about 50,000 flattened cells. That is under the
+60,000 at which ``make pnr`` lays the build out whole and over the budget
+of 40,000. A count between the two is listed as a miss of the budget.
 
 Area
 ----
