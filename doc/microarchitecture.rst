@@ -121,6 +121,7 @@ D1
   branch and a checkpoint is free. The renamed group is registered into D2.
 
 D2
+  ``wb_rat`` reads the ready table for the source tags of the group.
   ``wb_dispatch`` writes the row into ``wb_rob`` and each issuing lane into
   its scheduler. A lane with ``no_issue`` set (class ``CL_NOP``, a decode
   exception, or an FP micro-op in a build without FP) is written into the
@@ -132,10 +133,14 @@ the current D1 group, so D0 compares its needs against them directly. The
 scheduler free counts are the registered counts of the current cycle, so D0
 subtracts the lanes of its thread's groups in D1 and D2 for each queue.
 
-Wakeups reach D1 and D2 so that no wakeup is lost between the table read
-and the scheduler write. ``wb_rat`` returns ready bits that include the
-wakeups of the D1 cycle. A scheduler compares the sources of every lane it
-writes in D2 with the wakeups of the D2 cycle. The ready table keeps a
+The ready table is read in the cycle of the scheduler write, so no wakeup
+can fall between the read and the write. The read includes the wakeups, hit
+reports and poison broadcasts of the D2 cycle, and one set of tag compares
+serves every scheduler. A scheduler takes the ready bit and poison of each
+source as read and compares nothing in its write path. In D1 ``wb_rat``
+marks only the sources that are ready without the table (no source, or
+``x0``). A source bypassed from an earlier lane of its group reads the
+register that the D1 allocation has just cleared. The ready table keeps a
 wakeup with poison aside until its poison is reported (see Ready table).
 
 Thread select
@@ -267,12 +272,15 @@ report comes at age ``LSU_RPT_LAT`` (4).
      - 2
      - *s* + 2 and *s* + 3, both ports, up to age 4
 
-A D1 read takes the table bit of its tag together with the wakeups that
+A D2 read takes the table bit of its tag together with the wakeups that
 reach the table in the same cycle, and compares its tag with the bus and
 with every held stage except the last. A match makes the source ready with
 the poison of the matching stage. The read applies the cycle's
-``poison_clear`` and ``poison_kill`` to what it returns, so a micro-op in
-D1 sees the wakeups, hit reports and poison broadcasts of its cycle.
+``poison_clear`` and ``poison_kill`` to what it returns, so the entry that
+the scheduler writes in D2 holds the wakeups, hit reports and poison
+broadcasts of that cycle. A source whose poison is killed in the write
+cycle is written not ready. The path from the D2 tag flops through the read
+and the bus compares to the entry flops is one cycle.
 Integer registers have read ports only for the first ``INT_SRC_MAX`` (2)
 sources of each lane, because no micro-op names an integer register as its
 third source. FP registers are read for all three.

@@ -48,8 +48,12 @@ module wb_dispatch
     output d1_lane_t [RENAME_W-1:0]              o_d1_lane,
     input  ptag_t    [RENAME_W-1:0][NUM_SRC-1:0] i_rat_src_tag,
     input  logic     [RENAME_W-1:0][NUM_SRC-1:0] i_rat_src_ready,
-    input  poison_t  [RENAME_W-1:0][NUM_SRC-1:0] i_rat_src_poison,
     input  ptag_t    [RENAME_W-1:0]              i_rat_prev_tag,
+
+    // ready table, D2
+    output ptag_t   [RENAME_W-1:0][NUM_SRC-1:0] o_d2_src_tag,
+    input  logic    [RENAME_W-1:0][NUM_SRC-1:0] i_d2_src_ready,
+    input  poison_t [RENAME_W-1:0][NUM_SRC-1:0] i_d2_src_poison,
 
     // schedulers
     input  logic    [NUM_QUEUES-1:0][   IQ_CNT_W-1:0]               i_iq_free,
@@ -454,7 +458,7 @@ module wb_dispatch
       end
       iq_uop_nxt[l].src = i_rat_src_tag[l];
       iq_uop_nxt[l].src_ready = i_rat_src_ready[l];
-      iq_uop_nxt[l].src_poison = i_rat_src_poison[l];
+      iq_uop_nxt[l].src_poison = '0;
       iq_uop_nxt[l].dst_valid = o_d1_lane[l].uop.dst.valid;
       iq_uop_nxt[l].dst = i_fl_new_tag[l];
       iq_uop_nxt[l].at_head = o_d1_lane[l].uop.nonretry;
@@ -523,7 +527,17 @@ module wb_dispatch
   assign o_rob_wr_pc = d2_pc_r;
   assign o_rob_wr_pc_step = d2_pc_step_r;
   assign o_iq_wr_valid = d2_live ? d2_iq_wr_r : '0;
-  assign o_iq_wr_uop = d2_iq_uop_r;
+  // sources with this cycle's ready table read, which has the wakeup bus applied
+  always_comb begin
+    for (int l = 0; l < RENAME_W; l++) begin
+      o_d2_src_tag[l] = d2_iq_uop_r[l].src;
+      o_iq_wr_uop[l]  = d2_iq_uop_r[l];
+      for (int s = 0; s < NUM_SRC; s++) begin
+        o_iq_wr_uop[l].src_ready[s]  = d2_iq_uop_r[l].src_ready[s] || i_d2_src_ready[l][s];
+        o_iq_wr_uop[l].src_poison[s] = d2_iq_uop_r[l].src_ready[s] ? '0 : i_d2_src_poison[l][s];
+      end
+    end
+  end
 
   always_comb begin
     for (int l = 0; l < RENAME_W; l++) begin

@@ -14,11 +14,6 @@ module wb_iq_fp_write
     input logic    [RENAME_W-1:0] i_wr_valid,
     input iq_uop_t [RENAME_W-1:0] i_wr_uop,
 
-    // wakeups of the write cycle
-    input wake_t   [NUM_WAKE-1:0] i_wake,
-    input poison_t                i_poison_kill,
-    input poison_t                i_poison_clear,
-
     // occupied entries
     input logic [DEPTH-1:0] i_valid,
 
@@ -38,20 +33,13 @@ module wb_iq_fp_write
 
   localparam int PAR_W = $bits(iq_fp_body_t) + 1;
 
-  // only source 0 can name an integer register, so sources 1 and 2 watch the FP slots alone
-  function automatic logic [NUM_WAKE-1:0] src_wake_en(int s);
-    return (s == 0) ? (WAKE_INT_EN | WAKE_FP_EN) : WAKE_FP_EN;
-  endfunction
-
-  logic     [RENAME_W-1:0]              lane_go;
-  iq_lane_t [RENAME_W-1:0]              lane;
-  iq_lane_t [   BANKS-1:0]              bank_lane;
-  logic     [   BANKS-1:0][NUM_SRC-1:0] bank_hit;
-  poison_t  [   BANKS-1:0][NUM_SRC-1:0] bank_woken;
-  logic     [   DEPTH-1:0]              view;
-  logic     [   DEPTH-1:0]              view_r;
-  logic     [RENAME_W-1:0][  DEPTH-1:0] claim;
-  logic     [   DEPTH-1:0]              claim_any;
+  logic     [RENAME_W-1:0]            lane_go;
+  iq_lane_t [RENAME_W-1:0]            lane;
+  iq_lane_t [   BANKS-1:0]            bank_lane;
+  logic     [   DEPTH-1:0]            view;
+  logic     [   DEPTH-1:0]            view_r;
+  logic     [RENAME_W-1:0][DEPTH-1:0] claim;
+  logic     [   DEPTH-1:0]            claim_any;
 
   always_comb begin
     for (int l = 0; l < RENAME_W; l++) begin
@@ -105,40 +93,6 @@ module wb_iq_fp_write
     end
   end
 
-  // wakeups of the write cycle on the bank images
-  for (genvar s = 0; s < NUM_SRC; s++) begin : g_src_wake
-    ptag_t   [BANKS-1:0] tag;
-    logic    [BANKS-1:0] hit;
-    // a killed slot wakes nothing here, so this output is always 0
-    // verilator lint_off UNUSEDSIGNAL
-    logic    [BANKS-1:0] killed;
-    // verilator lint_on UNUSEDSIGNAL
-    poison_t [BANKS-1:0] woken;
-
-    always_comb begin
-      for (int b = 0; b < BANKS; b++) begin
-        tag[b] = bank_lane[b].src[s];
-        bank_hit[b][s] = hit[b];
-        bank_woken[b][s] = woken[b];
-      end
-    end
-
-    wb_iq_wake #(
-        .NUM_TAGS (BANKS),
-        .WAKE_EN  (src_wake_en(s)),
-        .INT_ONLY (1'b0),
-        .KILL_DROP(1'b1)
-    ) u_wake (
-        .i_wake        (i_wake),
-        .i_poison_kill (i_poison_kill),
-        .i_poison_clear(i_poison_clear),
-        .i_tag         (tag),
-        .o_hit         (hit),
-        .o_killed      (killed),
-        .o_poison      (woken)
-    );
-  end
-
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     logic parity;
 
@@ -164,31 +118,12 @@ module wb_iq_fp_write
         .o_parity(parity)
     );
 
-    // sources against the write cycle's wakeups and poison broadcasts
-    if (LOAD_SPEC_EN) begin : g_spec
-      always_comb begin
-        for (int s = 0; s < NUM_SRC; s++) begin
-          if (!bank_lane[b].src_valid[s]) begin
-            o_bank_ready[b][s]  = 1'b1;
-            o_bank_poison[b][s] = '0;
-          end else if (bank_hit[b][s]) begin
-            o_bank_ready[b][s]  = 1'b1;
-            o_bank_poison[b][s] = bank_woken[b][s];
-          end else begin
-            o_bank_ready[b][s] = bank_lane[b].src_ready[s]
-                                 && !(|(bank_lane[b].src_poison[s] & i_poison_kill));
-            o_bank_poison[b][s] = o_bank_ready[b][s] ?
-                bank_lane[b].src_poison[s] & ~i_poison_clear : '0;
-          end
-        end
-      end
-    end else begin : g_no_spec
-      always_comb begin
-        for (int s = 0; s < NUM_SRC; s++) begin
-          o_bank_ready[b][s] = !bank_lane[b].src_valid[s] || bank_lane[b].src_ready[s] ||
-              bank_hit[b][s];
-          o_bank_poison[b][s] = '0;
-        end
+    // sources with the ready table read of the write cycle
+    always_comb begin
+      for (int s = 0; s < NUM_SRC; s++) begin
+        o_bank_ready[b][s] = !bank_lane[b].src_valid[s] || bank_lane[b].src_ready[s];
+        o_bank_poison[b][s] = (LOAD_SPEC_EN && bank_lane[b].src_valid[s]) ?
+            bank_lane[b].src_poison[s] : '0;
       end
     end
   end
@@ -201,7 +136,7 @@ module wb_iq_fp_write
       unused ^= ^i_wr_uop[l].pc;
     end
     if (!LOAD_SPEC_EN) begin
-      unused ^= ^{bank_lane, bank_woken, i_poison_kill, i_poison_clear};
+      unused ^= ^bank_lane;
     end
   end
 

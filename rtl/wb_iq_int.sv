@@ -132,19 +132,15 @@ module wb_iq_int
   // lane images, shared by both queues
   wb_iq_queue_write #(
       .NUM_WR  (RENAME_W),
-      .WAKE_EN (WAKE_EN),
       .FAST_CLS(FAST_CLS)
   ) u_write (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_kill        (i_kill),
-      .i_wr_valid    (i_wr_valid[Q_INT0] | i_wr_valid[Q_INT1]),
-      .i_wr_uop      (i_wr_uop),
-      .i_wake        (i_wake),
-      .i_poison_kill (i_poison_kill),
-      .i_poison_clear(i_poison_clear),
-      .o_lane        (wr_lane),
-      .o_killed      (wr_killed)
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_kill    (i_kill),
+      .i_wr_valid(i_wr_valid[Q_INT0] | i_wr_valid[Q_INT1]),
+      .i_wr_uop  (i_wr_uop),
+      .o_lane    (wr_lane),
+      .o_killed  (wr_killed)
   );
 
   // queues

@@ -310,22 +310,19 @@ module wb_iq_mem
   wb_iq_mem_write #(
       .DEPTH(DEPTH)
   ) u_write (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_kill        (i_kill),
-      .i_wr_valid    (i_wr_valid),
-      .i_wr_uop      (i_wr_uop),
-      .i_wake        (i_wake),
-      .i_poison_kill (i_poison_kill),
-      .i_poison_clear(i_poison_clear),
-      .i_taken       (taken),
-      .o_wr_any      (wr_any),
-      .o_lane_wr     (lane_wr),
-      .o_bank_body   (bank_body),
-      .o_bank_ready  (bank_ready),
-      .o_bank_poison (bank_poison),
-      .o_room        (room),
-      .o_free        (free_entries)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_kill       (i_kill),
+      .i_wr_valid   (i_wr_valid),
+      .i_wr_uop     (i_wr_uop),
+      .i_taken      (taken),
+      .o_wr_any     (wr_any),
+      .o_lane_wr    (lane_wr),
+      .o_bank_body  (bank_body),
+      .o_bank_ready (bank_ready),
+      .o_bank_poison(bank_poison),
+      .o_room       (room),
+      .o_free       (free_entries)
   );
 
   // bank words, whose parity bits share the term of the fields held twice

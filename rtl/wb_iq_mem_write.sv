@@ -14,11 +14,6 @@ module wb_iq_mem_write
     input logic    [RENAME_W-1:0] i_wr_valid,
     input iq_uop_t [RENAME_W-1:0] i_wr_uop,
 
-    // wakeup and poison of the D2 cycle
-    input wake_t   [NUM_WAKE-1:0] i_wake,
-    input poison_t                i_poison_kill,
-    input poison_t                i_poison_clear,
-
     // entries held or in flight
     input logic [DEPTH-1:0] i_taken,
 
@@ -54,15 +49,13 @@ module wb_iq_mem_write
     logic                           at_head;
   } lane_t;
 
-  logic    [ RENAME_W-1:0]               wr_en;
-  lane_t   [ RENAME_W-1:0]               lane;
-  lane_t   [NUM_BANKS-1:0]               bank_lane;
-  logic    [NUM_BANKS-1:0][MEM_SRCS-1:0] bank_hit;
-  poison_t [NUM_BANKS-1:0][MEM_SRCS-1:0] bank_woken;
-  logic    [    DEPTH-1:0]               view;
-  logic    [    DEPTH-1:0]               view_r;
-  logic    [ RENAME_W-1:0][   DEPTH-1:0] claim;
-  logic    [    DEPTH-1:0]               claim_any;
+  logic  [ RENAME_W-1:0]            wr_en;
+  lane_t [ RENAME_W-1:0]            lane;
+  lane_t [NUM_BANKS-1:0]            bank_lane;
+  logic  [    DEPTH-1:0]            view;
+  logic  [    DEPTH-1:0]            view_r;
+  logic  [ RENAME_W-1:0][DEPTH-1:0] claim;
+  logic  [    DEPTH-1:0]            claim_any;
 
   // lanes as written
   always_comb begin
@@ -131,40 +124,6 @@ module wb_iq_mem_write
     end
   end
 
-  // wakeups of the D2 cycle on the bank images
-  for (genvar s = 0; s < MEM_SRCS; s++) begin : g_src_wake
-    ptag_t   [NUM_BANKS-1:0] tag;
-    logic    [NUM_BANKS-1:0] hit;
-    // a killed slot wakes nothing here, so this output is always 0
-    // verilator lint_off UNUSEDSIGNAL
-    logic    [NUM_BANKS-1:0] killed;
-    // verilator lint_on UNUSEDSIGNAL
-    poison_t [NUM_BANKS-1:0] woken;
-
-    always_comb begin
-      for (int b = 0; b < NUM_BANKS; b++) begin
-        tag[b] = ptag_t'(bank_lane[b].src[s]);
-        bank_hit[b][s] = hit[b];
-        bank_woken[b][s] = woken[b];
-      end
-    end
-
-    wb_iq_wake #(
-        .NUM_TAGS (NUM_BANKS),
-        .WAKE_EN  (mem_src_wake_en(s)),
-        .INT_ONLY (!FP_EN),
-        .KILL_DROP(1'b1)
-    ) u_wake (
-        .i_wake        (i_wake),
-        .i_poison_kill (i_poison_kill),
-        .i_poison_clear(i_poison_clear),
-        .i_tag         (tag),
-        .o_hit         (hit),
-        .o_killed      (killed),
-        .o_poison      (woken)
-    );
-  end
-
   // bank images
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     always_comb begin
@@ -187,18 +146,8 @@ module wb_iq_mem_write
       o_bank_ready[b] = '1;
       o_bank_poison[b] = '0;
       for (int s = 0; s < MEM_SRCS; s++) begin
-        if (!o_bank_body[b].src_valid[s]) begin
-          o_bank_ready[b][s]  = 1'b1;
-          o_bank_poison[b][s] = '0;
-        end else if (bank_hit[b][s]) begin
-          o_bank_ready[b][s]  = 1'b1;
-          o_bank_poison[b][s] = bank_woken[b][s];
-        end else begin
-          o_bank_ready[b][s] = bank_lane[b].src_ready[s]
-                             && !(|(bank_lane[b].src_poison[s] & i_poison_kill));
-          o_bank_poison[b][s] = o_bank_ready[b][s] ?
-              bank_lane[b].src_poison[s] & ~i_poison_clear : '0;
-        end
+        o_bank_ready[b][s]  = !bank_lane[b].src_valid[s] || bank_lane[b].src_ready[s];
+        o_bank_poison[b][s] = bank_lane[b].src_valid[s] ? bank_lane[b].src_poison[s] : '0;
       end
     end
   end

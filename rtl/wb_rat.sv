@@ -14,8 +14,12 @@ module wb_rat
     input  ptag_t    [RENAME_W-1:0]              i_new_tag,
     output ptag_t    [RENAME_W-1:0][NUM_SRC-1:0] o_src_tag,
     output logic     [RENAME_W-1:0][NUM_SRC-1:0] o_src_ready,
-    output poison_t  [RENAME_W-1:0][NUM_SRC-1:0] o_src_poison,
     output ptag_t    [RENAME_W-1:0]              o_prev_tag,
+
+    // ready table read of the D2 group, beside the scheduler write
+    input  ptag_t   [RENAME_W-1:0][NUM_SRC-1:0] i_d2_src_tag,
+    output logic    [RENAME_W-1:0][NUM_SRC-1:0] o_d2_src_ready,
+    output poison_t [RENAME_W-1:0][NUM_SRC-1:0] o_d2_src_poison,
 
     // checkpoints
     output logic                                       o_ckpt_alloc,
@@ -234,27 +238,22 @@ module wb_rat
         assign map_tag = '0;
       end
 
-      assign rd_tag[l*NUM_SRC+s] = map_tag;
-
-      // a bypassed source waits for its producer in the same group
+      // A bypassed source reads its producer's register in D2, which the allocation has
+      // cleared. Only x0 and absent sources are ready without the table.
       always_comb begin
-        o_src_tag[l][s]    = map_tag;
-        o_src_ready[l][s]  = rd_ready[l*NUM_SRC+s];
-        o_src_poison[l][s] = rd_poison[l*NUM_SRC+s];
+        o_src_tag[l][s]   = map_tag;
+        o_src_ready[l][s] = !src.valid;
         if (i_d1_lane[l].src_hit[s]) begin
-          o_src_tag[l][s]    = i_new_tag[i_d1_lane[l].src_lane[s]];
-          o_src_ready[l][s]  = 1'b0;
-          o_src_poison[l][s] = '0;
+          o_src_tag[l][s] = i_new_tag[i_d1_lane[l].src_lane[s]];
         end else if (is_x0) begin
-          o_src_tag[l][s]    = home_tag(int'(d1_tid), 1'b0, 0);
-          o_src_ready[l][s]  = 1'b1;
-          o_src_poison[l][s] = '0;
-        end
-        if (!src.valid) begin
-          o_src_ready[l][s]  = 1'b1;
-          o_src_poison[l][s] = '0;
+          o_src_tag[l][s]   = home_tag(int'(d1_tid), 1'b0, 0);
+          o_src_ready[l][s] = 1'b1;
         end
       end
+
+      assign rd_tag[l*NUM_SRC+s]   = i_d2_src_tag[l][s];
+      assign o_d2_src_ready[l][s]  = rd_ready[l*NUM_SRC+s];
+      assign o_d2_src_poison[l][s] = rd_poison[l*NUM_SRC+s];
     end
 
     assign o_prev_tag[l] = i_d1_lane[l].prev_hit ? i_new_tag[i_d1_lane[l].prev_lane] : map_read(

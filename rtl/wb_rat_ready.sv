@@ -6,7 +6,7 @@ module wb_rat_ready
     input logic i_clk,
     input logic i_rst_n,
 
-    // allocation in D1 clears the bit
+    // allocation in D1 clears the bit before the group reads it in D2
     input logic  [RENAME_W-1:0] i_alloc,
     input ptag_t [RENAME_W-1:0] i_alloc_tag,
 
@@ -16,7 +16,7 @@ module wb_rat_ready
     input poison_t                     i_poison_clear,
     input poison_slot_t                i_poison_slot,
 
-    // D1 source reads, read r holds source r mod NUM_SRC of its lane
+    // D2 source reads, read r holds source r mod NUM_SRC of its lane
     input  ptag_t   [NUM_RD-1:0] i_rd_tag,
     output logic    [NUM_RD-1:0] o_rd_ready,
     output poison_t [NUM_RD-1:0] o_rd_poison
@@ -150,13 +150,16 @@ module wb_rat_ready
   for (genvar k = 0; k < NUM_WAKE; k++) begin : g_slot
     localparam int DEPTH = hold_cycles(k);
 
+    poison_t bus_aged;
+
     // A bus wakeup whose poison is killed in its own cycle is dropped here, over its whole
     // vector, because the age mask leaves out the bits reported in that cycle.
-    assign bus_killed[k] = |(i_wake[k].poison & i_poison_kill);
+    assign bus_aged           = by_age(i_wake[k].poison, i_poison_slot);
+    assign bus_killed[k]      = |(bus_aged & kill_aged);
 
     assign stage_valid[k][0]  = BUILT[k] && i_wake[k].valid && !bus_killed[k];
     assign stage_tag[k][0]    = i_wake[k].tag;
-    assign stage_poison[k][0] = by_age(i_wake[k].poison, i_poison_slot) & live_ages(k, 0);
+    assign stage_poison[k][0] = bus_aged & live_ages(k, 0);
 
     for (genvar s = 0; s < AGES; s++) begin : g_stage
       if (s == 0) begin : g_bus

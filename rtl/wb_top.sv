@@ -132,7 +132,9 @@ module wb_top
   d1_lane_t     [   RENAME_W-1:0]                                 d1_lane;
   ptag_t        [   RENAME_W-1:0][    NUM_SRC-1:0]                rat_src_tag;
   logic         [   RENAME_W-1:0][    NUM_SRC-1:0]                rat_src_ready;
-  poison_t      [   RENAME_W-1:0][    NUM_SRC-1:0]                rat_src_poison;
+  ptag_t        [   RENAME_W-1:0][    NUM_SRC-1:0]                d2_src_tag;
+  logic         [   RENAME_W-1:0][    NUM_SRC-1:0]                d2_src_ready;
+  poison_t      [   RENAME_W-1:0][    NUM_SRC-1:0]                d2_src_poison;
   ptag_t        [   RENAME_W-1:0]                                 rat_prev_tag;
   logic                                                           ckpt_alloc;
   tid_t                                                           ckpt_alloc_tid;
@@ -281,8 +283,10 @@ module wb_top
       .o_d1_lane        (d1_lane),
       .i_rat_src_tag    (rat_src_tag),
       .i_rat_src_ready  (rat_src_ready),
-      .i_rat_src_poison (rat_src_poison),
       .i_rat_prev_tag   (rat_prev_tag),
+      .o_d2_src_tag     (d2_src_tag),
+      .i_d2_src_ready   (d2_src_ready),
+      .i_d2_src_poison  (d2_src_poison),
       .i_iq_free        (iq_free),
       .i_iq_free_entries(iq_free_entries),
       .i_iq_thread_cnt  (iq_thread_cnt),
@@ -302,8 +306,10 @@ module wb_top
       .i_new_tag         (fl_new_tag),
       .o_src_tag         (rat_src_tag),
       .o_src_ready       (rat_src_ready),
-      .o_src_poison      (rat_src_poison),
       .o_prev_tag        (rat_prev_tag),
+      .i_d2_src_tag      (d2_src_tag),
+      .o_d2_src_ready    (d2_src_ready),
+      .o_d2_src_poison   (d2_src_poison),
       .o_ckpt_alloc      (ckpt_alloc),
       .o_ckpt_alloc_tid  (ckpt_alloc_tid),
       .o_ckpt_alloc_id   (ckpt_alloc_id),

@@ -37,7 +37,10 @@ module tb_rat;
   // responses
   ptag_t        [   RENAME_W-1:0][    NUM_SRC-1:0]                src_tag;
   logic         [   RENAME_W-1:0][    NUM_SRC-1:0]                src_ready;
-  poison_t      [   RENAME_W-1:0][    NUM_SRC-1:0]                src_poison;
+  ptag_t        [   RENAME_W-1:0][    NUM_SRC-1:0]                d2_src_tag;
+  logic         [   RENAME_W-1:0][    NUM_SRC-1:0]                d2_check;
+  logic         [   RENAME_W-1:0][    NUM_SRC-1:0]                d2_src_ready;
+  poison_t      [   RENAME_W-1:0][    NUM_SRC-1:0]                d2_src_poison;
   ptag_t        [   RENAME_W-1:0]                                 prev_tag;
   logic                                                           ckpt_alloc;
   tid_t                                                           ckpt_alloc_tid;
@@ -59,8 +62,10 @@ module tb_rat;
       .i_new_tag         (new_tag),
       .o_src_tag         (src_tag),
       .o_src_ready       (src_ready),
-      .o_src_poison      (src_poison),
       .o_prev_tag        (prev_tag),
+      .i_d2_src_tag      (d2_src_tag),
+      .o_d2_src_ready    (d2_src_ready),
+      .o_d2_src_poison   (d2_src_poison),
       .o_ckpt_alloc      (ckpt_alloc),
       .o_ckpt_alloc_tid  (ckpt_alloc_tid),
       .o_ckpt_alloc_id   (ckpt_alloc_id),
@@ -328,36 +333,25 @@ module tb_rat;
           continue;
         end
         for (int s = 0; s < NUM_SRC; s++) begin
-          aop_t    src;
-          ptag_t   tag;
-          bit      ready;
-          poison_t poison;
+          aop_t  src;
+          ptag_t tag;
+          bit    ready;
           src = d1_lane[l].uop.src[s];
           if (!src.valid) begin
             continue;
           end
           if (d1_lane[l].src_hit[s]) begin
-            tag    = new_tag[d1_lane[l].src_lane[s]];
-            ready  = 1'b0;
-            poison = '0;
+            tag   = new_tag[d1_lane[l].src_lane[s]];
+            ready = 1'b0;
           end else begin
-            tag = model_read(thread, src);
-            if (!src.fp && (src.idx == '0)) begin
-              ready  = 1'b1;
-              poison = '0;
-            end else begin
-              model_ready_of(tag, ready, poison);
-            end
+            tag   = model_read(thread, src);
+            ready = !src.fp && (src.idx == '0);
           end
           if (src_tag[l][s] !== tag) begin
             fail($sformatf("lane %0d src %0d tag %h, expected %h", l, s, src_tag[l][s], tag));
           end
           if (src_ready[l][s] !== ready) begin
             fail($sformatf("lane %0d src %0d ready %b, expected %b", l, s, src_ready[l][s], ready));
-          end
-          if (src_poison[l][s] !== poison) begin
-            fail($sformatf("lane %0d src %0d poison %h, expected %h", l, s, src_poison[l][s], poison
-                 ));
           end
         end
         if (d1_lane[l].uop.dst.valid) begin
@@ -370,6 +364,38 @@ module tb_rat;
           if (prev_tag[l] !== tag) begin
             fail($sformatf("lane %0d prev %h, expected %h", l, prev_tag[l], tag));
           end
+        end
+      end
+    end
+
+    // ready table read of the previous group, with this cycle's wakeups
+    for (int l = 0; l < RENAME_W; l++) begin
+      for (int s = 0; s < NUM_SRC; s++) begin
+        bit      ready;
+        poison_t poison;
+        if (!d2_check[l][s]) begin
+          continue;
+        end
+        model_ready_of(d2_src_tag[l][s], ready, poison);
+        if (d2_src_ready[l][s] !== ready) begin
+          fail($sformatf(
+               "D2 lane %0d src %0d tag %h ready %b, expected %b",
+               l,
+               s,
+               d2_src_tag[l][s],
+               d2_src_ready[l][s],
+               ready
+               ));
+        end
+        if (d2_src_poison[l][s] !== poison) begin
+          fail($sformatf(
+               "D2 lane %0d src %0d tag %h poison %h, expected %h",
+               l,
+               s,
+               d2_src_tag[l][s],
+               d2_src_poison[l][s],
+               poison
+               ));
         end
       end
     end
@@ -541,6 +567,18 @@ module tb_rat;
       model_seq[thread] = model_seq[thread] + seq_t'(RENAME_W);
     end
   endtask
+
+  // D2 stage of dispatch: the group's tags come back for the ready table read, which is
+  // checked for every source that is not ready without it
+  always @(posedge clk) begin
+    d2_src_tag <= src_tag;
+    for (int l = 0; l < RENAME_W; l++) begin
+      for (int s = 0; s < NUM_SRC; s++) begin
+        d2_check[l][s] <= rst_n && checking && d1_valid && d1_lane[l].valid
+            && d1_lane[l].uop.src[s].valid && !src_ready[l][s];
+      end
+    end
+  end
 
   // responses are checked mid-cycle and the model follows each clock edge
   always @(negedge clk) begin
