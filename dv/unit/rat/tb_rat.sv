@@ -1202,7 +1202,7 @@ module tb_rat;
     end_test("wakeup");
   endtask
 
-  // wakeup, hit report and poison broadcast in the D1 cycle of the reader
+  // wakeup, hit report and poison broadcast in the D1 and D2 cycles of the reader
   task automatic test_poison_d1();
     ptag_t tag[3];
     poison_t load;
