@@ -748,6 +748,20 @@ package wb_pkg;
     return tid_t'((NUM_THREADS > 1) && req[NUM_THREADS-1] && (!req[0] || (last == '0)));
   endfunction
 
+  // index of the set bit of a one-hot vector, narrower vectors are zero-extended by the
+  // caller and the index cut to their width
+  localparam int ONEHOT_MAX = 64;
+  localparam int ONEHOT_IDX_W = $clog2(ONEHOT_MAX);
+
+  function automatic logic [ONEHOT_IDX_W-1:0] onehot_index(logic [ONEHOT_MAX-1:0] onehot);
+    logic [ONEHOT_IDX_W-1:0] idx;
+    idx = '0;
+    for (int k = 0; k < ONEHOT_MAX; k++) begin
+      idx |= onehot[k] ? ONEHOT_IDX_W'(k) : '0;
+    end
+    return idx;
+  endfunction
+
   function automatic logic class_is_fp(uop_class_e c);
     return (c == CL_FMA) || (c == CL_FDIV) || (c == CL_FMISC);
   endfunction
