@@ -34,6 +34,10 @@ module wb_iq_int
     output iss_pkt_t [3:0] o_iss_pkt,
     output logic     [3:0] o_iss_cancel,
 
+    // issue-time check failed, and the hold that recovery returns for it
+    output logic o_iss_err,
+    input  logic i_iss_hold,
+
     output err_rpt_t o_err
 );
 
@@ -84,6 +88,7 @@ module wb_iq_int
   iss_pkt_t     [  NUM_IQ-1:0][    NUM_SEL-1:0]              iss_pkt;
   poison_t      [  NUM_IQ-1:0][    NUM_SEL-1:0]              iss_poison;
   logic         [  NUM_IQ-1:0]                               err;
+  logic         [  NUM_IQ-1:0]                               iss_err;
   logic         [  NUM_IQ-1:0][        IDX_W:0]              err_index;
   iq_int_lane_t [RENAME_W-1:0]                               wr_lane;
   logic         [RENAME_W-1:0]                               wr_killed;
@@ -180,6 +185,7 @@ module wb_iq_int
         .i_window_empty(i_window_empty),
         .i_cls_en      (cls_en[q]),
         .i_port_en     (port_en[q]),
+        .i_iss_hold    (i_iss_hold),
         .o_sel_valid   (sel_valid[q]),
         .o_sel_cancel  (sel_cancel[q]),
         .o_sel_cls     (sel_cls[q]),
@@ -193,6 +199,7 @@ module wb_iq_int
         .o_iss_pkt     (iss_pkt[q]),
         .o_iss_poison  (iss_poison[q]),
         .o_iss_cancel  (iss_cancel[q]),
+        .o_iss_err     (iss_err[q]),
         .o_err         (err[q]),
         .o_err_index   (err_index[q])
     );
@@ -281,6 +288,9 @@ module wb_iq_int
     o_iss_cancel[P_ALUMD] = iss_cancel[Q_INT1][1];
   end
 
+  // in the cycle of the payload check, for the issue hold
+  assign o_iss_err = |iss_err;
+
   // payload parity report, index is {queue, port, entry}
   always_comb begin
     o_err = '0;
@@ -323,6 +333,18 @@ module wb_iq_int
   a_pc_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alubr_pc_busy |-> !sel_valid[Q_INT0][1])
   else $error("alu/br port selected while the pc copy is busy");
+
+  // A hold in cycle c stops every select of c and every packet load at its end, so no packet
+  // leaves in c + 1 and no select-cycle wakeup is sent in c.
+  a_hold_no_issue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_iss_hold |=> (o_iss_valid == '0))
+  else $error("packet issued in the cycle after an issue hold");
+
+  a_hold_no_wake :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_iss_hold |-> !(sel_wake[Q_INT0][0].valid || sel_wake[Q_INT0][1].valid
+                     || sel_wake[Q_INT1][0].valid || sel_wake[Q_INT1][1].valid))
+  else $error("select-cycle wakeup sent during an issue hold");
 
   a_md_wake_single :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(mul_wake && sel_wake[Q_INT1][1].valid))

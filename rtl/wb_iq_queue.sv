@@ -38,6 +38,9 @@ module wb_iq_queue
     input logic [NUM_SEL-1:0][NUM_CLS-1:0] i_cls_en,
     input logic [NUM_SEL-1:0]              i_port_en,
 
+    // no select and no packet load while an issue-time error is recovered
+    input logic i_iss_hold,
+
     // select cycle
     output logic       [NUM_SEL-1:0] o_sel_valid,
     output logic       [NUM_SEL-1:0] o_sel_cancel,
@@ -56,12 +59,19 @@ module wb_iq_queue
     output iss_pkt_t [NUM_SEL-1:0] o_iss_pkt,
     output poison_t  [NUM_SEL-1:0] o_iss_poison,
     output logic     [NUM_SEL-1:0] o_iss_cancel,
+    output logic                   o_iss_err,
     output logic                   o_err,
     output logic     [    IDX_W:0] o_err_index
 );
 
   localparam int NUM_BANKS = IQ_INT_BANKS;
+  localparam int BANK_DEPTH = DEPTH / NUM_BANKS;
+  localparam int ROW_W = $clog2(BANK_DEPTH);
   localparam int SRCS = INT_SRC_MAX;
+
+  // The payload banks go to register-file macros although each holds only a few rows,
+  // because a macro replaces the row flops, the row gates and both read multiplexers.
+  localparam int PAYLOAD_MACRO_BITS = 0;
 
   typedef struct packed {
     tid_t       tid;
@@ -75,53 +85,60 @@ module wb_iq_queue
     poison_t poison;
   } sel_wake_t;
 
-  ptag_t           [  NUM_SEL-1:0]            sel_dst;
+  ptag_t           [  NUM_SEL-1:0]                sel_dst;
 
   // entry state
-  logic            [    DEPTH-1:0]            valid_r;
-  logic            [    DEPTH-1:0]            valid_nxt;
-  iq_int_sched_t   [    DEPTH-1:0]            sched_r;
-  iq_int_payload_t [    DEPTH-1:0]            payload_r;
-  logic            [    DEPTH-1:0][ SRCS-1:0] ready_r;
-  logic            [    DEPTH-1:0][ SRCS-1:0] ready_nxt;
-  poison_t         [    DEPTH-1:0][ SRCS-1:0] poison_r;
-  poison_t         [    DEPTH-1:0]            entry_poison;
-  logic            [    DEPTH-1:0]            head_hit_r;
-  logic            [    DEPTH-1:0]            head_hit_nxt;
-  logic            [    DEPTH-1:0]            killed;
-  logic            [    DEPTH-1:0]            at_head;
-  logic            [    DEPTH-1:0]            pc_used;
-  logic            [    DEPTH-1:0]            leave;
-  logic            [    DEPTH-1:0]            held_r;
-  logic            [    DEPTH-1:0]            backoff;
+  logic            [    DEPTH-1:0]                valid_r;
+  logic            [    DEPTH-1:0]                valid_nxt;
+  iq_int_sched_t   [    DEPTH-1:0]                sched_r;
+  logic            [    DEPTH-1:0][     SRCS-1:0] ready_r;
+  logic            [    DEPTH-1:0][     SRCS-1:0] ready_nxt;
+  poison_t         [    DEPTH-1:0][     SRCS-1:0] poison_r;
+  poison_t         [    DEPTH-1:0]                entry_poison;
+  logic            [    DEPTH-1:0]                head_hit_r;
+  logic            [    DEPTH-1:0]                head_hit_nxt;
+  logic            [    DEPTH-1:0]                killed;
+  logic            [    DEPTH-1:0]                at_head;
+  logic            [    DEPTH-1:0]                pc_used;
+  logic            [    DEPTH-1:0]                leave;
+  logic            [    DEPTH-1:0]                held_r;
+  logic            [    DEPTH-1:0]                backoff;
 
   // select state
-  logic            [  NUM_SEL-1:0][DEPTH-1:0] request;
-  logic            [  NUM_SEL-1:0][DEPTH-1:0] grant;
-  logic            [    DEPTH-1:0]            src_ok;
-  logic            [    DEPTH-1:0]            can_issue;
-  poison_t         [  NUM_SEL-1:0]            sel_poison;
-  logic            [  NUM_SEL-1:0]            sel_live;
-  logic            [  NUM_SEL-1:0]            sel_hit;
-  logic            [  NUM_SEL-1:0]            sel_dirty;
+  logic            [  NUM_SEL-1:0][    DEPTH-1:0] request;
+  logic            [  NUM_SEL-1:0][    DEPTH-1:0] grant;
+  logic            [    DEPTH-1:0]                src_ok;
+  logic            [    DEPTH-1:0]                can_issue;
+  poison_t         [  NUM_SEL-1:0]                sel_poison;
+  logic            [  NUM_SEL-1:0]                sel_live;
+  logic            [  NUM_SEL-1:0]                sel_hit;
+  logic            [  NUM_SEL-1:0]                sel_dirty;
+  logic            [  NUM_SEL-1:0]                port_en;
 
   // write state
-  logic            [   NUM_WR-1:0]            wr_en;
-  logic            [   NUM_WR-1:0][DEPTH-1:0] wr_sel;
-  logic            [    DEPTH-1:0]            wr_any;
-  iq_int_lane_t    [NUM_BANKS-1:0]            bank_data;
+  logic            [   NUM_WR-1:0]                wr_en;
+  logic            [   NUM_WR-1:0][    DEPTH-1:0] wr_sel;
+  logic            [    DEPTH-1:0]                wr_any;
+  iq_int_lane_t    [NUM_BANKS-1:0]                bank_data;
+
+  // payload banks
+  logic            [NUM_BANKS-1:0]                bank_we;
+  logic            [NUM_BANKS-1:0][    ROW_W-1:0] bank_row;
+  logic            [  NUM_SEL-1:0][NUM_BANKS-1:0] sel_bank;
+  logic            [  NUM_SEL-1:0][    ROW_W-1:0] sel_row;
+  iq_int_payload_t [  NUM_SEL-1:0][NUM_BANKS-1:0] rd_bank_payload;
 
   // held entries seen by the payload and packet stages
-  logic            [    DEPTH-1:0]            late_free;
+  logic            [    DEPTH-1:0]                late_free;
   // read only by the poison flops, which a build without load-hit speculation leaves out
   /* verilator lint_off UNUSEDSIGNAL */
-  logic            [    DEPTH-1:0]            late_held_end;
-  logic            [    DEPTH-1:0]            late_cancel;
+  logic            [    DEPTH-1:0]                late_held_end;
+  logic            [    DEPTH-1:0]                late_cancel;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // counts
-  tid_t            [    DEPTH-1:0]            tid_r;
-  tid_t            [    DEPTH-1:0]            tid_nxt;
+  tid_t            [    DEPTH-1:0]                tid_r;
+  tid_t            [    DEPTH-1:0]                tid_nxt;
 
   // kill, sources and execute-at-head per entry
   always_comb begin
@@ -234,11 +251,10 @@ module wb_iq_queue
 
   // entry rows, clock gated and written from their bank only
   for (genvar e = 0; e < DEPTH; e++) begin : g_entry
-    localparam int BANK = e / (DEPTH / NUM_BANKS);
+    localparam int BANK = e / BANK_DEPTH;
 
-    logic            entry_clk;
-    iq_int_sched_t   sched_q;
-    iq_int_payload_t payload_q;
+    logic          entry_clk;
+    iq_int_sched_t sched_q;
 
     wb_clk_gate u_gate (
         .i_clk    (i_clk),
@@ -248,12 +264,10 @@ module wb_iq_queue
     );
 
     always_ff @(posedge entry_clk) begin
-      sched_q   <= bank_data[BANK].sched;
-      payload_q <= bank_data[BANK].payload;
+      sched_q <= bank_data[BANK].sched;
     end
 
-    assign sched_r[e]   = sched_q;
-    assign payload_r[e] = payload_q;
+    assign sched_r[e] = sched_q;
 
     // ready bits, every source every cycle
     always_comb begin
@@ -332,7 +346,45 @@ module wb_iq_queue
     ready_r <= ready_nxt;
   end
 
+  // payload rows, entry e in row e % BANK_DEPTH of bank e / BANK_DEPTH
+  always_comb begin
+    bank_we  = '0;
+    bank_row = '0;
+    sel_bank = '0;
+    sel_row  = '0;
+    for (int e = 0; e < DEPTH; e++) begin
+      bank_we[e/BANK_DEPTH] |= wr_any[e];
+      bank_row[e/BANK_DEPTH] |= wr_any[e] ? ROW_W'(e % BANK_DEPTH) : '0;
+      for (int p = 0; p < NUM_SEL; p++) begin
+        sel_bank[p][e/BANK_DEPTH] |= grant[p][e];
+        sel_row[p] |= grant[p][e] ? ROW_W'(e % BANK_DEPTH) : '0;
+      end
+    end
+  end
+
+  // Every port has its own copy of each bank, read in the select cycle into the macro's
+  // output register. A granted entry is valid, so its row is never written in that cycle.
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_payload
+    for (genvar p = 0; p < NUM_SEL; p++) begin : g_port
+      wb_ram_1r1w #(
+          .DEPTH     (BANK_DEPTH),
+          .WIDTH     ($bits(iq_int_payload_t)),
+          .MACRO_BITS(PAYLOAD_MACRO_BITS)
+      ) u_ram (
+          .i_clk  (i_clk),
+          .i_we   (bank_we[b]),
+          .i_waddr(bank_row[b]),
+          .i_wdata(bank_data[b].payload),
+          .i_re   (sel_bank[p][b]),
+          .i_raddr(sel_row[p]),
+          .o_rdata(rd_bank_payload[p][b])
+      );
+    end
+  end
+
   // select
+  assign port_en = i_iss_hold ? '0 : i_port_en;
+
   wb_iq_age #(
       .DEPTH  (DEPTH),
       .NUM_WR (NUM_WR),
@@ -342,7 +394,7 @@ module wb_iq_queue
       .i_rst_n  (i_rst_n),
       .i_wr     (wr_sel),
       .i_req    (request),
-      .i_port_en(i_port_en),
+      .i_port_en(port_en),
       .o_grant  (grant)
   );
 
@@ -429,7 +481,7 @@ module wb_iq_queue
   always_comb begin
     for (int e = 0; e < DEPTH; e++) begin
       tid_r[e]   = sched_r[e].tid;
-      tid_nxt[e] = wr_any[e] ? bank_data[e/(DEPTH/NUM_BANKS)].sched.tid : sched_r[e].tid;
+      tid_nxt[e] = wr_any[e] ? bank_data[e/BANK_DEPTH].sched.tid : sched_r[e].tid;
     end
   end
 
@@ -455,8 +507,9 @@ module wb_iq_queue
       .i_kill        (i_kill),
       .i_poison_kill (i_poison_kill),
       .i_poison_clear(i_poison_clear),
+      .i_iss_hold    (i_iss_hold),
       .i_sched       (sched_r),
-      .i_payload     (payload_r),
+      .i_bank_payload(rd_bank_payload),
       .i_grant       (grant),
       .i_sel_live    (sel_live),
       .i_sel_hit     (sel_hit),
@@ -476,6 +529,7 @@ module wb_iq_queue
       .o_iss_pkt     (o_iss_pkt),
       .o_iss_poison  (o_iss_poison),
       .o_iss_cancel  (o_iss_cancel),
+      .o_iss_err     (o_iss_err),
       .o_err         (o_err),
       .o_err_index   (o_err_index)
   );
@@ -508,6 +562,19 @@ module wb_iq_queue
   a_write_lost :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(wr_any) == $countones(wr_en))
   else $error("a lane found no free entry");
+
+  a_hold_no_select :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_iss_hold |-> (grant == '0))
+  else $error("select during an issue hold");
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank_chk
+    for (genvar p = 0; p < NUM_SEL; p++) begin : g_port_chk
+      a_payload_row_busy :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          (bank_we[b] && sel_bank[p][b]) |-> (bank_row[b] != sel_row[p]))
+      else $error("payload row of bank %0d written while port %0d reads it", b, p);
+    end
+  end
 
   a_free_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(o_free_cnt) <= $countones(~valid_r))

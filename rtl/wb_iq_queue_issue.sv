@@ -1,10 +1,11 @@
 module wb_iq_queue_issue
   import wb_pkg::*;
 #(
-    parameter  int                 DEPTH   = IQ_INT_DEPTH,
-    localparam int                 NUM_SEL = 2,
-    parameter  logic [NUM_SEL-1:0] PC_READ = '1,
-    localparam int                 IDX_W   = $clog2(DEPTH)
+    parameter  int                 DEPTH     = IQ_INT_DEPTH,
+    localparam int                 NUM_SEL   = 2,
+    parameter  logic [NUM_SEL-1:0] PC_READ   = '1,
+    localparam int                 IDX_W     = $clog2(DEPTH),
+    localparam int                 NUM_BANKS = IQ_INT_BANKS
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -13,9 +14,12 @@ module wb_iq_queue_issue
     input poison_t                   i_poison_kill,
     input poison_t                   i_poison_clear,
 
-    // entries
-    input iq_int_sched_t   [DEPTH-1:0] i_sched,
-    input iq_int_payload_t [DEPTH-1:0] i_payload,
+    // packet registers load with valid low
+    input logic i_iss_hold,
+
+    // entries, and the payload row of each bank read in the select cycle
+    input iq_int_sched_t   [  DEPTH-1:0]                i_sched,
+    input iq_int_payload_t [NUM_SEL-1:0][NUM_BANKS-1:0] i_bank_payload,
 
     // select cycle, fields read through the grant
     input logic       [NUM_SEL-1:0][DEPTH-1:0] i_grant,
@@ -47,46 +51,41 @@ module wb_iq_queue_issue
     output iss_pkt_t [NUM_SEL-1:0] o_iss_pkt,
     output poison_t  [NUM_SEL-1:0] o_iss_poison,
     output logic     [NUM_SEL-1:0] o_iss_cancel,
+    output logic                   o_iss_err,
     output logic                   o_err,
     output logic     [    IDX_W:0] o_err_index
 );
 
-  function automatic logic [IDX_W-1:0] index_of(logic [DEPTH-1:0] onehot);
-    logic [IDX_W-1:0] idx;
-    idx = '0;
-    for (int k = 0; k < DEPTH; k++) begin
-      idx |= onehot[k] ? IDX_W'(k) : '0;
-    end
-    return idx;
-  endfunction
+  localparam int BANK_DEPTH = DEPTH / NUM_BANKS;
 
   // payload read stage
-  logic            [NUM_SEL-1:0]            rd_valid_r;
-  logic            [NUM_SEL-1:0]            rd_held_r;
-  logic            [NUM_SEL-1:0][DEPTH-1:0] rd_grant_r;
-  logic            [NUM_SEL-1:0][IDX_W-1:0] rd_index_r;
-  poison_t         [NUM_SEL-1:0]            rd_poison_r;
-  tid_t            [NUM_SEL-1:0]            rd_tid_r;
-  seq_t            [NUM_SEL-1:0]            rd_seq_r;
-  uop_class_e      [NUM_SEL-1:0]            rd_cls_r;
-  rob_idx_t        [NUM_SEL-1:0]            rd_rob_r;
-  ptag_t           [NUM_SEL-1:0]            rd_dst_r;
-  iq_int_sched_t   [NUM_SEL-1:0]            rd_sched;
-  iq_int_payload_t [NUM_SEL-1:0]            rd_payload;
-  logic            [NUM_SEL-1:0]            rd_par_err;
-  logic            [NUM_SEL-1:0]            rd_killed;
-  logic            [NUM_SEL-1:0]            rd_hit;
-  logic            [NUM_SEL-1:0]            rd_dirty;
+  logic            [NUM_SEL-1:0]                rd_valid_r;
+  logic            [NUM_SEL-1:0]                rd_held_r;
+  logic            [NUM_SEL-1:0][    DEPTH-1:0] rd_grant_r;
+  logic            [NUM_SEL-1:0][NUM_BANKS-1:0] rd_bank;
+  logic            [NUM_SEL-1:0][    IDX_W-1:0] rd_index_r;
+  poison_t         [NUM_SEL-1:0]                rd_poison_r;
+  tid_t            [NUM_SEL-1:0]                rd_tid_r;
+  seq_t            [NUM_SEL-1:0]                rd_seq_r;
+  uop_class_e      [NUM_SEL-1:0]                rd_cls_r;
+  rob_idx_t        [NUM_SEL-1:0]                rd_rob_r;
+  ptag_t           [NUM_SEL-1:0]                rd_dst_r;
+  iq_int_sched_t   [NUM_SEL-1:0]                rd_sched;
+  iq_int_payload_t [NUM_SEL-1:0]                rd_payload;
+  logic            [NUM_SEL-1:0]                rd_par_err;
+  logic            [NUM_SEL-1:0]                rd_killed;
+  logic            [NUM_SEL-1:0]                rd_hit;
+  logic            [NUM_SEL-1:0]                rd_dirty;
 
   // packet stage
-  logic            [NUM_SEL-1:0]            pkt_valid_r;
-  logic            [NUM_SEL-1:0]            pkt_held_r;
-  logic            [NUM_SEL-1:0][DEPTH-1:0] pkt_grant_r;
-  iss_pkt_t        [NUM_SEL-1:0]            pkt_r;
-  vaddr_t          [NUM_SEL-1:0]            pkt_pc;
-  poison_t         [NUM_SEL-1:0]            pkt_poison_r;
-  logic            [NUM_SEL-1:0]            pkt_hit;
-  logic            [NUM_SEL-1:0]            cancel_r;
+  logic            [NUM_SEL-1:0]                pkt_valid_r;
+  logic            [NUM_SEL-1:0]                pkt_held_r;
+  logic            [NUM_SEL-1:0][    DEPTH-1:0] pkt_grant_r;
+  iss_pkt_t        [NUM_SEL-1:0]                pkt_r;
+  vaddr_t          [NUM_SEL-1:0]                pkt_pc;
+  poison_t         [NUM_SEL-1:0]                pkt_poison_r;
+  logic            [NUM_SEL-1:0]                pkt_hit;
+  logic            [NUM_SEL-1:0]                cancel_r;
 
   // payload read, the cycle after select
   always_ff @(posedge i_clk) begin
@@ -102,7 +101,7 @@ module wb_iq_queue_issue
   always_ff @(posedge i_clk) begin
     for (int p = 0; p < NUM_SEL; p++) begin
       rd_grant_r[p]  <= i_grant[p];
-      rd_index_r[p]  <= index_of(i_grant[p]);
+      rd_index_r[p]  <= IDX_W'(onehot_index(ONEHOT_MAX'(i_grant[p])));
       rd_poison_r[p] <= i_sel_poison[p] & ~i_poison_clear;
       rd_tid_r[p]    <= i_sel_tid[p];
       rd_seq_r[p]    <= i_sel_seq[p];
@@ -126,12 +125,18 @@ module wb_iq_queue_issue
         .o_data(entry)
     );
 
+    always_comb begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        rd_bank[p][b] = |rd_grant_r[p][b*BANK_DEPTH+:BANK_DEPTH];
+      end
+    end
+
     wb_iq_mux #(
-        .DEPTH(DEPTH),
+        .DEPTH(NUM_BANKS),
         .WIDTH($bits(iq_int_payload_t))
     ) u_payload_mux (
-        .i_sel (rd_grant_r[p]),
-        .i_data(i_payload),
+        .i_sel (rd_bank[p]),
+        .i_data(i_bank_payload[p]),
         .o_data(rd_payload[p])
     );
 
@@ -160,7 +165,9 @@ module wb_iq_queue_issue
     assign rd_dirty[p]   = |(rd_poison_r[p] & ~i_poison_clear);
   end
 
-  assign o_rd_drop = rd_valid_r & (rd_par_err | rd_hit);
+  // a micro-op read under the hold is dropped, and one still held is released to select again
+  assign o_rd_drop = rd_valid_r & (rd_par_err | rd_hit | {NUM_SEL{i_iss_hold}});
+  assign o_iss_err = |rd_par_err;
 
   wb_iq_par_report #(
       .DEPTH  (DEPTH),
@@ -181,9 +188,10 @@ module wb_iq_queue_issue
       pkt_held_r  <= '0;
       cancel_r    <= '0;
     end else begin
-      pkt_valid_r <= rd_valid_r & ~rd_par_err & ~rd_killed & ~rd_hit;
-      pkt_held_r  <= rd_valid_r & ~rd_par_err & ~rd_killed & ~rd_hit & rd_held_r & rd_dirty;
-      cancel_r    <= o_iss_valid & pkt_hit;
+      pkt_valid_r <= i_iss_hold ? '0 : rd_valid_r & ~rd_par_err & ~rd_killed & ~rd_hit;
+      pkt_held_r  <= i_iss_hold ? '0 : rd_valid_r & ~rd_par_err & ~rd_killed & ~rd_hit
+                                        & rd_held_r & rd_dirty;
+      cancel_r <= o_iss_valid & pkt_hit;
     end
   end
 
@@ -235,8 +243,8 @@ module wb_iq_queue_issue
     for (int p = 0; p < NUM_SEL; p++) begin
       for (int e = 0; e < DEPTH; e++) begin
         if (rd_grant_r[p][e] && rd_valid_r[p] && rd_held_r[p]) begin
-          o_free[e] |= !rd_hit[p] && (!rd_dirty[p] || rd_par_err[p]);
-          o_held_end[e] |= rd_hit[p] || !rd_dirty[p] || rd_par_err[p] || rd_killed[p];
+          o_free[e] |= !rd_hit[p] && ((!rd_dirty[p] && !i_iss_hold) || rd_par_err[p]);
+          o_held_end[e] |= rd_hit[p] || !rd_dirty[p] || rd_par_err[p] || rd_killed[p] || i_iss_hold;
           o_cancel[e] |= rd_hit[p];
         end
         if (pkt_grant_r[p][e] && pkt_valid_r[p] && pkt_held_r[p]) begin
@@ -249,7 +257,15 @@ module wb_iq_queue_issue
   end
 
 `ifndef SYNTHESIS
+  a_hold_no_packet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_iss_hold |=> (pkt_valid_r == '0))
+  else $error("packet register loaded valid during an issue hold");
+
   for (genvar p = 0; p < NUM_SEL; p++) begin : g_iss_chk
+    a_payload_bank :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_valid_r[p] |-> $onehot(rd_bank[p]))
+    else $error("port %0d reads no payload bank or more than one", p);
+
     a_no_issue_on_cancelled :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         (o_iss_valid[p] && |(o_iss_poison[p] & i_poison_kill)) |=> o_iss_cancel[p])

@@ -493,6 +493,10 @@ module wb_top
       .o_iss_valid        (o_iss_valid[P_ALUMD:P_ALU0]),
       .o_iss_pkt          (o_iss_pkt[P_ALUMD:P_ALU0]),
       .o_iss_cancel       (o_iss_cancel[P_ALUMD:P_ALU0]),
+      // verilator lint_off PINCONNECTEMPTY
+      .o_iss_err          (),
+      // verilator lint_on PINCONNECTEMPTY
+      .i_iss_hold         (1'b0),
       .o_err              (err[3])
   );
 

@@ -66,24 +66,35 @@ module tb_flip
     #0;
   endtask
 
-  // integer queue entries, payload bits first and then the entry's own fields
+  // integer queue entries, payload bits first and then the entry's own fields. The payload
+  // of entry e sits in row e % IQ_BANK_DEPTH of bank e / IQ_BANK_DEPTH, and a flip goes to
+  // the copy of both ports.
   localparam int IQ_PAYLOAD_W = $bits(iq_int_payload_t);
+  localparam int IQ_BANK_DEPTH = IQ_INT_DEPTH / IQ_INT_BANKS;
 
   for (genvar e = 0; e < IQ_INT_DEPTH; e++) begin : g_iq
+    localparam int BANK = e / IQ_BANK_DEPTH;
+    localparam int ROW = e % IQ_BANK_DEPTH;
+
     always @(row_ev) begin
       if (row_site == SITE_IQ && row_entry == e) begin
-        if (row_dom == 0 && row_bit < IQ_PAYLOAD_W)
-          tb_top.u_dut.u_iq_int.g_queue[0].u_queue.g_entry[e].payload_q[row_bit] =
-              ~tb_top.u_dut.u_iq_int.g_queue[0].u_queue.g_entry[e].payload_q[row_bit];
-        else if (row_dom == 0)
+        if (row_dom == 0 && row_bit < IQ_PAYLOAD_W) begin
+          tb_top.u_dut.u_iq_int.g_queue[0].u_queue.g_payload[BANK].g_port[0].u_ram.g_macro.u_macro.mem_r[ROW][row_bit] =
+              ~tb_top.u_dut.u_iq_int.g_queue[0].u_queue.g_payload[BANK].g_port[0].u_ram.g_macro.u_macro.mem_r[ROW][row_bit];
+          tb_top.u_dut.u_iq_int.g_queue[0].u_queue.g_payload[BANK].g_port[1].u_ram.g_macro.u_macro.mem_r[ROW][row_bit] =
+              ~tb_top.u_dut.u_iq_int.g_queue[0].u_queue.g_payload[BANK].g_port[1].u_ram.g_macro.u_macro.mem_r[ROW][row_bit];
+        end else if (row_dom == 0) begin
           tb_top.u_dut.u_iq_int.g_queue[0].u_queue.g_entry[e].sched_q[row_bit-IQ_PAYLOAD_W] =
               ~tb_top.u_dut.u_iq_int.g_queue[0].u_queue.g_entry[e].sched_q[row_bit-IQ_PAYLOAD_W];
-        else if (row_bit < IQ_PAYLOAD_W)
-          tb_top.u_dut.u_iq_int.g_queue[1].u_queue.g_entry[e].payload_q[row_bit] =
-              ~tb_top.u_dut.u_iq_int.g_queue[1].u_queue.g_entry[e].payload_q[row_bit];
-        else
+        end else if (row_bit < IQ_PAYLOAD_W) begin
+          tb_top.u_dut.u_iq_int.g_queue[1].u_queue.g_payload[BANK].g_port[0].u_ram.g_macro.u_macro.mem_r[ROW][row_bit] =
+              ~tb_top.u_dut.u_iq_int.g_queue[1].u_queue.g_payload[BANK].g_port[0].u_ram.g_macro.u_macro.mem_r[ROW][row_bit];
+          tb_top.u_dut.u_iq_int.g_queue[1].u_queue.g_payload[BANK].g_port[1].u_ram.g_macro.u_macro.mem_r[ROW][row_bit] =
+              ~tb_top.u_dut.u_iq_int.g_queue[1].u_queue.g_payload[BANK].g_port[1].u_ram.g_macro.u_macro.mem_r[ROW][row_bit];
+        end else begin
           tb_top.u_dut.u_iq_int.g_queue[1].u_queue.g_entry[e].sched_q[row_bit-IQ_PAYLOAD_W] =
               ~tb_top.u_dut.u_iq_int.g_queue[1].u_queue.g_entry[e].sched_q[row_bit-IQ_PAYLOAD_W];
+        end
       end
     end
   end

@@ -36,6 +36,8 @@ module tb_iq_int;
   rob_idx_t                                                  pc_rd_idx;
   vaddr_t                                                    alubr_pc;
   logic                                                      alubr_pc_busy;
+  logic                                                      iss_err;
+  logic                                                      iss_hold;
 
   wb_iq_int dut (
       .i_clk         (clk),
@@ -59,6 +61,8 @@ module tb_iq_int;
       .o_iss_valid   (iss_valid),
       .o_iss_pkt     (iss_pkt),
       .o_iss_cancel  (iss_cancel),
+      .o_iss_err     (iss_err),
+      .i_iss_hold    (iss_hold),
       .o_err         (err)
   );
 
@@ -553,6 +557,7 @@ module tb_iq_int;
     poison_kill = '0;
     poison_clear = '0;
     alubr_pc_busy = 1'b0;
+    iss_hold = 1'b0;
   endtask
 
   task automatic step();
@@ -792,6 +797,7 @@ module tb_iq_int;
     for (int c = 0; c < cycles; c++) begin
       cluster_inputs();
       random_group();
+      if (iss_err) fail("issue-time check failed without a fault");
       step();
     end
     // drain: no more writes or loads
@@ -866,18 +872,22 @@ module tb_iq_int;
       FLIP_AT_HEAD:   sched.at_head = 1'b1;
       default:        sched.pc_used = 1'b1;
     endcase
+    // entry 0 is row 0 of payload bank 0, held once per port
     if (q == Q_INT0) begin
       dut.g_queue[0].u_queue.g_entry[0].sched_q ^= sched;
-      dut.g_queue[0].u_queue.g_entry[0].payload_q ^= payload;
+      dut.g_queue[0].u_queue.g_payload[0].g_port[0].u_ram.g_macro.u_macro.mem_r[0] ^= payload;
+      dut.g_queue[0].u_queue.g_payload[0].g_port[1].u_ram.g_macro.u_macro.mem_r[0] ^= payload;
     end else begin
       dut.g_queue[1].u_queue.g_entry[0].sched_q ^= sched;
-      dut.g_queue[1].u_queue.g_entry[0].payload_q ^= payload;
+      dut.g_queue[1].u_queue.g_payload[0].g_port[0].u_ram.g_macro.u_macro.mem_r[0] ^= payload;
+      dut.g_queue[1].u_queue.g_payload[0].g_port[1].u_ram.g_macro.u_macro.mem_r[0] ^= payload;
     end
   endtask
 
   task automatic test_parity(int q, flip_field_e field);
     int start_errors;
     bit seen;
+    bit err_seen;
     start_errors = errors;
     do_reset();
     wr_valid[q][0] = 1'b1;
@@ -907,7 +917,9 @@ module tb_iq_int;
     ext_wake[W_FILL].valid = 1'b1;
     ext_wake[W_FILL].tag = ptag_t'(9);
     seen = 1'b0;
+    err_seen = 1'b0;
     for (int c = 0; c < 6; c++) begin
+      err_seen |= iss_err;
       @(posedge clk);
       #1;
       clear_inputs();
@@ -920,6 +932,7 @@ module tb_iq_int;
       end
     end
     if (!seen) fail($sformatf("no parity report for field %s", field.name()));
+    if (!err_seen) fail($sformatf("no issue-time error for field %s", field.name()));
     do_reset();
     $asserton(0, dut);
     if (errors == start_errors) begin
@@ -928,6 +941,100 @@ module tb_iq_int;
     end else begin
       failed++;
       $display("FAIL parity_%s queue %0d", field.name(), q);
+    end
+  endtask
+
+  // A producer whose payload fails its check has already woken its 1-cycle dependent. The
+  // hold, set here like the recovery flop a cycle after the error and kept for HOLD_CYCLES,
+  // must stop the dependent's packet, and nothing may issue in a cycle after a hold cycle.
+  // With held set, the dependent waits on a load's poison, so it is held in its entry.
+  task automatic test_hold(bit poisoned);
+    localparam int HOLD_CYCLES = 6;
+    int start_errors;
+    int sel_at;
+    int err_at;
+    int hold_left;
+    bit hold_now;
+    bit dep_issued;
+    iq_int_payload_t payload;
+    start_errors = errors;
+    do_reset();
+    // producer, held back by its source until the flip is in
+    wr_valid[Q_INT0][0] = 1'b1;
+    wr_uop[0].cls = CL_ALU;
+    wr_uop[0].seq = seq_t'(10);
+    wr_uop[0].rob = rob_idx_t'(10);
+    wr_uop[0].src_valid[0] = 1'b1;
+    wr_uop[0].src[0] = ptag_t'(9);
+    wr_uop[0].dst_valid = 1'b1;
+    wr_uop[0].dst = ptag_t'(20);
+    // dependent, the other source a load result that is still speculative when held is set
+    wr_valid[Q_INT0][1] = 1'b1;
+    wr_uop[1].cls = CL_ALU;
+    wr_uop[1].seq = seq_t'(11);
+    wr_uop[1].rob = rob_idx_t'(11);
+    wr_uop[1].src_valid[0] = 1'b1;
+    wr_uop[1].src[0] = ptag_t'(20);
+    wr_uop[1].src_valid[1] = poisoned;
+    wr_uop[1].src[1] = ptag_t'(30);
+    wr_uop[1].src_ready[1] = 1'b1;
+    wr_uop[1].src_poison[1] = poison_t'(1);
+    wr_uop[1].dst_valid = 1'b1;
+    wr_uop[1].dst = ptag_t'(21);
+    @(posedge clk);
+    #1;
+    clear_inputs();
+    $assertoff(0, dut);
+    payload = '0;
+    payload.imm[7] = 1'b1;
+    dut.g_queue[0].u_queue.g_payload[0].g_port[0].u_ram.g_macro.u_macro.mem_r[0] ^= payload;
+    dut.g_queue[0].u_queue.g_payload[0].g_port[1].u_ram.g_macro.u_macro.mem_r[0] ^= payload;
+    $asserton(0, dut);
+    ext_wake[W_FILL].valid = 1'b1;
+    ext_wake[W_FILL].tag = ptag_t'(9);
+    sel_at = -1;
+    err_at = -1;
+    hold_left = 0;
+    dep_issued = 1'b0;
+    for (int c = 0; c < 16; c++) begin
+      #1;
+      if (int_wake[P_ALU0].valid && (int_wake[P_ALU0].tag == ptag_t'(20))) sel_at = c;
+      if (int_wake[P_ALUBR].valid && (int_wake[P_ALUBR].tag == ptag_t'(20))) sel_at = c;
+      if (iss_err) begin
+        if (err_at >= 0) fail("second issue-time error");
+        err_at = c;
+      end
+      for (int p = 0; p < 4; p++) begin
+        if (iss_hold && int_wake[p].valid) fail($sformatf("wakeup sent in hold cycle %0d", c));
+      end
+      hold_now = iss_hold;
+      @(posedge clk);
+      #1;
+      clear_inputs();
+      if (hold_now && (iss_valid != '0)) fail($sformatf("issue in cycle %0d after a hold", c + 1));
+      for (int p = 0; p < 4; p++) begin
+        if (iss_valid[p] && (iss_pkt[p].seq == seq_t'(10))) fail("producer with a bad payload issued");
+        if (iss_valid[p] && (iss_pkt[p].seq == seq_t'(11))) dep_issued = 1'b1;
+      end
+      // recovery hold from the cycle after the error, and the kill in its last cycle
+      if (err_at == c) hold_left = HOLD_CYCLES;
+      iss_hold = hold_left > 0;
+      if (hold_left == 1) begin
+        kill[0].valid = 1'b1;
+        kill[0].seq   = seq_t'(10);
+      end
+      if (hold_left > 0) hold_left--;
+    end
+    if (sel_at < 0) fail("producer never selected");
+    if (err_at != sel_at + 1) fail($sformatf("select in cycle %0d, error in cycle %0d", sel_at, err_at));
+    if (dep_issued) fail("dependent of the bad producer issued");
+    do_reset();
+    if (errors == start_errors) begin
+      passed++;
+      $display("PASS hold %s", poisoned ? "held" : "clean");
+    end else begin
+      failed++;
+      $display("FAIL hold %s", poisoned ? "held" : "clean");
     end
   endtask
 
@@ -1016,6 +1123,8 @@ module tb_iq_int;
       test_parity((f == FLIP_CLS) ? Q_INT1 : Q_INT0, flip_field_e'(f));
     end
     test_parity(Q_INT1, FLIP_PC_USED);
+    test_hold(1'b0);
+    if (LOAD_SPEC_EN) test_hold(1'b1);
 
     $display("tb_iq_int: %0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
