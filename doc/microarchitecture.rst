@@ -313,10 +313,30 @@ the cycle's writes and frees (``wb_iq_bank_write``).
 
 Both queues see the same four lanes, and a lane is valid for at most one of
 them, so the lane images are formed once in ``wb_iq_int``
-(``wb_iq_queue_write``) and steered by each queue's own banks. A lane image
-holds the entry fields, the payload with its parity bit, and the ready and
-poison bits of each source after the wakeups of the write cycle. A lane
-that a kill of the write cycle covers is not written.
+(``wb_iq_queue_write``). A lane image holds the entry fields, the payload
+with its parity bit, and the ready and poison bits of each source after the
+wakeups of the write cycle. Each queue steers the entry fields and the
+source state through its own banks. A lane that a kill of the write cycle
+covers is not written.
+
+The payload is not steered. Each queue has one ``wb_ram_1r1w`` of
+``IQ_INT_DEPTH`` rows per write lane and port, eight in all, and lane *l*
+writes its payload into row *e* of its own RAMs when it writes entry *e*.
+The entry keeps the number of that lane with a parity bit of its own. Both
+ports read row *e* of all four lanes' RAMs in the select cycle, with the
+row address formed from the grant (``onehot_index`` of ``wb_pkg``), and in
+*s* + 1 pick the RAM of the entry's lane, read through the registered
+grant. A granted entry is valid, so its row is never written in the cycle
+it is read.
+
+Every payload RAM maps to one ``fakeregfile_32x46`` macro in every build,
+since the payload (``iq_int_payload_t``) is exactly 46 bits wide. In the
+reduced build the sixteen macros of the two queues replace 736 payload
+flops with their row gates, the payload bits of the bank steering and two
+read multiplexers of eight entries per queue. That saves about 2,600
+cells but adds about 880 um² of cell area, because a macro takes about
+82 um² whatever it holds. The cell count decides whether the reduced
+build can be laid out, so the macros are used.
 
 The queue gives D0 two counts. ``o_free_entries`` is the number of free
 entries. ``o_free_cnt`` is the room of the bank fill order, the sum over the
@@ -352,8 +372,11 @@ a group.
        cycle or every cycle's wakeup reads them.
    * - ``ctrl``, ``imm``, ``dst_valid``, ``parity``
      - D2
-     - Payload (``iq_int_payload_t``), read through the grant of the
-       previous cycle only.
+     - Payload (``iq_int_payload_t``), held in the payload RAMs of the
+       writing lane and read in the select cycle only.
+   * - ``lane``, lane parity
+     - D2
+     - Write lane whose payload RAMs hold the payload.
    * - ``ready[2]``, ``poison[2]``
      - every cycle
      - Source state, set by wakeups and by the write, poison cleared by
@@ -374,15 +397,32 @@ payload, covers the entry's own fields and the payload: the issue packet
 without its PC and the flags ``fast``, ``at_head`` and ``pc_used``. It is
 checked in the cycle after select on the word the packet is built from,
 which joins the thread, ``seq``, class, ROB index and destination read
-through the grant in the select cycle with the rest read through the
-registered grant. A bad word is not issued, and the report (``ES_IQ_PAYLOAD``) rolls both threads back, because the
-thread field is suspect. Before its check a flipped field can still act.
+through the grant in the select cycle, the payload read from the RAMs, and
+the rest of the entry read through the registered grant. The lane number
+is checked with its own parity bit in the same cycle, because a flipped
+lane would read another micro-op's payload with that payload's own
+parity. A bad word is not issued, and the report (``ES_IQ_PAYLOAD``)
+rolls both threads back, because the thread field is suspect. Before its check a flipped field can still act.
 A flipped destination is broadcast once in the select cycle, and the
 rollback then kills every micro-op that the wakeup reached. A flipped
 ``seq`` can let a kill miss the entry, which is then caught when it issues,
 or can remove the entry with a kill meant for younger work. A flipped
 source tag that is never woken again leaves the entry waiting. Parity does
 not see the last two, because the entry never issues.
+
+A failed check raises ``o_iss_err`` of ``wb_iq_int`` in the cycle of the
+check, *s* + 1, one cycle after select. By then the bad micro-op may have
+broadcast its destination in *s*, and a 1-cycle dependent selected in
+*s* + 1 would load its packet at the end of *s* + 2 on a register that is
+never written. ``wb_recover_err`` therefore returns ``i_iss_hold`` from
+*s* + 2 until the kills of the resulting recovery have been sent. While the
+hold is high, neither queue selects, so no entry moves and no select-cycle
+wakeup is sent, and every packet register that would load at the end of
+the cycle loads with its valid bit low. A micro-op in the payload stage is
+dropped (``o_rd_drop``), which also frees the divide port. If it left its
+entry at select, the coming kill covers it. If it was held with poison,
+its entry is released and selects again after the hold. A packet loaded
+before the hold still issues.
 
 Entries hold no PC. In its select cycle the ALU/BR port sends the ROB index
 of the selected entry to the second PC array of the reorder buffer

@@ -42,4 +42,21 @@ module wb_iq_par_report #(
   assign o_err   = err_r;
   assign o_index = index_r;
 
+`ifndef SYNTHESIS
+  a_report_next :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_err != '0) |=> o_err)
+  else $error("failed parity check not reported");
+
+  a_report_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_err == '0) |=> !o_err)
+  else $error("parity report without a failed check");
+
+  a_report_lowest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_err[0] |=> (o_index[IDX_W-1:0] == $past(
+      i_index[0]
+  )) && (o_index[PORT_W+IDX_W-1:IDX_W] == '0))
+  else $error("parity report does not name the lowest failing port");
+`endif
+
 endmodule

@@ -66,12 +66,26 @@ module wb_iq_queue
 
   localparam int NUM_BANKS = IQ_INT_BANKS;
   localparam int BANK_DEPTH = DEPTH / NUM_BANKS;
-  localparam int ROW_W = $clog2(BANK_DEPTH);
+  localparam int WR_W = (NUM_WR > 1) ? $clog2(NUM_WR) : 1;
   localparam int SRCS = INT_SRC_MAX;
 
-  // The payload banks go to register-file macros although each holds only a few rows,
-  // because a macro replaces the row flops, the row gates and both read multiplexers.
+  // The payload goes to register-file macros although each holds only a few rows, because a
+  // macro replaces the row flops, the row gates, both read multiplexers and the bank steering
+  // of the payload.
   localparam int PAYLOAD_MACRO_BITS = 0;
+
+  // what the entry rows take from the bank steering
+  typedef struct packed {
+    iq_int_sched_t      sched;
+    logic [SRCS-1:0]    ready;
+    poison_t [SRCS-1:0] poison;
+  } entry_image_t;
+
+  // lane whose payload RAM holds the entry, with a parity bit of its own
+  typedef struct packed {
+    logic [WR_W-1:0] lane;
+    logic            parity;
+  } lane_tag_t;
 
   typedef struct packed {
     tid_t       tid;
@@ -85,60 +99,61 @@ module wb_iq_queue
     poison_t poison;
   } sel_wake_t;
 
-  ptag_t           [  NUM_SEL-1:0]                sel_dst;
+  ptag_t           [  NUM_SEL-1:0]             sel_dst;
 
   // entry state
-  logic            [    DEPTH-1:0]                valid_r;
-  logic            [    DEPTH-1:0]                valid_nxt;
-  iq_int_sched_t   [    DEPTH-1:0]                sched_r;
-  logic            [    DEPTH-1:0][     SRCS-1:0] ready_r;
-  logic            [    DEPTH-1:0][     SRCS-1:0] ready_nxt;
-  poison_t         [    DEPTH-1:0][     SRCS-1:0] poison_r;
-  poison_t         [    DEPTH-1:0]                entry_poison;
-  logic            [    DEPTH-1:0]                head_hit_r;
-  logic            [    DEPTH-1:0]                head_hit_nxt;
-  logic            [    DEPTH-1:0]                killed;
-  logic            [    DEPTH-1:0]                at_head;
-  logic            [    DEPTH-1:0]                pc_used;
-  logic            [    DEPTH-1:0]                leave;
-  logic            [    DEPTH-1:0]                held_r;
-  logic            [    DEPTH-1:0]                backoff;
+  logic            [    DEPTH-1:0]             valid_r;
+  logic            [    DEPTH-1:0]             valid_nxt;
+  iq_int_sched_t   [    DEPTH-1:0]             sched_r;
+  logic            [    DEPTH-1:0][  SRCS-1:0] ready_r;
+  logic            [    DEPTH-1:0][  SRCS-1:0] ready_nxt;
+  poison_t         [    DEPTH-1:0][  SRCS-1:0] poison_r;
+  poison_t         [    DEPTH-1:0]             entry_poison;
+  logic            [    DEPTH-1:0]             head_hit_r;
+  logic            [    DEPTH-1:0]             head_hit_nxt;
+  logic            [    DEPTH-1:0]             killed;
+  logic            [    DEPTH-1:0]             at_head;
+  logic            [    DEPTH-1:0]             pc_used;
+  logic            [    DEPTH-1:0]             leave;
+  logic            [    DEPTH-1:0]             held_r;
+  logic            [    DEPTH-1:0]             backoff;
 
   // select state
-  logic            [  NUM_SEL-1:0][    DEPTH-1:0] request;
-  logic            [  NUM_SEL-1:0][    DEPTH-1:0] grant;
-  logic            [    DEPTH-1:0]                src_ok;
-  logic            [    DEPTH-1:0]                can_issue;
-  poison_t         [  NUM_SEL-1:0]                sel_poison;
-  logic            [  NUM_SEL-1:0]                sel_live;
-  logic            [  NUM_SEL-1:0]                sel_hit;
-  logic            [  NUM_SEL-1:0]                sel_dirty;
-  logic            [  NUM_SEL-1:0]                port_en;
+  logic            [  NUM_SEL-1:0][ DEPTH-1:0] request;
+  logic            [  NUM_SEL-1:0][ DEPTH-1:0] grant;
+  logic            [    DEPTH-1:0]             src_ok;
+  logic            [    DEPTH-1:0]             can_issue;
+  poison_t         [  NUM_SEL-1:0]             sel_poison;
+  logic            [  NUM_SEL-1:0]             sel_live;
+  logic            [  NUM_SEL-1:0]             sel_hit;
+  logic            [  NUM_SEL-1:0]             sel_dirty;
+  logic            [  NUM_SEL-1:0]             port_en;
 
   // write state
-  logic            [   NUM_WR-1:0]                wr_en;
-  logic            [   NUM_WR-1:0][    DEPTH-1:0] wr_sel;
-  logic            [    DEPTH-1:0]                wr_any;
-  iq_int_lane_t    [NUM_BANKS-1:0]                bank_data;
+  logic            [   NUM_WR-1:0]             wr_en;
+  logic            [   NUM_WR-1:0][ DEPTH-1:0] wr_sel;
+  logic            [    DEPTH-1:0]             wr_any;
+  entry_image_t    [   NUM_WR-1:0]             wr_image;
+  entry_image_t    [NUM_BANKS-1:0]             bank_data;
 
-  // payload banks
-  logic            [NUM_BANKS-1:0]                bank_we;
-  logic            [NUM_BANKS-1:0][    ROW_W-1:0] bank_row;
-  logic            [  NUM_SEL-1:0][NUM_BANKS-1:0] sel_bank;
-  logic            [  NUM_SEL-1:0][    ROW_W-1:0] sel_row;
-  iq_int_payload_t [  NUM_SEL-1:0][NUM_BANKS-1:0] rd_bank_payload;
+  // payload RAMs, one per write lane and port
+  logic            [   NUM_WR-1:0][ IDX_W-1:0] wr_index;
+  logic            [  NUM_SEL-1:0][ IDX_W-1:0] sel_index;
+  lane_tag_t       [    DEPTH-1:0]             lane_nxt;
+  lane_tag_t       [    DEPTH-1:0]             lane_r;
+  iq_int_payload_t [  NUM_SEL-1:0][NUM_WR-1:0] rd_lane_payload;
 
   // held entries seen by the payload and packet stages
-  logic            [    DEPTH-1:0]                late_free;
+  logic            [    DEPTH-1:0]             late_free;
   // read only by the poison flops, which a build without load-hit speculation leaves out
   /* verilator lint_off UNUSEDSIGNAL */
-  logic            [    DEPTH-1:0]                late_held_end;
-  logic            [    DEPTH-1:0]                late_cancel;
+  logic            [    DEPTH-1:0]             late_held_end;
+  logic            [    DEPTH-1:0]             late_cancel;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // counts
-  tid_t            [    DEPTH-1:0]                tid_r;
-  tid_t            [    DEPTH-1:0]                tid_nxt;
+  tid_t            [    DEPTH-1:0]             tid_r;
+  tid_t            [    DEPTH-1:0]             tid_nxt;
 
   // kill, sources and execute-at-head per entry
   always_comb begin
@@ -192,21 +207,29 @@ module wb_iq_queue
     end
   end
 
-  // lane to bank steering
+  // lane to bank steering, the payload stays with its lane
   assign wr_en = i_wr_valid & ~i_wr_killed;
+
+  always_comb begin
+    for (int l = 0; l < NUM_WR; l++) begin
+      wr_image[l].sched  = i_wr_lane[l].sched;
+      wr_image[l].ready  = i_wr_lane[l].ready;
+      wr_image[l].poison = i_wr_lane[l].poison;
+    end
+  end
 
   wb_iq_bank_write #(
       .DEPTH     (DEPTH),
       .NUM_WR    (NUM_WR),
       .NUM_BANKS (NUM_BANKS),
-      .WIDTH     ($bits(iq_int_lane_t)),
+      .WIDTH     ($bits(entry_image_t)),
       .INTERLEAVE(1'b0)
   ) u_bank_write (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_wr_valid (i_wr_valid),
       .i_wr_en    (wr_en),
-      .i_wr_data  (i_wr_lane),
+      .i_wr_data  (wr_image),
       .i_valid    (valid_r),
       .i_valid_nxt(valid_nxt),
       .o_wr_lane  (wr_sel),
@@ -255,6 +278,7 @@ module wb_iq_queue
 
     logic          entry_clk;
     iq_int_sched_t sched_q;
+    lane_tag_t     lane_q;
 
     wb_clk_gate u_gate (
         .i_clk    (i_clk),
@@ -265,9 +289,11 @@ module wb_iq_queue
 
     always_ff @(posedge entry_clk) begin
       sched_q <= bank_data[BANK].sched;
+      lane_q  <= lane_nxt[e];
     end
 
     assign sched_r[e] = sched_q;
+    assign lane_r[e]  = lane_q;
 
     // ready bits, every source every cycle
     always_comb begin
@@ -346,38 +372,39 @@ module wb_iq_queue
     ready_r <= ready_nxt;
   end
 
-  // payload rows, entry e in row e % BANK_DEPTH of bank e / BANK_DEPTH
+  // payload rows, entry e in row e of the RAM of the lane that wrote it
   always_comb begin
-    bank_we  = '0;
-    bank_row = '0;
-    sel_bank = '0;
-    sel_row  = '0;
-    for (int e = 0; e < DEPTH; e++) begin
-      bank_we[e/BANK_DEPTH] |= wr_any[e];
-      bank_row[e/BANK_DEPTH] |= wr_any[e] ? ROW_W'(e % BANK_DEPTH) : '0;
-      for (int p = 0; p < NUM_SEL; p++) begin
-        sel_bank[p][e/BANK_DEPTH] |= grant[p][e];
-        sel_row[p] |= grant[p][e] ? ROW_W'(e % BANK_DEPTH) : '0;
+    lane_nxt = '0;
+    for (int l = 0; l < NUM_WR; l++) begin
+      wr_index[l] = IDX_W'(onehot_index(ONEHOT_MAX'(wr_sel[l])));
+      for (int e = 0; e < DEPTH; e++) begin
+        lane_nxt[e].lane |= wr_sel[l][e] ? WR_W'(l) : '0;
       end
+    end
+    for (int e = 0; e < DEPTH; e++) begin
+      lane_nxt[e].parity = ^lane_nxt[e].lane;
+    end
+    for (int p = 0; p < NUM_SEL; p++) begin
+      sel_index[p] = IDX_W'(onehot_index(ONEHOT_MAX'(grant[p])));
     end
   end
 
-  // Every port has its own copy of each bank, read in the select cycle into the macro's
-  // output register. A granted entry is valid, so its row is never written in that cycle.
-  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_payload
+  // Every port has its own copy of each lane's RAM, read in the select cycle into the
+  // macro's output register. A granted entry is valid, so its row is never written then.
+  for (genvar l = 0; l < NUM_WR; l++) begin : g_payload
     for (genvar p = 0; p < NUM_SEL; p++) begin : g_port
       wb_ram_1r1w #(
-          .DEPTH     (BANK_DEPTH),
+          .DEPTH     (DEPTH),
           .WIDTH     ($bits(iq_int_payload_t)),
           .MACRO_BITS(PAYLOAD_MACRO_BITS)
       ) u_ram (
           .i_clk  (i_clk),
-          .i_we   (bank_we[b]),
-          .i_waddr(bank_row[b]),
-          .i_wdata(bank_data[b].payload),
-          .i_re   (sel_bank[p][b]),
-          .i_raddr(sel_row[p]),
-          .o_rdata(rd_bank_payload[p][b])
+          .i_we   (|wr_sel[l]),
+          .i_waddr(wr_index[l]),
+          .i_wdata(i_wr_lane[l].payload),
+          .i_re   (|grant[p]),
+          .i_raddr(sel_index[p]),
+          .o_rdata(rd_lane_payload[p][l])
       );
     end
   end
@@ -500,7 +527,8 @@ module wb_iq_queue
   // payload read and issue packet
   wb_iq_queue_issue #(
       .DEPTH  (DEPTH),
-      .PC_READ(PC_READ)
+      .PC_READ(PC_READ),
+      .NUM_WR (NUM_WR)
   ) u_issue (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -509,7 +537,8 @@ module wb_iq_queue
       .i_poison_clear(i_poison_clear),
       .i_iss_hold    (i_iss_hold),
       .i_sched       (sched_r),
-      .i_bank_payload(rd_bank_payload),
+      .i_lane        (lane_r),
+      .i_lane_payload(rd_lane_payload),
       .i_grant       (grant),
       .i_sel_live    (sel_live),
       .i_sel_hit     (sel_hit),
@@ -567,12 +596,12 @@ module wb_iq_queue
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_iss_hold |-> (grant == '0))
   else $error("select during an issue hold");
 
-  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank_chk
+  for (genvar l = 0; l < NUM_WR; l++) begin : g_lane_chk
     for (genvar p = 0; p < NUM_SEL; p++) begin : g_port_chk
       a_payload_row_busy :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          (bank_we[b] && sel_bank[p][b]) |-> (bank_row[b] != sel_row[p]))
-      else $error("payload row of bank %0d written while port %0d reads it", b, p);
+          ((wr_sel[l] != '0) && (grant[p] != '0)) |-> (wr_index[l] != sel_index[p]))
+      else $error("payload row of lane %0d written while port %0d reads it", l, p);
     end
   end
 

@@ -1,11 +1,12 @@
 module wb_iq_queue_issue
   import wb_pkg::*;
 #(
-    parameter  int                 DEPTH     = IQ_INT_DEPTH,
-    localparam int                 NUM_SEL   = 2,
-    parameter  logic [NUM_SEL-1:0] PC_READ   = '1,
-    localparam int                 IDX_W     = $clog2(DEPTH),
-    localparam int                 NUM_BANKS = IQ_INT_BANKS
+    parameter  int                 DEPTH   = IQ_INT_DEPTH,
+    localparam int                 NUM_SEL = 2,
+    parameter  logic [NUM_SEL-1:0] PC_READ = '1,
+    parameter  int                 NUM_WR  = RENAME_W,
+    localparam int                 IDX_W   = $clog2(DEPTH),
+    localparam int                 WR_W    = (NUM_WR > 1) ? $clog2(NUM_WR) : 1
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -17,9 +18,11 @@ module wb_iq_queue_issue
     // packet registers load with valid low
     input logic i_iss_hold,
 
-    // entries, and the payload row of each bank read in the select cycle
-    input iq_int_sched_t   [  DEPTH-1:0]                i_sched,
-    input iq_int_payload_t [NUM_SEL-1:0][NUM_BANKS-1:0] i_bank_payload,
+    // entries with the lane and its parity bit, and the payload row of each lane's RAM read
+    // in the select cycle
+    input iq_int_sched_t   [  DEPTH-1:0]             i_sched,
+    input logic            [  DEPTH-1:0][    WR_W:0] i_lane,
+    input iq_int_payload_t [NUM_SEL-1:0][NUM_WR-1:0] i_lane_payload,
 
     // select cycle, fields read through the grant
     input logic       [NUM_SEL-1:0][DEPTH-1:0] i_grant,
@@ -56,36 +59,35 @@ module wb_iq_queue_issue
     output logic     [    IDX_W:0] o_err_index
 );
 
-  localparam int BANK_DEPTH = DEPTH / NUM_BANKS;
-
   // payload read stage
-  logic            [NUM_SEL-1:0]                rd_valid_r;
-  logic            [NUM_SEL-1:0]                rd_held_r;
-  logic            [NUM_SEL-1:0][    DEPTH-1:0] rd_grant_r;
-  logic            [NUM_SEL-1:0][NUM_BANKS-1:0] rd_bank;
-  logic            [NUM_SEL-1:0][    IDX_W-1:0] rd_index_r;
-  poison_t         [NUM_SEL-1:0]                rd_poison_r;
-  tid_t            [NUM_SEL-1:0]                rd_tid_r;
-  seq_t            [NUM_SEL-1:0]                rd_seq_r;
-  uop_class_e      [NUM_SEL-1:0]                rd_cls_r;
-  rob_idx_t        [NUM_SEL-1:0]                rd_rob_r;
-  ptag_t           [NUM_SEL-1:0]                rd_dst_r;
-  iq_int_sched_t   [NUM_SEL-1:0]                rd_sched;
-  iq_int_payload_t [NUM_SEL-1:0]                rd_payload;
-  logic            [NUM_SEL-1:0]                rd_par_err;
-  logic            [NUM_SEL-1:0]                rd_killed;
-  logic            [NUM_SEL-1:0]                rd_hit;
-  logic            [NUM_SEL-1:0]                rd_dirty;
+  logic            [NUM_SEL-1:0]             rd_valid_r;
+  logic            [NUM_SEL-1:0]             rd_held_r;
+  logic            [NUM_SEL-1:0][ DEPTH-1:0] rd_grant_r;
+  logic            [NUM_SEL-1:0][    WR_W:0] rd_lane;
+  logic            [NUM_SEL-1:0][NUM_WR-1:0] rd_lane_sel;
+  logic            [NUM_SEL-1:0][ IDX_W-1:0] rd_index_r;
+  poison_t         [NUM_SEL-1:0]             rd_poison_r;
+  tid_t            [NUM_SEL-1:0]             rd_tid_r;
+  seq_t            [NUM_SEL-1:0]             rd_seq_r;
+  uop_class_e      [NUM_SEL-1:0]             rd_cls_r;
+  rob_idx_t        [NUM_SEL-1:0]             rd_rob_r;
+  ptag_t           [NUM_SEL-1:0]             rd_dst_r;
+  iq_int_sched_t   [NUM_SEL-1:0]             rd_sched;
+  iq_int_payload_t [NUM_SEL-1:0]             rd_payload;
+  logic            [NUM_SEL-1:0]             rd_par_err;
+  logic            [NUM_SEL-1:0]             rd_killed;
+  logic            [NUM_SEL-1:0]             rd_hit;
+  logic            [NUM_SEL-1:0]             rd_dirty;
 
   // packet stage
-  logic            [NUM_SEL-1:0]                pkt_valid_r;
-  logic            [NUM_SEL-1:0]                pkt_held_r;
-  logic            [NUM_SEL-1:0][    DEPTH-1:0] pkt_grant_r;
-  iss_pkt_t        [NUM_SEL-1:0]                pkt_r;
-  vaddr_t          [NUM_SEL-1:0]                pkt_pc;
-  poison_t         [NUM_SEL-1:0]                pkt_poison_r;
-  logic            [NUM_SEL-1:0]                pkt_hit;
-  logic            [NUM_SEL-1:0]                cancel_r;
+  logic            [NUM_SEL-1:0]             pkt_valid_r;
+  logic            [NUM_SEL-1:0]             pkt_held_r;
+  logic            [NUM_SEL-1:0][ DEPTH-1:0] pkt_grant_r;
+  iss_pkt_t        [NUM_SEL-1:0]             pkt_r;
+  vaddr_t          [NUM_SEL-1:0]             pkt_pc;
+  poison_t         [NUM_SEL-1:0]             pkt_poison_r;
+  logic            [NUM_SEL-1:0]             pkt_hit;
+  logic            [NUM_SEL-1:0]             cancel_r;
 
   // payload read, the cycle after select
   always_ff @(posedge i_clk) begin
@@ -125,19 +127,34 @@ module wb_iq_queue_issue
         .o_data(entry)
     );
 
-    always_comb begin
-      for (int b = 0; b < NUM_BANKS; b++) begin
-        rd_bank[p][b] = |rd_grant_r[p][b*BANK_DEPTH+:BANK_DEPTH];
-      end
-    end
+    logic lane_bad;
 
     wb_iq_mux #(
-        .DEPTH(NUM_BANKS),
+        .DEPTH(DEPTH),
+        .WIDTH(WR_W + 1)
+    ) u_lane_mux (
+        .i_sel (rd_grant_r[p]),
+        .i_data(i_lane),
+        .o_data(rd_lane[p])
+    );
+
+    assign rd_lane_sel[p] = NUM_WR'(1) << rd_lane[p][WR_W:1];
+
+    wb_iq_mux #(
+        .DEPTH(NUM_WR),
         .WIDTH($bits(iq_int_payload_t))
     ) u_payload_mux (
-        .i_sel (rd_bank[p]),
-        .i_data(i_bank_payload[p]),
+        .i_sel (rd_lane_sel[p]),
+        .i_data(i_lane_payload[p]),
         .o_data(rd_payload[p])
+    );
+
+    wb_parity_chk #(
+        .WIDTH(WR_W)
+    ) u_lane_chk (
+        .i_data  (rd_lane[p][WR_W:1]),
+        .i_parity(rd_lane[p][0]),
+        .o_err   (lane_bad)
     );
 
     // thread, number, class, rob index and destination were read in the select cycle
@@ -159,7 +176,7 @@ module wb_iq_queue_issue
     );
 
     // a bad word is reported even when a kill covers it, since its tid and seq are suspect
-    assign rd_par_err[p] = rd_valid_r[p] && par_bad;
+    assign rd_par_err[p] = rd_valid_r[p] && (par_bad || lane_bad);
     assign rd_killed[p]  = kill_hit(i_kill, rd_sched[p].tid, rd_sched[p].seq);
     assign rd_hit[p]     = |(rd_poison_r[p] & i_poison_kill);
     assign rd_dirty[p]   = |(rd_poison_r[p] & ~i_poison_clear);
@@ -262,10 +279,6 @@ module wb_iq_queue_issue
   else $error("packet register loaded valid during an issue hold");
 
   for (genvar p = 0; p < NUM_SEL; p++) begin : g_iss_chk
-    a_payload_bank :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_valid_r[p] |-> $onehot(rd_bank[p]))
-    else $error("port %0d reads no payload bank or more than one", p);
-
     a_no_issue_on_cancelled :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         (o_iss_valid[p] && |(o_iss_poison[p] & i_poison_kill)) |=> o_iss_cancel[p])

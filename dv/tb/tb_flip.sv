@@ -67,33 +67,33 @@ module tb_flip
   endtask
 
   // integer queue entries, payload bits first and then the entry's own fields. The payload
-  // of entry e sits in row e % IQ_BANK_DEPTH of bank e / IQ_BANK_DEPTH, and a flip goes to
-  // the copy of both ports.
+  // of entry e sits in row e of the RAM of the lane that wrote it, and a flip goes to the
+  // copy of both ports.
   localparam int IQ_PAYLOAD_W = $bits(iq_int_payload_t);
-  localparam int IQ_BANK_DEPTH = IQ_INT_DEPTH / IQ_INT_BANKS;
 
   for (genvar e = 0; e < IQ_INT_DEPTH; e++) begin : g_iq
-    localparam int BANK = e / IQ_BANK_DEPTH;
-    localparam int ROW = e % IQ_BANK_DEPTH;
-
     always @(row_ev) begin
-      if (row_site == SITE_IQ && row_entry == e) begin
-        if (row_dom == 0 && row_bit < IQ_PAYLOAD_W) begin
-          tb_top.u_dut.u_iq_int.g_queue[0].u_queue.g_payload[BANK].g_port[0].u_ram.g_macro.u_macro.mem_r[ROW][row_bit] =
-              ~tb_top.u_dut.u_iq_int.g_queue[0].u_queue.g_payload[BANK].g_port[0].u_ram.g_macro.u_macro.mem_r[ROW][row_bit];
-          tb_top.u_dut.u_iq_int.g_queue[0].u_queue.g_payload[BANK].g_port[1].u_ram.g_macro.u_macro.mem_r[ROW][row_bit] =
-              ~tb_top.u_dut.u_iq_int.g_queue[0].u_queue.g_payload[BANK].g_port[1].u_ram.g_macro.u_macro.mem_r[ROW][row_bit];
-        end else if (row_dom == 0) begin
+      if (row_site == SITE_IQ && row_entry == e && row_bit >= IQ_PAYLOAD_W) begin
+        if (row_dom == 0)
           tb_top.u_dut.u_iq_int.g_queue[0].u_queue.g_entry[e].sched_q[row_bit-IQ_PAYLOAD_W] =
               ~tb_top.u_dut.u_iq_int.g_queue[0].u_queue.g_entry[e].sched_q[row_bit-IQ_PAYLOAD_W];
-        end else if (row_bit < IQ_PAYLOAD_W) begin
-          tb_top.u_dut.u_iq_int.g_queue[1].u_queue.g_payload[BANK].g_port[0].u_ram.g_macro.u_macro.mem_r[ROW][row_bit] =
-              ~tb_top.u_dut.u_iq_int.g_queue[1].u_queue.g_payload[BANK].g_port[0].u_ram.g_macro.u_macro.mem_r[ROW][row_bit];
-          tb_top.u_dut.u_iq_int.g_queue[1].u_queue.g_payload[BANK].g_port[1].u_ram.g_macro.u_macro.mem_r[ROW][row_bit] =
-              ~tb_top.u_dut.u_iq_int.g_queue[1].u_queue.g_payload[BANK].g_port[1].u_ram.g_macro.u_macro.mem_r[ROW][row_bit];
-        end else begin
+        else
           tb_top.u_dut.u_iq_int.g_queue[1].u_queue.g_entry[e].sched_q[row_bit-IQ_PAYLOAD_W] =
               ~tb_top.u_dut.u_iq_int.g_queue[1].u_queue.g_entry[e].sched_q[row_bit-IQ_PAYLOAD_W];
+      end
+    end
+
+    for (genvar l = 0; l < RENAME_W; l++) begin : g_lane
+      for (genvar p = 0; p < 2; p++) begin : g_port
+        always @(row_ev) begin
+          if (row_site == SITE_IQ && row_entry == e && row_bit < IQ_PAYLOAD_W) begin
+            if (row_dom == 0 && tb_top.u_dut.u_iq_int.g_queue[0].u_queue.g_entry[e].lane_q.lane == l)
+              tb_top.u_dut.u_iq_int.g_queue[0].u_queue.g_payload[l].g_port[p].u_ram.g_macro.u_macro.mem_r[e][row_bit] =
+                  ~tb_top.u_dut.u_iq_int.g_queue[0].u_queue.g_payload[l].g_port[p].u_ram.g_macro.u_macro.mem_r[e][row_bit];
+            if (row_dom == 1 && tb_top.u_dut.u_iq_int.g_queue[1].u_queue.g_entry[e].lane_q.lane == l)
+              tb_top.u_dut.u_iq_int.g_queue[1].u_queue.g_payload[l].g_port[p].u_ram.g_macro.u_macro.mem_r[e][row_bit] =
+                  ~tb_top.u_dut.u_iq_int.g_queue[1].u_queue.g_payload[l].g_port[p].u_ram.g_macro.u_macro.mem_r[e][row_bit];
+          end
         end
       end
     end
