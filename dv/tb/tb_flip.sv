@@ -66,24 +66,35 @@ module tb_flip
     #0;
   endtask
 
-  // integer queue entries, payload bits first and then the entry's own fields
+  // integer queue entries, payload bits first and then the entry's own fields. The payload
+  // of entry e sits in row e of the RAM of the lane that wrote it, and a flip goes to the
+  // copy of both ports.
   localparam int IQ_PAYLOAD_W = $bits(iq_int_payload_t);
 
   for (genvar e = 0; e < IQ_INT_DEPTH; e++) begin : g_iq
     always @(row_ev) begin
-      if (row_site == SITE_IQ && row_entry == e) begin
-        if (row_dom == 0 && row_bit < IQ_PAYLOAD_W)
-          tb_top.u_dut.u_iq_int.g_queue[0].u_queue.g_entry[e].payload_q[row_bit] =
-              ~tb_top.u_dut.u_iq_int.g_queue[0].u_queue.g_entry[e].payload_q[row_bit];
-        else if (row_dom == 0)
+      if (row_site == SITE_IQ && row_entry == e && row_bit >= IQ_PAYLOAD_W) begin
+        if (row_dom == 0)
           tb_top.u_dut.u_iq_int.g_queue[0].u_queue.g_entry[e].sched_q[row_bit-IQ_PAYLOAD_W] =
               ~tb_top.u_dut.u_iq_int.g_queue[0].u_queue.g_entry[e].sched_q[row_bit-IQ_PAYLOAD_W];
-        else if (row_bit < IQ_PAYLOAD_W)
-          tb_top.u_dut.u_iq_int.g_queue[1].u_queue.g_entry[e].payload_q[row_bit] =
-              ~tb_top.u_dut.u_iq_int.g_queue[1].u_queue.g_entry[e].payload_q[row_bit];
         else
           tb_top.u_dut.u_iq_int.g_queue[1].u_queue.g_entry[e].sched_q[row_bit-IQ_PAYLOAD_W] =
               ~tb_top.u_dut.u_iq_int.g_queue[1].u_queue.g_entry[e].sched_q[row_bit-IQ_PAYLOAD_W];
+      end
+    end
+
+    for (genvar l = 0; l < RENAME_W; l++) begin : g_lane
+      for (genvar p = 0; p < 2; p++) begin : g_port
+        always @(row_ev) begin
+          if (row_site == SITE_IQ && row_entry == e && row_bit < IQ_PAYLOAD_W) begin
+            if (row_dom == 0 && tb_top.u_dut.u_iq_int.g_queue[0].u_queue.g_entry[e].lane_q.lane == l)
+              tb_top.u_dut.u_iq_int.g_queue[0].u_queue.g_payload[l].g_port[p].u_ram.g_macro.u_macro.mem_r[e][row_bit] =
+                  ~tb_top.u_dut.u_iq_int.g_queue[0].u_queue.g_payload[l].g_port[p].u_ram.g_macro.u_macro.mem_r[e][row_bit];
+            if (row_dom == 1 && tb_top.u_dut.u_iq_int.g_queue[1].u_queue.g_entry[e].lane_q.lane == l)
+              tb_top.u_dut.u_iq_int.g_queue[1].u_queue.g_payload[l].g_port[p].u_ram.g_macro.u_macro.mem_r[e][row_bit] =
+                  ~tb_top.u_dut.u_iq_int.g_queue[1].u_queue.g_payload[l].g_port[p].u_ram.g_macro.u_macro.mem_r[e][row_bit];
+          end
+        end
       end
     end
   end
