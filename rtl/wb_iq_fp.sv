@@ -28,6 +28,10 @@ module wb_iq_fp
     output iss_pkt_t [1:0] o_iss_pkt,
     output logic     [1:0] o_iss_cancel,
 
+    // issue-time check failed, and the hold that follows it
+    output logic o_iss_err,
+    input  logic i_iss_hold,
+
     output err_rpt_t o_err
 );
 
@@ -241,7 +245,7 @@ module wb_iq_fp
 
   always_comb begin
     for (int e = 0; e < DEPTH; e++) begin
-      can_issue[e]  = valid_r[e] && !issued_r[e] && src_ok[e] && head_ok[e];
+      can_issue[e]  = valid_r[e] && !issued_r[e] && src_ok[e] && head_ok[e] && !i_iss_hold;
       request[0][e] = can_issue[e] && !is_fdiv[e];
       request[1][e] = can_issue[e];
     end
@@ -326,8 +330,12 @@ module wb_iq_fp
     assign rd_par_err[p] = rd_valid_r[p] && par_bad;
     assign rd_killed[p] = kill_hit(i_kill, rd_entry[p].body.tid, rd_entry[p].body.seq);
     assign rd_poisoned[p] = LOAD_SPEC_EN && |(rd_poison_r[p] & i_poison_kill);
-    assign rd_pass[p] = rd_valid_r[p] && !rd_par_err[p] && !rd_killed[p] && !rd_poisoned[p];
+    // a packet read under an issue hold is dropped like a killed one
+    assign rd_pass[p] = rd_valid_r[p] && !rd_par_err[p] && !rd_killed[p] && !rd_poisoned[p]
+                        && !i_iss_hold;
   end
+
+  assign o_iss_err = |rd_par_err;
 
   // payload parity report, registered with the packet
   always_comb begin
@@ -691,6 +699,19 @@ module wb_iq_fp
     ))
     else $error("FP port %0d cancels a cycle without a packet", p);
   end
+
+  // issue hold
+  a_hold_selects_nothing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_iss_hold |-> (grant == '0))
+  else $error("FP queue selected under an issue hold");
+
+  a_hold_drops_packets :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_iss_hold |=> (pkt_valid_r == '0))
+  else $error("FP issue packet loaded under an issue hold");
+
+  a_iss_err_now :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_iss_err == (|rd_par_err))
+  else $error("FP issue error not in the cycle of its check");
 
   a_fdiv_port :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

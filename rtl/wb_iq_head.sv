@@ -41,4 +41,10 @@ module wb_iq_head
 
   assign o_hit = hit_r;
 
+`ifndef SYNTHESIS
+  a_no_hit_after_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ##1 (o_hit & $past(i_wr)) == '0)
+  else $error("head match kept for an entry written last cycle");
+`endif
+
 endmodule

@@ -37,6 +37,10 @@ module wb_iq_mem
     output poison_t  [NUM_MEM_PORTS-1:0] o_iss_poison,
     output logic     [NUM_MEM_PORTS-1:0] o_iss_cancel,
 
+    // issue-time check failed, and the hold that follows it
+    output logic o_iss_err,
+    input  logic i_iss_hold,
+
     output err_rpt_t o_err
 );
 
@@ -91,6 +95,7 @@ module wb_iq_mem
   typedef struct packed {
     logic             valid;
     logic [IDX_W-1:0] index;
+    logic             parity;
   } ring_t;
 
   function automatic uop_part_e part_of(uop_class_e cls, logic data_part);
@@ -155,10 +160,10 @@ module wb_iq_mem
   logic          [        DEPTH-1:0]                               valid_nxt;
   sched_word_t   [        DEPTH-1:0]                               entry_r;
   tid_t          [        DEPTH-1:0]                               entry_tid;
-  logic          [        DEPTH-1:0][    NUM_SRC-1:0]              ready_r;
-  logic          [        DEPTH-1:0][    NUM_SRC-1:0]              ready_nxt;
-  poison_t       [        DEPTH-1:0][    NUM_SRC-1:0]              poison_r;
-  poison_t       [        DEPTH-1:0][    NUM_SRC-1:0]              poison_nxt;
+  logic          [        DEPTH-1:0][   MEM_SRCS-1:0]              ready_r;
+  logic          [        DEPTH-1:0][   MEM_SRCS-1:0]              ready_nxt;
+  poison_t       [        DEPTH-1:0][   MEM_SRCS-1:0]              poison_r;
+  poison_t       [        DEPTH-1:0][   MEM_SRCS-1:0]              poison_nxt;
   logic          [     NUM_PART-1:0][      DEPTH-1:0]              done_r;
   logic          [     NUM_PART-1:0][      DEPTH-1:0]              done_nxt;
   logic          [        DEPTH-1:0]                               mmio_r;
@@ -172,7 +177,7 @@ module wb_iq_mem
   logic          [     NUM_PART-1:0][      DEPTH-1:0]              part_req;
   logic          [     NUM_PART-1:0][      DEPTH-1:0]              part_back_ok;
   poison_t       [     NUM_PART-1:0][      DEPTH-1:0]              part_poison;
-  logic          [     NUM_PART-1:0][      DEPTH-1:0][NUM_SRC-1:0] part_srcs;
+  logic          [     NUM_PART-1:0][      DEPTH-1:0][MEM_SRCS-1:0] part_srcs;
   poison_t       [        DEPTH-1:0]                               req_poison;
   logic          [        DEPTH-1:0]                               cancelled;
   logic          [        DEPTH-1:0][   MEM_SRCS-1:0]              src_hit;
@@ -225,13 +230,17 @@ module wb_iq_mem
   logic          [      NUM_SEL-1:0]                               iss_pkill;
   logic          [      NUM_SEL-1:0]                               confirm;
   logic          [      NUM_SEL-1:0]                               cancel_r;
-  logic          [      NUM_SEL-1:0][      IDX_W-1:0]              rd_index;
+  logic          [        DEPTH-1:0]                               wait_bad;
+  logic          [        DEPTH-1:0]                               released;
+  logic          [        NUM_SEL:0]                               rep_err;
+  logic          [        NUM_SEL:0][      IDX_W-1:0]              rep_index;
   logic                                                            err;
-  logic          [          IDX_W:0]                               err_index;
+  logic          [        IDX_W+1:0]                               err_index;
 
   // load reports
   ring_t         [NUM_MEM_PORTS-1:0][LSU_RPT_LAT-1:0]              ring_r;
   logic          [NUM_MEM_PORTS-1:0][      DEPTH-1:0]              rpt_sel;
+  logic          [NUM_MEM_PORTS-1:0]                               ring_bad;
   logic          [        DEPTH-1:0]                               rpt_free;
   logic          [        DEPTH-1:0]                               rpt_retry;
   logic          [        DEPTH-1:0]                               rpt_mmio;
@@ -246,11 +255,11 @@ module wb_iq_mem
   // sources and poison of each part
   always_comb begin
     for (int e = 0; e < DEPTH; e++) begin
-      part_srcs[PART_A][e] = mem_part_srcs(part_of(entry_r[e].core.cls, 1'b0));
-      part_srcs[PART_D][e] = mem_part_srcs(PART_STD);
+      part_srcs[PART_A][e] = MEM_SRCS'(mem_part_srcs(part_of(entry_r[e].core.cls, 1'b0)));
+      part_srcs[PART_D][e] = MEM_SRCS'(mem_part_srcs(PART_STD));
       for (int j = 0; j < NUM_PART; j++) begin
         part_poison[j][e] = '0;
-        for (int s = 0; s < NUM_SRC; s++) begin
+        for (int s = 0; s < MEM_SRCS; s++) begin
           part_poison[j][e] |= part_srcs[j][e][s] ? poison_r[e][s] : '0;
         end
       end
@@ -425,8 +434,6 @@ module wb_iq_mem
   // ready bits, every source every cycle
   always_comb begin
     for (int e = 0; e < DEPTH; e++) begin
-      ready_nxt[e]  = '1;
-      poison_nxt[e] = '0;
       for (int s = 0; s < MEM_SRCS; s++) begin
         if (wr_any[e]) begin
           ready_nxt[e][s]  = bank_ready[e%NUM_BANKS][s];
@@ -505,10 +512,10 @@ module wb_iq_mem
     assign unused_poison = ^{poison_nxt, cancelled, sel_poison, i_poison_clear, src_woken};
   end
 
-  // select, every port takes every class
+  // select, every port takes every class, and nothing under an issue hold
   always_comb begin
     for (int p = 0; p < NUM_SEL; p++) begin
-      request[p] = part_req[PART_A] | part_req[PART_D];
+      request[p] = i_iss_hold ? '0 : part_req[PART_A] | part_req[PART_D];
     end
   end
 
@@ -639,31 +646,55 @@ module wb_iq_mem
     assign rd_live[p] = rd_valid_r[p] && !rd_par_err[p] && !rd_killed[p] && !rd_pkill[p];
   end
 
-  // payload parity report, registered with the packet
+  assign o_iss_err = |rd_par_err;
+
+  // An issued load keeps its entry until its report, so the entry flops are checked in every
+  // cycle from the packet stage to the report. A bad entry is freed and its report dropped.
   always_comb begin
+    logic [DEPTH-1:0] in_pkt;
+    in_pkt = '0;
     for (int p = 0; p < NUM_SEL; p++) begin
-      rd_index[p] = index_of(rd_grant_r[p]);
+      in_pkt |= pkt_valid_r[p] ? pkt_grant_r[p] : '0;
+    end
+    wait_bad = valid_r & sched_bad & ((done_r[PART_A] & done_r[PART_D]) | in_pkt);
+    released = killed | wait_bad;
+  end
+
+  // payload parity report, registered with the packet, faults found outside issue last
+  always_comb begin
+    logic [DEPTH-1:0] wait_first;
+    wait_first = wait_bad & ~(wait_bad - DEPTH'(1));
+    for (int p = 0; p < NUM_SEL; p++) begin
+      rep_err[p]   = rd_par_err[p];
+      rep_index[p] = index_of(rd_grant_r[p]);
+    end
+    rep_err[NUM_SEL]   = (|wait_bad) || (|ring_bad);
+    rep_index[NUM_SEL] = index_of(wait_first);
+    for (int m = NUM_MEM_PORTS - 1; m >= 0; m--) begin
+      if (ring_bad[m]) begin
+        rep_index[NUM_SEL] = ring_r[m][i_poison_slot].index;
+      end
     end
   end
 
   wb_iq_par_report #(
       .DEPTH  (DEPTH),
-      .NUM_SEL(NUM_SEL)
+      .NUM_SEL(NUM_SEL + 1)
   ) u_par_report (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_err  (rd_par_err),
-      .i_index(rd_index),
+      .i_err  (rep_err),
+      .i_index(rep_index),
       .o_err  (err),
       .o_index(err_index)
   );
 
-  // issue packet register
+  // issue packet register, a packet read under an issue hold is dropped and its entry kept
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pkt_valid_r <= '0;
     end else begin
-      pkt_valid_r <= rd_live;
+      pkt_valid_r <= i_iss_hold ? '0 : rd_live;
     end
   end
 
@@ -688,15 +719,25 @@ module wb_iq_mem
   assign o_iss_poison = pkt_poison_r;
   assign o_iss_cancel = i_rst_n ? cancel_r : '0;
 
-  // load report slots, written at issue and read LSU_RPT_LAT cycles later
+  // Load report slots, written at issue and read LSU_RPT_LAT cycles later. A slot's parity
+  // covers its valid bit too, so a slot dropped by a release inverts its parity, and a slot
+  // that fails when read matches nothing and leaves its load to the recovery kill.
   for (genvar m = 0; m < NUM_MEM_PORTS; m++) begin : g_ring
     ring_t now;
+    ring_t next;
 
     assign now = ring_r[m][i_poison_slot];
+    assign ring_bad[m] = ^now;
 
     always_comb begin
       rpt_sel[m] = '0;
-      rpt_sel[m][now.index] = now.valid && i_lsu_rpt_valid[m];
+      rpt_sel[m][now.index] = now.valid && !ring_bad[m] && i_lsu_rpt_valid[m];
+    end
+
+    always_comb begin
+      next.valid = confirm[m] && (pkt_r[m].cls == CL_LOAD);
+      next.index = index_of(pkt_grant_r[m]);
+      next.parity = ^{next.valid, next.index};
     end
 
     always_ff @(posedge i_clk) begin
@@ -704,10 +745,12 @@ module wb_iq_mem
         ring_r[m] <= '0;
       end else begin
         for (int k = 0; k < LSU_RPT_LAT; k++) begin
-          ring_r[m][k].valid <= ring_r[m][k].valid && !killed[ring_r[m][k].index];
+          if (ring_r[m][k].valid && released[ring_r[m][k].index]) begin
+            ring_r[m][k].valid  <= 1'b0;
+            ring_r[m][k].parity <= !ring_r[m][k].parity;
+          end
         end
-        ring_r[m][i_poison_slot].valid <= confirm[m] && (pkt_r[m].cls == CL_LOAD);
-        ring_r[m][i_poison_slot].index <= index_of(pkt_grant_r[m]);
+        ring_r[m][i_poison_slot] <= next;
       end
     end
   end
@@ -741,7 +784,7 @@ module wb_iq_mem
     logic [DEPTH-1:0] par_free;
 
     issued = '0;
-    par_free = '0;
+    par_free = wait_bad;
     cancelled = '0;
     for (int p = 0; p < NUM_SEL; p++) begin
       issued[pkt_std_r[p]] |= confirm[p] ? pkt_grant_r[p] : '0;
@@ -810,13 +853,21 @@ module wb_iq_mem
     end
   end
 
-  // payload parity report, index is {queue, port, entry}
+  // payload parity report, index is {queue, port, entry}, with port 0 for a fault found
+  // outside issue
   always_comb begin
     o_err = '0;
     o_err.src = ES_IQ_PAYLOAD;
     o_err.valid = err;
     o_err.index = {2'(Q_MEM), err_index[IDX_W], 5'(err_index[IDX_W-1:0])};
   end
+
+  // the write ports carry a third source that only FP builds store, and the report's
+  // port field has room for one bit
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused_write;
+  // verilator lint_on UNUSEDSIGNAL
+  assign unused_write = ^{bank_ready, bank_poison, err_index[IDX_W+1]};
 
 `ifndef SYNTHESIS
   a_ports_distinct :
@@ -844,16 +895,34 @@ module wb_iq_mem
   for (genvar m = 0; m < NUM_MEM_PORTS; m++) begin : g_rpt_chk
     a_report_expected :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (ring_r[m][i_poison_slot].valid && !killed[ring_r[m][i_poison_slot].index])
+      (g_ring[m].now.valid && !ring_bad[m] && !released[g_ring[m].now.index])
       |-> i_lsu_rpt_valid[m])
     else $error("load on port %0d got no report", m);
 
     a_report_seq :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (ring_r[m][i_poison_slot].valid && i_lsu_rpt_valid[m])
-      |-> (i_lsu_rpt[m].seq == entry_r[ring_r[m][i_poison_slot].index].core.seq))
+      (g_ring[m].now.valid && !ring_bad[m] && !sched_bad[g_ring[m].now.index]
+       && i_lsu_rpt_valid[m])
+      |-> (i_lsu_rpt[m].seq == entry_r[g_ring[m].now.index].core.seq))
     else $error("report on port %0d names another load", m);
   end
+
+  // issue hold
+  a_hold_selects_nothing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_iss_hold |-> (grant == '0))
+  else $error("memory queue selected under an issue hold");
+
+  a_hold_drops_packets :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_iss_hold |=> (pkt_valid_r == '0))
+  else $error("memory issue packet loaded under an issue hold");
+
+  a_iss_err_now :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_iss_err == (|rd_par_err))
+  else $error("memory issue error not in the cycle of its check");
+
+  a_wait_checked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (wait_bad != '0) |=> err)
+  else $error("fault in a waiting load not reported");
 
   a_free_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

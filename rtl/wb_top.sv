@@ -496,6 +496,10 @@ module wb_top
       .o_err              (err[3])
   );
 
+  // issue-time errors of the memory and FP schedulers, not yet held on
+  logic mem_iss_err;
+  logic fp_iss_err;
+
   // floating-point scheduler
   if (FP_EN) begin : g_fp
     wb_iq_fp u_iq_fp (
@@ -516,6 +520,8 @@ module wb_top
         .o_iss_valid   (o_iss_valid[P_FP1:P_FP0]),
         .o_iss_pkt     (o_iss_pkt[P_FP1:P_FP0]),
         .o_iss_cancel  (o_iss_cancel[P_FP1:P_FP0]),
+        .o_iss_err     (fp_iss_err),
+        .i_iss_hold    (1'b0),
         .o_err         (err[5])
     );
   end else begin : g_no_fp
@@ -527,6 +533,7 @@ module wb_top
     assign o_iss_pkt[P_FP1:P_FP0] = '0;
     assign o_iss_cancel[P_FP1:P_FP0] = '0;
     assign err[5] = '0;
+    assign fp_iss_err = 1'b0;
 
     logic fp_unused;
     assign fp_unused = ^iq_wr_valid[Q_FP];
@@ -559,6 +566,8 @@ module wb_top
       .o_iss_pkt      (o_iss_pkt[P_MEM1:P_MEM0]),
       .o_iss_poison   (mem_iss_poison),
       .o_iss_cancel   (o_iss_cancel[P_MEM1:P_MEM0]),
+      .o_iss_err      (mem_iss_err),
+      .i_iss_hold     (1'b0),
       .o_err          (err[4])
   );
 
@@ -585,7 +594,7 @@ module wb_top
 
   // the speculation state and the walk-buffer status are not read at the top
   logic spec_unused;
-  assign spec_unused = ^{load_spec_on, rb_busy};
+  assign spec_unused = ^{load_spec_on, rb_busy, mem_iss_err, fp_iss_err};
 
   // wakeup bus
   always_comb begin

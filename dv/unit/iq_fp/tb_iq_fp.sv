@@ -35,6 +35,8 @@ module tb_iq_fp;
   logic     [            1:0]               iss_valid;
   iss_pkt_t [            1:0]               iss_pkt;
   logic     [            1:0]               iss_cancel;
+  logic                                     iss_err;
+  logic                                     iss_hold;
   err_rpt_t                                 err;
 
   // the scheduler's own wakeups come back on the bus, as in the top
@@ -62,6 +64,8 @@ module tb_iq_fp;
       .o_iss_valid   (iss_valid),
       .o_iss_pkt     (iss_pkt),
       .o_iss_cancel  (iss_cancel),
+      .o_iss_err     (iss_err),
+      .i_iss_hold    (iss_hold),
       .o_err         (err)
   );
 
@@ -372,11 +376,15 @@ module tb_iq_fp;
                      IQ_FP_DEPTH - live_count(-1)));
     end
 
-    // select, oldest eligible first, FP0 never takes a divide
+    // select, oldest eligible first, FP0 never takes a divide, nothing under an issue hold
     port1_en = !div_busy || wake[W_FDIV].valid;
     pick = '{-1, -1};
+    if (iss_hold) begin
+      port1_en = 1'b0;
+    end
     foreach (order[i]) begin
-      if (pick[0] < 0 && eligible(order[i]) && uops[order[i]].cls != CL_FDIV) pick[0] = order[i];
+      if (pick[0] < 0 && !iss_hold && eligible(order[i]) && uops[order[i]].cls != CL_FDIV)
+        pick[0] = order[i];
     end
     if (port1_en) begin
       foreach (order[i]) begin
@@ -400,9 +408,14 @@ module tb_iq_fp;
       end else if (|(uop_poison(id) & poison_kill)) begin
         count_cancel(id);
         drop_div(id);
+      end else if (iss_hold) begin
+        drop_div(id);
       end else begin
         pkt_next[p] = id;
       end
+    end
+    if (iss_err != err_next) begin
+      fail($sformatf("issue error %0d, expected %0d", iss_err, err_next));
     end
     // port 0 is named when both words are bad
     if (rd_id[0] >= 0 && uops[rd_id[0]].bad) begin
@@ -683,6 +696,7 @@ module tb_iq_fp;
 
   task automatic do_reset();
     clear_inputs();
+    iss_hold = 1'b0;
     checking = 1'b0;
     head_seq = '0;
     window_empty = '1;
@@ -1113,6 +1127,32 @@ module tb_iq_fp;
     end_test("parity");
   endtask
 
+  // Ready micro-ops in every stage meet an issue hold. Nothing is selected or issued from a
+  // cycle of hold, and a micro-op read under it is dropped, a divide releasing FP1.
+  task automatic test_iss_hold();
+    int issued_before;
+    start_test();
+    for (int k = 0; k < 4; k++) begin
+      void'(add_lane(0, 0, mk_req(CL_FMA, 2, ready_tag(), ready_tag())));
+      void'(add_lane(1, 0, mk_req(CL_FDIV, 2, ready_tag(), ready_tag())));
+      void'(add_lane(2, 0, mk_req(CL_FMA, 3, ready_tag(), ready_tag(), ready_tag())));
+      void'(add_lane(3, 0, mk_req(CL_FMA, 1, ready_tag())));
+      for (int c = 0; c < k; c++) begin
+        step();
+      end
+      iss_hold = 1'b1;
+      step();
+      issued_before = issue_total;
+      repeat (1 + k) step();
+      if (issue_total != issued_before) begin
+        fail($sformatf("%0d packets issued under an issue hold", issue_total - issued_before));
+      end
+      iss_hold = 1'b0;
+      drain(100);
+    end
+    end_test("iss_hold");
+  endtask
+
   // execute-at-head entries wait for their thread's head
   task automatic test_at_head();
     req_t r;
@@ -1338,6 +1378,8 @@ module tb_iq_fp;
     do_reset();
     test_parity();
     test_at_head();
+    do_reset();
+    test_iss_hold();
     do_reset();
     test_div_after_reset();
     do_reset();

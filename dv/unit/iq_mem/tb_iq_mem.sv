@@ -88,6 +88,8 @@ module tb_iq_mem;
   iss_pkt_t [NUM_MEM_PORTS-1:0]                 iss_pkt;
   poison_t  [NUM_MEM_PORTS-1:0]                 iss_poison;
   logic     [NUM_MEM_PORTS-1:0]                 iss_cancel;
+  logic                                         iss_err;
+  logic                                         iss_hold;
   err_rpt_t                                     err;
   poison_slot_t                                 poison_slot;
   wake_t    [NUM_MEM_PORTS-1:0]                 mem_wake;
@@ -123,6 +125,8 @@ module tb_iq_mem;
       .o_iss_pkt      (iss_pkt),
       .o_iss_poison   (iss_poison),
       .o_iss_cancel   (iss_cancel),
+      .o_iss_err      (iss_err),
+      .i_iss_hold     (iss_hold),
       .o_err          (err)
   );
 
@@ -166,6 +170,18 @@ module tb_iq_mem;
     end
   end
 
+  // sequence number flip in an entry's flops
+  bit seq_flip_req;
+
+  for (genvar e = 0; e < IQ_MEM_DEPTH; e++) begin : g_seq_flip
+    always begin
+      @(negedge clk);
+      if (seq_flip_req && (flip_entry == e)) begin
+        dut.g_entry[e].sched_q.core.seq[0] = ~dut.g_entry[e].sched_q.core.seq[0];
+      end
+    end
+  end
+
   // reference model
   muop_t       uops         [MAX_UOPS];
   int          num_uops;
@@ -201,6 +217,10 @@ module tb_iq_mem;
   int          lanes_sent  [2];
   int          err_reports;
   err_rpt_t    last_err;
+  int          iss_errs;
+  int          late_reports;
+  bit          iss_err_prev;
+  bit          hold_prev;
 
   // knobs of the random traffic
   int          pct_write;
@@ -320,6 +340,7 @@ module tb_iq_mem;
     rpt_valid = '0;
     rpt = '0;
     flip_req = 1'b0;
+    seq_flip_req = 1'b0;
   endtask
 
   // one micro-op into the D2 lanes, returns its id
@@ -620,9 +641,23 @@ module tb_iq_mem;
       end
     end
 
+    // a payload report follows its issue-time error by one cycle
     if (err.valid) begin
       err_reports++;
       last_err = err;
+      if (!iss_err_prev) begin
+        late_reports++;
+      end
+    end
+    if (iss_err) begin
+      iss_errs++;
+    end
+
+    // a packet register loaded under an issue hold holds no packet
+    for (int p = 0; p < NUM_MEM_PORTS; p++) begin
+      if (iss_valid[p] && hold_prev) begin
+        fail($sformatf("port %0d issued after a cycle of issue hold", p));
+      end
     end
 
     // ready table as the rename stage would hold it
@@ -647,6 +682,8 @@ module tb_iq_mem;
     drive_neighbors();
     #4;
     observe();
+    iss_err_prev = iss_err;
+    hold_prev = iss_hold;
     @(posedge clk);
     #1;
     cycle++;
@@ -678,10 +715,15 @@ module tb_iq_mem;
     total_cancels = 0;
     total_issues = 0;
     err_reports = 0;
+    iss_errs = 0;
+    late_reports = 0;
+    iss_err_prev = 1'b0;
+    hold_prev = 1'b0;
   endtask
 
   task automatic do_reset();
     clear_inputs();
+    iss_hold = 1'b0;
     replay_limit = '0;
     replay_backoff = '0;
     rst_n = 1'b0;
@@ -1064,6 +1106,9 @@ module tb_iq_mem;
     if (thread_cnt[0] != '0) begin
       fail("the bad entry was kept");
     end
+    if ((iss_errs != 1) || (late_reports != 0)) begin
+      fail($sformatf("%0d issue errors and %0d reports without one", iss_errs, late_reports));
+    end
     retire_uop(load);
     drain("parity", 50);
     end_test("parity");
@@ -1106,6 +1151,162 @@ module tb_iq_mem;
     retire_uop(younger);
     drain("parity_port1", 50);
     end_test("parity_port1");
+  endtask
+
+  function automatic int entry_of(int uid);
+    for (int e = 0; e < IQ_MEM_DEPTH; e++) begin
+      if (dut.valid_r[e] && (dut.entry_r[e].core.seq == uops[uid].seq)) begin
+        return e;
+      end
+    end
+    return -1;
+  endfunction
+
+  task automatic wait_issued(int uid, int limit);
+    for (int c = 0; c < limit && !uops[uid].wait_rpt; c++) begin
+      step();
+    end
+    if (!uops[uid].wait_rpt) begin
+      fail($sformatf("seq %0d did not issue", uops[uid].seq));
+    end
+  endtask
+
+  function automatic bit names_entry(err_rpt_t rpt, int entry);
+    return (rpt.src == ES_IQ_PAYLOAD) && !rpt.tid_known && (rpt.index[7:6] == 2'(Q_MEM))
+           && (int'(rpt.index[4:0]) == entry);
+  endfunction
+
+  // Loads ready in every stage meet an issue hold of a few cycles. Nothing issues from a
+  // cycle of hold, and every load issues once after it.
+  task automatic test_iss_hold();
+    int uid[2*RENAME_W];
+    start_test();
+    for (int k = 0; k < 4; k++) begin
+      for (int l = 0; l < RENAME_W; l++) begin
+        uid[l] = add_load(l, 0, ready_tag());
+      end
+      step();
+      for (int l = 0; l < RENAME_W; l++) begin
+        uid[RENAME_W+l] = add_load(l, 0, ready_tag());
+      end
+      for (int c = 0; c < k; c++) begin
+        step();
+      end
+      iss_hold = 1'b1;
+      repeat (2 + k) step();
+      iss_hold = 1'b0;
+      drain($sformatf("iss_hold %0d", k), 200);
+      for (int i = 0; i < 2 * RENAME_W; i++) begin
+        if (uops[uid[i]].issues != 1) begin
+          fail($sformatf("seq %0d issued %0d times", uops[uid[i]].seq, uops[uid[i]].issues));
+        end
+      end
+    end
+    if (iss_errs != 0) begin
+      fail("issue error without a fault");
+    end
+    end_test("iss_hold");
+  endtask
+
+  // a flipped sequence number of a load waiting for its report is reported and its entry
+  // freed before the report can use it
+  task automatic test_wait_flip();
+    int load;
+    int entry;
+    start_test();
+    load = add_load(0, 0, ready_tag());
+    forced[load] = '{OUT_HIT};
+    step();
+    entry = entry_of(load);
+    flip_entry = entry;
+    wait_issued(load, 20);
+    seq_flip_req = 1'b1;
+    repeat (3) step();
+    if (err_reports != 1) begin
+      fail($sformatf("%0d parity reports, expected 1", err_reports));
+    end else if (!names_entry(last_err, entry)) begin
+      fail($sformatf("parity report %p does not name entry %0d", last_err, entry));
+    end
+    if (thread_cnt[0] != '0) begin
+      fail("the waiting load with a bad entry was kept");
+    end
+    if (iss_errs != 0) begin
+      fail("a fault found in the wait raised an issue error");
+    end
+    retire_uop(load);
+    drain("wait_flip", 50);
+    if (uops[load].issues != 1) begin
+      fail($sformatf("load issued %0d times, expected 1", uops[load].issues));
+    end
+    end_test("wait_flip");
+  endtask
+
+  // A flipped report slot matches no entry. The load stays until the kill of the recovery.
+  task automatic test_ring_flip();
+    int load;
+    int entry;
+    int slots;
+    start_test();
+    load = add_load(0, 0, ready_tag());
+    forced[load] = '{OUT_BANK};
+    step();
+    entry = entry_of(load);
+    wait_issued(load, 20);
+    slots = 0;
+    for (int m = 0; m < NUM_MEM_PORTS; m++) begin
+      for (int k = 0; k < LSU_RPT_LAT; k++) begin
+        if (dut.ring_r[m][k].valid && (int'(dut.ring_r[m][k].index) == entry)) begin
+          dut.ring_r[m][k].index[0] = ~dut.ring_r[m][k].index[0];
+          slots++;
+        end
+      end
+    end
+    if (slots != 1) begin
+      fail($sformatf("%0d report slots name the load", slots));
+    end
+    repeat (LSU_RPT_LAT + 2) step();
+    if (err_reports != 1) begin
+      fail($sformatf("%0d parity reports, expected 1", err_reports));
+    end else if ((last_err.src != ES_IQ_PAYLOAD) || (last_err.index[7:6] != 2'(Q_MEM))) begin
+      fail($sformatf("report %p is not a memory payload report", last_err));
+    end
+    if ((thread_cnt[0] != 1) || ((dut.done_r[0] & dut.valid_r) != (IQ_MEM_DEPTH'(1) << entry))) begin
+      fail($sformatf("a report from a bad slot changed an entry (count %0d, done %b, valid %b)",
+                     thread_cnt[0], dut.done_r[0], dut.valid_r));
+    end
+    kill_from(0, uops[load].seq);
+    drain("ring_flip", 50);
+    if (uops[load].issues != 1) begin
+      fail($sformatf("load issued %0d times, expected 1", uops[load].issues));
+    end
+    end_test("ring_flip");
+  endtask
+
+  // a payload flip while a load waits is found when the replayed load reads it again
+  task automatic test_replay_flip();
+    int load;
+    start_test();
+    load = add_load(0, 0, ready_tag());
+    forced[load] = '{OUT_BANK, OUT_HIT};
+    step();
+    flip_entry = entry_of(load);
+    wait_issued(load, 20);
+    flip_req = 1'b1;
+    repeat (LSU_RPT_LAT + 12) step();
+    if (uops[load].issues != 1) begin
+      fail($sformatf("replayed load with a flipped payload issued %0d times", uops[load].issues));
+    end
+    if (err_reports != 1) begin
+      fail($sformatf("%0d parity reports, expected 1", err_reports));
+    end else if (!names_entry(last_err, flip_entry)) begin
+      fail($sformatf("parity report %p does not name entry %0d", last_err, flip_entry));
+    end
+    if ((iss_errs != 1) || (late_reports != 0)) begin
+      fail($sformatf("%0d issue errors and %0d reports without one", iss_errs, late_reports));
+    end
+    retire_uop(load);
+    drain("replay_flip", 50);
+    end_test("replay_flip");
   endtask
 
   // a kill k cycles after a group is written, so it meets each stage
@@ -1232,6 +1433,14 @@ module tb_iq_mem;
     test_parity();
     do_reset();
     test_parity_port1();
+    do_reset();
+    test_iss_hold();
+    do_reset();
+    test_wait_flip();
+    do_reset();
+    test_ring_flip();
+    do_reset();
+    test_replay_flip();
     do_reset();
     test_kill_stages();
     do_reset();
