@@ -554,6 +554,28 @@ failing word is not issued, its entry is freed, and ``ES_IQ_PAYLOAD`` is
 reported in the cycle the packet would have left, with index
 ``{2'd2, port, entry}``.
 
+An issued load is not read again before its report, but its entry flops
+still feed the kill compare, and the report reaches the entry through the
+ring. The flop word of an entry is therefore also checked in every cycle
+from its packet stage until its report, and each ring slot carries a parity
+bit over its valid bit and entry index. A slot dropped by a kill inverts
+its parity bit along with the valid bit. A flop word that fails in that
+window frees the entry and drops its ring slots. A slot that fails when its
+report cycle reads it matches no entry, so its load stays until the
+recovery kill. Both are reported as ``ES_IQ_PAYLOAD`` in the next cycle
+with port 0 in the index, after any failure found at payload read in the
+same cycle. A load replayed by its report is selected again and passes the
+same checks at payload read as at its first issue.
+
+A parity failure at payload read also drives ``o_iss_err`` in that cycle,
+*s* + 1, before the report is registered. ``wb_recover_err`` answers with
+``i_iss_hold`` from *s* + 2 until the recovery kill has been sent, because
+a dependent woken by the failing micro-op may already be selected. While
+``i_iss_hold`` is high the queue selects nothing, and every packet register
+that loads in that cycle loads an invalid packet. A micro-op dropped from
+its payload stage this way keeps its entry and is covered by the recovery
+kill.
+
 FP scheduler
 ------------
 
@@ -612,6 +634,12 @@ class, ROB index and ``at_head``). A word that fails its parity check at
 payload read is not issued and its entry is freed. ``ES_IQ_PAYLOAD`` is
 reported in the cycle the packet would have left, with index
 ``{2'd3, port, entry}``.
+
+The issue hold works as in the memory queue. ``o_iss_err`` is high in the
+cycle of a failing check at payload read, and while ``i_iss_hold`` is high
+nothing is selected and the payload stage loads no packet. An entry freed
+at select stays freed, and a divide dropped this way ends its hold on FP1
+in that cycle.
 
 Load-hit speculation
 --------------------

@@ -279,9 +279,13 @@ module tb_iq_mem;
   function automatic bit tag_in_use(ptag_t tag);
     for (int t = 0; t < NUM_THREADS; t++) begin
       foreach (order[t][i]) begin
-        if ((uops[order[t][i]].dst == tag) || (uops[order[t][i]].src[0] == tag)
-            || (uops[order[t][i]].src[1] == tag) || (uops[order[t][i]].src[2] == tag)) begin
+        if (uops[order[t][i]].dst == tag) begin
           return 1'b1;
+        end
+        for (int s = 0; s < NUM_SRC; s++) begin
+          if (uops[order[t][i]].src[s] == tag) begin
+            return 1'b1;
+          end
         end
       end
       foreach (recent_load[t][i]) begin
@@ -403,7 +407,7 @@ module tb_iq_mem;
     ptag_t [NUM_SRC-1:0] src;
     src = '0;
     src[0] = addr;
-    return add_uop(lane, thread, CL_LOAD, 3'b001, src, 1'b1, 1'b0);
+    return add_uop(lane, thread, CL_LOAD, NUM_SRC'(1), src, 1'b1, 1'b0);
   endfunction
 
   function automatic int add_load2(int lane, int thread, ptag_t addr, ptag_t other);
@@ -411,7 +415,7 @@ module tb_iq_mem;
     src = '0;
     src[0] = addr;
     src[1] = other;
-    return add_uop(lane, thread, CL_LOAD, 3'b011, src, 1'b1, 1'b0);
+    return add_uop(lane, thread, CL_LOAD, NUM_SRC'(3), src, 1'b1, 1'b0);
   endfunction
 
   function automatic int add_store(int lane, int thread, ptag_t addr, ptag_t data);
@@ -419,7 +423,7 @@ module tb_iq_mem;
     src = '0;
     src[0] = addr;
     src[SRC_STORE_DATA] = data;
-    return add_uop(lane, thread, CL_STORE, 3'b011, src, 1'b0, 1'b0);
+    return add_uop(lane, thread, CL_STORE, NUM_SRC'(3), src, 1'b0, 1'b0);
   endfunction
 
   // a thread kill from seq on, applied to the model at once
