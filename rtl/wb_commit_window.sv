@@ -87,7 +87,10 @@ module wb_commit_window
   // lookup
   logic        [WIN_GROUPS-1:0]               cut;
   logic        [WIN_GROUPS-1:0][  LANE_W-1:0] cut_lane;
+  logic        [WIN_GROUPS-1:0]               first_cut;
   logic        [     WIN_W-1:0]               found_idx;
+  logic        [    LANE_W-1:0]               found_lane;
+  logic        [  RETIRE_W-1:0]               found_kept;
   logic                                       found;
 
   // record read
@@ -160,32 +163,46 @@ module wb_commit_window
     end
   end
 
-  // oldest cut group, found on the match vector rotated to the head
+  // Oldest cut group. The cut groups follow the kept and hardened ones in ring order, so the
+  // oldest is the one whose predecessor is not cut, or the head when every group is cut.
   always_comb begin
-    logic [WIN_GROUPS-1:0] rotated;
-    logic [     WIN_W-1:0] offset;
-    rotated = WIN_GROUPS'({cut, cut} >> head_r);
-    offset  = '0;
-    for (int k = WIN_GROUPS - 1; k >= 0; k--) begin
-      if (rotated[k]) begin
-        offset = WIN_W'(k);
+    found_idx = '0;
+    for (int g = 0; g < WIN_GROUPS; g++) begin
+      first_cut[g] = cut[g] && (!cut[(g+WIN_GROUPS-1)%WIN_GROUPS] || (head_r == WIN_W'(g)));
+      if (first_cut[g]) begin
+        found_idx |= WIN_W'(g);
       end
     end
-    found_idx = head_r + offset;
     found = |cut;
   end
 
   // first micro-op of the instruction at the cut, in the same group because
   // retire never splits an instruction
   always_comb begin
+    logic [LANE_W-1:0] lane;
+    logic [RETIRE_W-2:0] ends;
     logic [LANE_W-1:0] start;
+    seq_t first;
+    lane = '0;
+    ends = '0;
+    first = '0;
+    found_kept = '0;
+    for (int g = 0; g < WIN_GROUPS; g++) begin
+      if (first_cut[g]) begin
+        lane |= cut_lane[g];
+        ends |= inst_end_r[g];
+        first |= seq_r[g];
+        found_kept |= lane_kept[g];
+      end
+    end
     start = '0;
     for (int l = 0; l < RETIRE_W - 1; l++) begin
-      if ((LANE_W'(l) < cut_lane[found_idx]) && inst_end_r[found_idx][l]) begin
+      if ((LANE_W'(l) < lane) && ends[l]) begin
         start = LANE_W'(l + 1);
       end
     end
-    o_found_inst_seq = seq_r[found_idx] + seq_t'(start);
+    found_lane = lane;
+    o_found_inst_seq = first + seq_t'(start);
   end
 
   // group list
@@ -299,13 +316,13 @@ module wb_commit_window
 
   always_ff @(posedge i_clk) begin
     if (i_trim) begin
-      found_kept_r <= lane_kept[found_idx];
+      found_kept_r <= found_kept;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (read_en) begin
-      read_lane_r <= i_read_oldest ? oldest_lane : cut_lane[found_idx];
+      read_lane_r <= i_read_oldest ? oldest_lane : found_lane;
     end
   end
 

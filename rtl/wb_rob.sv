@@ -407,6 +407,7 @@ module wb_rob
       .i_lane_kill    (lane_kill),
       .i_row_keep     (row_keep),
       .i_row_drop     (row_drop),
+      .i_head_cnt     (head_cnt),
       .i_wr_valid     (i_wr_valid),
       .i_wr_row       (i_wr_row),
       .i_wr_lane      (i_wr_lane),

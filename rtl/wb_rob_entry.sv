@@ -21,11 +21,12 @@ module wb_rob_entry
     output logic     [      NUM_RPT-1:0] o_rpt_acc,
 
     // row owners and kills
-    input tid_t                i_row_tid  [ROB_ROWS],
-    input logic [   CNT_W-1:0] i_row_cnt  [ROB_ROWS],
-    input logic [RENAME_W-1:0] i_lane_kill[ROB_ROWS],
-    input logic [ROB_ROWS-1:0] i_row_keep,
-    input logic [ROB_ROWS-1:0] i_row_drop,
+    input tid_t                              i_row_tid  [ROB_ROWS],
+    input logic [      CNT_W-1:0]            i_row_cnt  [ROB_ROWS],
+    input logic [   RENAME_W-1:0]            i_lane_kill[ROB_ROWS],
+    input logic [   ROB_ROWS-1:0]            i_row_keep,
+    input logic [   ROB_ROWS-1:0]            i_row_drop,
+    input logic [NUM_THREADS-1:0][CNT_W-1:0] i_head_cnt,
 
     // row write, D2
     input logic                    i_wr_valid,
@@ -52,6 +53,9 @@ module wb_rob_entry
 );
 
   localparam int RPT_FILL = NUM_PORTS;
+  localparam int RING_W = ROB_ROW_W;
+
+  typedef logic [RING_W-1:0] ring_t;
 
   // only csr micro-ops and memory accesses can trap after issue in RV64GC
   localparam logic [NUM_RPT-1:0] EXC_RPT = (NUM_RPT'(1) << P_ALUBR)
@@ -97,24 +101,40 @@ module wb_rob_entry
   logic     [ NUM_RPT-1:0][RENAME_W-1:0] lane_err;
   logic     [ROB_ROWS-1:0]               wr_hit;
 
-  // the report names its own row, lane and owner, so each check is made once per port
-  // on the row it names, through a one-hot row select
-  function automatic logic rpt_owned(rob_row_t row, logic [LANE_W-1:0] lane, tid_t tid, seq_t seq);
-    logic [RENAME_W-1:0] row_live;
-    logic [   CNT_W-1:0] row_cnt;
-    tid_t                row_tid;
-    logic                ok;
+  // The report names its own row, lane and owner, so each check is made once per port on the
+  // row it names. A row with a live lane holds a count less than ROB_ROWS past its thread's
+  // head, so the count is matched by its ring bits and the report's distance from the head.
+  // Status set on a lane that is not live is overwritten by the row write that makes it live,
+  // so only the ports that can record an exception read the live bits.
+  function automatic logic rpt_owned(rob_row_t row, logic [LANE_W-1:0] lane, tid_t tid, seq_t seq,
+                                     logic use_live);
+    logic  [RENAME_W-1:0] row_live;
+    ring_t                row_ring;
+    tid_t                 row_tid;
+    logic  [   CNT_W-1:0] head;
+    logic                 far;
+    logic                 ok;
     row_live = '0;
-    row_cnt  = '0;
+    row_ring = '0;
     row_tid  = '0;
     for (int r = 0; r < ROB_ROWS; r++) begin
       if (row == rob_row_t'(r)) begin
         row_live |= live_r[r];
-        row_cnt |= i_row_cnt[r];
+        row_ring |= ring_t'(i_row_cnt[r]);
         row_tid |= i_row_tid[r];
       end
     end
-    ok = row_live[lane] && (row_cnt == seq[SEQ_W-1:LANE_W]) && (lane == seq[LANE_W-1:0]);
+    head = i_head_cnt[0];
+    for (int t = 1; t < NUM_THREADS; t++) begin
+      if (tid == tid_t'(t)) begin
+        head = i_head_cnt[t];
+      end
+    end
+    far = ((seq[SEQ_W-1:LANE_W] - head) >> RING_W) != '0;
+    ok  = !far && (row_ring == ring_t'(seq[SEQ_W-1:LANE_W])) && (lane == seq[LANE_W-1:0]);
+    if (use_live) begin
+      ok &= row_live[lane];
+    end
     if (NUM_THREADS > 1) begin
       ok &= (row_tid == tid) && !kill_hit(i_kill, tid, seq);
     end else begin
@@ -136,7 +156,8 @@ module wb_rob_entry
       logic whole;
       rpt_row[p] = rpt[p].rob[ROB_IDX_W-1:LANE_W];
       rpt_lane[p] = rpt[p].rob[LANE_W-1:0];
-      rpt_acc[p] = rpt_valid[p] && rpt_owned(rpt_row[p], rpt_lane[p], rpt[p].tid, rpt[p].seq);
+      rpt_acc[p] = rpt_valid[p] &&
+          rpt_owned(rpt_row[p], rpt_lane[p], rpt[p].tid, rpt[p].seq, EXC_RPT[p]);
 
       whole = !HALF_RPT[p] || (rpt[p].part == PART_WHOLE);
       for (int r = 0; r < ROB_ROWS; r++) begin
@@ -164,7 +185,7 @@ module wb_rob_entry
       row = i_lsu_rpt[m].rob[ROB_IDX_W-1:LANE_W];
       lane = i_lsu_rpt[m].rob[LANE_W-1:0];
       acc = i_lsu_rpt_valid[m] && i_lsu_rpt[m].mmio &&
-          rpt_owned(row, lane, i_lsu_rpt[m].tid, i_lsu_rpt[m].seq);
+          rpt_owned(row, lane, i_lsu_rpt[m].tid, i_lsu_rpt[m].seq, 1'b0);
       for (int r = 0; r < ROB_ROWS; r++) begin
         mmio_row[m][r] = acc && (row == rob_row_t'(r));
       end

@@ -210,4 +210,42 @@ module wb_rob_pool
     end
   end
 
+`ifndef SYNTHESIS
+  logic [ROB_CNT_W+THREAD_W-1:0] owned_total;
+
+  always_comb begin
+    owned_total = (ROB_CNT_W + THREAD_W)'(free_cnt_r);
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      owned_total += (ROB_CNT_W + THREAD_W)'(thread_rows_r[t]);
+    end
+  end
+
+  // counts against the masks
+  a_free_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) free_cnt_r == ROB_CNT_W'($countones(
+      free_r
+  )));
+
+  a_rows_counted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    owned_total == (ROB_CNT_W + THREAD_W)'(ROB_ROWS));
+
+  // the next row to allocate is free whenever a row is
+  a_alloc_row_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (free_r != '0) |-> free_r[alloc_row_r]);
+
+  a_alloc_from_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc |-> free_cnt_r != '0);
+
+  // only a busy row empties, and a free row holds no walk mark
+  a_empty_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_row_empty & free_r) == '0);
+
+  for (genvar r = 0; r < ROB_ROWS; r++) begin : g_row_chk
+    a_free_unmarked :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      free_nxt[r] |-> (i_live_nxt[r] == '0) && (i_walk_nxt[r] == '0));
+  end
+`endif
+
 endmodule

@@ -91,4 +91,24 @@ module wb_rob_read
     assign o_nr_copy[l] = rdata[l].chk[ROB_CHK_NR];
   end
 
+`ifndef SYNTHESIS
+  // one user per read, and never a read that missed a write
+  a_one_user :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_head_ready && o_walk_ready));
+
+  a_stale_unused :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_we && (i_waddr == i_raddr) |=> !o_head_ready && !o_walk_ready);
+
+  a_head_row_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_head_ready |-> $past(
+      i_raddr
+  ) == i_head_row);
+
+  a_walk_row_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_walk_ready |-> $past(
+      i_raddr
+  ) == i_walk_row);
+`endif
+
 endmodule
