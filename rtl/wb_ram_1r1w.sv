@@ -79,10 +79,10 @@ module wb_ram_1r1w #(
 `ifndef SYNTHESIS
   // addresses name a row
   a_waddr_row :
-  assert property (@(posedge i_clk) i_we |-> {1'b0, i_waddr} < (ADDR_W + 1)'(DEPTH));
+  assert property (@(posedge i_clk) !i_we || ({1'b0, i_waddr} < (ADDR_W + 1)'(DEPTH)));
 
   a_raddr_row :
-  assert property (@(posedge i_clk) i_re |-> {1'b0, i_raddr} < (ADDR_W + 1)'(DEPTH));
+  assert property (@(posedge i_clk) !i_re || ({1'b0, i_raddr} < (ADDR_W + 1)'(DEPTH)));
 `endif
 
 endmodule
