@@ -182,9 +182,15 @@ in every build, so all of them are macros. The checkpoint array sets it to
 
 Per-entry status that several ports update (completion, parity and result
 errors, FP flags) is written through one decoder per completion port,
-shared by all entries. Each report reads the live bits, owner and row count
-of the row it names once, through a one-hot row select, and is then decoded
-into its row and its lane, so no entry compares a report itself. FP flags
+shared by all entries. Each report reads the owner and the low
+``ROB_ROW_W`` bits of the row count of the row it names once, through a
+one-hot row select, and is then decoded into its row and its lane, so no
+entry compares a report itself. A row with a live lane holds a count less
+than ``2**ROB_ROW_W`` rows past its thread's head, so those bits and the
+report's distance from the head match the whole count. Only the ports that
+can report an exception (ALU/BR, both memory ports and the fill) also read
+the row's live bits. Status set on a lane that is not live is never read,
+because the row write that makes the lane live rewrites it. FP flags
 are kept only in builds with FP. The instruction ends of the reorder buffer
 and the owner and count of each row change only at the row write or the
 allocation and are written through a clock gate per row. A row is busy
@@ -760,7 +766,11 @@ of each group, its lane valid bits, the instruction ends of lanes 0 to 2
 and a non-retryable bit. The compares of every group with H and with X take
 the low eight bits of the sequence numbers. Sixteen groups span at most
 sixteen rows, and H jumps by at most that span, so a live group lies within
-72 of both, and assertions check the margin. A non-retryable micro-op retires only as the first
+72 of both, and assertions check the margin. The groups that X cuts follow
+the kept and hardened ones in ring order, so the oldest of them is the cut
+group whose predecessor is not cut, or the ring head when every group is
+cut. Its fields are taken through that one-hot select, with no rotation of
+the compare results. A non-retryable micro-op retires only as the first
 lane of its group, so one bit per group is enough. The lane valid bits sit
 in plain flops because a trim rewrites them in every group, and the rest of
 these flops sit behind one row clock gate per group. The group's record
