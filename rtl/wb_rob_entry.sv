@@ -338,6 +338,17 @@ module wb_rob_entry
   end
 
 `ifndef SYNTHESIS
+  // the ring bits of a live row's count name it only this close to its thread's head
+  for (genvar r = 0; r < ROB_ROWS; r++) begin : g_row_chk
+    logic [CNT_W-1:0] row_ahead;
+
+    assign row_ahead = i_row_cnt[r] - i_head_cnt[i_row_tid[r]];
+
+    a_row_near_head :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (live_r[r] != '0) |-> (row_ahead >> RING_W) == '0);
+  end
+
   for (genvar p = 0; p < NUM_RPT; p++) begin : g_rpt_chk
     if (!EXC_RPT[p]) begin : g_no_exc
       a_no_exc :
