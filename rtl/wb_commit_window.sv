@@ -88,6 +88,7 @@ module wb_commit_window
   logic        [WIN_GROUPS-1:0]               cut;
   logic        [WIN_GROUPS-1:0][  LANE_W-1:0] cut_lane;
   logic        [WIN_GROUPS-1:0]               first_cut;
+  logic        [WIN_GROUPS-1:0]               pick;
   logic        [     WIN_W-1:0]               found_idx;
   logic        [    LANE_W-1:0]               found_lane;
   logic        [  RETIRE_W-1:0]               found_kept;
@@ -165,15 +166,17 @@ module wb_commit_window
 
   // Oldest cut group. The cut groups follow the kept and hardened ones in ring order, so the
   // oldest is the one whose predecessor is not cut, or the head when every group is cut.
+  // Without a cut the head group is taken, as a lookup from the head would.
   always_comb begin
+    found = |cut;
     found_idx = '0;
     for (int g = 0; g < WIN_GROUPS; g++) begin
       first_cut[g] = cut[g] && (!cut[(g+WIN_GROUPS-1)%WIN_GROUPS] || (head_r == WIN_W'(g)));
-      if (first_cut[g]) begin
+      pick[g] = found ? first_cut[g] : (head_r == WIN_W'(g));
+      if (pick[g]) begin
         found_idx |= WIN_W'(g);
       end
     end
-    found = |cut;
   end
 
   // first micro-op of the instruction at the cut, in the same group because
@@ -188,7 +191,7 @@ module wb_commit_window
     first = '0;
     found_kept = '0;
     for (int g = 0; g < WIN_GROUPS; g++) begin
-      if (first_cut[g]) begin
+      if (pick[g]) begin
         lane |= cut_lane[g];
         ends |= inst_end_r[g];
         first |= seq_r[g];
@@ -397,6 +400,10 @@ module wb_commit_window
   end
 
 `ifndef SYNTHESIS
+  // the cut groups are one run that ends at the tail, so exactly one group is picked
+  a_one_pick :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot(pick));
+
   a_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> count_r < CNT_W'(WIN_GROUPS));
 
