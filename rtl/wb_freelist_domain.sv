@@ -54,19 +54,18 @@ module wb_freelist_domain
 
   localparam int WORD_SHIFT = 5;
   localparam int NUM_WORDS = (PREGS + (1 << WORD_SHIFT) - 1) >> WORD_SHIFT;
+  localparam int LANES = 4;
+  localparam int LOW_W = 3;
+  localparam int NUM_LOW = 1 << LOW_W;
+  localparam int NUM_HIGH = (PREGS + NUM_LOW - 1) / NUM_LOW;
 
   typedef logic [PREGS-1:0] vec_t;
   typedef logic [NUM_WORDS-1:0] word_vec_t;
 
-  vec_t      [   RENAME_W-1:0]                alloc_hot;
-  vec_t      [     WALK_W-1:0]                walk_hot;
-  vec_t      [   RETIRE_W-1:0]                retire_hot;
-  vec_t      [   RETIRE_W-1:0]                pop_hot;
-  vec_t      [     WALK_W-1:0]                undo_hot;
+  preg_t     [      LANES-1:0]                walk_tag;
+  preg_t     [      LANES-1:0]                retire_tag;
   vec_t                                       alloc_vec;
   vec_t                                       walk_vec;
-  vec_t                                       pop_vec;
-  vec_t                                       undo_vec;
   vec_t                                       shadow_vec;
   vec_t      [NUM_THREADS-1:0]                leave_vec;
   vec_t                                       release_vec;
@@ -98,6 +97,10 @@ module wb_freelist_domain
   tid_t                                       shadow_perr_tid;
   logic      [   SHADOW_W-1:0]                shadow_perr_index;
 
+`ifndef SYNTHESIS
+  vec_t undo_view;
+`endif
+
   // a compare per register maps to a smaller decoder than a shift of a one
   function automatic vec_t decode(preg_t tag);
     vec_t vec;
@@ -107,76 +110,86 @@ module wb_freelist_domain
     return vec;
   endfunction
 
+  // one-hot vector of four lanes' tags. each tag is decoded in two halves, so
+  // a register costs one and-or of four pairs instead of four full compares
+  function automatic vec_t lane_vec(preg_t [LANES-1:0] tags, logic [LANES-1:0] valid);
+    logic [LANES-1:0][ NUM_LOW-1:0] low;
+    logic [LANES-1:0][NUM_HIGH-1:0] high;
+    vec_t                           vec;
+    for (int l = 0; l < LANES; l++) begin
+      for (int i = 0; i < NUM_LOW; i++) begin
+        low[l][i] = valid[l] && (tags[l][LOW_W-1:0] == LOW_W'(i));
+      end
+      for (int i = 0; i < NUM_HIGH; i++) begin
+        high[l][i] = (tags[l] >> LOW_W) == preg_t'(i);
+      end
+    end
+    for (int i = 0; i < PREGS; i++) begin
+      vec[i] = 1'b0;
+      for (int l = 0; l < LANES; l++) begin
+        vec[i] |= low[l][i%NUM_LOW] && high[l][i/NUM_LOW];
+      end
+    end
+    return vec;
+  endfunction
+
   function automatic word_vec_t word_of(preg_t tag);
     return word_vec_t'(1) << (tag >> WORD_SHIFT);
   endfunction
 
-  // each tag of this cycle is decoded once
-  for (genvar l = 0; l < RENAME_W; l++) begin : g_alloc_hot
-    assign alloc_hot[l] = i_alloc[l] ? decode(o_tag[l]) : '0;
+  if (RENAME_W != LANES || RETIRE_W != LANES || WALK_W != LANES) begin : g_lane_check
+    $error("wb_freelist_domain: four lanes per port are assumed");
   end
 
-  for (genvar l = 0; l < WALK_W; l++) begin : g_walk_hot
-    assign walk_hot[l] = i_walk[l] ? decode(i_walk_lane[l].new_tag[PREG_W-1:0]) : '0;
-    assign undo_hot[l] = undo[l] ? decode(undo_new[l]) : '0;
-  end
-
-  for (genvar l = 0; l < RETIRE_W; l++) begin : g_retire_hot
-    assign retire_hot[l] = i_retire_valid[l] ? decode(i_retire[l].new_tag[PREG_W-1:0]) : '0;
-    assign pop_hot[l]    = pop_free[l] ? decode(pop_free_tag[l]) : '0;
-  end
-
+  // lane tags, each decoded once per vector
   always_comb begin
-    alloc_vec = '0;
-    walk_vec  = '0;
-    pop_vec   = '0;
-    undo_vec  = '0;
-    for (int l = 0; l < RENAME_W; l++) begin
-      alloc_vec |= alloc_hot[l];
+    for (int l = 0; l < LANES; l++) begin
+      walk_tag[l]   = i_walk_lane[l].new_tag[PREG_W-1:0];
+      retire_tag[l] = i_retire[l].new_tag[PREG_W-1:0];
     end
-    for (int l = 0; l < WALK_W; l++) begin
-      walk_vec |= walk_hot[l];
-      undo_vec |= undo_hot[l];
-    end
-    for (int l = 0; l < RETIRE_W; l++) begin
-      pop_vec |= pop_hot[l];
-    end
+    alloc_vec = lane_vec(o_tag, i_alloc);
+    walk_vec  = lane_vec(walk_tag, i_walk);
     for (int t = 0; t < NUM_THREADS; t++) begin
-      leave_vec[t] = (int'(i_walk_tid) == t) ? walk_vec : '0;
-      for (int l = 0; l < RETIRE_W; l++) begin
-        if (int'(i_retire[l].tid) == t) begin
-          leave_vec[t] |= retire_hot[l];
-        end
+      logic [LANES-1:0] retire_own;
+      for (int l = 0; l < LANES; l++) begin
+        retire_own[l] = i_retire_valid[l] && (int'(i_retire[l].tid) == t);
       end
+      leave_vec[t] = ((int'(i_walk_tid) == t) ? walk_vec : '0) | lane_vec(retire_tag, retire_own);
     end
   end
 
   // the only thread pops nothing while it walks, so pops and walk steps share
   // one decode per lane
   if (NUM_THREADS > 1) begin : g_shadow_free
+    vec_t pop_vec;
+    vec_t undo_vec;
+
+    assign pop_vec    = lane_vec(pop_free_tag, pop_free);
+    assign undo_vec   = lane_vec(undo_new, undo);
     assign shadow_vec = pop_vec | undo_vec;
-  end else begin : g_shadow_free
-    vec_t [RETIRE_W-1:0] lane_hot;
-
-    for (genvar l = 0; l < RETIRE_W; l++) begin : g_lane
-      assign lane_hot[l] = (pop_free[l] || undo[l]) ? decode(
-          undo[l] ? undo_new[l] : pop_free_tag[l]
-      ) : '0;
-    end
-
-    always_comb begin
-      shadow_vec = '0;
-      for (int l = 0; l < RETIRE_W; l++) begin
-        shadow_vec |= lane_hot[l];
-      end
-    end
 
 `ifndef SYNTHESIS
+    assign undo_view = undo_vec;
+`endif
+  end else begin : g_shadow_free
+    preg_t [LANES-1:0] lane_tag;
+
+    for (genvar l = 0; l < LANES; l++) begin : g_lane
+      assign lane_tag[l] = undo[l] ? undo_new[l] : pop_free_tag[l];
+    end
+
+    assign shadow_vec = lane_vec(lane_tag, pop_free | undo);
+
+`ifndef SYNTHESIS
+    assign undo_view = lane_vec(undo_new, undo);
+
     a_pop_apart_from_walk :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) (pop_free & undo) == '0);
 
     a_shadow_free_lanes :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) shadow_vec == (pop_vec | undo_vec));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) shadow_vec == (lane_vec(
+        pop_free_tag, pop_free
+    ) | undo_view));
 `endif
   end
 
@@ -492,7 +505,7 @@ module wb_freelist_domain
 
   a_undo_frees_walk_buffer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (undo_vec & (u_pool.own_free | u_masks.own_inflight | stopped_r)) == '0);
+    (undo_view & (u_pool.own_free | u_masks.own_inflight | stopped_r)) == '0);
 
   a_walk_frees_inflight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
