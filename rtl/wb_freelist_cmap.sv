@@ -26,9 +26,7 @@ module wb_freelist_cmap
 );
 
   preg_t [NUM_THREADS-1:0][ARCH_REGS-1:0] map_r;
-  preg_t [NUM_THREADS-1:0][ARCH_REGS-1:0] map_nxt;
   logic  [NUM_THREADS-1:0][ARCH_REGS-1:0] par_r;
-  logic  [NUM_THREADS-1:0][ARCH_REGS-1:0] par_nxt;
   logic  [NUM_THREADS-1:0][ARCH_REGS-1:0] entry_err;
   logic  [     WALK_W-1:0]                walk_wins;
 
@@ -97,8 +95,10 @@ module wb_freelist_cmap
 
   // two threads may walk and retire in the same cycle, each on its own map
   if (NUM_THREADS > 1) begin : g_write
-    logic [RETIRE_W-1:0] write_par;
-    logic [  WALK_W-1:0] walk_par;
+    preg_t [NUM_THREADS-1:0][ARCH_REGS-1:0] map_nxt;
+    logic  [NUM_THREADS-1:0][ARCH_REGS-1:0] par_nxt;
+    logic  [   RETIRE_W-1:0]                write_par;
+    logic  [     WALK_W-1:0]                walk_par;
 
     for (genvar l = 0; l < RETIRE_W; l++) begin : g_lane
       wb_parity #(
@@ -142,6 +142,21 @@ module wb_freelist_cmap
         end
       end
     end
+
+    // identity at reset, arch i of thread t at index 32*t+i
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        for (int t = 0; t < NUM_THREADS; t++) begin
+          for (int a = 0; a < ARCH_REGS; a++) begin
+            map_r[t][a] <= preg_t'(ARCH_REGS * t + a);
+            par_r[t][a] <= ^(PREG_W'(ARCH_REGS * t + a));
+          end
+        end
+      end else begin
+        map_r <= map_nxt;
+        par_r <= par_nxt;
+      end
+    end
   end else begin : g_write
     logic  [RETIRE_W-1:0] lane_en;
     areg_t [RETIRE_W-1:0] lane_arch;
@@ -173,15 +188,67 @@ module wb_freelist_cmap
       );
     end
 
-    always_comb begin
-      map_nxt = map_r;
-      par_nxt = par_r;
-      for (int l = 0; l < RETIRE_W; l++) begin
-        if (lane_en[l]) begin
-          map_nxt[0][lane_arch[l]] = lane_tag[l];
-          par_nxt[0][lane_arch[l]] = lane_par[l];
+    // an entry takes the last lane that writes it through its own clock gate,
+    // so no entry needs a hold multiplexer
+    for (genvar a = 0; a < ARCH_REGS; a++) begin : g_entry
+      logic  [RETIRE_W-1:0] hit;
+      logic  [RETIRE_W-1:0] last;
+      preg_t                tag;
+      logic                 par;
+      logic                 entry_en;
+      preg_t                map_q;
+      logic                 par_q;
+
+      always_comb begin
+        tag = '0;
+        par = 1'b0;
+        for (int l = 0; l < RETIRE_W; l++) begin
+          hit[l] = lane_en[l] && (lane_arch[l] == areg_t'(a));
+        end
+        for (int l = 0; l < RETIRE_W; l++) begin
+          last[l] = hit[l] && ((hit >> (l + 1)) == '0);
+          tag |= last[l] ? lane_tag[l] : '0;
+          par |= last[l] && lane_par[l];
         end
       end
+
+      assign entry_en = !i_rst_n || (hit != '0);
+
+`ifdef WB_FORMAL_SMALL
+      // the domain proof has one clock, so the gate becomes a flop enable there
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) begin
+          map_q <= preg_t'(a);
+          par_q <= ^(PREG_W'(a));
+        end else if (entry_en) begin
+          map_q <= tag;
+          par_q <= par;
+        end
+      end
+`else
+      logic entry_clk;
+
+      wb_clk_gate u_gate (
+          .i_clk    (i_clk),
+          .i_en     (entry_en),
+          .i_test_en(1'b0),
+          .o_gclk   (entry_clk)
+      );
+
+      // identity at reset, which the gate lets through
+      always_ff @(posedge entry_clk) begin
+        if (!i_rst_n) begin
+          map_q <= preg_t'(a);
+          par_q <= ^(PREG_W'(a));
+        end else begin
+          map_q <= tag;
+          par_q <= par;
+        end
+      end
+`endif
+
+      assign map_r[0][a] = map_q;
+      assign par_r[0][a] = par_q;
     end
 
     logic unused_lanes;
@@ -216,21 +283,6 @@ module wb_freelist_cmap
   end
 
   assign o_map = map_r;
-
-  // identity at reset, arch i of thread t at index 32*t+i
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int t = 0; t < NUM_THREADS; t++) begin
-        for (int a = 0; a < ARCH_REGS; a++) begin
-          map_r[t][a] <= preg_t'(ARCH_REGS * t + a);
-          par_r[t][a] <= ^(PREG_W'(ARCH_REGS * t + a));
-        end
-      end
-    end else begin
-      map_r <= map_nxt;
-      par_r <= par_nxt;
-    end
-  end
 
 `ifndef SYNTHESIS
   logic walk_retire_clash;

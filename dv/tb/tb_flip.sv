@@ -267,18 +267,10 @@ module tb_flip
   // the masks by thread and checkpoint with the in-flight mask last
   for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_domain
     always @(row_ev) begin
-      automatic int t = row_entry / ARCH_REGS;
-      automatic int a = row_entry % ARCH_REGS;
       automatic int mask_tid = row_entry / (NUM_CKPT + 1);
       automatic int mask = row_entry % (NUM_CKPT + 1);
       if (row_dom == d) begin
         case (row_site)
-          SITE_CMAP:
-          tb_top.u_dut.u_freelist.g_domain[d].u_domain.u_cmap.map_r[t][a][row_bit] =
-              ~tb_top.u_dut.u_freelist.g_domain[d].u_domain.u_cmap.map_r[t][a][row_bit];
-          SITE_CMAP_PAR:
-          tb_top.u_dut.u_freelist.g_domain[d].u_domain.u_cmap.par_r[t][a] =
-              ~tb_top.u_dut.u_freelist.g_domain[d].u_domain.u_cmap.par_r[t][a];
           SITE_FREE:
           tb_top.u_dut.u_freelist.g_domain[d].u_domain.u_pool.free_r[row_bit] =
               ~tb_top.u_dut.u_freelist.g_domain[d].u_domain.u_pool.free_r[row_bit];
@@ -307,6 +299,31 @@ module tb_flip
                 ~tb_top.u_dut.u_freelist.g_domain[d].u_domain.u_masks.ckpt_par_r[mask_tid][mask][row_bit];
           default: ;
         endcase
+      end
+    end
+
+    // with one thread every committed-map entry has its own gated register
+    if (NUM_THREADS > 1) begin : g_map_rows
+      always @(row_ev) begin
+        automatic int t = row_entry / ARCH_REGS;
+        automatic int a = row_entry % ARCH_REGS;
+        if (row_dom == d && row_site == SITE_CMAP)
+          tb_top.u_dut.u_freelist.g_domain[d].u_domain.u_cmap.map_r[t][a][row_bit] =
+              ~tb_top.u_dut.u_freelist.g_domain[d].u_domain.u_cmap.map_r[t][a][row_bit];
+        else if (row_dom == d && row_site == SITE_CMAP_PAR)
+          tb_top.u_dut.u_freelist.g_domain[d].u_domain.u_cmap.par_r[t][a] =
+              ~tb_top.u_dut.u_freelist.g_domain[d].u_domain.u_cmap.par_r[t][a];
+      end
+    end else begin : g_map_rows
+      for (genvar a = 0; a < ARCH_REGS; a++) begin : g_entry
+        always @(row_ev) begin
+          if (row_dom == d && row_entry == a && row_site == SITE_CMAP)
+            tb_top.u_dut.u_freelist.g_domain[d].u_domain.u_cmap.g_write.g_entry[a].map_q[row_bit] =
+                ~tb_top.u_dut.u_freelist.g_domain[d].u_domain.u_cmap.g_write.g_entry[a].map_q[row_bit];
+          else if (row_dom == d && row_entry == a && row_site == SITE_CMAP_PAR)
+            tb_top.u_dut.u_freelist.g_domain[d].u_domain.u_cmap.g_write.g_entry[a].par_q =
+                ~tb_top.u_dut.u_freelist.g_domain[d].u_domain.u_cmap.g_write.g_entry[a].par_q;
+        end
       end
     end
 

@@ -1570,8 +1570,7 @@ module tb_freelist;
 
     // the committed map at the copy into the speculative map
     parity_setup();
-    dut.g_domain[0].u_domain.u_cmap.par_r[NUM_THREADS-1][9] =
-        ~dut.g_domain[0].u_domain.u_cmap.par_r[NUM_THREADS-1][9];
+    force_map_parity(NUM_THREADS - 1, 9);
     #1;
     expect_quiet("committed map arch 9");
     cmap_copy[NUM_THREADS-1] = 1'b1;
@@ -1670,7 +1669,7 @@ module tb_freelist;
     if (err.valid) fail("error report stays after the walk buffer flip is undone");
 
     // the map is read by the copy that follows the walk
-    dut.g_domain[0].u_domain.u_cmap.par_r[0][5] = ~dut.g_domain[0].u_domain.u_cmap.par_r[0][5];
+    force_map_parity(0, 5);
     #1;
     expect_quiet("committed map during the walk");
     if (!rb_busy[0]) fail("walk not running during the map flip");
@@ -1733,6 +1732,34 @@ module tb_freelist;
       end
     end
   end
+
+  // with one thread every committed-map entry has its own gated register
+  event map_event;
+  int   map_tid_sel;
+  int   map_arch_sel;
+
+  if (NUM_THREADS > 1) begin : g_flip_map
+    always @(map_event) begin
+      dut.g_domain[0].u_domain.u_cmap.par_r[map_tid_sel][map_arch_sel] =
+          ~dut.g_domain[0].u_domain.u_cmap.par_r[map_tid_sel][map_arch_sel];
+    end
+  end else begin : g_flip_map
+    for (genvar a = 0; a < ARCH_REGS; a++) begin : g_flip
+      always @(map_event) begin
+        if (map_arch_sel == a) begin
+          dut.g_domain[0].u_domain.u_cmap.g_write.g_entry[a].par_q =
+              ~dut.g_domain[0].u_domain.u_cmap.g_write.g_entry[a].par_q;
+        end
+      end
+    end
+  end
+
+  task automatic force_map_parity(int tid, int arch);
+    map_tid_sel  = tid;
+    map_arch_sel = arch;
+    ->map_event;
+    #0;
+  endtask
 
   task automatic force_row_parity(int row);
     flip_row_sel = row;
