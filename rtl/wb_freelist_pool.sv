@@ -23,6 +23,7 @@ module wb_freelist_pool
   localparam int NUM_BANKS = 4;
   localparam int BANK_BITS = PREGS / NUM_BANKS;
   localparam int BANK_IDX_W = $clog2(BANK_BITS);
+  localparam int LEAVES = 1 << BANK_IDX_W;
   localparam int QUEUE_DEPTH = FREE_QUEUE_DEPTH;
   localparam int QUEUE_W = $clog2(QUEUE_DEPTH);
   localparam int COUNT_W = QUEUE_W + 1;
@@ -49,31 +50,8 @@ module wb_freelist_pool
     return par;
   endfunction
 
-  // bank b holds index 4*j+b, row masks select bit k of j
-  function automatic logic [NUM_BANKS-1:0][PREGS-1:0] bank_masks();
-    logic [NUM_BANKS-1:0][PREGS-1:0] mask;
-    for (int i = 0; i < PREGS; i++) begin
-      for (int b = 0; b < NUM_BANKS; b++) begin
-        mask[b][i] = (i % NUM_BANKS) == b;
-      end
-    end
-    return mask;
-  endfunction
-
-  function automatic logic [BANK_IDX_W-1:0][PREGS-1:0] row_masks();
-    logic [BANK_IDX_W-1:0][PREGS-1:0] mask;
-    for (int i = 0; i < PREGS; i++) begin
-      for (int k = 0; k < BANK_IDX_W; k++) begin
-        mask[k][i] = 1'(((i / NUM_BANKS) >> k) & 1);
-      end
-    end
-    return mask;
-  endfunction
-
   localparam logic [PREGS-1:0] FREE_RESET = free_reset();
   localparam logic [NUM_BANKS-1:0] FREE_PAR_RESET = bank_parity(FREE_RESET);
-  localparam logic [NUM_BANKS-1:0][PREGS-1:0] BANK_MASK = bank_masks();
-  localparam logic [BANK_IDX_W-1:0][PREGS-1:0] ROW_MASK = row_masks();
 
   logic    [      PREGS-1:0]      free_r;
   logic    [      PREGS-1:0]      free_nxt;
@@ -90,7 +68,6 @@ module wb_freelist_pool
 
   logic    [      PREGS-1:0]      source;
   logic    [      PREGS-1:0]      picked;
-  logic    [      PREGS-1:0]      prefix;
   logic    [      PREGS-1:0]      first;
   logic    [  NUM_BANKS-1:0]      cand_valid;
   preg_t   [  NUM_BANKS-1:0]      cand_tag;
@@ -102,7 +79,7 @@ module wb_freelist_pool
   qcount_t                        alloc_count;
   qcount_t                        next_count;
   logic    [   RENAME_W-1:0][2:0] lane_rank;
-  logic    [  NUM_BANKS-1:0]      delta_par;
+  logic    [  NUM_BANKS-1:0]      free_par_now;
   logic    [  NUM_BANKS-1:0]      bank_err;
   logic    [QUEUE_DEPTH-1:0]      entry_err;
 
@@ -122,24 +99,35 @@ module wb_freelist_pool
   // one find-first-set per bank, banks interleaved by index
   assign source = free_r | i_release;
 
-  // log-depth prefix or within each bank, so the search is a tree and not a chain
-  always_comb begin
-    prefix = source;
-    for (int s = NUM_BANKS; s < PREGS; s = s * 2) begin
-      prefix = prefix | (prefix << s);
-    end
-    first = source & ~(prefix << NUM_BANKS);
-  end
-
+  // a priority tree per bank gives the lowest set index, which is decoded back
+  // into the bit it picks; cheaper than a prefix or across the whole vector
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     logic [BANK_IDX_W-1:0] first_idx;
 
-    for (genvar k = 0; k < BANK_IDX_W; k++) begin : g_idx
-      assign first_idx[k] = |(first & BANK_MASK[b] & ROW_MASK[k]);
+    // heap order over a power-of-two leaf count, node n joins nodes 2n-LEAVES
+    // and the next, so the lower index always wins
+    always_comb begin
+      logic [2*LEAVES-1:0]                 node_valid;
+      logic [2*LEAVES-1:0][BANK_IDX_W-1:0] node_idx;
+      node_valid = '0;
+      node_idx   = '0;
+      for (int j = 0; j < BANK_BITS; j++) begin
+        node_valid[j] = source[j*NUM_BANKS+b];
+        node_idx[j]   = BANK_IDX_W'(j);
+      end
+      for (int n = LEAVES; n < 2 * LEAVES - 1; n++) begin
+        node_valid[n] = node_valid[2*(n-LEAVES)] || node_valid[2*(n-LEAVES)+1];
+        node_idx[n] = node_valid[2*(n-LEAVES)] ? node_idx[2*(n-LEAVES)] : node_idx[2*(n-LEAVES)+1];
+      end
+      cand_valid[b] = node_valid[2*LEAVES-2];
+      first_idx     = node_idx[2*LEAVES-2];
     end
 
-    assign cand_valid[b] = |(source & BANK_MASK[b]);
-    assign cand_tag[b]   = preg_t'({first_idx, 2'(b)});
+    for (genvar j = 0; j < BANK_BITS; j++) begin : g_pick
+      assign first[j*NUM_BANKS+b] = cand_valid[b] && (first_idx == BANK_IDX_W'(j));
+    end
+
+    assign cand_tag[b] = preg_t'({first_idx, 2'(b)});
 
     wb_parity #(
         .WIDTH(PREG_W)
@@ -182,13 +170,13 @@ module wb_freelist_pool
   assign count_nxt    = next_count;
   assign o_avail      = (next_count > qcount_t'(RENAME_W)) ? 3'(RENAME_W) : next_count[2:0];
 
-  // bank parity follows the bits that change
-  assign delta_par    = bank_parity(free_nxt ^ free_r);
-  assign free_par_nxt = free_par_r ^ delta_par;
+  // bank parity follows the bits that change, through the tree that also checks the banks
+  assign free_par_now = bank_parity(free_r);
+  assign free_par_nxt = free_par_r ^ free_par_now ^ bank_parity(free_nxt);
 
   // banks are checked when the refill reads them, and queue entries when
   // they are among the next ones handed out
-  assign bank_err     = (count_r != qcount_t'(QUEUE_DEPTH)) ? bank_parity(free_r) ^ free_par_r : '0;
+  assign bank_err     = (count_r != qcount_t'(QUEUE_DEPTH)) ? free_par_now ^ free_par_r : '0;
 
   for (genvar e = 0; e < QUEUE_DEPTH; e++) begin : g_entry_chk
     logic offered;
