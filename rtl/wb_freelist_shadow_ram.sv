@@ -56,6 +56,7 @@ module wb_freelist_shadow_ram
   } shadow_data_t;
 
   localparam int DATA_W = $bits(shadow_data_t);
+  localparam seq_t SEQ_HALF = seq_t'(1) << (SEQ_W - 1);
 
   typedef struct packed {
     logic         par;
@@ -76,6 +77,13 @@ module wb_freelist_shadow_ram
       row = (row == brow_t'(BANK_ROWS - 1)) ? '0 : row + 1'b1;
     end
     return row;
+  endfunction
+
+  // seq at or before point, as !seq_older(point, seq) but from one subtract
+  function automatic logic seq_reached(seq_t point, seq_t seq);
+    seq_t gap;
+    gap = point - seq;
+    return !gap[SEQ_W-1] || (gap == SEQ_HALF);
   endfunction
 
   // plain multiplexer trees, cheaper than a variable index into a packed array
@@ -265,8 +273,8 @@ module wb_freelist_shadow_ram
     );
 
     assign pop_ok[j]     = !i_rb_busy[0] && !lane_stale[j];
-    assign hard_cur[j]   = !seq_older(i_harden_cur[0], lane_out[j].seq);
-    assign hard_nxt[j]   = !seq_older(i_harden_nxt[0], lane_out[j].seq);
+    assign hard_cur[j]   = seq_reached(i_harden_cur[0], lane_out[j].seq);
+    assign hard_nxt[j]   = seq_reached(i_harden_nxt[0], lane_out[j].seq);
     assign o_free_tag[j] = lane_out[j].prev_tag;
   end
 
@@ -292,7 +300,7 @@ module wb_freelist_shadow_ram
   // cycle comes from registers
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
-      bank_ahead[b] = !stale_r[b] && !seq_older(i_harden_ahead[0], bank_rdata[b].data.seq);
+      bank_ahead[b] = !stale_r[b] && seq_reached(i_harden_ahead[0], bank_rdata[b].data.seq);
     end
     for (int n = 0; n < NUM_BANKS; n++) begin
       bank_t bank;
@@ -338,10 +346,10 @@ module wb_freelist_shadow_ram
     walk_left = young_r;
     for (int j = WALK_W - 1; j >= 0; j--) begin
       walk_held[j] = busy_r && (scount_t'(WALK_W - j) <= count_r);
-      if (run && !(walk_held[j] && !seq_older(lane_out[j].seq, target_r))) begin
+      if (run && !(walk_held[j] && seq_reached(lane_out[j].seq, target_r))) begin
         walk_left = lane_out[j].seq;
       end
-      run     = run && walk_held[j] && !seq_older(lane_out[j].seq, target_r);
+      run     = run && walk_held[j] && seq_reached(lane_out[j].seq, target_r);
       take[j] = run;
       retract = retract + scount_t'(run);
     end
@@ -370,7 +378,7 @@ module wb_freelist_shadow_ram
   end
 
   assign start = i_rb_start[0] && !i_ckstop[0];
-  assign found = (count_r > holes_r) && !seq_older(young_r, i_rb_seq[0]);
+  assign found = (count_r > holes_r) && seq_reached(young_r, i_rb_seq[0]);
   assign target_nxt = (start && (!busy_r || seq_older(
       i_rb_seq[0], target_r
   ))) ? i_rb_seq[0] : target_r;
@@ -557,6 +565,18 @@ module wb_freelist_shadow_ram
 
   a_stale_not_hardened :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) stale_hardened == '0);
+
+  logic [LANES-1:0] reached_ok;
+
+  always_comb begin
+    for (int j = 0; j < LANES; j++) begin
+      reached_ok[j] = seq_reached(i_harden_cur[0], lane_out[j].seq) ==
+          !seq_older(i_harden_cur[0], lane_out[j].seq);
+    end
+  end
+
+  a_reached_matches_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) reached_ok == '1);
 
   a_youngest_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) young_ok);
