@@ -1227,7 +1227,9 @@ and every later cycle holds an older row, a plain write leaves the oldest
 previous mapping, and the committed map keeps no restore state. The
 thread never retires while it walks, so its committed map has one set of
 four write lanes, taken by retire or, while ``o_rb_busy`` is set, by the
-walk lanes in reverse order, and the last lane wins in both cases. For the
+walk lanes in reverse order, and the last lane wins in both cases. Each
+entry is written through its own clock gate, enabled by any lane that
+names it. For the
 same reason a lane of the queue frees either a popped previous mapping or
 a walked new mapping, never both, and the two share one tag decoder.
 
@@ -1407,7 +1409,8 @@ ports' function.
        restore. An allocation wins over a wakeup of the same register.
    * - ``wb_freelist``
      - The four refill banks are interleaved by index (bank *b* holds index
-       4\ *j* + *b*). Released masks reach the refill in their own cycle.
+       4\ *j* + *b*), and each bank offers its lowest free index.
+       Released masks reach the refill in their own cycle.
        A shadow pop or walk free is allocatable two cycles later. The
        post-retire walk runs oldest first from the walk buffer and
        youngest first in place (see Shadow queue and walk buffer). A
