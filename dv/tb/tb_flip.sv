@@ -263,6 +263,129 @@ module tb_flip
     end
   endtask
 
+  // integer queue entry fields as flip_iq numbers them, payload first
+  task automatic int_fields(ref string name[$], ref int bit_idx[$]);
+    iq_int_payload_t pay;
+    iq_int_sched_t sch;
+    name.delete();
+    bit_idx.delete();
+    for (int k = 0; k < 4; k++) begin
+      pay = '0;
+      case (k)
+        0: begin name.push_back("parity"); pay.parity = 1'b1; end
+        1: begin name.push_back("dst_valid"); pay.dst_valid = 1'b1; end
+        2: begin name.push_back("imm"); pay.imm = '1; end
+        default: begin name.push_back("ctrl"); pay.ctrl = '1; end
+      endcase
+      bit_idx.push_back(low_bit(256'(pay)));
+    end
+    for (int k = 0; k < 9 + INT_SRC_MAX; k++) begin
+      sch = '0;
+      case (k)
+        0: begin name.push_back("pc_used"); sch.pc_used = 1'b1; end
+        1: begin name.push_back("at_head"); sch.at_head = 1'b1; end
+        2: begin name.push_back("fast"); sch.fast = 1'b1; end
+        3: begin name.push_back("dst"); sch.dst = '1; end
+        4: begin name.push_back("src_valid"); sch.src_valid = '1; end
+        5: begin name.push_back("rob"); sch.rob = '1; end
+        6: begin name.push_back("cls"); sch.cls = uop_class_e'('1); end
+        7: begin name.push_back("seq"); sch.seq = '1; end
+        8: begin name.push_back("tid"); sch.tid = '1; end
+        default: begin
+          name.push_back($sformatf("src[%0d]", k - 9));
+          sch.src[k-9] = '1;
+        end
+      endcase
+      bit_idx.push_back(IQ_PAYLOAD_W + low_bit(256'(sch)));
+    end
+  endtask
+
+  // Bit b of every integer queue entry that names thread t and sequence number seq. The
+  // entries carry no valid bit here, so a stale copy of the micro-op in a free entry is
+  // flipped too, which changes nothing because a free entry is rewritten before use.
+  int   match_tid;
+  int   match_seq;
+  int   match_bit;
+  int   match_count;
+  int   match_queue;
+  int   match_rob;
+  event match_ev;
+
+  for (genvar q = 0; q < 2; q++) begin : g_match_queue
+    for (genvar e = 0; e < IQ_INT_DEPTH; e++) begin : g_match
+      always @(match_ev) begin
+        iq_int_sched_t sch;
+        sch = iq_int_sched_t'(tb_top.u_dut.u_iq_int.g_queue[q].u_queue.g_entry[e].sched_q);
+        if (sch.tid == tid_t'(match_tid) && sch.seq == seq_t'(match_seq)) begin
+          match_count++;
+          match_queue = q;
+          match_rob = int'(sch.rob);
+          if (match_bit < 0) ;
+          else if (match_bit < IQ_PAYLOAD_W)
+            tb_top.u_dut.u_iq_int.g_queue[q].u_queue.g_entry[e].payload_q[match_bit] =
+                ~tb_top.u_dut.u_iq_int.g_queue[q].u_queue.g_entry[e].payload_q[match_bit];
+          else
+            tb_top.u_dut.u_iq_int.g_queue[q].u_queue.g_entry[e].sched_q[match_bit-IQ_PAYLOAD_W] =
+                ~tb_top.u_dut.u_iq_int.g_queue[q].u_queue.g_entry[e].sched_q[match_bit-IQ_PAYLOAD_W];
+        end
+      end
+    end
+  end
+
+  // a negative bit flips nothing and only finds the queue
+  task automatic flip_int_uop(int t, int seq, int b, output int count, output int queue);
+    match_rob = -1;
+    match_tid = t;
+    match_seq = seq;
+    match_bit = b;
+    match_count = 0;
+    match_queue = -1;
+    ->match_ev;
+    #0;
+    count = match_count;
+    queue = match_queue;
+  endtask
+
+  // the valid memory and FP entries of a micro-op, found by thread and sequence number
+  localparam int MEM_SCHED_W = THREAD_W + SEQ_W + $bits(uop_class_e) + MEM_SRCS
+                               + MEM_SRCS * MEM_TAG_W + 2;
+  logic [THREAD_W+SEQ_W-1:0] mem_id[IQ_MEM_DEPTH];
+  logic [THREAD_W+SEQ_W-1:0] fp_id[IQ_FP_DEPTH];
+  logic [IQ_FP_DEPTH-1:0] fp_valid;
+  rob_idx_t fp_rob[IQ_FP_DEPTH];
+
+  for (genvar e = 0; e < IQ_MEM_DEPTH; e++) begin : g_mem_id
+    assign mem_id[e] = tb_top.u_dut.u_iq_mem.g_entry[e].sched_q[MEM_SCHED_W-1-:THREAD_W+SEQ_W];
+  end
+
+  if (FP_EN) begin : g_fp_id
+    for (genvar e = 0; e < IQ_FP_DEPTH; e++) begin : g_entry
+      iq_fp_entry_t entry;
+      assign entry = tb_top.u_dut.g_fp.u_iq_fp.g_entry[e].entry_q;
+      assign fp_id[e] = {entry.body.tid, entry.body.seq};
+      assign fp_valid[e] = tb_top.u_dut.g_fp.u_iq_fp.valid_r[e];
+      assign fp_rob[e] = entry.body.rob;
+    end
+  end else begin : g_no_fp_id
+    always_comb for (int e = 0; e < IQ_FP_DEPTH; e++) begin
+      fp_id[e] = '0;
+      fp_rob[e] = '0;
+    end
+    assign fp_valid = '0;
+  end
+
+  function automatic int mem_entry(int t, int seq);
+    for (int e = 0; e < IQ_MEM_DEPTH; e++)
+      if (tb_top.u_dut.u_iq_mem.valid_r[e] && mem_id[e] == {tid_t'(t), seq_t'(seq)}) return e;
+    return -1;
+  endfunction
+
+  function automatic int fp_entry(int t, int seq);
+    for (int e = 0; e < IQ_FP_DEPTH; e++)
+      if (fp_valid[e] && fp_id[e] == {tid_t'(t), seq_t'(seq)}) return e;
+    return -1;
+  endfunction
+
   // free-list arrays of each domain, the committed map indexed by thread and register,
   // the masks by thread and checkpoint with the in-flight mask last
   for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_domain

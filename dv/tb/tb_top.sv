@@ -155,6 +155,21 @@ module tb_top;
     .o_br              (i_br)
   );
 
+  tb_issue_check u_issue_check (
+    .i_clk             (i_clk),
+    .i_rst_n           (i_rst_n),
+    .i_iss_valid       (o_iss_valid),
+    .i_iss_pkt         (o_iss_pkt),
+    .i_iss_cancel      (o_iss_cancel),
+    .i_kill            (o_kill),
+    .i_rt_valid        (o_rt_valid),
+    .i_rt_tid          (o_rt_tid),
+    .i_rt_lane         (o_rt_lane),
+    .i_rt_harden       (o_rt_harden),
+    .i_rt_rollback     (o_rt_rollback),
+    .i_rt_rollback_seq (o_rt_rollback_seq)
+  );
+
   tb_lsu u_lsu (
     .i_clk            (i_clk),
     .i_rst_n          (i_rst_n),
@@ -979,6 +994,8 @@ module tb_top;
     $display("issued %0d, multiplies %0d, divides %0d, ALU on ALU/MUL/DIV %0d, mispredicts %0d, kills %0d",
              env.iss_count, env.mul_count, env.div_count, env.alu_on_md, env.mispredicts,
              env.kills);
+    $display("source check: %0d packets, %0d on a source without a value and dropped, %0d violations",
+             u_issue_check.checked, u_issue_check.dropped, u_issue_check.violations);
     $display("rename lanes per cycle (0..4): %0d %0d %0d %0d %0d", take_hist[0], take_hist[1],
              take_hist[2], take_hist[3], take_hist[4]);
     if (env.t2_count > 0)
@@ -1643,6 +1660,7 @@ module tb_top;
   `include "tests_walk.svh"
   `include "tests_review.svh"
   `include "tests_commit.svh"
+  `include "tests_iq_flip.svh"
 
   // every group of four holds a branch, so its ALU lanes must start on the other
   // integer queue (ALU1 and ALU/MD ports), which then takes two of every three
@@ -2062,6 +2080,12 @@ module tb_top;
       "flip_rob_ctl": test_flip_rob_ctl();
       "flip_iq_fields": test_flip_iq_fields();
       "flip_free_mcheck": test_flip_free_mcheck();
+      "flip_iq_int_entry": test_flip_iq_entry(IQF_INT);
+      "flip_iq_mem_entry": test_flip_iq_entry(IQF_MEM);
+      "flip_iq_fp_entry": test_flip_iq_entry(IQF_FP);
+      "flip_iq_at_head": test_flip_iq_at_head();
+      "flip_campaign_seed2": test_flip_campaign(10);
+      "flip_mem_issued": test_flip_mem_issued();
       "starve_idle": test_starve_idle();
       "br_steer": test_br_steer();
       "starve_hold": test_starve_hold();

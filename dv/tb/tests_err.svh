@@ -1304,8 +1304,9 @@
     end
   endtask
 
-  // single-bit flips, one per run segment with a reset before each
-  task automatic test_flip_campaign();
+  // single-bit flips, one per run segment with a reset before each. A replay runs the
+  // campaign's stream up to flip number replay and judges that flip alone.
+  task automatic test_flip_campaign(int replay = -1);
     int flips;
     int site_id;
     int dom;
@@ -1324,6 +1325,7 @@
     logic err;
     string first;
     if (!$value$plusargs("FLIPS=%d", flips)) flips = 20;
+    if (replay >= 0) flips = replay + 1;
     corrected = new[NUM_FLIP_SITES];
     checked = new[NUM_FLIP_SITES];
     missed = new[NUM_FLIP_SITES];
@@ -1360,6 +1362,14 @@
       // design assertions describe fault-free state, so a flip may trip them on its way
       // to a machine check; they are listed but the outcome is judged at the ports
       arch_fails = env.n_fail - fails_before - (mon_assert_cycles - asserts_before);
+      if (replay >= 0 && n != replay) begin
+        env.n_fail = fails_before;
+        env.first_fail = first;
+        continue;
+      end
+      if (replay >= 0)
+        $display("flip %0d: %s domain %0d entry %0d bit %0d", n, flip_site(site_id).name, dom,
+                 entry, bit_idx);
       if (arch_fails == 0 && done && !any_mcheck) corrected[site_id]++;
       else if (arch_fails == 0 && done && synd[0] && synd[5:2] == 4'(flip_site(site_id).src))
         checked[site_id]++;
@@ -1382,6 +1392,10 @@
       if (corrected[s] + checked[s] + missed[s] > 0)
         $display("flips in %s: %0d corrected, %0d machine-checked, %0d missed",
                  flip_site(s).name, corrected[s], checked[s], missed[s]);
+    end
+    if (replay >= 0) begin
+      env.check(good == 1, $sformatf("flip %0d of the campaign stream missed", replay));
+      return;
     end
     $display("MEASURE T4 %.1f of %0d", 100.0 * real'(good) / real'(flips), flips);
     env.check(good * 100 >= flips * 99, $sformatf("T4: %0d of %0d flips ended correctly, below 99%%",
