@@ -98,6 +98,18 @@ the reference model does not expect.
    * - Store-release checker
      - Checks that H never moves back, never covers a micro-op earlier than
        twelve cycles after its retire, and does cover it soon after.
+   * - Source checker
+     - Follows every physical tag from the ports alone. A tag holds a value
+       once a packet naming it as destination has issued and has not been
+       cancelled, and the initial mappings and the new mapping of a
+       hardened micro-op hold one too. A tag loses its value when a kill
+       covers its producer, when its producer's packet is cancelled, when a
+       rollback undoes its retired producer, and when the hardening of a
+       newer mapping of its register frees it. A packet that reads a source
+       without a value must be cancelled or killed in the next cycle, or
+       the test fails. The checker is independent of the cluster model's
+       latency check, which it backs up, and counts its violations so that
+       a test can require none in a stretch of cycles.
    * - APB master
      - Reads and writes the registers, checks reset values, byte strobes and
        PSLVERR on unmapped offsets. It shares the reset, so a transfer whose
@@ -1037,8 +1049,10 @@ FP micro-ops, so a random flip in a memory or FP scheduler entry lands in
 a free entry and changes nothing. ``flip_iq_fields`` flips every field of
 a waiting entry of both queues instead. A micro-op that never wakes after
 a flipped source tag is flushed at the head by the head-hang limit, which
-``hang_head`` and ``hang_collide`` check with a lost wakeup. No test flips
-the source tag of a waiting entry itself.
+``hang_head`` and ``hang_collide`` check with a lost wakeup. The
+``flip_iq_*_entry`` tests flip every field of an entry that still waits on
+its last source, with its dependents behind it, so that the wakeup of the
+dropped micro-op and the recovery kill meet.
 
 .. list-table:: Error tests
    :header-rows: 1
@@ -1246,6 +1260,63 @@ the source tag of a waiting entry itself.
        and FP micro-ops but no branch, so no kill frees the entry first.
        Each segment must log ``ES_IQ_PAYLOAD``, take no machine check,
        and both threads finish with the reference model's state.
+   * - ``flip_iq_int_entry``
+     - full, one-thread, reduced
+     - One segment per field of an integer scheduler entry (every payload
+       field and parity bit, then sources, their valid bits, destination,
+       thread, ``seq``, class, ROB index and the three flags), the lowest
+       bit of the field each time. The target is an ALU micro-op at the
+       end of a chain of twenty ALU micro-ops, followed by a 1-cycle
+       dependent and a second dependent, and it is flipped three cycles
+       after its rename while it waits on the chain. Each field runs three
+       times: with thread 0's window empty (an older divide of 60 cycles
+       holds retire while the chain runs), with its window full (the chain
+       retires up to the target) and, in two-thread builds, with thread 1
+       retiring a dense program beside the full window. Each segment must
+       log ``ES_IQ_PAYLOAD`` without a thread, kill thread 0, kill a busy
+       thread 1, and finish every program with the reference model's
+       state, with no machine check. The flipped entry must not issue
+       before thread 0's first kill, and the source checker must see no
+       violation. The window at the first kill must be empty exactly in the
+       empty-window segments, except for ``at_head``, whose micro-op waits
+       for an empty window by design. A flip of the waiting source's tag or
+       valid bit, or of the class, may instead leave the entry unissued, and
+       then the head-hang flush (``HANG`` at 400, ``CNT_CE`` 1, ``SYND``
+       empty) is taken too.
+   * - ``flip_iq_mem_entry``
+     - full, one-thread, reduced
+     - As ``flip_iq_int_entry`` for the fields of a memory scheduler entry,
+       with a load whose base register ends the chain, followed by a
+       1-cycle dependent of the load.
+   * - ``flip_iq_fp_entry``
+     - full, one-thread
+     - As ``flip_iq_int_entry`` for the fields of an FP scheduler entry,
+       with an FP add at the end of a chain of seven FP adds.
+   * - ``flip_iq_at_head``
+     - full, one-thread, reduced
+     - ``at_head`` set in the ALU target of ``flip_iq_int_entry`` with the
+       window empty, in integer queue 1. The programs add up to eleven
+       micro-ops on the chain's result ahead of the target until it is
+       steered to queue 1. The entry waits for the head and an empty
+       window, fails its check there and must be handled as a payload
+       error, with its dependents never issued on its register. In
+       two-thread builds it runs again with thread 1 busy.
+   * - ``flip_campaign_seed2``
+     - full
+     - The stream of ``make t4`` with seed 2 up to flip 10, which is judged
+       alone as in the campaign and must end correct or in a logged
+       machine check. The flip it lands on is printed, because any change
+       to the design or the testbench moves the stream.
+   * - ``flip_mem_issued``
+     - full
+     - One segment per field of a memory scheduler entry, flipped in the
+       cycle that the load issues, before its LSU report. With a hit report
+       the flip must end with ``ES_IQ_PAYLOAD`` or change nothing. With a
+       bank-conflict report the load issues again from the entry, and the
+       flip must be logged as ``ES_IQ_PAYLOAD`` there. Neither may leave
+       the load waiting for the head-hang flush, take a machine check,
+       finish with a state other than the reference model's, or let the
+       source checker see a violation.
    * - ``flip_free_mcheck``
      - full
      - Eight segments, each with one free-vector parity flip 100 to 300
