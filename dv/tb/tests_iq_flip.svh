@@ -162,6 +162,7 @@
     tag = $sformatf("%s entry, %s, %s (bit %0d)", iqf_kind_name(kind), iqf_scen_name(scen),
                     field, b);
     err_setup();
+    hang_reported = 1'b0;
     iqf_program(kind, scen, pad, pc);
     reset_dut(8);
     u_apb.write(REG_HANG, 32'd400, 4'b0011, err);
@@ -205,7 +206,7 @@
       $asserton;
     end
 
-    run_until_done(10000);
+    run_until_done(3000);
     iqf_armed = 1'b0;
     for (int t = 0; t < NUM_THREADS; t++) expect_done(t);
     u_apb.read(12'h040, synd, err);
@@ -298,6 +299,7 @@
     tag = $sformatf("issued load, %s, %s (bit %0d)", conflict ? "bank conflict and reissue" :
                     "hit report", field, b);
     err_setup();
+    hang_reported = 1'b0;
     iqf_program(IQF_MEM, IQF_FULL, 0, pc);
     env.mem.bank_pct = conflict ? 100 : 0;
     reset_dut(8);
@@ -328,7 +330,7 @@
       $asserton;
     end
 
-    run_until_done(10000);
+    run_until_done(3000);
     for (int t = 0; t < NUM_THREADS; t++) expect_done(t);
     u_apb.read(12'h040, synd, err);
     u_apb.read(12'h050, ce, err);
