@@ -91,7 +91,13 @@
     for (int i = 0; i < 24; i++) gen.alu(OP_ADDI, 10 + i % 16, 0, -1, 3 * i);
     gen_epilogue(gen);
     env.fe_bubble_pct[0] = 0;
+
+    // a thread without a program fetches NOPs, so an idle thread halts at once
     if (NUM_THREADS > 1 && scen == IQF_BOTH) dense_program(1, 900);
+    else if (NUM_THREADS > 1) begin
+      gen = new(env.prog[1]);
+      gen.halt();
+    end
     env.div_min = 60;
     env.div_max = 60;
     env.mem.bank_pct = 0;
