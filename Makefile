@@ -40,12 +40,17 @@ mutants:
 SYN_OUT    := $(OUT)/syn
 PNR_OUT    := $(OUT)/pnr
 CELL_LIMIT := 60000
+CORES      ?= 4
 SYNTH_BUILDS ?= full reduced
-ORFS       = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile NUM_CORES=4
-PNR_ORFS   = $(ORFS) DESIGN_CONFIG=$(CURDIR)/$(PNR_OUT)/src/syn/config.mk WB_BUILD=reduced \
-             WORK_HOME=$(CURDIR)/$(PNR_OUT)
+ORFS       = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile NUM_CORES=$(CORES)
 
-.PHONY: pnr pnr-unit gate
+# units of wb_top, smallest first, laid out one at a time when the whole build is too large
+PNR_UNITS  := wb_ras wb_replay_retry wb_replay wb_recover_err wb_dispatch wb_recover wb_commit \
+              wb_rob wb_freelist wb_rat wb_iq_mem wb_iq_int
+PNR_ORFS   = $(ORFS) DESIGN_CONFIG=$(CURDIR)/$(PNR_OUT)/src/syn/config.mk WB_BUILD=reduced \
+             WB_TOP=$(UNIT) WORK_HOME=$(CURDIR)/$(PNR_OUT)/$(UNIT)
+
+.PHONY: pnr pnr-unit pnr-route gate
 synth:
 	@set -e; for b in $(SYNTH_BUILDS); do \
 	  mkdir -p $(SYN_OUT)/$$b; \
@@ -59,8 +64,8 @@ synth:
 	  echo "ten worst paths: $(SYN_OUT)/$$b/sta.rpt"; \
 	done
 
-# one unit alone, e.g. make synth-unit UNIT=wb_iq_mem BUILD=full; its ports carry the
-# constraints of the top
+# one unit alone, e.g. make synth-unit UNIT=wb_iq_mem BUILD=full, with the port
+# budgets of its instance in wb_top
 UNIT  ?= wb_iq_mem
 BUILD ?= full
 UNIT_OUT = $(SYN_OUT)/$(UNIT)_$(BUILD)
@@ -77,25 +82,31 @@ synth-unit:
 	@grep "^worst slack" $(UNIT_OUT)/sta.rpt
 	@echo "ten worst paths: $(UNIT_OUT)/sta.rpt"
 
+# The reduced build is laid out whole under CELL_LIMIT cells and unit by unit at or
+# over it. Sources are copied first, so edits made during the run do not reach it.
 pnr:
-	@rm -rf $(PNR_OUT)/src && mkdir -p $(PNR_OUT)/src && cp -rp rtl syn $(PNR_OUT)/src/
-	@echo "pnr reduced: $(PNR_OUT)/pnr.log"
-	@$(PNR_ORFS) synth > $(PNR_OUT)/pnr.log 2>&1
-	@syn/cells.sh $(PNR_OUT)/reports/asap7/wb_top_reduced/base/synth_stat.txt $(CELL_LIMIT)
-	@$(PNR_ORFS) route >> $(PNR_OUT)/pnr.log 2>&1
-	@$(PNR_ORFS) run RUN_SCRIPT=$(CURDIR)/syn/pnr_check.tcl RUN_LOG_NAME_STEM=pnr_check
+	@rm -rf $(PNR_OUT) && mkdir -p $(PNR_OUT)/src $(PNR_OUT)/wb_top && cp -rp rtl syn $(PNR_OUT)/src/
+	@echo "synth reduced: $(PNR_OUT)/wb_top/pnr.log"
+	@$(ORFS) DESIGN_CONFIG=$(CURDIR)/$(PNR_OUT)/src/syn/config.mk WB_BUILD=reduced \
+	  WORK_HOME=$(CURDIR)/$(PNR_OUT)/wb_top synth > $(PNR_OUT)/wb_top/pnr.log 2>&1
+	@cells=$$(syn/cells.sh $(PNR_OUT)/wb_top/reports/asap7/wb_top_reduced/base/synth_stat.txt) || exit 1; \
+	echo "reduced build $$cells"; \
+	if [ "$${cells#cells: }" -lt $(CELL_LIMIT) ]; then designs=wb_top; else designs="$(PNR_UNITS)"; fi; \
+	for unit in $$designs; do $(MAKE) --no-print-directory pnr-route UNIT=$$unit || true; done; \
+	syn/pnr_report.sh $(PNR_OUT) $$designs
 
-# one unit of the reduced build through the same flow and checks, e.g. make pnr-unit
-# UNIT=wb_ras; its ports carry the constraints of the top
+# one unit of the reduced build through the same flow and checks, e.g. make pnr-unit UNIT=wb_ras
 pnr-unit:
-	@rm -rf $(PNR_OUT)/$(UNIT) && mkdir -p $(PNR_OUT)/$(UNIT)/src && cp -rp rtl syn $(PNR_OUT)/$(UNIT)/src/
+	@rm -rf $(PNR_OUT)/src $(PNR_OUT)/$(UNIT) && mkdir -p $(PNR_OUT)/src && cp -rp rtl syn $(PNR_OUT)/src/
+	@$(MAKE) --no-print-directory pnr-route
+	@syn/pnr_report.sh $(PNR_OUT) $(UNIT)
+
+pnr-route:
+	@mkdir -p $(PNR_OUT)/$(UNIT)
 	@echo "pnr $(UNIT) reduced: $(PNR_OUT)/$(UNIT)/pnr.log"
-	@$(ORFS) DESIGN_CONFIG=$(CURDIR)/$(PNR_OUT)/$(UNIT)/src/syn/config.mk WB_BUILD=reduced \
-	  WB_TOP=$(UNIT) WORK_HOME=$(CURDIR)/$(PNR_OUT)/$(UNIT) route > $(PNR_OUT)/$(UNIT)/pnr.log 2>&1
-	@syn/cells.sh $(PNR_OUT)/$(UNIT)/reports/asap7/$(UNIT)_reduced/base/synth_stat.txt
-	@$(ORFS) DESIGN_CONFIG=$(CURDIR)/$(PNR_OUT)/$(UNIT)/src/syn/config.mk WB_BUILD=reduced \
-	  WB_TOP=$(UNIT) WORK_HOME=$(CURDIR)/$(PNR_OUT)/$(UNIT) \
-	  run RUN_SCRIPT=$(CURDIR)/syn/pnr_check.tcl RUN_LOG_NAME_STEM=pnr_check
+	@$(PNR_ORFS) route >> $(PNR_OUT)/$(UNIT)/pnr.log 2>&1
+	@$(PNR_ORFS) run RUN_SCRIPT=$(CURDIR)/$(PNR_OUT)/src/syn/pnr_check.tcl RUN_LOG_NAME_STEM=pnr_check \
+	  >> $(PNR_OUT)/$(UNIT)/pnr.log 2>&1
 
 # start from X in Icarus and the smoke test on the reduced build's netlist, which is
 # synthesized first when it is missing

@@ -17,6 +17,7 @@ export VERILOG_FILES = $(addprefix $(WB_ROOT)/,$(filter-out $(WB_MAPPED),$(filte
                        $(WB_ROOT)/syn/wb_regfile_macro.sv
 export VERILOG_DEFINES = $(patsubst +define+%,-D%,$(filter +define+%,$(WB_LIST)))
 export SDC_FILE = $(WB_ROOT)/syn/constraints.sdc
+export WB_RTL = $(WB_ROOT)/rtl
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc

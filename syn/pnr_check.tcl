@@ -1,7 +1,62 @@
-# sign-off checks of the routed reduced build at both corners
+# sign-off checks of a routed design at both corners
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 5_route.odb 5_route.sdc
 set_propagated_clock [all_clocks]
+
+set failures {}
+
+proc read_text {path} {
+  if {![file exists $path]} {
+    puts "pnr: failed (missing $path)"
+    exit 1
+  }
+  set handle [open $path r]
+  set text [read $handle]
+  close $handle
+  return $text
+}
+
+# cells and area without fill and tap cells
+set block [ord::get_db_block]
+set microns [$block getDbUnitsPerMicron]
+set cells 0
+set area 0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if {[$master isFiller] || [string match -nocase *tap* [$master getName]]} {
+    continue
+  }
+  incr cells
+  set area [expr {$area + double([$master getWidth]) * [$master getHeight] / $microns / $microns}]
+}
+puts "cells: $cells"
+puts [format "area: %.1f" $area]
+
+if {[design_is_routed]} {
+  puts "routed: yes"
+} else {
+  puts "routed: no"
+  lappend failures "unrouted nets"
+}
+
+# The router's own count after its last iteration decides. The marker report
+# must exist and agree with it, because a report that is missing or cut short
+# would otherwise read as clean.
+set route_log [read_text $::env(LOG_DIR)/5_2_route.log]
+set counts [regexp -all -inline {Number of violations = (\d+)\.} $route_log]
+if {[llength $counts] == 0} {
+  puts "pnr: failed (no violation count in 5_2_route.log)"
+  exit 1
+}
+set drc_count [lindex $counts end]
+set markers [regexp -all -line {^\s*violation type:} [read_text $::env(REPORTS_DIR)/5_route_drc.rpt]]
+puts "drc: $drc_count"
+if {$markers != $drc_count} {
+  lappend failures "drc report lists $markers markers against the router's $drc_count"
+}
+if {$drc_count > 0} {
+  lappend failures "router drc violations"
+}
 
 # extracted wires, read back so that both corners use them
 define_process_corner -ext_model_index 0 X
@@ -9,43 +64,22 @@ extract_parasitics -ext_model_file $::env(RCX_RULES)
 write_spef $::env(RESULTS_DIR)/5_route_check.spef
 read_spef $::env(RESULTS_DIR)/5_route_check.spef
 
-set failures {}
-
-if { ![design_is_routed] } {
-  lappend failures "unrouted nets"
-}
-
-# the router writes one violation header per marker
-set drc_count 0
-set drc_report $::env(REPORTS_DIR)/5_route_drc.rpt
-if { [file exists $drc_report] } {
-  set handle [open $drc_report r]
-  foreach line [split [read $handle] "\n"] {
-    if { [string match "violation type:*" [string trim $line]] } {
-      incr drc_count
-    }
-  }
-  close $handle
-}
-puts "router drc violations: $drc_count"
-if { $drc_count > 0 } {
-  lappend failures "router drc violations"
-}
-
+# a corner without a constrained path reads as infinite slack and fails
 foreach corner {WC BC} {
   set scene [sta::find_scene $corner]
   set setup [expr {[sta::worst_slack_scene $scene max] * 1e12}]
   set hold [expr {[sta::worst_slack_scene $scene min] * 1e12}]
-  puts [format "corner %s: worst setup slack %.1f ps, worst hold slack %.1f ps" $corner $setup $hold]
-  if { $setup < 0 } {
-    lappend failures "setup at $corner"
+  foreach {check slack} [list setup $setup hold $hold] {
+    if {![string is double -strict $slack] || abs($slack) > 1e6} {
+      lappend failures "no $check slack at $corner"
+    } elseif {$slack < 0} {
+      lappend failures "$check at $corner"
+    }
   }
-  if { $hold < 0 } {
-    lappend failures "hold at $corner"
-  }
+  puts [format "corner %s: setup %.1f ps, hold %.1f ps" $corner $setup $hold]
 }
 
-if { [llength $failures] > 0 } {
+if {[llength $failures] > 0} {
   puts "pnr: failed ([join $failures {, }])"
   exit 1
 }

@@ -7,12 +7,17 @@ foreach macro {fakeregfile_32x46 fakeregfile_64x64} {
   read_liberty $platform/lib/NLDM/$macro.lib
 }
 
-read_verilog $::env(WB_NETLIST)
+# the constraints pick a unit's port budgets from its instance in wb_top
+set ::env(DESIGN_NAME) wb_top
 if {[info exists ::env(WB_TOP)]} {
-  link_design $::env(WB_TOP)
-} else {
-  link_design wb_top
+  set ::env(DESIGN_NAME) $::env(WB_TOP)
 }
+if {![info exists ::env(WB_RTL)]} {
+  set ::env(WB_RTL) [file normalize [file dirname [info script]]/../rtl]
+}
+
+read_verilog $::env(WB_NETLIST)
+link_design $::env(DESIGN_NAME)
 read_sdc $::env(WB_SDC)
 
 # the reset net is not buffered until placement, so its paths are timed in
