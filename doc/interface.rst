@@ -123,6 +123,52 @@ high and completes in the second.
        ``CNT_RETRY``
      - 0. An event in the last cycle before the reset is not counted.
 
+Port timing
+-----------
+
+Every port is synchronous to the rising edge of ``i_clk`` (period 2,600 ps).
+The neighbors launch from flops and capture into flops on the same clock
+tree. The table gives, in picoseconds, the latest arrival of an input and
+the latest time an output is valid, both measured from the clock edge at the
+flops. ``make synth`` and ``make pnr`` check the block against these
+figures.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 44
+
+   * - Ports
+     - Budget
+     - Neighbor
+   * - ``i_dec_valid``, ``i_dec_uop``
+     - arrive by 150
+     - driven from the decode queue's lane flops (a slow-corner
+       clock-to-Q of about 96) over a short wire
+   * - ``o_dec_ready``
+     - valid by 2,250
+     - leaves the decode queue 350 to take ready into its next head
+       pointer and next lanes
+   * - every other input
+     - arrive by 780
+     - launches from a flop and keeps 30% of the cycle for its own logic
+       and wire
+   * - every other output
+     - valid by 1,820
+     - keeps 30% of the cycle for its logic, wire and setup
+
+The decode queue of each thread presents its lanes from flops and must take
+``o_dec_ready`` into its next state within 350 ps. A queue that holds a
+precomputed next head pointer and next lanes for each count of taken lanes
+(zero to four) needs a five-way select behind a buffer tree that reaches
+about 400 lane flops, which takes about 175 ps for the tree, 80 ps for the
+select, 50 ps of wire and 30 ps of setup at the slow corner. The combinational
+path from ``i_dec_valid`` and ``i_dec_uop`` to ``o_dec_ready`` is given the
+remaining 2,100 ps.
+
+An input must not change until 30 ps after the edge, a bare fast-corner
+clock-to-Q, and an output holds its value for at least 10 ps after the edge
+for the hold time of the neighbor's flop.
+
 Identifiers
 -----------
 
@@ -178,7 +224,7 @@ Each thread has a decode queue of four lanes. Lane 0 is the oldest micro-op.
 
 ``o_dec_ready`` depends combinationally on ``i_dec_valid`` and
 ``i_dec_uop`` of both threads, so the decode queue must drive them from
-flops. After taking *k* lanes the queue presents the next micro-op in lane 0
+flops (see Port timing). After taking *k* lanes the queue presents the next micro-op in lane 0
 of the following cycle. A lane's contents need not be held from cycle to
 cycle, because the engine decides on what is presented in each cycle.
 

@@ -262,14 +262,21 @@ rename, which the architecture does not describe.
 Timing
 ------
 
-The reduced build's worst setup slack before placement is -359 ps at the
-slow corner (total -1,424 ps, ``make synth``), and only the four bits of
-``o_dec_ready`` fail. Their path runs from a lane's class in ``i_dec_uop``
-through the steering, the room checks, the group take and the thread pick
-to ``o_dec_ready`` in the same cycle, about 1,400 ps of logic between the
-two 780 ps port budgets. Every register endpoint meets timing, the nearest
-at +94 ps (``u_recover`` checkpoint release from the completion reports).
-With the units kept as modules (``WB_HIER=1``) the worst slack is -336 ps
+The glue of ``wb_top`` and every path that crosses a unit boundary are
+checked by the flattened synthesis of the whole reduced build, timed with
+``syn/sta.tcl`` at the slow corner before placement. On the synthesis of
+``make pnr`` (94,410 cells, the configuration of ``make synth``) the worst
+setup slack is -31 ps (total -417 ps). The ten worst paths all start at a
+completion report (``i_cmpl``) and end in ``wb_recover`` at the walk state
+(``walk_act_r``, ``walk_seq_r``), the checkpoint release (``o_ckpt_free``)
+and the released sequence number (``released_seq_r``). These are RTL
+fixes, and the clock is not relaxed for them.
+
+With the decode queue's port budgets (see Constraints), ``o_dec_ready``
+meets timing with +432 ps, and its worst path now starts at the
+checkpoint restore flop of ``wb_recover``. Against the former two 780 ps
+budgets the path from ``i_dec_uop`` to ``o_dec_ready`` failed by 349 ps.
+With the units kept as modules (``WB_HIER=1``) the worst slack was -336 ps
 (total -11,798 ps), from the base pointer of the shadow queue through the
 free list's parity report, the error hold and the retire room to the row
 release of ``wb_rob``, because nothing is optimized across the unit
@@ -282,15 +289,14 @@ retire takes the head lanes without the kill and the registered
 machine-check sources of ``wb_recover`` (``o_mcheck_early``), and the
 pending head flush of ``wb_commit_trap`` clears a cycle after it is taken.
 
-The full build has not been synthesized since the first area rework, when
-it counted 626,932 cells with the units kept as modules and its worst
-slack was -1,400 ps on the kill path described above.
+FULL_BUILD_RESULT
 
 Constraints
 -----------
 
-All values are in picoseconds. Every input except ``i_clk`` and every output
-carries a separate minimum and maximum delay.
+``syn/constraints.sdc`` serves the whole build and every unit laid out
+alone. All values are in picoseconds, and every input except ``i_clk`` and
+every output carries a separate minimum and maximum delay.
 
 .. list-table::
    :header-rows: 1
@@ -306,12 +312,20 @@ carries a separate minimum and maximum delay.
      - 780
      - 30% of the period. Every neighbor launches from a flop and keeps 30%
        of the cycle for its own logic and wire.
-   * - input delay, minimum
-     - 30
-     - a bare clock-to-Q of an ASAP7 flop at the fast corner (about 34)
    * - output delay, maximum
      - 780
      - 30% of the period for the neighbor's logic, wire and setup
+   * - ``i_dec_valid``, ``i_dec_uop``, maximum
+     - 150
+     - the decode queue drives its lanes from flops (slow-corner
+       clock-to-Q about 96, then a short wire)
+   * - ``o_dec_ready``, maximum
+     - 350
+     - the decode queue's update of its head pointer and lanes (see the
+       interface specification, Port timing)
+   * - input delay, minimum
+     - 30
+     - a bare clock-to-Q of an ASAP7 flop at the fast corner (about 34)
    * - output delay, minimum
      - −10
      - the hold time of a neighbor's capture flop at the fast corner, with no
@@ -321,13 +335,45 @@ carries a separate minimum and maximum delay.
      - a small buffer drives each input and each output sees a few gate
        inputs
 
+Port delays are taken from the clock at the first flop on the ``i_clk`` net
+(``-reference_pin``), not from the bare clock port. The neighbor then sits
+on the same clock tree, launching and capturing when the design's own flops
+do. Timed from the port, every capture flop would see the tree's insertion
+delay (about 70 ps at BC and 140 ps at WC in ``wb_ras``) that a port does
+not, and hold repair would fill the inputs with buffers. Before clock-tree
+synthesis the reference pin sees the ideal clock, so the figures above
+hold as given.
+
+A unit laid out alone takes its port budgets from its instance in
+``rtl/wb_top.sv``, which the constraint file reads. The rule, for each port
+of the unit:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - The port
+     - Maximum delay
+   * - connects to an input of ``wb_top``
+     - that input's delay
+   * - drives an output of ``wb_top``
+     - that output's delay
+   * - reads an output of ``wb_top`` (for example ``i_iss_valid`` of
+       ``wb_replay``)
+     - input delay of the period less that output's delay, so the unit is
+       budgeted like the outside neighbor
+   * - joins another unit, directly or through the glue of ``wb_top``
+     - half the period, 1,300, on each side
+
+The two sides of a path between units therefore add up to the period at
+most. The glue logic of ``wb_top`` is not in any unit's layout. It and the
+joined paths are timed whole by the flattened synthesis of ``make synth``
+(see Timing), which is the check for every path that crosses a unit
+boundary.
+
 The reset ``i_rst_n`` is synchronous and is timed as a data input with the
 same delays. Its net is not buffered before placement, so the OpenSTA run of
 ``make synth`` sets a false path from it. ``make pnr`` times it in full.
-
-The combinational path from ``i_dec_valid`` and ``i_dec_uop`` to
-``o_dec_ready`` has the 1,040 ps between the two 780 ps budgets, which
-the reduced build misses by 359 ps (see Timing).
 
 The corners are WC (SS, 0.63 V, 100 °C) and BC (FF, 0.77 V, 25 °C). Both are
 checked for setup and hold after routing. Synthesis maps against WC.

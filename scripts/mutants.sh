@@ -133,7 +133,7 @@ one() {
     +verilator+rand+reset+2 +verilator+seed+"$tseed" >run.log 2>&1) || status=$?
   if ((status == 124)); then
     echo "$id: wall-clock time-out, not a kill" >"$out/$id.result"
-  elif ((status == 0)) && grep -qE '[0-9]+ passed, 0 failed' "$copy/run.log"; then
+  elif ((status == 0)) && grep -qE ': [1-9][0-9]* passed, 0 failed$' "$copy/run.log"; then
     echo "$id: survived ($unit, $file)" >"$out/$id.result"
   else
     echo "$id: killed by $test" >"$out/$id.result"
@@ -141,10 +141,11 @@ one() {
   rm -rf "$copy"
 }
 
-# enabled rows and the image each one modifies, top-level rows first because they build longest
+# enabled rows with the image each one modifies and its test, top-level rows first
+# because they build longest
 rows() {
   awk -F'\t' 'NR == FNR { on[$1] = 1; next }
-    $1 ~ /^m/ && on[$2] { split($7, test, " "); print ($7 ~ /^tb / ? 0 : 1), $1, test[1] "." test[2] }' \
+    $1 ~ /^m/ && on[$2] { split($7, test, " "); print ($7 ~ /^tb / ? 0 : 1), $1, test[1] "." test[2], $7 }' \
     "$enabled" "$table" | sort -s -k1,1n | cut -d' ' -f2-
 }
 

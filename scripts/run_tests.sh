@@ -43,7 +43,7 @@ run_one() {
     timeout 600 "$bin" +TEST="$test" +verilator+rand+reset+2 +verilator+seed+"$seed" \
       +verilator+coverage+file+"$out/cov/$(basename "$log" .log).dat" >"$log" 2>&1
     status=$?
-    grep -qE '[0-9]+ passed, 0 failed' "$log" || status=1
+    grep -qE ': [1-9][0-9]* passed, 0 failed$' "$log" || status=1
   fi
   echo "$status" >"$log.status"
 }
@@ -93,11 +93,20 @@ for r in "${runs[@]}"; do
   [[ $kind == tb ]] && queue+=("build $kind.$list") || units+=("build $kind.$list")
 done
 queue+=("${units[@]}")
+# A planted fault runs only against a test of this list, whose run shows that the
+# unmodified image passes it. Any other row is left without a result, which fails.
 if [[ -n $mutants ]]; then
   mkdir -p "$mutants"
   rm -f "$mutants"/*.result
-  while read -r id image; do
-    [[ -n ${seen[$image]:-} ]] && queue+=("mutant $id $image")
+  declare -A listed
+  for r in "${runs[@]}"; do listed[$r]=1; done
+  while read -r id image test; do
+    [[ -n ${seen[$image]:-} ]] || continue
+    if [[ -z ${listed[$test]:-} ]]; then
+      echo "$id: $test is not a run of this list"
+      continue
+    fi
+    queue+=("mutant $id $image")
   done < <(scripts/mutants.sh rows)
 fi
 for i in "${!runs[@]}"; do queue+=("run $i"); done
