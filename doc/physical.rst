@@ -446,41 +446,32 @@ area rises by about 550 um², and each bank uses three of the 32 rows.
 Layout
 ------
 
-``make pnr`` has not laid out the reduced build, which is over the
-60,000-cell gate. The flow, ``syn/config.mk``, ``syn/constraints.sdc`` and
-``syn/pnr_check.tcl`` were run through detailed routing on single units
-instead. The units' ports carry the port delays of the top, which is
-pessimistic for a port that faces another unit.
+The reduced build counts over the 60,000 cells that the flow fits in the
+memory of the project machines, so ``make pnr`` lays it out unit by unit,
+as the requirements allow for a design past 40,000 cells. It first
+synthesizes the whole reduced build to count it, and below 60,000 cells
+it lays out the whole build instead. Every unit instance of ``wb_top`` is
+laid out alone, one after the other and smallest first, from
+``syn/config.mk`` and ``syn/constraints.sdc`` with ``WB_TOP`` naming the
+unit: ``wb_ras``, ``wb_replay_retry``, ``wb_replay``, ``wb_recover_err``,
+``wb_dispatch``, ``wb_recover``, ``wb_commit``, ``wb_rob``,
+``wb_freelist``, ``wb_rat``, ``wb_iq_mem`` and ``wb_iq_int``. The glue of
+``wb_top`` is in no unit, and it is timed by the flattened synthesis (see
+Timing). ``make pnr-unit UNIT=<unit>`` runs one unit the same way.
 
-.. list-table:: Layout of single units, reduced build
-   :header-rows: 1
-   :widths: 22 20 58
+Each unit runs the flow to detailed routing in ``build/pnr/<unit>/`` on
+``CORES`` cores (four unless set), and then ``syn/pnr_check.tcl`` on the
+routed design. The check fails when a net is unrouted, when the router's
+own violation count after its last iteration is not zero, when the DRC
+report is missing or lists a different number of markers, when the routing
+log or a report cannot be read, and on negative or missing setup or hold
+slack at WC or BC, with the wires extracted. ``syn/pnr_report.sh`` then
+prints one line per unit (cells and area without fill and tap cells,
+routed, DRC count, and the setup and hold slack of both corners) from each
+``pnr_check.log``, and fails if any unit failed, left no result or was not
+run.
 
-   * - Unit and tree
-     - Command
-     - Result
-   * - ``wb_ras``, tree before the second area rework
-     - the flow's ``route`` and ``run RUN_SCRIPT=syn/pnr_check.tcl``
-       targets with ``WB_TOP=wb_ras``, as ``make pnr-unit`` runs them
-     - 1,950 cells, 330 um² at 53% utilization. Every net routed, no
-       router DRC violation. WC setup +320.0 ps and hold +6.6 ps, BC setup
-       +720.5 ps and hold +11.2 ps. ``pnr_check.tcl`` reports clean.
-       Detailed routing took 20 minutes and 1.7 GB on two cores of a loaded
-       machine.
-   * - ``wb_ras``, this tree
-     - ``make pnr-unit UNIT=wb_ras``
-     - stops in clock-tree synthesis. The report fields of ``wb_ras`` are
-       no longer reset, so their flops take the input ports with no logic
-       in front, and with the 30 ps minimum input delay hold repair ran
-       into the flow's buffer limit for a design of this size (437 hold
-       buffers, -50 ps left). Inside ``wb_top`` these inputs come from
-       other units, not from ports.
-   * - ``wb_commit_window``, tree before the second area rework
-     - as the first row
-     - macro placement of its record RAM, global placement and clock-tree
-       synthesis completed. The run was stopped in global routing, while
-       repair of the unit's output port paths (-550 ps against the top's
-       port budgets) ran, to free the machine.
+LAYOUT_RESULTS
 
 Gate-level check
 ----------------

@@ -79,6 +79,10 @@ foreach corner {WC BC} {
   puts [format "corner %s: setup %.1f ps, hold %.1f ps" $corner $setup $hold]
 }
 
+# worst paths with their start and end points
+report_checks -path_delay max -group_path_count 5 -format short
+report_checks -path_delay min -group_path_count 5 -format short
+
 if {[llength $failures] > 0} {
   puts "pnr: failed ([join $failures {, }])"
   exit 1
