@@ -18,7 +18,14 @@ module wb_recover_err
     input seq_t [NUM_THREADS-1:0] i_retire_seq,
     input seq_t [NUM_THREADS-1:0] i_alloc_seq,
     input logic [NUM_THREADS-1:0] i_ckstop,
+    input logic [NUM_THREADS-1:0][ROB_CNT_W-1:0] i_thread_rows,
 
+    // issue-time check failures of the schedulers, in the payload read cycle
+    input logic i_iss_err_int,
+    input logic i_iss_err_mem,
+    input logic i_iss_err_fp,
+
+    output logic                       o_iss_hold,
     output logic                       o_pending,
     output err_act_t [NUM_THREADS-1:0] o_act,
     output err_rpt_t                   o_err
@@ -192,7 +199,70 @@ module wb_recover_err
     end
   end
 
+  // issue hold
+  // The failing entry woke its dependents in its select cycle, so issue stops from the cycle
+  // after the check until every thread has had a kill that leaves nothing unretired. A kill
+  // counts only once the reports of every check failure in the hold have been classified,
+  // because an earlier kill need not cover the recovery they start. A thread in check-stop
+  // or without a reorder-buffer row has nothing to kill.
+  logic                   iss_err;
+  logic                   hold_r;
+  logic                   hold_rpt_r;
+  logic                   hold_cls_r;
+  logic                   hold_open;
+  logic [NUM_THREADS-1:0] hold_done_r;
+  logic [NUM_THREADS-1:0] hold_done;
+
+  assign iss_err   = i_iss_err_int || i_iss_err_mem || (FP_EN && i_iss_err_fp);
+  assign hold_open = iss_err || hold_rpt_r || hold_cls_r;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      hold_done[t] = hold_done_r[t] || (!hold_open && (i_ckstop[t] ||
+          (i_thread_rows[t] == '0) ||
+          (i_kill[t].valid && !seq_older(i_retire_seq[t] + 1'b1, i_kill[t].seq))));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_r      <= 1'b0;
+      hold_rpt_r  <= 1'b0;
+      hold_cls_r  <= 1'b0;
+      hold_done_r <= '0;
+    end else begin
+      hold_r      <= iss_err || (hold_r && !(&hold_done));
+      hold_rpt_r  <= iss_err;
+      hold_cls_r  <= hold_rpt_r;
+      hold_done_r <= hold_open ? '0 : hold_done;
+    end
+  end
+
+  assign o_iss_hold = hold_r;
+
 `ifndef SYNTHESIS
+  // a hold lasts through one classification, a rollback and its kill
+  localparam int HOLD_BOUND = 256;
+
+  int unsigned hold_cycles;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !hold_r) begin
+      hold_cycles <= 0;
+    end else begin
+      hold_cycles <= hold_cycles + 1;
+    end
+  end
+
+  a_hold_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hold_cycles < HOLD_BOUND);
+
+  a_hold_after_error :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) iss_err |=> o_iss_hold);
+
+  a_hold_to_kill :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_iss_hold && hold_open |=> o_iss_hold);
+
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_assert
     a_one_action :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(

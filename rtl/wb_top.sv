@@ -195,6 +195,10 @@ module wb_top
   // rollback, retry and check-stop
   err_act_t     [NUM_THREADS-1:0]                                 err_act;
   logic                                                           err_pending;
+  logic                                                           iss_err_int;
+  logic                                                           iss_err_mem;
+  logic                                                           iss_err_fp;
+  logic                                                           iss_hold;
   logic         [NUM_THREADS-1:0]                                 rb_start;
   seq_t         [NUM_THREADS-1:0]                                 rb_seq;
   logic         [NUM_THREADS-1:0]                                 rb_hold;
@@ -493,6 +497,8 @@ module wb_top
       .o_iss_valid        (o_iss_valid[P_ALUMD:P_ALU0]),
       .o_iss_pkt          (o_iss_pkt[P_ALUMD:P_ALU0]),
       .o_iss_cancel       (o_iss_cancel[P_ALUMD:P_ALU0]),
+      .o_iss_err          (iss_err_int),
+      .i_iss_hold         (iss_hold),
       .o_err              (err[3])
   );
 
@@ -516,6 +522,8 @@ module wb_top
         .o_iss_valid   (o_iss_valid[P_FP1:P_FP0]),
         .o_iss_pkt     (o_iss_pkt[P_FP1:P_FP0]),
         .o_iss_cancel  (o_iss_cancel[P_FP1:P_FP0]),
+        .o_iss_err     (iss_err_fp),
+        .i_iss_hold    (iss_hold),
         .o_err         (err[5])
     );
   end else begin : g_no_fp
@@ -527,6 +535,7 @@ module wb_top
     assign o_iss_pkt[P_FP1:P_FP0] = '0;
     assign o_iss_cancel[P_FP1:P_FP0] = '0;
     assign err[5] = '0;
+    assign iss_err_fp = 1'b0;
 
     logic fp_unused;
     assign fp_unused = ^iq_wr_valid[Q_FP];
@@ -559,6 +568,8 @@ module wb_top
       .o_iss_pkt      (o_iss_pkt[P_MEM1:P_MEM0]),
       .o_iss_poison   (mem_iss_poison),
       .o_iss_cancel   (o_iss_cancel[P_MEM1:P_MEM0]),
+      .o_iss_err      (iss_err_mem),
+      .i_iss_hold     (iss_hold),
       .o_err          (err[4])
   );
 
@@ -716,6 +727,11 @@ module wb_top
       .i_retire_seq (retire_seq),
       .i_alloc_seq  (rob_alloc_seq),
       .i_ckstop     (ckstop),
+      .i_thread_rows(rob_thread_rows),
+      .i_iss_err_int(iss_err_int),
+      .i_iss_err_mem(iss_err_mem),
+      .i_iss_err_fp (iss_err_fp),
+      .o_iss_hold   (iss_hold),
       .o_pending    (err_pending),
       .o_act        (err_act),
       .o_err        (err[E_CLASSIFY])
