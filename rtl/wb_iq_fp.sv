@@ -27,6 +27,10 @@ module wb_iq_fp
     output logic     [1:0] o_iss_valid,
     output iss_pkt_t [1:0] o_iss_pkt,
     output logic     [1:0] o_iss_cancel,
+    output logic           o_iss_err,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic           i_iss_hold,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     output err_rpt_t o_err
 );
@@ -335,6 +339,8 @@ module wb_iq_fp
       rd_index[p] = index_of(rd_grant_r[p]);
     end
   end
+
+  assign o_iss_err = |rd_par_err;
 
   wb_iq_par_report #(
       .DEPTH  (DEPTH),

@@ -33,9 +33,16 @@ module wb_iq_int
     output logic     [3:0] o_iss_valid,
     output iss_pkt_t [3:0] o_iss_pkt,
     output logic     [3:0] o_iss_cancel,
+    output logic           o_iss_err,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic           i_iss_hold,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     output err_rpt_t o_err
 );
+
+  logic [1:0] iss_err;
+  assign o_iss_err = |iss_err;
 
   localparam int NUM_IQ = 2;
   localparam int NUM_SEL = 2;
@@ -193,6 +200,7 @@ module wb_iq_int
         .o_iss_pkt     (iss_pkt[q]),
         .o_iss_poison  (iss_poison[q]),
         .o_iss_cancel  (iss_cancel[q]),
+        .o_iss_err     (iss_err[q]),
         .o_err         (err[q]),
         .o_err_index   (err_index[q])
     );

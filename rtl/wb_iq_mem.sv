@@ -36,6 +36,10 @@ module wb_iq_mem
     output iss_pkt_t [NUM_MEM_PORTS-1:0] o_iss_pkt,
     output poison_t  [NUM_MEM_PORTS-1:0] o_iss_poison,
     output logic     [NUM_MEM_PORTS-1:0] o_iss_cancel,
+    output logic                         o_iss_err,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                         i_iss_hold,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     output err_rpt_t o_err
 );
@@ -645,6 +649,8 @@ module wb_iq_mem
       rd_index[p] = index_of(rd_grant_r[p]);
     end
   end
+
+  assign o_iss_err = |rd_par_err;
 
   wb_iq_par_report #(
       .DEPTH  (DEPTH),

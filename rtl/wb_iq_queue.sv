@@ -56,6 +56,7 @@ module wb_iq_queue
     output iss_pkt_t [NUM_SEL-1:0] o_iss_pkt,
     output poison_t  [NUM_SEL-1:0] o_iss_poison,
     output logic     [NUM_SEL-1:0] o_iss_cancel,
+    output logic                   o_iss_err,
     output logic                   o_err,
     output logic     [    IDX_W:0] o_err_index
 );
@@ -476,6 +477,7 @@ module wb_iq_queue
       .o_iss_pkt     (o_iss_pkt),
       .o_iss_poison  (o_iss_poison),
       .o_iss_cancel  (o_iss_cancel),
+      .o_iss_err     (o_iss_err),
       .o_err         (o_err),
       .o_err_index   (o_err_index)
   );

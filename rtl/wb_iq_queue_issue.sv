@@ -47,6 +47,7 @@ module wb_iq_queue_issue
     output iss_pkt_t [NUM_SEL-1:0] o_iss_pkt,
     output poison_t  [NUM_SEL-1:0] o_iss_poison,
     output logic     [NUM_SEL-1:0] o_iss_cancel,
+    output logic                   o_iss_err,
     output logic                   o_err,
     output logic     [    IDX_W:0] o_err_index
 );
@@ -161,6 +162,7 @@ module wb_iq_queue_issue
   end
 
   assign o_rd_drop = rd_valid_r & (rd_par_err | rd_hit);
+  assign o_iss_err = |rd_par_err;
 
   wb_iq_par_report #(
       .DEPTH  (DEPTH),
