@@ -321,12 +321,44 @@ module wb_recover
     end
   end
 
-  // oldest event per thread; it replaces the current recovery only when older
+  // oldest event per thread, the first on a tie, in the order flush, branch, ordering
+  // violation; it replaces the current recovery only when older. The branch valid comes late
+  // from the completion reports, so every compare is made without it and it selects last.
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      ev_win[t] = pick_older(pick_older(ev_flush[t], ev_branch[t]), ev_ordv[t]);
-      ev_accept[t] = ev_win[t].valid && (!cur_act[t] || seq_older(ev_win[t].seq, cur_seq[t])) &&
-          !rb_accept[t] && !mc_req[t] && !rb_finish[t] && !refetch_take[t] && !ckstop_r[t];
+      logic branch_first;
+      logic ordv_first_quiet;
+      logic ordv_first_branch;
+      logic take_branch;
+      logic take_ordv;
+      logic free_to_take;
+      logic flush_ok;
+      logic branch_ok;
+      logic ordv_ok;
+
+      branch_first = !ev_flush[t].valid || seq_older(ev_branch[t].seq, ev_flush[t].seq);
+      ordv_first_quiet = ev_ordv[t].valid &&
+          (!ev_flush[t].valid || seq_older(ev_ordv[t].seq, ev_flush[t].seq));
+      ordv_first_branch = ev_ordv[t].valid && seq_older(ev_ordv[t].seq, ev_branch[t].seq);
+      take_branch = ev_branch[t].valid && branch_first && !ordv_first_branch;
+      take_ordv = (ev_branch[t].valid && branch_first) ? ordv_first_branch : ordv_first_quiet;
+
+      free_to_take = !rb_accept[t] && !mc_req[t] && !rb_finish[t] && !refetch_take[t] &&
+          !ckstop_r[t];
+      flush_ok = ev_flush[t].valid && (!cur_act[t] || seq_older(ev_flush[t].seq, cur_seq[t]));
+      branch_ok = !cur_act[t] || seq_older(ev_branch[t].seq, cur_seq[t]);
+      ordv_ok = !cur_act[t] || seq_older(ev_ordv[t].seq, cur_seq[t]);
+
+      if (take_branch) begin
+        ev_win[t] = ev_branch[t];
+        ev_accept[t] = free_to_take && branch_ok;
+      end else if (take_ordv) begin
+        ev_win[t] = ev_ordv[t];
+        ev_accept[t] = free_to_take && ordv_ok;
+      end else begin
+        ev_win[t] = ev_flush[t];
+        ev_accept[t] = free_to_take && flush_ok;
+      end
     end
   end
 
