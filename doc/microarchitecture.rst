@@ -1041,6 +1041,32 @@ speculative map and sends the refetch kill in the next cycle. A shared
 error on a thread with an empty window rolls back nothing retired, so it
 becomes a flush at the head with reason rollback.
 
+A scheduler entry whose payload or entry parity fails in its payload read
+cycle *s* + 1 is not issued, but it broadcast its destination as a wakeup
+in its select cycle *s*, so a one-cycle dependent may already have been
+selected in *s* + 1. Each scheduler therefore raises ``o_iss_err`` in the
+cycle of the failed check, and ``wb_recover_err`` asserts ``o_iss_hold``
+from *s* + 2. While the hold is asserted no scheduler selects or wakes, and
+every issue packet that would load at the end of the cycle loads invalid.
+The dependent's packet is dropped that way, and the micro-op stays
+unretired until the kill of the payload error's recovery, which rolls back
+both threads or flushes the head of a thread with an empty window. The
+hold is released at the end of the first cycle in which every thread has
+had a kill at or before R + 1, is in check-stop or holds no reorder-buffer
+row. Only kills after the classification of the hold's last failure count,
+because an earlier kill need not cover the recovery it starts. Checks that
+fail in *s* + 2 come from the select of *s* + 1 and extend the hold, and no
+later check can fail before the release, because nothing is selected. With
+both threads rolled back the hold lasts three cycles. A head flush takes
+the path through ``wb_commit`` and lasts about four cycles more, and a
+rollback of a thread that already runs from H + 1 starts no new kill, so
+the hold then waits for that rollback's refetch kill.
+
+A non-retryable micro-op waiting at the head of a thread with an empty
+window cannot issue under the hold, and the head flush of that thread
+waits for it to retire. The hold is then released only by the hang check,
+whose second hang raises a machine check of the thread.
+
 A late report can name a micro-op inside a multi-micro-op instruction, but
 fetch restarts only at an instruction's PC. The window therefore also names
 the first micro-op of the instruction at the cut, which is in the same
