@@ -171,6 +171,25 @@ module wb_dispatch_group
     end
   end
 
+  // needs of each prefix
+  logic [  RENAME_W-1:0][   CNT_W-1:0]            need_issue;
+  logic [NUM_QUEUES-1:0][RENAME_W-1:0][CNT_W-1:0] need_queue;
+
+  always_comb begin
+    for (int l = 0; l < RENAME_W; l++) begin
+      need_issue[l] = CNT_W'(!no_issue[l]);
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        need_queue[q][l] = CNT_W'(!no_issue[l] && (iq_sel[l] == 2'(q)));
+      end
+      if (l > 0) begin
+        need_issue[l] += need_issue[l-1];
+        for (int q = 0; q < NUM_QUEUES; q++) begin
+          need_queue[q][l] += need_queue[q][l-1];
+        end
+      end
+    end
+  end
+
   // Room is checked on lane counts kept as thermometers (bit n-1 set for n or more lanes),
   // so no adder or compare sits between the lane decode and the take, which reaches
   // o_dec_ready in the same cycle.
@@ -198,15 +217,12 @@ module wb_dispatch_group
     return free;
   endfunction
 
-  function automatic logic [CNT_W-1:0] binary(logic [RENAME_W-1:0] count);
-    return {count[3], count[1] && !count[3], (count[0] && !count[1]) || (count[2] && !count[3])};
-  endfunction
-
-  // lane counts of each prefix, kept once as thermometers
-  logic [  RENAME_W-1:0]                             int_lanes;
-  logic [NUM_QUEUES-1:0][RENAME_W-1:0]               queue_lanes;
-  logic [  RENAME_W-1:0][RENAME_W-1:0]               issue_need;
-  logic [NUM_QUEUES-1:0][RENAME_W-1:0][RENAME_W-1:0] queue_need;
+  // longest prefix that fits and ends an instruction
+  logic [  RENAME_W-1:0]               int_lanes;
+  logic [NUM_QUEUES-1:0][RENAME_W-1:0] queue_lanes;
+  logic [  RENAME_W-1:0]               fp_fits;
+  logic [  RENAME_W-1:0]               fits;
+  logic [  RENAME_W-1:0]               prefix_ok;
 
   always_comb begin
     for (int l = 0; l < RENAME_W; l++) begin
@@ -219,27 +235,11 @@ module wb_dispatch_group
     for (int l = 0; l < RENAME_W; l++) begin
       logic [RENAME_W-1:0] upto;
       upto = RENAME_W'((1 << (l + 1)) - 1);
-      issue_need[l] = at_least(~no_issue & upto);
+      fits[l] = i_rob_ok && fp_fits[l] &&
+          ((at_least(int_lanes & upto) & ~room(i_fl_avail[DOM_INT])) == '0) &&
+          ((exactly(at_least(~no_issue & upto)) & ~i_cap_fit) == '0);
       for (int q = 0; q < NUM_QUEUES; q++) begin
-        queue_need[q][l] = at_least(queue_lanes[q] & upto);
-      end
-    end
-  end
-
-  // longest prefix that fits and ends an instruction
-  logic [RENAME_W-1:0] fp_fits;
-  logic [RENAME_W-1:0] fits;
-  logic [RENAME_W-1:0] prefix_ok;
-
-  always_comb begin
-    for (int l = 0; l < RENAME_W; l++) begin
-      logic [RENAME_W-1:0] upto;
-      upto = RENAME_W'((1 << (l + 1)) - 1);
-      fits[l] = i_rob_ok && fp_fits[l];
-      fits[l] &= (at_least(int_lanes & upto) & ~room(i_fl_avail[DOM_INT])) == '0;
-      fits[l] &= (exactly(issue_need[l]) & ~i_cap_fit) == '0;
-      for (int q = 0; q < NUM_QUEUES; q++) begin
-        fits[l] &= (exactly(queue_need[q][l]) & ~i_queue_fit[q]) == '0;
+        fits[l] &= (exactly(at_least(queue_lanes[q] & upto)) & ~i_queue_fit[q]) == '0;
       end
       prefix_ok[l] = candidate[l] && inst_end[l] && fits[l];
     end
@@ -249,26 +249,19 @@ module wb_dispatch_group
   end
 
   // counts are picked by the last taken lane, so no adder follows the take decision
-  logic [  RENAME_W-1:0]               take_last;
-  logic [  RENAME_W-1:0]               issue_taken;
-  logic [NUM_QUEUES-1:0][RENAME_W-1:0] queue_taken;
+  logic [RENAME_W-1:0] take_last;
 
   always_comb begin
-    issue_taken = '0;
-    queue_taken = '0;
+    o_queue_cnt = '0;
+    o_issue_cnt = '0;
     take_last   = o_take & ~(o_take >> 1);
     for (int l = 0; l < RENAME_W; l++) begin
       if (take_last[l]) begin
-        issue_taken |= issue_need[l];
+        o_issue_cnt |= need_issue[l];
         for (int q = 0; q < NUM_QUEUES; q++) begin
-          queue_taken[q] |= queue_need[q][l];
+          o_queue_cnt[q] |= need_queue[q][l];
         end
       end
-    end
-
-    o_issue_cnt = binary(issue_taken);
-    for (int q = 0; q < NUM_QUEUES; q++) begin
-      o_queue_cnt[q] = binary(queue_taken[q]);
     end
   end
 
