@@ -156,101 +156,101 @@ module wb_iq_mem
   endfunction
 
   // entry state
-  logic          [        DEPTH-1:0]                               valid_r;
-  logic          [        DEPTH-1:0]                               valid_nxt;
-  sched_word_t   [        DEPTH-1:0]                               entry_r;
-  tid_t          [        DEPTH-1:0]                               entry_tid;
-  logic          [        DEPTH-1:0][   MEM_SRCS-1:0]              ready_r;
-  logic          [        DEPTH-1:0][   MEM_SRCS-1:0]              ready_nxt;
-  poison_t       [        DEPTH-1:0][   MEM_SRCS-1:0]              poison_r;
-  poison_t       [        DEPTH-1:0][   MEM_SRCS-1:0]              poison_nxt;
-  logic          [     NUM_PART-1:0][      DEPTH-1:0]              done_r;
-  logic          [     NUM_PART-1:0][      DEPTH-1:0]              done_nxt;
-  logic          [        DEPTH-1:0]                               mmio_r;
-  logic          [        DEPTH-1:0]                               mmio_nxt;
-  logic          [        DEPTH-1:0]                               killed;
-  logic          [        DEPTH-1:0]                               head_ok;
-  logic          [        DEPTH-1:0]                               head_hit_r;
-  tid_t          [        DEPTH-1:0]                               head_tid;
-  seq_t          [        DEPTH-1:0]                               head_seq;
-  logic          [     NUM_PART-1:0][      DEPTH-1:0]              busy;
-  logic          [     NUM_PART-1:0][      DEPTH-1:0]              part_req;
-  logic          [     NUM_PART-1:0][      DEPTH-1:0]              part_back_ok;
-  poison_t       [     NUM_PART-1:0][      DEPTH-1:0]              part_poison;
+  logic          [        DEPTH-1:0]                                valid_r;
+  logic          [        DEPTH-1:0]                                valid_nxt;
+  sched_word_t   [        DEPTH-1:0]                                entry_r;
+  tid_t          [        DEPTH-1:0]                                entry_tid;
+  logic          [        DEPTH-1:0][   MEM_SRCS-1:0]               ready_r;
+  logic          [        DEPTH-1:0][   MEM_SRCS-1:0]               ready_nxt;
+  poison_t       [        DEPTH-1:0][   MEM_SRCS-1:0]               poison_r;
+  poison_t       [        DEPTH-1:0][   MEM_SRCS-1:0]               poison_nxt;
+  logic          [     NUM_PART-1:0][      DEPTH-1:0]               done_r;
+  logic          [     NUM_PART-1:0][      DEPTH-1:0]               done_nxt;
+  logic          [        DEPTH-1:0]                                mmio_r;
+  logic          [        DEPTH-1:0]                                mmio_nxt;
+  logic          [        DEPTH-1:0]                                killed;
+  logic          [        DEPTH-1:0]                                head_ok;
+  logic          [        DEPTH-1:0]                                head_hit_r;
+  tid_t          [        DEPTH-1:0]                                head_tid;
+  seq_t          [        DEPTH-1:0]                                head_seq;
+  logic          [     NUM_PART-1:0][      DEPTH-1:0]               busy;
+  logic          [     NUM_PART-1:0][      DEPTH-1:0]               part_req;
+  logic          [     NUM_PART-1:0][      DEPTH-1:0]               part_back_ok;
+  poison_t       [     NUM_PART-1:0][      DEPTH-1:0]               part_poison;
   logic          [     NUM_PART-1:0][      DEPTH-1:0][MEM_SRCS-1:0] part_srcs;
-  poison_t       [        DEPTH-1:0]                               req_poison;
-  logic          [        DEPTH-1:0]                               cancelled;
-  logic          [        DEPTH-1:0][   MEM_SRCS-1:0]              src_hit;
-  poison_t       [        DEPTH-1:0][   MEM_SRCS-1:0]              src_woken;
+  poison_t       [        DEPTH-1:0]                                req_poison;
+  logic          [        DEPTH-1:0]                                cancelled;
+  logic          [        DEPTH-1:0][   MEM_SRCS-1:0]               src_hit;
+  poison_t       [        DEPTH-1:0][   MEM_SRCS-1:0]               src_woken;
 
   // write state
-  iq_mem_body_t  [    NUM_BANKS-1:0]                               bank_body;
-  sched_word_t   [    NUM_BANKS-1:0]                               bank_sched;
-  payload_word_t [    NUM_BANKS-1:0]                               bank_payload;
-  logic          [    NUM_BANKS-1:0]                               bank_we;
-  logic          [    NUM_BANKS-1:0][      ROW_W-1:0]              bank_row;
-  logic          [    NUM_BANKS-1:0][    NUM_SRC-1:0]              bank_ready;
-  poison_t       [    NUM_BANKS-1:0][    NUM_SRC-1:0]              bank_poison;
-  logic          [        DEPTH-1:0]                               taken;
-  logic          [        DEPTH-1:0]                               wr_any;
-  logic          [     RENAME_W-1:0][      DEPTH-1:0]              lane_wr;
+  iq_mem_body_t  [    NUM_BANKS-1:0]                                bank_body;
+  sched_word_t   [    NUM_BANKS-1:0]                                bank_sched;
+  payload_word_t [    NUM_BANKS-1:0]                                bank_payload;
+  logic          [    NUM_BANKS-1:0]                                bank_we;
+  logic          [    NUM_BANKS-1:0][      ROW_W-1:0]               bank_row;
+  logic          [    NUM_BANKS-1:0][    NUM_SRC-1:0]               bank_ready;
+  poison_t       [    NUM_BANKS-1:0][    NUM_SRC-1:0]               bank_poison;
+  logic          [        DEPTH-1:0]                                taken;
+  logic          [        DEPTH-1:0]                                wr_any;
+  logic          [     RENAME_W-1:0][      DEPTH-1:0]               lane_wr;
 
   // select stage
-  logic          [      NUM_SEL-1:0][      DEPTH-1:0]              request;
-  logic          [      NUM_SEL-1:0][      DEPTH-1:0]              grant;
-  logic          [      NUM_SEL-1:0]                               sel_any;
-  logic          [      NUM_SEL-1:0]                               sel_std;
-  logic          [      NUM_SEL-1:0]                               sel_killed;
-  poison_t       [      NUM_SEL-1:0]                               sel_poison;
-  logic          [      NUM_SEL-1:0]                               sel_pkill;
-  logic          [      NUM_SEL-1:0]                               sel_live;
+  logic          [      NUM_SEL-1:0][      DEPTH-1:0]               request;
+  logic          [      NUM_SEL-1:0][      DEPTH-1:0]               grant;
+  logic          [      NUM_SEL-1:0]                                sel_any;
+  logic          [      NUM_SEL-1:0]                                sel_std;
+  logic          [      NUM_SEL-1:0]                                sel_killed;
+  poison_t       [      NUM_SEL-1:0]                                sel_poison;
+  logic          [      NUM_SEL-1:0]                                sel_pkill;
+  logic          [      NUM_SEL-1:0]                                sel_live;
 
   // payload read stage
-  logic          [      NUM_SEL-1:0]                               rd_valid_r;
-  logic          [      NUM_SEL-1:0][      DEPTH-1:0]              rd_grant_r;
-  logic          [      NUM_SEL-1:0]                               rd_std_r;
-  poison_t       [      NUM_SEL-1:0]                               rd_poison_r;
-  logic          [      NUM_SEL-1:0][      ROW_W-1:0]              sel_row;
-  logic          [      NUM_SEL-1:0][  NUM_BANKS-1:0]              sel_bank;
-  payload_word_t [      NUM_SEL-1:0][  NUM_BANKS-1:0]              rd_bank_word;
-  logic          [      NUM_SEL-1:0][  NUM_BANKS-1:0]              rd_bank;
-  logic          [        DEPTH-1:0]                               sched_bad;
-  payload_word_t [      NUM_SEL-1:0]                               rd_payload;
-  logic          [      NUM_SEL-1:0]                               rd_par_err;
-  logic          [      NUM_SEL-1:0]                               rd_killed;
-  logic          [      NUM_SEL-1:0]                               rd_pkill;
-  logic          [      NUM_SEL-1:0]                               rd_live;
+  logic          [      NUM_SEL-1:0]                                rd_valid_r;
+  logic          [      NUM_SEL-1:0][      DEPTH-1:0]               rd_grant_r;
+  logic          [      NUM_SEL-1:0]                                rd_std_r;
+  poison_t       [      NUM_SEL-1:0]                                rd_poison_r;
+  logic          [      NUM_SEL-1:0][      ROW_W-1:0]               sel_row;
+  logic          [      NUM_SEL-1:0][  NUM_BANKS-1:0]               sel_bank;
+  payload_word_t [      NUM_SEL-1:0][  NUM_BANKS-1:0]               rd_bank_word;
+  logic          [      NUM_SEL-1:0][  NUM_BANKS-1:0]               rd_bank;
+  logic          [        DEPTH-1:0]                                sched_bad;
+  payload_word_t [      NUM_SEL-1:0]                                rd_payload;
+  logic          [      NUM_SEL-1:0]                                rd_par_err;
+  logic          [      NUM_SEL-1:0]                                rd_killed;
+  logic          [      NUM_SEL-1:0]                                rd_pkill;
+  logic          [      NUM_SEL-1:0]                                rd_live;
 
   // packet stage
-  logic          [      NUM_SEL-1:0]                               pkt_valid_r;
-  iss_pkt_t      [      NUM_SEL-1:0]                               pkt_r;
-  logic          [      NUM_SEL-1:0][      DEPTH-1:0]              pkt_grant_r;
-  logic          [      NUM_SEL-1:0]                               pkt_std_r;
-  poison_t       [      NUM_SEL-1:0]                               pkt_poison_r;
-  logic          [      NUM_SEL-1:0]                               iss_pkill;
-  logic          [      NUM_SEL-1:0]                               confirm;
-  logic          [      NUM_SEL-1:0]                               cancel_r;
-  logic          [        DEPTH-1:0]                               wait_bad;
-  logic          [        DEPTH-1:0]                               released;
-  logic          [        NUM_SEL:0]                               rep_err;
-  logic          [        NUM_SEL:0][      IDX_W-1:0]              rep_index;
-  logic                                                            err;
-  logic          [        IDX_W+1:0]                               err_index;
+  logic          [      NUM_SEL-1:0]                                pkt_valid_r;
+  iss_pkt_t      [      NUM_SEL-1:0]                                pkt_r;
+  logic          [      NUM_SEL-1:0][      DEPTH-1:0]               pkt_grant_r;
+  logic          [      NUM_SEL-1:0]                                pkt_std_r;
+  poison_t       [      NUM_SEL-1:0]                                pkt_poison_r;
+  logic          [      NUM_SEL-1:0]                                iss_pkill;
+  logic          [      NUM_SEL-1:0]                                confirm;
+  logic          [      NUM_SEL-1:0]                                cancel_r;
+  logic          [        DEPTH-1:0]                                wait_bad;
+  logic          [        DEPTH-1:0]                                released;
+  logic          [        NUM_SEL:0]                                rep_err;
+  logic          [        NUM_SEL:0][      IDX_W-1:0]               rep_index;
+  logic                                                             err;
+  logic          [        IDX_W+1:0]                                err_index;
 
   // load reports
-  ring_t         [NUM_MEM_PORTS-1:0][LSU_RPT_LAT-1:0]              ring_r;
-  logic          [NUM_MEM_PORTS-1:0][      DEPTH-1:0]              rpt_sel;
-  logic          [NUM_MEM_PORTS-1:0]                               ring_bad;
-  logic          [        DEPTH-1:0]                               rpt_free;
-  logic          [        DEPTH-1:0]                               rpt_retry;
-  logic          [        DEPTH-1:0]                               rpt_mmio;
+  ring_t         [NUM_MEM_PORTS-1:0][LSU_RPT_LAT-1:0]               ring_r;
+  logic          [NUM_MEM_PORTS-1:0][      DEPTH-1:0]               rpt_sel;
+  logic          [NUM_MEM_PORTS-1:0]                                ring_bad;
+  logic          [        DEPTH-1:0]                                rpt_free;
+  logic          [        DEPTH-1:0]                                rpt_retry;
+  logic          [        DEPTH-1:0]                                rpt_mmio;
 
   // counts
-  logic          [        CNT_W-1:0]                               room;
-  logic          [        CNT_W-1:0]                               free_entries;
-  logic          [  NUM_THREADS-1:0][      CNT_W-1:0]              thread_cnt;
-  tid_t          [        DEPTH-1:0]                               tid_r;
-  tid_t          [        DEPTH-1:0]                               tid_nxt;
+  logic          [        CNT_W-1:0]                                room;
+  logic          [        CNT_W-1:0]                                free_entries;
+  logic          [  NUM_THREADS-1:0][      CNT_W-1:0]               thread_cnt;
+  tid_t          [        DEPTH-1:0]                                tid_r;
+  tid_t          [        DEPTH-1:0]                                tid_nxt;
 
   // sources and poison of each part
   always_comb begin
@@ -735,8 +735,8 @@ module wb_iq_mem
     end
 
     always_comb begin
-      next.valid = confirm[m] && (pkt_r[m].cls == CL_LOAD);
-      next.index = index_of(pkt_grant_r[m]);
+      next.valid  = confirm[m] && (pkt_r[m].cls == CL_LOAD);
+      next.index  = index_of(pkt_grant_r[m]);
       next.parity = ^{next.valid, next.index};
     end
 
