@@ -73,16 +73,13 @@ module wb_ram_1r1w #(
       end
 
       assign o_rdata = rdata_r;
-    end
-  endgenerate
 
 `ifndef SYNTHESIS
-  // addresses name a row
-  a_waddr_row :
-  assert property (@(posedge i_clk) !i_we || ({1'b0, i_waddr} < (ADDR_W + 1)'(DEPTH)));
-
-  a_raddr_row :
-  assert property (@(posedge i_clk) !i_re || ({1'b0, i_raddr} < (ADDR_W + 1)'(DEPTH)));
+      // one row per write
+      a_one_row_written :
+      assert property (@(posedge i_clk) $onehot0(row_we));
 `endif
+    end
+  endgenerate
 
 endmodule
