@@ -1308,7 +1308,7 @@ dropped micro-op and the recovery kill meet.
        machine check. The flip it lands on is printed, because any change
        to the design or the testbench moves the stream.
    * - ``flip_mem_issued``
-     - full
+     - full, one-thread
      - One segment per field of a memory scheduler entry, flipped in the
        cycle that the load issues, before its LSU report. With a hit report
        the flip must end with ``ES_IQ_PAYLOAD`` or change nothing. With a
