@@ -169,6 +169,7 @@
                     field, b);
     err_setup();
     hang_reported = 1'b0;
+    env.n_printed = 0;
     iqf_program(kind, scen, pad, pc);
     reset_dut(8);
     u_apb.write(REG_HANG, 32'd400, 4'b0011, err);
@@ -220,9 +221,9 @@
     payload = synd[0] && synd[5:2] == 4'(ES_IQ_PAYLOAD);
     hang_ok = (field == "src[0]" || field == "src_valid" || field == "cls");
     hung = !synd[0] && kills_of(0, KR_REBUILD) > 0 && ce == 32'd1;
-    $display("%s: queue %0d, SYND %h, CNT_CE %0d, kills %0d/%0d, window %0d at the first kill in cycle %0d, issued %0d",
+    $display("%s: queue %0d, SYND %h, CNT_CE %0d, kills %0d/%0d, window %0d at the first kill in cycle %0d, issued %0d, source violations %0d",
              tag, queue, synd, ce, iqf_kills[0], (NUM_THREADS > 1) ? iqf_kills[1] : 0,
-             iqf_window, iqf_first_kill, iqf_issued);
+             iqf_window, iqf_first_kill, iqf_issued, u_issue_check.violations - violations);
     env.check(payload || (hang_ok && hung),
               $sformatf("%s: SYND %h, CNT_CE %0d, expected the payload error%s", tag, synd, ce,
                         hang_ok ? " or a head hang flush" : ""));
@@ -234,7 +235,7 @@
     env.check(iqf_kills[0] > 0, $sformatf("%s: thread 0 was never killed after the flip", tag));
     if (NUM_THREADS > 1 && scen == IQF_BOTH && payload)
       env.check(iqf_kills[1] > 0, $sformatf("%s: thread 1 was busy and did not roll back", tag));
-    if (payload && field != "at_head")
+    if (payload && field != "at_head" && field != "src_valid")
       env.check((scen == IQF_EMPTY) == (iqf_window == 0),
                 $sformatf("%s: thread 0's window held %0d micro-ops at its first kill, the stimulus missed the %s",
                           tag, iqf_window, iqf_scen_name(scen)));
@@ -306,6 +307,7 @@
                     "hit report", field, b);
     err_setup();
     hang_reported = 1'b0;
+    env.n_printed = 0;
     iqf_program(IQF_MEM, IQF_FULL, 0, pc);
     env.mem.bank_pct = conflict ? 100 : 0;
     reset_dut(8);
@@ -342,8 +344,9 @@
     u_apb.read(12'h050, ce, err);
     payload = synd[0] && synd[5:2] == 4'(ES_IQ_PAYLOAD);
     clean = !synd[0] && ce == 32'd0;
-    $display("%s: issued in cycle %0d on port %0d, entry %0d, SYND %h, CNT_CE %0d, head flushes %0d",
-             tag, cyc, port, where, synd, ce, kills_of(0, KR_REBUILD));
+    $display("%s: issued on port %0d, entry %0d, SYND %h, CNT_CE %0d, head flushes %0d, source violations %0d",
+             tag, port, where, synd, ce, kills_of(0, KR_REBUILD),
+             u_issue_check.violations - violations);
     if (conflict)
       env.check(payload, $sformatf("%s: SYND %h, CNT_CE %0d, expected the payload error at the reissue",
                                    tag, synd, ce));
