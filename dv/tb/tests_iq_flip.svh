@@ -328,15 +328,15 @@
       return;
     end
 
-    // the conflict report was decided at issue, so the reissue hits
-    env.mem.bank_pct = 0;
     violations = u_issue_check.violations;
     u_flip.flip_row(SITE_IQ_MEM, 0, where, b);
-    if (field == "tid") begin
-      $assertoff;
-      @(negedge i_clk);
-      $asserton;
-    end
+    if (field == "tid") $assertoff;
+
+    // the cluster model takes the packet at the next rising edge and decides the report
+    // there, so the rate drops after it and the reissue hits
+    @(negedge i_clk);
+    env.mem.bank_pct = 0;
+    if (field == "tid") $asserton;
 
     run_until_done(3000);
     for (int t = 0; t < NUM_THREADS; t++) expect_done(t);
