@@ -30,10 +30,10 @@ set input_budget {}
 set output_budget {}
 
 # The decode queue presents its lanes from flops, so a lane arrives after a
-# slow-corner clock-to-Q (about 96) and a short wire. It takes ready into its
-# next head pointer and next lanes, a five-way select behind a buffer tree to
-# about 400 lane flops (about 175 for the tree, 80 for the select, 30 setup and
-# 50 of wire), so ready must arrive 350 before the edge.
+# slow-corner clock-to-Q (about 96) and a short wire, 150 in all. The queue takes
+# ready into its next head pointer and next lanes, a five-way select behind a
+# buffer tree to about 400 lane flops (about 175 for the tree, 80 for the select,
+# 30 setup and 50 of wire), so ready must be valid 350 before the edge.
 dict set input_budget i_dec_valid 150
 dict set input_budget i_dec_uop 150
 dict set output_budget o_dec_ready 350
