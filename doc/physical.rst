@@ -289,7 +289,13 @@ retire takes the head lanes without the kill and the registered
 machine-check sources of ``wb_recover`` (``o_mcheck_early``), and the
 pending head flush of ``wb_commit_trap`` clears a cycle after it is taken.
 
-FULL_BUILD_RESULT
+The full build has not been synthesized to the end since the first area
+rework, when it counted 626,932 cells with the units kept as modules and its
+worst slack was -1,400 ps on the kill path described above. A ``make synth
+SYNTH_BUILDS=full`` of the present tree, run at low priority on a loaded
+machine, spent 11 minutes in Yosys before mapping and was still in ABC
+mapping after 90 minutes (18 minutes of ABC CPU time), so no cell count or
+slack was obtained.
 
 Constraints
 -----------
@@ -471,7 +477,40 @@ routed, DRC count, and the setup and hold slack of both corners) from each
 ``pnr_check.log``, and fails if any unit failed, left no result or was not
 run.
 
-LAYOUT_RESULTS
+.. list-table:: Layout of the reduced build by unit (``make pnr``)
+   :header-rows: 1
+   :widths: 18 9 9 8 7 10 9 10 9 11
+
+   * - Unit
+     - Cells
+     - Area um²
+     - Routed
+     - DRC
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - Result
+   * - ``wb_ras``
+     - 1,995
+     - 289.8
+     - yes
+     - 0
+     - +339.1
+     - +21.9
+     - +728.0
+     - +26.0
+     - clean
+
+Slack is in picoseconds, and cells and area leave out fill and tap cells.
+The worst setup path of ``wb_ras`` runs from ``i_paddr`` to ``o_prdata``
+(the APB read mux), and the worst hold paths from ``i_err`` into the
+report fields. With port delays from the reference pin, clock-tree
+synthesis found no hold violation in ``wb_ras``, where the former
+constraints needed 437 hold buffers and still left -50 ps. Detailed
+routing converged to no violation, and the unit took about an hour on
+three cores of a loaded machine. The other units run one after the other
+in the order above, and a unit without a row has not finished its layout.
 
 Gate-level check
 ----------------
