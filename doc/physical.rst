@@ -275,7 +275,8 @@ fixes, and the clock is not relaxed for them.
 With the decode queue's port budgets (see Constraints), ``o_dec_ready``
 meets timing with +432 ps, and its worst path now starts at the
 checkpoint restore flop of ``wb_recover``. Against the former two 780 ps
-budgets the path from ``i_dec_uop`` to ``o_dec_ready`` failed by 349 ps.
+budgets the path from ``i_dec_uop`` to ``o_dec_ready`` failed by about
+350 ps.
 With the units kept as modules (``WB_HIER=1``) the worst slack was -336 ps
 (total -11,798 ps), from the base pointer of the shadow queue through the
 free list's parity report, the error hold and the retire room to the row
