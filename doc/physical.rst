@@ -295,8 +295,8 @@ rework, when it counted 626,932 cells with the units kept as modules and its
 worst slack was -1,400 ps on the kill path described above. A ``make synth
 SYNTH_BUILDS=full`` of the present tree, run at low priority on a loaded
 machine, spent 11 minutes in Yosys before mapping and was still in ABC
-mapping after 90 minutes (18 minutes of ABC CPU time), so no cell count or
-slack was obtained.
+mapping after 110 minutes (20 minutes of ABC CPU time), so no cell count
+or slack was obtained.
 
 Constraints
 -----------
@@ -502,6 +502,16 @@ run.
      - +728.0
      - +26.0
      - clean
+   * - ``wb_replay_retry``
+     - 1,003
+     - 106.1
+     - yes
+     - 0
+     - −135.6
+     - +51.2
+     - −62.4
+     - +41.0
+     - setup fails
 
 Slack is in picoseconds, and cells and area leave out fill and tap cells.
 The worst setup path of ``wb_ras`` runs from ``i_paddr`` to ``o_prdata``
@@ -510,7 +520,16 @@ report fields. With port delays from the reference pin, clock-tree
 synthesis found no hold violation in ``wb_ras``, where the former
 constraints needed 437 hold buffers and still left -50 ps. Detailed
 routing converged to no violation, and the unit took about an hour on
-three cores of a loaded machine. The other units run one after the other
+three cores of a loaded machine.
+
+The setup failures of ``wb_replay_retry`` are combinational paths from
+``i_head_err_nonretry`` to ``o_retry``, ``o_escalate`` and ``o_mcheck``.
+Both ends join other units, so each side of the unit boundary takes half
+the period and a path that runs from an input to an output of the unit in
+the same cycle is left no time at all. Such a path must either be
+registered in the RTL or be given an explicit share of the cycle between
+the units it joins. The whole path through ``wb_top`` is timed in the
+flattened synthesis, where it is not among the ten worst. The other units run one after the other
 in the order above, and a unit without a row has not finished its layout.
 
 Gate-level check
