@@ -1032,7 +1032,108 @@ physical design notes.
        a register that was never written (T4 seed 2, flip 10, a flipped
        ``at_head`` bit).
      - high
-     - none yet. The error is logged and the thread is flushed, but the
-       dependents issue before the kill. The head-flush path would need
-       its first kill as early as the rollback's.
-     - ``make t4``; listed in the known issues
+     - Each scheduler raises its issue-time error in the cycle of the
+       failed check (s + 1), and ``wb_recover_err`` holds issue from s + 2
+       until every thread has had a kill that covers its unretired
+       micro-ops, or is in check-stop, or holds no reorder-buffer row.
+       While the hold is asserted no scheduler selects or wakes, and every
+       issue-packet register loads invalid. The testbench's source checker
+       fails any packet that reads a tag whose producer never issued.
+     - ``flip_iq_int_entry``, ``flip_iq_mem_entry``, ``flip_iq_fp_entry``,
+       ``flip_iq_at_head``, ``flip_campaign_seed2``, ``tb_iq_int``
+       ``iss_hold``, ``tb_iq_mem`` ``iss_hold``, ``tb_iq_fp`` ``iss_hold``;
+       ``make t4``
+
+Review of the structural area changes
+-------------------------------------
+
+The structural changes of the area plan in the physical design notes (the
+ready table read in D2 beside the scheduler write, integer payload rows in
+register-file macros, the issue hold, the checked wait of issued loads, the
+reorder-buffer report check and the rollback-window lookup) were reviewed
+by a reviewer who had no part in them and had the requirements, the
+architecture and the plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 91
+     - A thread's head is an execute-at-head non-retryable micro-op that
+       has not issued, and its window is empty. An issue-time parity
+       failure raises the issue hold, and the payload error's recovery for
+       that thread is a head flush. The flush waits for the non-retryable
+       head to retire, because it may have issued, but the hold keeps it
+       from issuing, so the thread never gets its kill and the hold never
+       falls. Both threads stop until the head-hang machine check, or for
+       ever with the hang limit at 0. A parity failure in that micro-op's
+       own entry ends the same way.
+     - high
+     - NRFIX_FIX
+     - NRFIX_TEST
+   * - 92
+     - The plan indexed the rollback window by retire row. A row can retire
+       over two cycles, so its second push would overwrite the record of
+       its first lanes, and a late error on lane 1 would refetch from lane
+       2's PC with lane 1's flags kept.
+     - high
+     - The window keeps one record per retire group, and the lookup picks
+       the oldest group cut by the rollback target with a one-hot select
+       over the ring. The plan no longer indexes by row.
+     - ``err_fflags_group``, ``err_flush_collide``, ``tb_rob``;
+       ``a_one_pick`` in ``wb_commit_window``
+   * - 93
+     - With shadow pushes in fixed banks by lane, a retire group in which a
+       lane has no destination leaves that bank's slot holding an entry of
+       48 slots earlier with good parity. It pops at hardening and frees
+       that old mapping a second time, so the register has two owners.
+     - high
+     - Not built. Pushes stay packed, so a slot is written only by a lane
+       with a mapping. A later change to fixed banks must write every
+       slot of a block with a no-mapping flag under the row parity.
+     - ``tb_freelist``, ``a_one_owner`` in every top-level test
+   * - 94
+     - A registered report decode in the reorder buffer would find the
+       completion of a mispredicted branch live only a cycle after its
+       report, so the checkpoint copy and the kill move a cycle later and
+       T2 takes three cycles.
+     - medium
+     - Not built. The report decode stays in the report cycle for every
+       port, and only the exception ports read the live bits.
+     - ``t2_latency`` (2 cycles, full and one-thread builds)
+   * - 95
+     - The plan's estimates for ``wb_rat`` (8,000) and ``wb_freelist``
+       (9,000) do not follow from the listed changes. The ready table read
+       in D2 moves the bus compares from D1 to D2 at the same count, and
+       the shadow rotation and H compares are under 1,000 cells. The
+       flattened total then stays over 60,000.
+     - high
+     - The plan's estimates are replaced by the measured counts of each
+       change. The reduced build is laid out unit by unit until a
+       flattened count under 60,000 is measured.
+     - ``make synth`` and ``make synth WB_HIER=1`` counts in the physical
+       design notes
+   * - 96
+     - The D2 path was timed from the D2 tag flops, but the bus that the
+       table read bypasses carries the select-cycle wakeups of the integer
+       ports, so the binding path runs from the scheduler's ready flops
+       through select, the destination multiplexer, the bus compare in the
+       ready table, steering and the entry write.
+     - medium
+     - D2_FIX
+     - ``make synth`` (``sta.rpt``); ``b2b_dep``, ``t1_two``
+   * - 97
+     - A load with an earlier MMIO report has its non-retryable bit set by
+       that report, although the LSU deferred it and it has not executed.
+       A payload error that rolls both threads back over it is then a
+       machine check instead of a retry.
+     - low
+     - none. The machine check is a logged outcome, not a silent one, and
+       the case is listed in the known issues. The bit could be set when
+       the load issues at the head instead.
+     - listed in the known issues
