@@ -320,6 +320,7 @@ module tb_flip
   int   match_count;
   int   match_queue;
   int   match_rob;
+  int   match_payload[$];
   event match_ev;
 
   for (genvar q = 0; q < 2; q++) begin : g_match_queue
@@ -332,9 +333,7 @@ module tb_flip
           match_queue = q;
           match_rob = int'(sch.rob);
           if (match_bit < 0) ;
-          else if (match_bit < IQ_PAYLOAD_W)
-            tb_top.u_dut.u_iq_int.g_queue[q].u_queue.g_entry[e].payload_q[match_bit] =
-                ~tb_top.u_dut.u_iq_int.g_queue[q].u_queue.g_entry[e].payload_q[match_bit];
+          else if (match_bit < IQ_PAYLOAD_W) match_payload.push_back(q * IQ_INT_DEPTH + e);
           else
             tb_top.u_dut.u_iq_int.g_queue[q].u_queue.g_entry[e].sched_q[match_bit-IQ_PAYLOAD_W] =
                 ~tb_top.u_dut.u_iq_int.g_queue[q].u_queue.g_entry[e].sched_q[match_bit-IQ_PAYLOAD_W];
@@ -351,8 +350,11 @@ module tb_flip
     match_bit = b;
     match_count = 0;
     match_queue = -1;
+    match_payload.delete();
     ->match_ev;
     #0;
+    // payload rows sit in the lane RAMs, which the row hook reaches
+    foreach (match_payload[i]) flip_iq(match_payload[i] / IQ_INT_DEPTH, match_payload[i] % IQ_INT_DEPTH, b);
     count = match_count;
     queue = match_queue;
   endtask
