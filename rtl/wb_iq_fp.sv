@@ -69,15 +69,6 @@ module wb_iq_fp
     return pkt;
   endfunction
 
-  function automatic logic [IDX_W-1:0] index_of(logic [DEPTH-1:0] onehot);
-    logic [IDX_W-1:0] idx;
-    idx = '0;
-    for (int e = 0; e < DEPTH; e++) begin
-      idx |= onehot[e] ? IDX_W'(e) : '0;
-    end
-    return idx;
-  endfunction
-
   // entry state
   logic         [      DEPTH-1:0]              valid_r;
   logic         [      DEPTH-1:0]              valid_nxt;
@@ -337,7 +328,7 @@ module wb_iq_fp
   // payload parity report, registered with the packet
   always_comb begin
     for (int p = 0; p < NUM_SEL; p++) begin
-      rd_index[p] = index_of(rd_grant_r[p]);
+      rd_index[p] = IDX_W'(onehot_index(ONEHOT_MAX'(rd_grant_r[p])));
     end
   end
 

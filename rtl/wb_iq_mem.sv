@@ -146,15 +146,6 @@ module wb_iq_mem
     return pkt;
   endfunction
 
-  function automatic logic [IDX_W-1:0] index_of(logic [DEPTH-1:0] onehot);
-    logic [IDX_W-1:0] idx;
-    idx = '0;
-    for (int e = 0; e < DEPTH; e++) begin
-      idx |= onehot[e] ? IDX_W'(e) : '0;
-    end
-    return idx;
-  endfunction
-
   // entry state
   logic          [        DEPTH-1:0]                                valid_r;
   logic          [        DEPTH-1:0]                                valid_nxt;
@@ -663,10 +654,10 @@ module wb_iq_mem
     wait_first = wait_bad & ~(wait_bad - DEPTH'(1));
     for (int p = 0; p < NUM_SEL; p++) begin
       rep_err[p]   = rd_par_err[p];
-      rep_index[p] = index_of(rd_grant_r[p]);
+      rep_index[p] = IDX_W'(onehot_index(ONEHOT_MAX'(rd_grant_r[p])));
     end
     rep_err[NUM_SEL]   = (|wait_bad) || (|ring_bad);
-    rep_index[NUM_SEL] = index_of(wait_first);
+    rep_index[NUM_SEL] = IDX_W'(onehot_index(ONEHOT_MAX'(wait_first)));
     for (int m = NUM_MEM_PORTS - 1; m >= 0; m--) begin
       if (ring_bad[m]) begin
         rep_index[NUM_SEL] = ring_r[m][i_poison_slot].index;
@@ -733,7 +724,7 @@ module wb_iq_mem
 
     always_comb begin
       next.valid  = confirm[m] && (pkt_r[m].cls == CL_LOAD);
-      next.index  = index_of(pkt_grant_r[m]);
+      next.index  = IDX_W'(onehot_index(ONEHOT_MAX'(pkt_grant_r[m])));
       next.parity = ^{next.valid, next.index};
     end
 
