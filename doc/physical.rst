@@ -30,15 +30,16 @@ Builds
    * - one unit of the reduced build
      - ``rtl/wb_reduced.f``
      - ``make synth-unit``, ``make pnr-unit``
-     - the same steps for one module, its ports constrained as the top's
+     - the same steps for one module, with the port budgets of its
+       instance in ``wb_top``
 
 ``make synth`` writes into ``build/syn/<build>/`` and prints the cell count
 and the worst setup slack of each build (``SYNTH_BUILDS`` picks the builds).
 The ten worst paths are in ``build/syn/<build>/sta.rpt``. ``make pnr``
-copies ``rtl/`` and ``syn/`` into ``build/pnr/src/`` and runs the flow there
-on four cores, so edits made while it runs do not reach it. It stops after
-synthesis when the reduced build has 60,000 cells or more, the most that
-the flow fits in the memory of the project machines.
+copies ``rtl/`` and ``syn/`` into ``build/pnr/src/`` and runs the flow there,
+so edits made while it runs do not reach it. At 60,000 cells or more, the
+most that the flow fits in the memory of the project machines, it lays the
+reduced build out unit by unit (see Layout).
 
 The flow reads the sources through the slang front end. The design is
 flattened before mapping, so that constant ports and outputs that no unit
@@ -529,8 +530,13 @@ the period and a path that runs from an input to an output of the unit in
 the same cycle is left no time at all. Such a path must either be
 registered in the RTL or be given an explicit share of the cycle between
 the units it joins. The whole path through ``wb_top`` is timed in the
-flattened synthesis, where it is not among the ten worst. The other units run one after the other
-in the order above, and a unit without a row has not finished its layout.
+flattened synthesis, where it is not among the ten worst. 
+
+The rows above come from the layout of the tree before the structural
+area changes (the units were started at the beginning of that work, as
+the flow needs about an hour per 30,000 cells), so they are not figures
+of the present RTL. The other units run one after the other in the order
+above, and a unit without a row has not finished its layout.
 
 Gate-level check
 ----------------
@@ -552,8 +558,8 @@ netlist with 87,695 checks and none failed.
 Not run
 -------
 
-The layout of the reduced build, with its routing, DRC and two-corner
-setup and hold checks, was not run, because the build is over the gate of
-``make pnr``. The gate-level checks therefore ran on the synthesis netlist
-instead of the routed one. Hold has been checked only on the single unit
-above. The full build's netlist was not simulated.
+The layout of the present RTL was not run. Of the units of the earlier
+tree, only ``wb_ras`` and ``wb_replay_retry`` finished their layout, so
+routing, DRC and two-corner setup and hold have been checked on those two
+alone. The gate-level checks ran on the synthesis netlist of the earlier
+tree, not on a routed one. The full build's netlist was not simulated.
