@@ -64,14 +64,17 @@ The RTL is synthesizable SystemVerilog for one 2.6 ns clock on ASAP7.
 | `rtl/wb_reduced.f` | 1 | no | yes | 16 | 96 | 4 | 2 x 8 | 12 |
 
 The full engine exceeds 40,000 cells, so `make pnr` takes the reduced build
-(one thread, 64-entry reorder buffer, 96 integer registers, no FP) through
-layout whole, once it counts under 60,000 cells. The requirements leave the
-reduced build's scheduler depths and checkpoint count free. They are set to
-two integer queues of eight entries, a memory queue of twelve and four
-checkpoints. The shadow queue stays 48 entries. The reduced build still
-counts 94,318 cells, so it has not been laid out (see Known issues). The
-flow itself has been run to detailed routing and its sign-off checks on a
-single unit of the reduced build (`make pnr-unit`, see `doc/physical.rst`).
+(one thread, 64-entry reorder buffer, 96 integer registers, no FP). The
+requirements leave the reduced build's scheduler depths and checkpoint count
+free. They are set to two integer queues of eight entries, a memory queue of
+twelve and four checkpoints. The shadow queue stays 48 entries. The flow fits
+about 60,000 cells in the memory of the project machines, and the reduced
+build counts 86,273 cells, so `make pnr` lays it out unit by unit: every unit
+instance of `wb_top` alone, from one config (`syn/config.mk`) and one SDC
+(`syn/constraints.sdc`), with the glue of `wb_top` and the joined paths
+timed by the flattened synthesis of the whole build. Under 60,000 cells it
+lays the build out whole. Only two units have finished their layout so far
+(see Measured results and Known issues).
 
 ## Use
 
@@ -95,8 +98,8 @@ step failed.
 | `make model` | rumur models of the retire, hardening and rollback protocol (outside CI) |
 | `make synth` | Yosys synthesis of the full and reduced builds on ASAP7 and OpenSTA at the slow corner (outside CI) |
 | `make gate` | start from X in Icarus and the `smoke` test in Verilator on the reduced build's synthesis netlist, rewritten in plain logic from the cells' Liberty functions, after `make synth` (outside CI) |
-| `make pnr` | the OpenROAD flow on the reduced build, which stops after synthesis while the build is at or over 60,000 cells (outside CI) |
-| `make pnr-unit UNIT=<module>` | the same flow and checks on one module of the reduced build, its ports constrained as the top's (outside CI) |
+| `make pnr` | the OpenROAD flow on the reduced build, whole under 60,000 cells and unit by unit at or over it, with `syn/pnr_check.tcl` on each routed design and the table of `syn/pnr_report.sh` (outside CI) |
+| `make pnr-unit UNIT=<module>` | the same flow, checks and table for one unit of the reduced build, with the port budgets of its instance in `wb_top` (outside CI) |
 
 Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with bitwuzla and rumur are needed, and
 ccache is used when present. The RV64IM tests also need
