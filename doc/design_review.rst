@@ -1125,7 +1125,12 @@ architecture and the plan.
        through select, the destination multiplexer, the bus compare in the
        ready table, steering and the entry write.
      - medium
-     - D2_FIX
+     - The path is timed from the scheduler flops in ``make synth``. On
+       the flattened reduced build the worst path into the integer
+       schedulers' entry ready flops starts at an LSU report and passes the
+       table bypass with +621 ps at the slow corner, and the worst from the
+       schedulers' own ready flops has +1,070 ps, both before placement.
+       No change was needed.
      - ``make synth`` (``sta.rpt``); ``b2b_dep``, ``t1_two``
    * - 97
      - A load with an earlier MMIO report has its non-retryable bit set by
