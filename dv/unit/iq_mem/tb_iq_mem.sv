@@ -211,6 +211,11 @@ module tb_iq_mem;
   int          total_issues;
   int          single_writes;
 
+  // written sources that the table read took from this cycle's bus
+  int          read_woken;
+  int          read_killed;
+  int          read_cleared;
+
   // counts of the last two cycles and the lanes written in them, as dispatch sees them
   int          room_seen   [2];
   int          free_seen   [2];
@@ -681,10 +686,49 @@ module tb_iq_mem;
     end
   endtask
 
+  // D2 read of the written sources from the ready table and this cycle's bus
+  task automatic table_read();
+    for (int l = 0; l < RENAME_W; l++) begin
+      if (!wr_valid[l]) continue;
+      for (int s = 0; s < NUM_SRC; s++) begin
+        logic    ready;
+        logic    hit;
+        poison_t poison;
+        poison_t woken;
+        if (!wr_uop[l].src_valid[s]) continue;
+        ready = wr_uop[l].src_ready[s];
+        poison = ready ? wr_uop[l].src_poison[s] : '0;
+        hit = 1'b0;
+        woken = '0;
+        for (int k = 0; k < NUM_WAKE; k++) begin
+          if (wake[k].valid && (wake[k].tag == wr_uop[l].src[s])) begin
+            hit = 1'b1;
+            woken |= wake[k].poison;
+          end
+        end
+        if (hit) begin
+          ready = !(|(woken & poison_kill));
+          poison = ready ? woken & ~poison_clear : '0;
+          read_woken++;
+        end else if (|(poison & poison_kill)) begin
+          ready = 1'b0;
+          poison = '0;
+          read_killed++;
+        end else if (|(poison & poison_clear)) begin
+          poison &= ~poison_clear;
+          read_cleared++;
+        end
+        wr_uop[l].src_ready[s] = ready;
+        wr_uop[l].src_poison[s] = poison;
+      end
+    end
+  endtask
+
   // one cycle: inputs are already driven, outputs are checked at mid-cycle
   task automatic step();
     drive_neighbors();
     #4;
+    table_read();
     observe();
     iss_err_prev = iss_err;
     hold_prev = iss_hold;
@@ -718,6 +762,9 @@ module tb_iq_mem;
     window_force = 1'b0;
     total_cancels = 0;
     total_issues = 0;
+    read_woken = 0;
+    read_killed = 0;
+    read_cleared = 0;
     err_reports = 0;
     iss_errs = 0;
     late_reports = 0;
@@ -897,8 +944,8 @@ module tb_iq_mem;
   endfunction
 
   // A miss or a bank conflict cancels the load's dependent chain and nothing else. The
-  // dependent written in the report cycle reads the load's destination as ready with its
-  // poison bit, which the write must take back.
+  // dependent written in the report cycle reads the load's destination through the table,
+  // whose read applies the report of that cycle.
   task automatic test_chain(outcome_e kind, string name);
     int load;
     int other;
@@ -1400,6 +1447,8 @@ module tb_iq_mem;
     drain($sformatf("random seed %0d", seed), 3000);
     $display("random seed %0d: %0d issues, %0d cancels, %0d single lanes with no room", seed,
              total_issues, total_cancels, single_writes);
+    $display("random seed %0d: written sources woken %0d, killed %0d, cleared %0d", seed,
+             read_woken, read_killed, read_cleared);
     if (total_issues == 0) begin
       fail("random traffic issued nothing");
     end
