@@ -158,6 +158,9 @@ module tb_iq_int;
   int      test_errors;
   int      issued;
   int      cancelled;
+  int      read_woken;
+  int      read_killed;
+  int      read_cleared;
 
   task automatic fail(string what);
     errors++;
@@ -203,6 +206,38 @@ module tb_iq_int;
         hit = 1'b1;
         if (LOAD_SPEC_EN && WAKE_POISON_EN[k]) begin
           poison |= bus[k].poison;
+        end
+      end
+    end
+  endtask
+
+  // D2 read of the written sources, from the tag table and this cycle's bus
+  task automatic table_read(input wake_t bus[NUM_WAKE]);
+    for (int l = 0; l < RENAME_W; l++) begin
+      if (wr_valid[Q_INT0][l] || wr_valid[Q_INT1][l]) begin
+        for (int s = 0; s < INT_SRC_MAX; s++) begin
+          bit      hit;
+          bit      ready;
+          poison_t poison;
+          poison_t woken;
+          if (!wr_uop[l].src_valid[s]) continue;
+          ready = wr_uop[l].src_ready[s];
+          poison = ready ? wr_uop[l].src_poison[s] : '0;
+          bus_wake(bus, wr_uop[l].src[s], hit, woken);
+          if (hit) begin
+            ready  = (woken & poison_kill) == '0;
+            poison = ready ? woken & ~poison_clear : '0;
+            read_woken++;
+          end else if ((poison & poison_kill) != '0) begin
+            ready  = 1'b0;
+            poison = '0;
+            read_killed++;
+          end else if ((poison & poison_clear) != '0) begin
+            poison &= ~poison_clear;
+            read_cleared++;
+          end
+          wr_uop[l].src_ready[s]  = ready;
+          wr_uop[l].src_poison[s] = poison;
         end
       end
     end
@@ -349,6 +384,7 @@ module tb_iq_int;
       end
       bus[port] = exp_wake[port];
     end
+    table_read(bus);
 
     // counts
     for (int q = 0; q < num_iq; q++) begin
@@ -489,7 +525,7 @@ module tb_iq_int;
       end
     end
 
-    // writes, with this cycle's wakeups applied
+    // writes, sources as the table read gave them
     for (int q = 0; q < num_iq; q++) begin
       for (int l = 0; l < RENAME_W; l++) begin
         ment_t en;
@@ -510,19 +546,8 @@ module tb_iq_int;
         en.cancels = 0;
         en.head_hit = 1'b0;
         for (int s = 0; s < INT_SRC_MAX; s++) begin
-          bit      hit;
-          poison_t woken;
-          bus_wake(bus, wr_uop[l].src[s], hit, woken);
-          if (!wr_uop[l].src_valid[s]) begin
-            en.ready[s]  = 1'b1;
-            en.poison[s] = '0;
-          end else if (hit) begin
-            en.ready[s]  = (woken & poison_kill) == '0;
-            en.poison[s] = en.ready[s] ? woken & ~poison_clear : '0;
-          end else begin
-            en.ready[s] = wr_uop[l].src_ready[s] && ((wr_uop[l].src_poison[s] & poison_kill) == '0);
-            en.poison[s] = en.ready[s] ? wr_uop[l].src_poison[s] & ~poison_clear : '0;
-          end
+          en.ready[s]  = !wr_uop[l].src_valid[s] || wr_uop[l].src_ready[s];
+          en.poison[s] = (LOAD_SPEC_EN && wr_uop[l].src_valid[s]) ? wr_uop[l].src_poison[s] : '0;
         end
         model_q[q][slot] = en;
       end
@@ -793,6 +818,9 @@ module tb_iq_int;
     start_errors = errors;
     issued = 0;
     cancelled = 0;
+    read_woken = 0;
+    read_killed = 0;
+    read_cleared = 0;
     do_reset();
     for (int c = 0; c < cycles; c++) begin
       cluster_inputs();
@@ -817,7 +845,8 @@ module tb_iq_int;
     end
     if (errors == start_errors) begin
       passed++;
-      $display("PASS %s (%0d issued, %0d cancelled)", name, issued, cancelled);
+      $display("PASS %s (%0d issued, %0d cancelled, written sources woken %0d, killed %0d, cleared %0d)",
+               name, issued, cancelled, read_woken, read_killed, read_cleared);
     end else begin
       failed++;
       $display("FAIL %s", name);
