@@ -141,6 +141,9 @@ module tb_iq_fp;
   int              cancel_count;
   int              issue_total;
   int              single_writes;
+  int              read_woken;
+  int              read_killed;
+  int              read_cleared;
   int              room_seen     [2];
   int              free_seen     [2];
   int              lanes_sent    [2];
@@ -502,7 +505,7 @@ module tb_iq_fp;
       uops[id].head_hit = window_empty[uops[id].tid] && head_seq[uops[id].tid] == uops[id].seq;
     end
 
-    // writes, with this cycle's wakeups and poison applied
+    // writes, sources as the table read gave them
     for (int l = 0; l < RENAME_W; l++) begin
       muop_t u;
       int id;
@@ -535,9 +538,7 @@ module tb_iq_fp;
           u.poi[s] = '0;
         end else begin
           u.rdy[s] = wr_uop[l].src_ready[s];
-          u.poi[s] = wr_uop[l].src_poison[s];
-          if (!u.rdy[s]) u.poi[s] = '0;
-          update_source(u.rdy[s], u.poi[s], u.src[s]);
+          u.poi[s] = LOAD_SPEC_EN ? wr_uop[l].src_poison[s] : '0;
           tag_refs[u.src[s]]++;
         end
       end
@@ -682,9 +683,31 @@ module tb_iq_fp;
     poison_clear = '0;
   endtask
 
+  // D2 read of the written sources, from the testbench table and this cycle's bus
+  task automatic table_read();
+    for (int l = 0; l < RENAME_W; l++) begin
+      if (!wr_valid[l]) continue;
+      for (int s = 0; s < NUM_SRC; s++) begin
+        bit      ready;
+        poison_t poison;
+        poison_t woken;
+        if (!wr_uop[l].src_valid[s]) continue;
+        ready = wr_uop[l].src_ready[s];
+        poison = ready ? wr_uop[l].src_poison[s] : '0;
+        if (wake_hit(wr_uop[l].src[s], woken)) read_woken++;
+        else if (|(poison & poison_kill)) read_killed++;
+        else if (|(poison & poison_clear)) read_cleared++;
+        update_source(ready, poison, wr_uop[l].src[s]);
+        wr_uop[l].src_ready[s] = ready;
+        wr_uop[l].src_poison[s] = poison;
+      end
+    end
+  endtask
+
   // end the cycle, then open the next one with the environment's inputs
   task automatic step();
     @(negedge clk);
+    table_read();
     if (checking) model_cycle();
     @(posedge clk);
     #1;
@@ -1217,6 +1240,9 @@ module tb_iq_fp;
     flips = 0;
     issue_total = 0;
     single_writes = 0;
+    read_woken = 0;
+    read_killed = 0;
+    read_cleared = 0;
     wake_total = 0;
     err_total = 0;
     kill_total = 0;
@@ -1331,6 +1357,8 @@ module tb_iq_fp;
              issue_total, cancel_count, wake_total, kill_total);
     $display("random seed %0d: %0d parity reports, %0d single lanes with no room", seed, err_total,
              single_writes);
+    $display("random seed %0d: written sources woken %0d, killed %0d, cleared %0d", seed,
+             read_woken, read_killed, read_cleared);
     if (issue_total < cycles / 2 || wake_total == 0 || kill_total == 0
         || (LOAD_SPEC_EN && cancel_count == 0)) begin
       fail("random traffic too thin to exercise the queue");
