@@ -1070,6 +1070,33 @@ module tb_iq_fp;
     end_test("poison_cancel");
   endtask
 
+  // dependents written in the cycle of the load's wakeup and in the cycle of its report
+  task automatic test_write_cycle(bit hit);
+    int woken_before;
+    int resolved_before;
+    start_test();
+    miss_pct = hit ? 0 : 100;
+    woken_before = read_woken;
+    resolved_before = hit ? read_cleared : read_killed;
+    for (int i = 0; i < 2; i++) begin
+      ptag_t load;
+      load = new_tag(1'b1);
+      ext_producer(load, 1, 1'b1);
+      step();
+      void'(add_lane(0, 0, mk_req(CL_FMA, 2, load, ready_tag())));
+      repeat (LSU_RPT_LAT - 1) step();
+      void'(add_lane(i, 0, mk_req(CL_FMA, 1, load)));
+      step();
+    end
+    drain(200);
+    if (read_woken == woken_before) fail("no source written in the cycle of its wakeup");
+    if ((hit ? read_cleared : read_killed) == resolved_before) begin
+      fail($sformatf("no source written in the cycle of its %s", hit ? "hit report" : "poison kill"));
+    end
+    miss_pct = 30;
+    end_test(hit ? "write_cycle_hit" : "write_cycle_miss");
+  endtask
+
   // a micro-op cancelled twice waits for clean poison
   task automatic test_backoff();
     ptag_t load;
@@ -1400,6 +1427,8 @@ module tb_iq_fp;
     test_kill_stages();
     if (LOAD_SPEC_EN) begin
       test_poison();
+      test_write_cycle(1'b1);
+      test_write_cycle(1'b0);
       do_reset();
       test_backoff();
     end
