@@ -1,6 +1,8 @@
 module wb_commit
   import wb_pkg::*;
-(
+#(
+    parameter int NUM_HEAD_PORTS = 3
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -70,8 +72,11 @@ module wb_commit
     input  logic         [NUM_THREADS-1:0] i_flush_taken,
 
     // execute-at-head
-    output seq_t [NUM_THREADS-1:0] o_head_seq,
-    output logic [NUM_THREADS-1:0] o_window_empty,
+    output seq_t     [   NUM_THREADS-1:0] o_head_seq,
+    output logic     [   NUM_THREADS-1:0] o_window_empty,
+    input  logic     [NUM_HEAD_PORTS-1:0] i_iss_valid,
+    input  tid_t     [NUM_HEAD_PORTS-1:0] i_iss_tid,
+    input  rob_idx_t [NUM_HEAD_PORTS-1:0] i_iss_rob,
 
     // interrupts and trap hand-off
     input  logic   [NUM_THREADS-1:0] i_irq,
@@ -143,6 +148,7 @@ module wb_commit
   logic     [NUM_THREADS-1:0]                   trap_cand;
   logic     [NUM_THREADS-1:0]                   hang;
   logic     [NUM_THREADS-1:0]                   hang_second;
+  logic     [NUM_THREADS-1:0]                   head_stop;
   tid_t                                         trap_cand_tid;
   vaddr_t   [NUM_THREADS-1:0]                   mcheck_pc;
 
@@ -279,7 +285,9 @@ module wb_commit
 
 
   // exceptions, result errors, head flushes and trap hand-off
-  wb_commit_trap u_trap (
+  wb_commit_trap #(
+      .NUM_HEAD_PORTS(NUM_HEAD_PORTS)
+  ) u_trap (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
       .i_kill             (i_kill),
@@ -299,6 +307,10 @@ module wb_commit
       .i_retired          (retire_thread),
       .i_window_empty     (window_empty),
       .i_harden           (harden_r),
+      .i_iss_valid        (i_iss_valid),
+      .i_iss_tid          (i_iss_tid),
+      .i_iss_rob          (i_iss_rob),
+      .o_head_stop        (head_stop),
       .i_head_flush       (i_head_flush),
       .i_head_flush_reason(i_head_flush_reason),
       .i_flush_taken      (i_flush_taken),
@@ -488,7 +500,7 @@ module wb_commit
 
   assign o_harden_cur   = harden_r;
   assign o_retire_seq   = retire_seq_r;
-  assign o_window_empty = window_empty;
+  assign o_window_empty = window_empty & ~head_stop;
   assign o_st_rel_seq   = harden_r;
 
   // release is valid in every cycle out of reset, including the first

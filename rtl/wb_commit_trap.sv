@@ -1,6 +1,8 @@
 module wb_commit_trap
   import wb_pkg::*;
-(
+#(
+    parameter int NUM_HEAD_PORTS = 3
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -23,6 +25,12 @@ module wb_commit_trap
     input logic     [NUM_THREADS-1:0]               i_retired,
     input logic     [NUM_THREADS-1:0]               i_window_empty,
     input seq_t     [NUM_THREADS-1:0]               i_harden,
+
+    // packets of the ports that can carry an execute-at-head micro-op
+    input  logic     [NUM_HEAD_PORTS-1:0] i_iss_valid,
+    input  tid_t     [NUM_HEAD_PORTS-1:0] i_iss_tid,
+    input  rob_idx_t [NUM_HEAD_PORTS-1:0] i_iss_rob,
+    output logic     [   NUM_THREADS-1:0] o_head_stop,
 
     // head flushes, retry and escalation
     input  logic         [NUM_THREADS-1:0] i_head_flush,
@@ -86,6 +94,11 @@ module wb_commit_trap
   logic         [NUM_THREADS-1:0]             err_act;
   logic         [NUM_THREADS-1:0]             err_flush;
   logic         [NUM_THREADS-1:0]             nr_wait;
+  logic         [NUM_THREADS-1:0]             nr_iss_hit;
+  logic         [NUM_THREADS-1:0]             nr_issued_r;
+  logic         [NUM_THREADS-1:0]             head_stop;
+  logic         [NUM_THREADS-1:0][       2:0] head_stop_age_r;
+  logic         [NUM_THREADS-1:0]             nr_quiet;
   logic         [NUM_THREADS-1:0]             rebuild_act;
   logic         [NUM_THREADS-1:0]             flush_pend_r;
   kill_reason_e [NUM_THREADS-1:0]             flush_pend_reason_r;
@@ -149,17 +162,55 @@ module wb_commit_trap
     end
   end
 
+  // non-retryable head issue
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      nr_iss_hit[t] = 1'b0;
+      for (int p = 0; p < NUM_HEAD_PORTS; p++) begin
+        nr_iss_hit[t] |= i_iss_valid[p] && (i_iss_tid[p] == tid_t'(t)) &&
+            (i_iss_rob[p] == {i_head_row[t], i_first_lane[t]});
+      end
+      nr_iss_hit[t] = nr_iss_hit[t] && i_head_any[t] && i_first_uop[t].nonretry;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      nr_issued_r <= '0;
+      head_stop_age_r <= '0;
+    end else begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        nr_issued_r[t] <= !i_retired[t] && !i_first_killed[t] && (nr_issued_r[t] || nr_iss_hit[t]);
+        head_stop_age_r[t] <= {head_stop_age_r[t][1:0] & {2{head_stop[t]}}, head_stop[t]};
+      end
+    end
+  end
+
+  // A pending head flush takes the head match away from the schedulers. An unissued
+  // non-retryable head is flushed only when the stop was also up in each of the three cycles
+  // before, because a packet leaves two cycles after its select. No packet of the head can
+  // leave from then on, and every earlier one has set the issued flag. The kill comes a cycle
+  // after the request.
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      head_stop[t] = flush_pend_r[t] && !nr_issued_r[t];
+      nr_quiet[t]  = head_stop_age_r[t][2] && head_stop[t];
+    end
+  end
+
+  assign o_head_stop = head_stop;
+
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       // a non-retryable head can have issued only with the window empty, and
       // the window cannot fill while it is the head; one that raised an
       // exception had no side effect
       nr_wait[t] = i_first_uop[t].nonretry && !head_par[t] && i_window_empty[t] &&
-          !(i_first_uop[t].done && i_first_uop[t].exc);
+          !(i_first_uop[t].done && i_first_uop[t].exc) && !nr_quiet[t];
 
       // a result error is retried or escalated, a bad entry or a bad map is
       // rebuilt; neither waits for the window, but a rebuild lets a
-      // non-retryable micro-op that may have issued retire first
+      // non-retryable micro-op that has issued retire first
       err_act[t] = head_err[t] && i_head_live[t] && !i_first_killed[t] && !i_retire_block[t] &&
           !flush_hold_r[t] && !i_ckstop[t];
       err_flush[t] = err_act[t] && (i_retry[t] || (i_escalate[t] && i_window_empty[t]));
@@ -381,8 +432,19 @@ module wb_commit_trap
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_assert
     a_rebuild_spares_nonretry :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        o_flush_req[t] && rebuild_act[t] |->
-        !(i_first_uop[t].nonretry && i_window_empty[t] && !(i_first_uop[t].done && i_first_uop[t].exc)));
+        o_flush_req[t] && rebuild_act[t] && i_first_uop[t].nonretry && i_window_empty[t] &&
+        !(i_first_uop[t].done && i_first_uop[t].exc) |-> !nr_issued_r[t] && !nr_iss_hit[t]);
+
+    a_issued_nonretry_not_killed :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        nr_issued_r[t] && i_first_killed[t] |->
+        i_mcheck_kill[t] || (i_first_uop[t].done && i_first_uop[t].exc));
+
+    a_head_stop_drains :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) head_stop[t] [* 4] |-> !nr_iss_hit[t]);
+
+    a_issued_needs_empty_window :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) nr_iss_hit[t] |-> i_window_empty[t]);
 
     a_trap_window_empty :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

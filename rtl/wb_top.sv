@@ -75,6 +75,10 @@ module wb_top
   localparam int E_COMMIT = NUM_UNIT_ERR + 1;
   localparam int E_RECOVER = NUM_UNIT_ERR + 2;
 
+  // CSR writes issue on ALU/BR, fences and MMIO loads on the memory ports
+  localparam int NUM_HEAD_PORTS = 3;
+  localparam int HEAD_PORTS[NUM_HEAD_PORTS] = '{P_ALUBR, P_MEM0, P_MEM1};
+
   // recovery
   ikill_t       [NUM_THREADS-1:0]                                 kill;
   logic         [NUM_THREADS-1:0]                                 rename_block;
@@ -625,8 +629,23 @@ module wb_top
     wake[W_FDIV].tag = i_vwake_tag[1];
   end
 
+  // packets that can carry an execute-at-head micro-op
+  logic     [NUM_HEAD_PORTS-1:0] head_iss_valid;
+  tid_t     [NUM_HEAD_PORTS-1:0] head_iss_tid;
+  rob_idx_t [NUM_HEAD_PORTS-1:0] head_iss_rob;
+
+  always_comb begin
+    for (int h = 0; h < NUM_HEAD_PORTS; h++) begin
+      head_iss_valid[h] = o_iss_valid[HEAD_PORTS[h]];
+      head_iss_tid[h]   = o_iss_pkt[HEAD_PORTS[h]].tid;
+      head_iss_rob[h]   = o_iss_pkt[HEAD_PORTS[h]].rob;
+    end
+  end
+
   // commit
-  wb_commit u_commit (
+  wb_commit #(
+      .NUM_HEAD_PORTS(NUM_HEAD_PORTS)
+  ) u_commit (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
       .i_kill             (kill),
@@ -685,6 +704,9 @@ module wb_top
       .i_flush_taken      (flush_taken),
       .o_head_seq         (head_seq),
       .o_window_empty     (window_empty),
+      .i_iss_valid        (head_iss_valid),
+      .i_iss_tid          (head_iss_tid),
+      .i_iss_rob          (head_iss_rob),
       .i_irq              (i_irq),
       .i_irq_cause        (i_irq_cause),
       .o_trap_valid       (o_trap_valid),
