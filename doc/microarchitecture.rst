@@ -1045,11 +1045,25 @@ committed map into the speculative map and releases the in-flight mask.
 
 A non-retryable micro-op issues only at the head of its thread with the
 window empty, and nothing enters the window while it stays at the head.
-With a non-empty window it has not issued, so the rebuild flushes it like
-any other micro-op. With an empty window it may have issued, so it retires
-alone despite the pending rebuild, and the flush falls on the next head
-micro-op. One that raised an exception had no side effect and is flushed.
-An entry parity error on a non-retryable micro-op is a machine check. A checkpoint parity error needs no rebuild, because the walk
+``wb_commit_trap`` keeps an issued flag per thread. The flag is set by a
+packet on ALU/BR, MEM0 or MEM1, the only ports that carry a CSR write, a
+fence or a load, whose thread and ROB index name the head micro-op while
+its ``nonretry`` bit is set. It is cleared when the thread retires or a kill
+covers the head. The first issue of an MMIO load comes before its MMIO
+report and does not set the flag.
+
+A pending head flush (rebuild, payload error, rollback of an empty window
+or hang) clears the window-empty bit that the schedulers' head match reads,
+so the head can no longer be selected. A packet selected before that leaves
+at most two cycles later. An unissued non-retryable head micro-op is
+therefore flushed like any other micro-op once the stop has been up for
+four cycles and its flag is still clear. The request is checked again in
+the cycle it is taken, and its kill follows one cycle later, so no packet of
+the head can leave between the decision and the kill. A micro-op whose flag
+is set retires alone despite the pending flush, and the flush falls on the
+next head micro-op. One that raised an exception had no side effect and is
+flushed. An entry parity error on a non-retryable micro-op is a machine
+check. A checkpoint parity error needs no rebuild, because the walk
 replaces the checkpoint (see Recovery).
 
 A flipped source tag in a scheduler entry, or a neighbor that loses a
@@ -1148,10 +1162,12 @@ the path through ``wb_commit`` and lasts about four cycles more, and a
 rollback of a thread that already runs from H + 1 starts no new kill, so
 the hold then waits for that rollback's refetch kill.
 
-A non-retryable micro-op waiting at the head of a thread with an empty
-window cannot issue under the hold, and the head flush of that thread
-waits for it to retire. The hold is then released only by the hang check,
-whose second hang raises a machine check of the thread.
+A non-retryable micro-op at the head of a thread with an empty window
+whose packet was dropped by the hold, or whose own entry failed its check,
+has not issued. The head flush of its thread kills it after the four
+cycles of the stop, and that kill releases the hold. If its packet left
+before the hold, it completes and retires, and the flush falls on the next
+head micro-op.
 
 A late report can name a micro-op inside a multi-micro-op instruction, but
 fetch restarts only at an instruction's PC. The window therefore also names
