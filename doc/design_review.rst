@@ -1074,8 +1074,18 @@ architecture and the plan.
        ever with the hang limit at 0. A parity failure in that micro-op's
        own entry ends the same way.
      - high
-     - NRFIX_FIX
-     - NRFIX_TEST
+     - ``wb_commit_trap`` keeps a flag per thread, set by a packet on
+       ALU/BR, MEM0 or MEM1 that names the non-retryable head and cleared
+       at retire or by a covering kill. A pending head flush withholds the
+       window-empty bit from the schedulers' head match, and after four
+       such cycles with the flag clear the head is flushed like any other
+       micro-op. A head that has issued still retires first. Assertions
+       check that an issued non-retryable micro-op is killed only by a
+       machine check or after its own exception, and that no head packet
+       leaves once the stop has drained.
+     - ``nrhold`` (full build, seeds 1 and 2, and reduced build), with the
+       hang limit at 400 and at 0; ``a_hold_bounded`` in
+       ``wb_recover_err``
    * - 92
      - The plan indexed the rollback window by retire row. A row can retire
        over two cycles, so its second push would overwrite the record of
