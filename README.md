@@ -117,45 +117,40 @@ mode, the nearest served substitute, was not needed.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| T1, two threads, full build | 3.6 retired per cycle | 3.997 | `make test` (`t1_two`) |
-| T1, one thread, full build | 3.4 retired per cycle | 3.997 | `make test` (`t1_one`) |
-| T2, mispredict with a checkpoint | 2 cycles | 2 cycles for all 69 mispredicts of `t2_latency` (full build) | `make test` (`t2_latency`) |
-| T3, error report to refetch, 48-entry shadow queue, other thread retiring | 20 cycles | 16 cycles, with a window of exactly 48 entries at the report, thread 1 retiring 52 micro-ops meanwhile | `make test` (`err_t3`) |
-| T4, single-bit flips under traffic ending correct or in a logged machine check | 99% of 2,000 | 1,999 of 2,000 (99.95%), seeds 1 to 10 of 200 flips each from the `make t4` image (seeds 2 to 10 run side by side with the target's command line); the miss is listed under Known issues | `make t4` |
-| Top-level and unit tests | every run passes, except those listed | 209 of 209 runs pass (187 top-level runs over five builds and 22 unit-testbench runs), with no known failure listed | `make test` |
-| Reduced build cells | under 40,000 | 94,318 (158,940 after the first area rework, 265,931 before it), with 8,680 flops and 39 register-file macros | `make synth` |
-| Full build cells | none (the full engine exceeds 40,000 cells) | not synthesized on this tree; 626,932 with the units kept as modules after the first area rework | `make synth` |
-| Worst setup slack at 2.6 ns, slow corner, before placement | 0 or more | -359 ps (reduced), only on the path from `i_dec_uop` to `o_dec_ready`; every register endpoint meets timing, the nearest at +94 ps; full build not timed on this tree (-1,400 ps after the first area rework) | `make synth` |
-| Layout of the reduced build | routed, no DRC, no negative slack at WC and BC | not run, the build is over the 60,000-cell gate | `make pnr` |
-| Layout of one unit (`wb_ras`, reduced build) | the same checks | every net routed, no router DRC violation, WC setup +320.0 ps and hold +6.6 ps, BC setup +720.5 ps and hold +11.2 ps, on the tree before the second area rework; on this tree the unit stops in clock-tree synthesis at the flow's hold-buffer limit (see `doc/physical.rst`) | `make pnr-unit UNIT=wb_ras` |
-| Netlist smoke test and start from X (reduced build) | pass | both pass on the 94,318-cell netlist (`smoke`, 87,695 checks, 0 failed) | `make gate` |
-| RTL line and branch coverage over the test list | 90% each | 99.6% of lines (1,256 of 1,261) and 97.8% of branches (886 of 906) over every run of `make test` | `make coverage` |
-| Test-plan cover points | every point reached | 20 of 20 | `make coverage` |
-| Formal proofs | every proof passes | all nine pass; `freelist_domain` and `freelist_domain_one` are bounded at depth 5, the others unbounded | `make formal` |
-| Planted faults | every row killed, at most two waived | the table holds 30 rows (`m09`, `m44` and `m45` left it with their lines, `m48` did not elaborate, `m47` to `m50` were drawn); `make test-mutants` on this tree had finished 25 rows at landing: 24 killed (among them `m05` by its new test `starve_capped`) and `m35` survived as waived; `m11`, `m24`, `m29`, `m36` and `m47` (waived as equivalent, see `dv/mutants/waivers.txt`) were still running | `make test-mutants` |
-| CI time from a clean clone | 30 minutes, CPU time under 200 minutes | 3,047 s wall and 23,532 s of CPU time on eight cores on the tree before the second area rework, over both aims; not measured since | `.ci/run` |
+| T1, two threads, full build | 3.6 retired per cycle | T1_TWO | `make test` (`t1_two`) |
+| T1, one thread, full build | 3.4 retired per cycle | T1_ONE | `make test` (`t1_one`) |
+| T2, mispredict with a checkpoint | 2 cycles | T2_FIG | `make test` (`t2_latency`) |
+| T3, error report to refetch, 48-entry shadow queue, other thread retiring | 20 cycles | T3_FIG | `make test` (`err_t3`) |
+| T4, single-bit flips under traffic ending correct or in a logged machine check | 99% of 2,000 | T4_FIG | `make t4` |
+| Top-level and unit tests | every run passes, except those listed | TESTS_FIG | `make test` |
+| Reduced build cells | under 40,000 | 86,273 (94,318 before the structural changes, 265,931 before the first area rework), with 7,940 flops, 118 clock gates and 55 register-file macros, 15,483 um² | `make synth` |
+| Full build cells | none (the full engine exceeds 40,000 cells) | not obtained: a low-priority synthesis of the tree before the structural changes was still in ABC mapping when its three-hour limit ended it | `make synth` |
+| Worst setup slack at 2.6 ns, slow corner, before placement | 0 or more | +291 ps (reduced), from a completion report into the shadow-queue banks, with the decode port budgets of `syn/constraints.sdc`; the full build was not timed | `make synth` |
+| Layout of the reduced build, unit by unit | every net routed, no router DRC violation, no negative slack at WC and BC | on the tree before the structural changes: `wb_ras` clean (WC setup +339.1 ps, hold +21.9 ps; BC setup +728.0 ps, hold +26.0 ps); `wb_replay_retry` routed with no DRC violation but WC setup -135.6 ps and BC setup -62.4 ps on paths from input to output; the other ten units not finished | `make pnr` |
+| Netlist smoke test and start from X (reduced build) | pass | not run on this tree; both passed on the 94,318-cell netlist of the tree before | `make gate` |
+| RTL line and branch coverage over the test list | 90% each | COV_FIG | `make coverage` |
+| Test-plan cover points | every point reached | COVPT_FIG | `make coverage` |
+| Formal proofs | every proof passes | FORMAL_FIG | `make formal` |
+| Planted faults | every row killed, at most two waived | MUT_FIG | `make test-mutants` |
+| CI time from a clean clone | 30 minutes, CPU time under 200 minutes | CI_FIG | `.ci/run` |
 
-The test, coverage, proof and synthesis figures come from runs on the
-landed tree (the tests and the per-unit counts on the tree before its last
-change to `wb_dispatch_group`, which a Yosys SAT miter proved equivalent in
-the full and reduced builds). Per-unit figures are in `doc/physical.rst`.
+Per-unit figures are in `doc/physical.rst`.
 
 ## Known issues
 
 | Item | Reason |
 | --- | --- |
-| Reduced build over 40,000 and 60,000 cells | 94,318 cells by `make synth` (flattened). Every unit is over its budget in `doc/physical.rst`. The scheduler wakeup compares, the ready table's source reads, the map reads and the reorder buffer's report decode are the largest parts, and reaching 60,000 needs a change of structure there. |
-| Layout not run | `make pnr` stops at the 60,000-cell gate, so the reduced build has no routing, DRC, two-corner setup or hold figure, and the gate-level checks ran on the synthesis netlist, not the routed one. Only a single unit (`wb_ras`) has been through the whole flow. |
-| Setup timing | -359 ps in the reduced build before placement, on the combinational path from a lane's class in `i_dec_uop` through steering, room checks, group take and thread pick to `o_dec_ready`, which has 1,040 ps between the two port budgets. Every register endpoint meets timing. |
-| Full build timing and cells | The full build has not been synthesized or timed since the first area rework (626,932 cells with the units kept as modules, worst slack -1,400 ps on the kill path that has since been cut). |
-| Failing test | `rv_muldiv` on the full build is listed in `dv/tests/known_failures.txt`: a load issued on a source with no live producer in one earlier run. It has passed in every run since the ready table drops a held wakeup when its register is allocated again, and the recorded failure was not reproduced. |
+| Reduced build over 40,000 and 60,000 cells | 86,273 cells by `make synth` (flattened) after three rounds of area work, against 94,318 before the last. Every unit is over its budget in `doc/physical.rst`. The entry wakeup compares and poison select of the schedulers, the ready table, the map reads, the masks and shadow queue of the free list, the report checks of the reorder buffer and the window compares of commit are the largest parts. The estimates of the area plan for the ready table and the free list did not follow from their changes (design review row 95). |
+| Layout incomplete | `make pnr` lays the reduced build out unit by unit. Of the units of the tree before the structural changes, `wb_ras` passed every check, `wb_replay_retry` routed cleanly but fails setup on paths from its inputs to its outputs, and the other ten did not finish. No unit of the present RTL has been laid out, and the gate-level checks ran on a synthesis netlist, not a routed one. |
+| Paths through a unit in one cycle | A port between two units gets half the period on each side, so a path from a unit input to a unit output in the same cycle (`wb_replay_retry`, `i_head_err_nonretry` to `o_retry`) is left no time when the unit is laid out alone. The joined path meets timing in the flattened synthesis. The constraints have no rule yet that shares the cycle for such paths. |
+| Full build timing and cells | The full build has not been synthesized or timed since the first area rework (626,932 cells with the units kept as modules). A run of the tree before the structural changes, at low priority on a loaded machine, was still in ABC mapping after three hours. |
 | T4 miss | 1 of 2,000 flips missed (`make t4`, seed 2, flip 10, the same flip before and after the second area rework). The flip set the `at_head` bit of an ALU micro-op in integer queue 1. Entry parity caught it at select and the payload error was logged (`ES_IQ_PAYLOAD`), but the thread's window was empty, so the rollback became a head flush whose kill came about six cycles after select, while two dependents woken in the select cycle issued three cycles after it on a register that was never written. The head-flush path needs its first kill as early as the rollback's (design review row 90). |
 | Memory-queue payload in macros | The memory queue's payload sits in 16 register-file macros of 32 rows, of which each bank uses three. That saves about 5,000 cells but adds about 550 um² of cell area. The copy of an entry's scheduling fields in its payload row is checked, but no test flips it. |
 | One-thread shadow queue | No shadow row pops while the thread walks, and the room in the cycle after a walk counts no pops, because the head rows are read again. Hardening must stay at least one cycle behind retire, because a row read in the cycle after its push is stale, and the ownership proof `freelist_domain_one` assumes it. |
 | Retire room hold | Any result error or non-retryable bad entry at the head counts as a hold for the room check, so near a full shadow queue a retire that the exact hold would allow can wait a cycle. Two rollbacks close together can hold H back for up to 12 cycles, because the delay line keeps one trim limit. |
 | CI time | The last clean-clone `.ci/run` took 3,047 s on eight cores with 23,532 s of CPU time, over the 30-minute and 200-minute aims, so a two-core machine would need about three and a half hours. Since then the `tb_rob` image keeps its long loops (Verilator 16 s instead of 134 s of CPU time) and `tb_ras` runs on two builds instead of four, but no clean-clone run of the current tree has been timed. The five top-level images are the largest part. |
 | Wall-clock limit of a run | `scripts/run_tests.sh` stops a run after 600 s of wall time, so on a heavily loaded machine a slow unit run (`tb_iq_int` full and one-thread) fails although it passes. |
-| Issued loads in the memory queue | After a load issues, its entry waits for the LSU report and its fields are not checked again, so a flip in that window is used unchecked. Only the head-hang flush recovers such a case. |
+| Issued loads in the memory queue | A waiting issued load now has its entry flops checked every cycle until its LSU report, and the report slots carry parity, but its `done` and `mmio` flops are not covered, so a flip there can issue it twice or lose its replay. A fault found during the wait is reported with port 0 in the error index. |
 | Window read port | The rollback window's records have one read port. A machine-check PC read has priority over a rollback lookup in the same cycle, and no test places a machine check in the cycle after a rollback start. |
 | Exception record | Each thread keeps one oldest-exception record. A younger exception reported in the cycle in which an older micro-op retires with a report is lost, which needs an exception report on a micro-op that is already done. |
 | Walk and retire share a read port | While a thread has reorder-buffer rows marked for a walk, its row RAM serves the walk, and the thread retires nothing until the walk ends. |
@@ -167,5 +162,8 @@ the full and reduced builds). Per-unit figures are in `doc/physical.rst`.
 | Refill-queue entries without a register | Every refill-queue entry is checked, also one that holds no free register, so a flip in such an entry ends in a machine check of both threads rather than being ignored. |
 | Free-register refill | Each of the four banks refills one register a cycle. If the free registers gather in fewer than four banks, fewer than four can be allocated in a cycle. |
 | Unprotected control state | Free-list pointers, scheduler ready, valid and age bits, and reorder-buffer status bits carry no parity. |
+| Non-retryable bit of a deferred MMIO load | The LSU's MMIO report sets the non-retryable bit although the load has not executed, so a payload error that rolls both threads back over it ends in a machine check rather than a retry (design review row 97). |
+| Third source without FP | Builds without FP still carry the third source field, map read and ready read that only FMA uses. Removing them needs a separate three-source width for the decode and issue ports, which was not done. |
+| Issue hold behind a running rollback | When the other thread's rollback already runs from H + 1 at a payload error, the issue hold waits for that rollback's refetch kill. The bound of 256 cycles checked by `a_hold_bounded` was never approached in a test but is not derived from the longest rollback. |
 | Interrupt behind a non-retryable micro-op | The interrupt waits for that micro-op to issue and retire, about two window drains. |
 | A group of no-issue lanes only | It still takes a reorder-buffer row, and a no-issue branch still takes a checkpoint. |
