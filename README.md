@@ -130,7 +130,7 @@ mode, the nearest served substitute, was not needed.
 | Netlist smoke test and start from X (reduced build) | pass | not run on this tree; both passed on the 94,318-cell netlist of the tree before | `make gate` |
 | RTL line and branch coverage over the test list | 90% each | COV_FIG | `make coverage` |
 | Test-plan cover points | every point reached | COVPT_FIG | `make coverage` |
-| Formal proofs | every proof passes | FORMAL_FIG | `make formal` |
+| Formal proofs | every proof passes | all nine pass on this tree; `freelist_domain` and `freelist_domain_one` are bounded at depth 5, the others unbounded | `make formal` |
 | Planted faults | every row killed, at most two waived | MUT_FIG | `make test-mutants` |
 | CI time from a clean clone | 30 minutes, CPU time under 200 minutes | CI_FIG | `.ci/run` |
 
