@@ -117,9 +117,9 @@ mode, the nearest served substitute, was not needed.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| T1, two threads, full build | 3.6 retired per cycle | T1_TWO | `make test` (`t1_two`) |
-| T1, one thread, full build | 3.4 retired per cycle | T1_ONE | `make test` (`t1_one`) |
-| T2, mispredict with a checkpoint | 2 cycles | T2_FIG | `make test` (`t2_latency`) |
+| T1, two threads, full build | 3.6 retired per cycle | 3.997 | `make test` (`t1_two`) |
+| T1, one thread, full build | 3.4 retired per cycle | 3.997 | `make test` (`t1_one`) |
+| T2, mispredict with a checkpoint | 2 cycles | 2 cycles for all 69 mispredicts of `t2_latency` (full build) | `make test` (`t2_latency`) |
 | T3, error report to refetch, 48-entry shadow queue, other thread retiring | 20 cycles | T3_FIG | `make test` (`err_t3`) |
 | T4, single-bit flips under traffic ending correct or in a logged machine check | 99% of 2,000 | T4_FIG | `make t4` |
 | Top-level and unit tests | every run passes, except those listed | TESTS_FIG | `make test` |
