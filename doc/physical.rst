@@ -152,113 +152,120 @@ of 40,000. A count between the two is listed as a miss of the budget.
 Area
 ----
 
-The reduced build counts 94,318 cells by ``make synth`` (flattened), with
-8,680 flops, 86 clock gates and 39 ``fakeregfile_32x46`` macros, and 15,141
-um² of cell area. That is 2.4 times the specification's limit of 40,000 and
-over the 60,000 at which ``make pnr`` lays the build out, so the reduced
-build has not been laid out. Before the second rework it counted 158,940
-cells with the units kept as modules, and the same tree flattened counts
-118,284.
+The reduced build counts 86,273 cells by ``make synth`` (flattened), with
+7,940 flops, 118 clock gates and 55 ``fakeregfile_32x46`` macros, and
+15,483 um² of cell area. It counted 94,318 before the structural changes
+of the area plan, 158,940 with the units kept as modules after the first
+area rework, and 265,931 before it. That is over the specification's limit
+of 40,000 and over the 60,000 at which ``make pnr`` lays the build out
+whole, so the build is laid out unit by unit (see Layout).
 
 The table gives each unit's cells with ``make synth WB_HIER=1`` (units kept
-as modules, 122,266 cells in all) on the tree before the last change to
-``wb_dispatch_group``, whose room check was then rewritten on thermometer
-counts and proved equivalent. A unit's figure is the sum of its instances
-in ``synth_stat.txt``. The unit figures of ``make synth-unit`` differ from
-these by a few percent, because the unit's ports are then constrained as
-the top's.
+as modules). A unit's figure is the sum of its instances in
+``synth_stat.txt``, and ``wb_top`` glue is the rest of the total, which
+includes ``wb_replay_retry`` and the module bodies of ``wb_iq_int`` and
+``wb_freelist``, since these are flattened into ``wb_top``. The figures of
+``make synth-unit`` differ by a few percent, because the unit's ports are
+then constrained alone.
 
 .. list-table:: ASAP7 cells by unit, reduced build, ``make synth WB_HIER=1``
    :header-rows: 1
-   :widths: 34 16 16 16 18
+   :widths: 30 14 14 14 28
 
    * - Unit
-     - First rework
+     - Before
      - Now
      - Budget
      - Largest remaining parts
    * - ``wb_dispatch``
-     - 5,723
      - 4,616
+     - 5,070
      - 2,500
-     - D1 and D2 lane registers
+     - D1 and D2 lane registers, lane counts, the D2 merge of the D1
+       ready bit with the table read
    * - ``wb_rat`` with the ready table and checkpoints
-     - 24,061
      - 18,196
+     - 17,929
      - 6,500
-     - twelve map reads with the group bypass, eight ready-table source
-       reads against the held wakeup stages
+     - ready table (8,068) with its held stages and D2 reads, twelve map
+       reads with the group bypass
    * - ``wb_freelist``, integer domain
-     - 27,354
      - 16,684
+     - 16,380
      - 5,000
-     - shadow-queue lane rotation, parity and sequence compares, committed
-       map, masks
+     - one-thread shadow queue (5,549), masks (2,931), pool, committed
+       map
    * - ``wb_rob``
-     - 20,718
      - 15,530
+     - 14,528
      - 4,000
-     - entry status, with nine report ports each reading its row
+     - entry status and report checks (6,931), exception record, PC
+       arrays
    * - ``wb_iq_int``, both queues
-     - 32,142
      - 27,208
+     - 22,865
      - 7,000
-     - entry wakeup compares and poison select (3,636 per queue), lane
-       steering into the banks, the issue packet and its parity
+     - entry wakeup compares and poison select (3,601 per queue), issue
+       stages, bank steering
    * - ``wb_iq_mem``
-     - 23,806
      - 19,125
+     - 17,322
      - 4,500
-     - wakeup compares of the entries and of the write images (about
-       7,400), kill and poison updates, bank select
+     - entry wakeup compares (2 x 2,693), parity of entries and report
+       slots, age matrix, bank write
    * - ``wb_replay``
-     - 1,706
      - 1,734
+     - 1,749
      - 1,200
-     - load shadows and their sequence compares
+     - load records and their kill compares
    * - ``wb_commit``
-     - 12,706
      - 9,906
+     - 9,058
      - 3,000
-     - window compares with H and the rollback target, rollback lookup
+     - window records and their compares with H and the rollback target
+       (4,385)
    * - ``wb_recover``, ``wb_recover_err``
-     - 6,980
      - 5,656
+     - 5,572
      - 2,800
-     - kill bundle, walk sequencing, classifier
+     - kill bundle, walk sequencing, classifier, issue hold
    * - ``wb_ras``
-     - 2,139
      - 2,023
+     - 2,011
      - 1,500
      - APB registers and counters
    * - ``wb_top`` glue
-     - 1,605
      - 1,588
+     - 1,857
      - 1,000
      -
    * - total
-     - 158,940
      - 122,266
+     - 114,341
      - 39,000
      -
 
-The second rework moved the one-thread shadow queue, the memory-queue
-payload and the checkpoint rows of every build into register-file macros,
-selected each ROB report's row once instead of comparing every entry, put
-the ROB row state behind row clock gates, formed the integer queues' lane
-images once for both queues, read the integer payload through the
-registered grant, and left out what a one-thread build without FP does not
-need (thread fields, FP report ports and flags, domain bits of tags). The
-fix of the ready table, which drops a held wakeup when its register is
-allocated again, costs four tag compares per held stage.
+The structural changes removed about 7,900 cells of the modular count and
+8,045 of the flattened one. The wakeup bus is now applied once per source,
+in the ready table's D2 read, so the write images of the integer and
+memory queues lost their compares (about 1,800 and 1,900 cells). The
+integer payload moved into one register-file macro per write lane and
+port, which left the bank steering (about 1,000 cells in both queues) but
+adds 16 macros and about 880 um². The reorder buffer's report check reads
+only the ring bits of its row and the live bits on the exception ports
+(about 1,300 cells), and the window finds its oldest cut group without a
+rotate (about 960). The free list decodes tags in two halves and gates the
+committed-map entries by entry (about 600), and the recovery event is
+picked with its compares made ahead of the branch valid (about 300). The
+issue hold and the checked wait of issued loads added about 500 cells.
 
-Every unit still misses its budget. The remaining cells sit mostly where
-every feature needs its compares and reads, as the plan above found:
-wakeup tag compares and poison in every scheduler entry, the source reads
-of the ready table, and the report decode of the reorder buffer. Reaching
-60,000 would need a change of structure there, for example fewer wakeup
-slots per source or a ready table read in the schedulers instead of at
-rename, which the architecture does not describe.
+Every unit still misses its budget. The largest parts are the compares
+that every feature needs in every entry (the schedulers' entry wakeup and
+poison select), the ready table, the free list's masks and shadow queue,
+the reorder buffer's status, and the window compares of commit. The
+estimates of the area plan for the ready table and the free list did not
+follow from the changes listed for them (design review row 95). The third
+source of builds without FP was not removed.
 
 Timing
 ------
