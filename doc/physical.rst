@@ -124,8 +124,10 @@ the changes remove repeated compares and reads rather than features.
      - 5,000
    * - ``wb_commit``
      - 9,906
-     - The window is a ring indexed by retire row, so the rollback lookup
-       is an index and not a compare per row.
+     - The rollback lookup takes the oldest cut group as the cut group
+       whose predecessor is not cut, with no rotate. A ring indexed by
+       retire row was dropped, because a row can retire over two cycles
+       (design review row 92).
      - 5,000
      - 3,000
    * - ``wb_recover``, ``wb_recover_err``
@@ -145,9 +147,11 @@ the changes remove repeated compares and reads rather than features.
      - 39,000
 
 Flattening removed about 23% of the cells of the modular count, so the
-estimates correspond to about 50,000 flattened cells. That is under the
-60,000 at which ``make pnr`` lays the build out whole and over the budget
-of 40,000. A count between the two is listed as a miss of the budget.
+estimates correspond to about 50,000 flattened cells. The estimates for
+the ready table and the free list were not supported by their changes
+(design review row 95), and the measured counts after the changes are in
+the next section: 114,341 with the units kept as modules and 86,273
+flattened.
 
 Area
 ----
