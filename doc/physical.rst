@@ -276,19 +276,25 @@ Timing
 
 The glue of ``wb_top`` and every path that crosses a unit boundary are
 checked by the flattened synthesis of the whole reduced build, timed with
-``syn/sta.tcl`` at the slow corner before placement. On the synthesis of
-``make pnr`` (94,410 cells, the configuration of ``make synth``) the worst
-setup slack is -31 ps (total -417 ps). The ten worst paths all start at a
-completion report (``i_cmpl``) and end in ``wb_recover`` at the walk state
-(``walk_act_r``, ``walk_seq_r``), the checkpoint release (``o_ckpt_free``)
-and the released sequence number (``released_seq_r``). These are RTL
-fixes, and the clock is not relaxed for them.
+``syn/sta.tcl`` at the slow corner before placement. On the 86,273-cell
+netlist of ``make synth`` the worst setup slack is +291 ps with no failing
+endpoint. The worst paths start at a completion report (``i_cmpl``) and
+end in the banks and stale flags of the one-thread shadow queue. The path
+from a completion report into the walk state of ``wb_recover``, which
+failed by 31 ps before, now meets timing with the recovery event picked
+ahead of the branch valid.
 
-With the decode queue's port budgets (see Constraints), ``o_dec_ready``
-meets timing with +432 ps, and its worst path now starts at the
-checkpoint restore flop of ``wb_recover``. Against the former two 780 ps
-budgets the path from ``i_dec_uop`` to ``o_dec_ready`` failed by about
-350 ps.
+The path that writes a source's ready and poison into a scheduler entry in
+D2 crosses from the schedulers' select through the wakeup bus into the
+ready table's read in ``wb_rat`` and back through ``wb_dispatch``. Its
+worst case into the integer schedulers' ready flops starts at an LSU
+report and has +621 ps, and from the schedulers' own ready flops +1,070 ps
+(OpenSTA on the same netlist).
+
+With the decode queue's port budgets (see Constraints) the path from
+``i_dec_uop`` to ``o_dec_ready`` meets timing. Against the former two
+780 ps budgets it failed by about 350 ps.
+
 With the units kept as modules (``WB_HIER=1``) the worst slack was -336 ps
 (total -11,798 ps), from the base pointer of the shadow queue through the
 free list's parity report, the error hold and the retire room to the row
