@@ -1317,6 +1317,15 @@ dropped micro-op and the recovery kill meet.
        the load waiting for the head-hang flush, take a machine check,
        finish with a state other than the reference model's, or let the
        source checker see a violation.
+   * - ``nrhold``
+     - full, reduced
+     - A CSR write, a fence and an MMIO load at the head of an empty window
+       while an issue-time parity error raises the issue hold. The flip
+       goes into another entry or the micro-op's own entry, in the cycle
+       before its select or in its select cycle, with the hang limit at
+       400 and at 0. Both threads must retire again within 300 cycles with
+       no machine check, the target must not issue twice (an MMIO load at
+       most twice) and must never be killed after it has issued.
    * - ``flip_free_mcheck``
      - full
      - Eight segments, each with one free-vector parity flip 100 to 300
