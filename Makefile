@@ -133,7 +133,7 @@ t4:
 	@for s in $(T4_SEEDS); do \
 	  $(T4_OUT)/full/Vtb_top +TEST=flip_campaign +FLIPS=200 +verilator+rand+reset+2 \
 	    +verilator+seed+$$s +verilator+coverage+file+$(T4_OUT)/seed$$s.dat > $(T4_OUT)/seed$$s.log 2>&1; \
-	  grep -h "^MEASURE T4" $(T4_OUT)/seed$$s.log || echo "seed $$s: no T4 line"; \
+	  grep -a -h "^MEASURE T4" $(T4_OUT)/seed$$s.log || echo "seed $$s: no T4 line"; \
 	done | awk '/^MEASURE T4/ { ok += $$3 * $$5 / 100; n += $$5; print } !/^MEASURE/ { bad = 1; print } \
 	  END { if (n > 0) printf "T4: %.0f of %d flips correct or machine-checked (%.1f%%)\n", ok, n, 100 * ok / n; \
 	        exit (bad || n == 0) }'
