@@ -120,7 +120,7 @@ mode, the nearest served substitute, was not needed.
 | T1, two threads, full build | 3.6 retired per cycle | 3.997 | `make test` (`t1_two`) |
 | T1, one thread, full build | 3.4 retired per cycle | 3.997 | `make test` (`t1_one`) |
 | T2, mispredict with a checkpoint | 2 cycles | 2 cycles for all 69 mispredicts of `t2_latency` (full build) | `make test` (`t2_latency`) |
-| T3, error report to refetch, 48-entry shadow queue, other thread retiring | 20 cycles | T3_FIG | `make test` (`err_t3`) |
+| T3, error report to refetch, 48-entry shadow queue, other thread retiring | 20 cycles | 16 cycles, with a window of exactly 48 entries at the report, thread 1 retiring 52 micro-ops meanwhile | `make test` (`err_t3`) |
 | T4, single-bit flips under traffic ending correct or in a logged machine check | 99% of 2,000 | 2,000 of 2,000 (100%), seeds 1 to 10 of 200 flips each from the `make t4` image, run side by side with the target's command line; the source checker saw no packet on a source without a value | `make t4` |
 | Top-level and unit tests | every run passes, except those listed | TESTS_FIG | `make test` |
 | Reduced build cells | under 40,000 | 86,273 (94,318 before the structural changes, 265,931 before the first area rework), with 7,940 flops, 118 clock gates and 55 register-file macros, 15,483 um² | `make synth` |
@@ -132,7 +132,7 @@ mode, the nearest served substitute, was not needed.
 | Test-plan cover points | every point reached | COVPT_FIG | `make coverage` |
 | Formal proofs | every proof passes | all nine pass on this tree; `freelist_domain` and `freelist_domain_one` are bounded at depth 5, the others unbounded | `make formal` |
 | Planted faults | every row killed, at most two waived | MUT_FIG | `make test-mutants` |
-| CI time from a clean clone | 30 minutes, CPU time under 200 minutes | CI_FIG | `.ci/run` |
+| CI time from a clean clone | 30 minutes, CPU time under 200 minutes | not measured on this tree; the last clean-clone run, of the tree before the structural changes, took 1,552 s of wall time and 11,978 s of CPU time on eight cores | `.ci/run` |
 
 Per-unit figures are in `doc/physical.rst`.
 
@@ -147,7 +147,7 @@ Per-unit figures are in `doc/physical.rst`.
 | Memory-queue payload in macros | The memory queue's payload sits in 16 register-file macros of 32 rows, of which each bank uses three. That saves about 5,000 cells but adds about 550 um² of cell area. The copy of an entry's scheduling fields in its payload row is checked, but no test flips it. |
 | One-thread shadow queue | No shadow row pops while the thread walks, and the room in the cycle after a walk counts no pops, because the head rows are read again. Hardening must stay at least one cycle behind retire, because a row read in the cycle after its push is stale, and the ownership proof `freelist_domain_one` assumes it. |
 | Retire room hold | Any result error or non-retryable bad entry at the head counts as a hold for the room check, so near a full shadow queue a retire that the exact hold would allow can wait a cycle. Two rollbacks close together can hold H back for up to 12 cycles, because the delay line keeps one trim limit. |
-| CI time | The last clean-clone `.ci/run` took 3,047 s on eight cores with 23,532 s of CPU time, over the 30-minute and 200-minute aims, so a two-core machine would need about three and a half hours. Since then the `tb_rob` image keeps its long loops (Verilator 16 s instead of 134 s of CPU time) and `tb_ras` runs on two builds instead of four, but no clean-clone run of the current tree has been timed. The five top-level images are the largest part. |
+| CI time | The last clean-clone `.ci/run`, of the tree before the structural changes, took 1,552 s of wall time and 11,978 s of CPU time on eight cores, at the 200-minute CPU aim, so a two-core machine would need close to CI's 120-minute limit. Since then planted faults that are killed on the reduced build or a unit testbench run there, but no clean-clone run of the present tree and no run restricted to two cores has been timed. |
 | Wall-clock limit of a run | `scripts/run_tests.sh` stops a run after 600 s of wall time, so on a heavily loaded machine a slow unit run (`tb_iq_int` full and one-thread) fails although it passes. |
 | Issued loads in the memory queue | A waiting issued load now has its entry flops checked every cycle until its LSU report, and the report slots carry parity, but its `done` and `mmio` flops are not covered, so a flip there can issue it twice or lose its replay. A fault found during the wait is reported with port 0 in the error index. |
 | Window read port | The rollback window's records have one read port. A machine-check PC read has priority over a rollback lookup in the same cycle, and no test places a machine check in the cycle after a rollback start. |
@@ -157,7 +157,7 @@ Per-unit figures are in `doc/physical.rst`.
 | Speculative-map parity | Every speculative-map entry is still checked in every cycle, not only where it is read as the architecture states, because the rebuild of an idle thread depends on it. |
 | Bounded ownership proof | `freelist_domain` and `freelist_domain_one` prove one owner per register to depth 5 only, which does not reach a walk step. The same property runs as `a_one_owner` in every top-level test. |
 | Divide lost in the cluster | A lost divide holds the shared ALU/MUL/DIV port until its thread's head-hang flush, so the other thread's multiplies and divides wait behind it. |
-| Planted faults | `m35` is waived in `dv/mutants/waivers.txt` by argument, because eqy did not finish. Rows whose lines are gone are in `dv/mutants/removed.tsv`, and later draws added rows in their place. |
+| Planted faults | `m35` is waived in `dv/mutants/waivers.txt` by argument, because eqy did not finish. Rows whose lines are gone are in `dv/mutants/removed.tsv` (`m14`, whose line now appears twice, and `m43` left with the D2 ready-table read), and later draws added rows in their place (`m51`, `m52`). The full table has not been run on the present tree. |
 | Refill-queue entries without a register | Every refill-queue entry is checked, also one that holds no free register, so a flip in such an entry ends in a machine check of both threads rather than being ignored. |
 | Free-register refill | Each of the four banks refills one register a cycle. If the free registers gather in fewer than four banks, fewer than four can be allocated in a cycle. |
 | Unprotected control state | Free-list pointers, scheduler ready, valid and age bits, and reorder-buffer status bits carry no parity. |
