@@ -311,10 +311,11 @@ pending head flush of ``wb_commit_trap`` clears a cycle after it is taken.
 The full build has not been synthesized to the end since the first area
 rework, when it counted 626,932 cells with the units kept as modules and its
 worst slack was -1,400 ps on the kill path described above. A ``make synth
-SYNTH_BUILDS=full`` of the present tree, run at low priority on a loaded
-machine, spent 11 minutes in Yosys before mapping and was still in ABC
-mapping after 110 minutes (20 minutes of ABC CPU time), so no cell count
-or slack was obtained.
+SYNTH_BUILDS=full`` of the tree before the structural changes, run at low
+priority on a loaded machine, spent 11 minutes in Yosys before mapping and
+was still in ABC mapping when it was stopped after about two hours (about
+25 minutes of ABC CPU time), so no cell count or slack was obtained. The
+present tree's full build was not synthesized.
 
 Constraints
 -----------

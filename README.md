@@ -124,7 +124,7 @@ mode, the nearest served substitute, was not needed.
 | T4, single-bit flips under traffic ending correct or in a logged machine check | 99% of 2,000 | 2,000 of 2,000 (100%), seeds 1 to 10 of 200 flips each from the `make t4` image, run side by side with the target's command line; the source checker saw no packet on a source without a value | `make t4` |
 | Top-level and unit tests | every run passes, except those listed | 218 of 223 runs pass (201 top-level runs over five builds and 22 unit-testbench runs); the five failing runs are new flip tests listed in `dv/tests/known_failures.txt`. The three `nrhold` runs were added after that run and passed on their own image | `make test` |
 | Reduced build cells | under 40,000 | 86,273 (94,318 before the structural changes, 265,931 before the first area rework), with 7,940 flops, 118 clock gates and 55 register-file macros, 15,483 um² | `make synth` |
-| Full build cells | none (the full engine exceeds 40,000 cells) | not obtained: a low-priority synthesis of the tree before the structural changes was still in ABC mapping when its three-hour limit ended it | `make synth` |
+| Full build cells | none (the full engine exceeds 40,000 cells) | not obtained: a low-priority synthesis of the tree before the structural changes was still in ABC mapping after about two hours, when the run that started it ended | `make synth` |
 | Worst setup slack at 2.6 ns, slow corner, before placement | 0 or more | +291 ps (reduced), from a completion report into the shadow-queue banks, with the decode port budgets of `syn/constraints.sdc`; the full build was not timed | `make synth` |
 | Layout of the reduced build, unit by unit | every net routed, no router DRC violation, no negative slack at WC and BC | on the tree before the structural changes: `wb_ras` clean (WC setup +339.1 ps, hold +21.9 ps; BC setup +728.0 ps, hold +26.0 ps); `wb_replay_retry` routed with no DRC violation but WC setup -135.6 ps and BC setup -62.4 ps on paths from input to output; the other ten units not finished | `make pnr` |
 | Netlist smoke test and start from X (reduced build) | pass | not run on this tree; both passed on the 94,318-cell netlist of the tree before | `make gate` |
@@ -143,7 +143,7 @@ Per-unit figures are in `doc/physical.rst`.
 | Reduced build over 40,000 and 60,000 cells | 86,273 cells by `make synth` (flattened) after three rounds of area work, against 94,318 before the last. Every unit is over its budget in `doc/physical.rst`. The entry wakeup compares and poison select of the schedulers, the ready table, the map reads, the masks and shadow queue of the free list, the report checks of the reorder buffer and the window compares of commit are the largest parts. The estimates of the area plan for the ready table and the free list did not follow from their changes (design review row 95). |
 | Layout incomplete | `make pnr` lays the reduced build out unit by unit. Of the units of the tree before the structural changes, `wb_ras` passed every check, `wb_replay_retry` routed cleanly but fails setup on paths from its inputs to its outputs, and the other ten did not finish. No unit of the present RTL has been laid out, and the gate-level checks ran on a synthesis netlist, not a routed one. |
 | Paths through a unit in one cycle | A port between two units gets half the period on each side, so a path from a unit input to a unit output in the same cycle (`wb_replay_retry`, `i_head_err_nonretry` to `o_retry`) is left no time when the unit is laid out alone. The joined path meets timing in the flattened synthesis. The constraints have no rule yet that shares the cycle for such paths. |
-| Full build timing and cells | The full build has not been synthesized or timed since the first area rework (626,932 cells with the units kept as modules). A run of the tree before the structural changes, at low priority on a loaded machine, was still in ABC mapping after three hours. |
+| Full build timing and cells | The full build has not been synthesized or timed since the first area rework (626,932 cells with the units kept as modules). A run of the tree before the structural changes, at low priority on a loaded machine, was still in ABC mapping after about two hours, when the run that started it ended. |
 | Memory-queue payload in macros | The memory queue's payload sits in 16 register-file macros of 32 rows, of which each bank uses three. That saves about 5,000 cells but adds about 550 um² of cell area. The copy of an entry's scheduling fields in its payload row is checked, but no test flips it. |
 | One-thread shadow queue | No shadow row pops while the thread walks, and the room in the cycle after a walk counts no pops, because the head rows are read again. Hardening must stay at least one cycle behind retire, because a row read in the cycle after its push is stale, and the ownership proof `freelist_domain_one` assumes it. |
 | Retire room hold | Any result error or non-retryable bad entry at the head counts as a hold for the room check, so near a full shadow queue a retire that the exact hold would allow can wait a cycle. Two rollbacks close together can hold H back for up to 12 cycles, because the delay line keeps one trim limit. |
