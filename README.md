@@ -131,7 +131,7 @@ mode, the nearest served substitute, was not needed.
 | RTL line and branch coverage over the test list | 90% each | COV_FIG | `make coverage` |
 | Test-plan cover points | every point reached | COVPT_FIG | `make coverage` |
 | Formal proofs | every proof passes | all nine pass on this tree; `freelist_domain` and `freelist_domain_one` are bounded at depth 5, the others unbounded | `make formal` |
-| Planted faults | every row killed, at most two waived | the table holds 30 rows (`m14` and `m43` left it with their lines, `m51` and `m52` were drawn); the full table was not run on this tree | `make test-mutants` |
+| Planted faults | every row killed, at most two waived | the table holds 30 rows (`m14` and `m43` left it with their lines, `m51` and `m52` were drawn and run: `m52` killed, `m51` survived and is open); the full table was not run on this tree | `make test-mutants` |
 | CI time from a clean clone | 30 minutes, CPU time under 200 minutes | not measured on this tree; the last clean-clone run, of the tree before the structural changes, took 1,552 s of wall time and 11,978 s of CPU time on eight cores | `.ci/run` |
 
 Per-unit figures are in `doc/physical.rst`.
@@ -157,7 +157,7 @@ Per-unit figures are in `doc/physical.rst`.
 | Speculative-map parity | Every speculative-map entry is still checked in every cycle, not only where it is read as the architecture states, because the rebuild of an idle thread depends on it. |
 | Bounded ownership proof | `freelist_domain` and `freelist_domain_one` prove one owner per register to depth 5 only, which does not reach a walk step. The same property runs as `a_one_owner` in every top-level test. |
 | Divide lost in the cluster | A lost divide holds the shared ALU/MUL/DIV port until its thread's head-hang flush, so the other thread's multiplies and divides wait behind it. |
-| Planted faults | `m35` is waived in `dv/mutants/waivers.txt` by argument, because eqy did not finish. Rows whose lines are gone are in `dv/mutants/removed.tsv` (`m14`, whose line now appears twice, and `m43` left with the D2 ready-table read), and later draws added rows in their place (`m51`, `m52`). The full table has not been run on the present tree. |
+| Planted faults | `m35` is waived in `dv/mutants/waivers.txt` by argument, because eqy did not finish. Rows whose lines are gone are in `dv/mutants/removed.tsv` (`m14`, whose line now appears twice, and `m43` left with the D2 ready-table read), and later draws added rows in their place (`m51`, `m52`). `m52` is killed by `tb_rat`. `m51` survives `smoke` and is listed in `dv/mutants/open.txt`: of two threads forced by the starvation guard with equal waits, the one that did not rename last goes first, and no test forces both threads with equal counts in one cycle. The full table has not been run on the present tree. |
 | Refill-queue entries without a register | Every refill-queue entry is checked, also one that holds no free register, so a flip in such an entry ends in a machine check of both threads rather than being ignored. |
 | Free-register refill | Each of the four banks refills one register a cycle. If the free registers gather in fewer than four banks, fewer than four can be allocated in a cycle. |
 | Unprotected control state | Free-list pointers, scheduler ready, valid and age bits, and reorder-buffer status bits carry no parity. |
