@@ -128,8 +128,8 @@ mode, the nearest served substitute, was not needed.
 | Worst setup slack at 2.6 ns, slow corner, before placement | 0 or more | +291 ps (reduced), from a completion report into the shadow-queue banks, with the decode port budgets of `syn/constraints.sdc`; the full build was not timed | `make synth` |
 | Layout of the reduced build, unit by unit | every net routed, no router DRC violation, no negative slack at WC and BC | on the tree before the structural changes: `wb_ras` clean (WC setup +339.1 ps, hold +21.9 ps; BC setup +728.0 ps, hold +26.0 ps); `wb_replay_retry` routed with no DRC violation but WC setup -135.6 ps and BC setup -62.4 ps on paths from input to output; the other ten units not finished | `make pnr` |
 | Netlist smoke test and start from X (reduced build) | pass | not run on this tree; both passed on the 94,318-cell netlist of the tree before | `make gate` |
-| RTL line and branch coverage over the test list | 90% each | COV_FIG | `make coverage` |
-| Test-plan cover points | every point reached | COVPT_FIG | `make coverage` |
+| RTL line and branch coverage over the test list | 90% each | 99.6% of lines (1,360 of 1,365) and 97.9% of branches (946 of 966) over the 223 runs of `make test` on the tree before the last two merges | `make coverage` |
+| Test-plan cover points | every point reached | 20 of 20 | `make coverage` |
 | Formal proofs | every proof passes | all nine pass on this tree; `freelist_domain` and `freelist_domain_one` are bounded at depth 5, the others unbounded | `make formal` |
 | Planted faults | every row killed, at most two waived | the table holds 30 rows (`m14` and `m43` left it with their lines, `m51` and `m52` were drawn and run: `m52` killed, `m51` survived and is open); the full table was not run on this tree | `make test-mutants` |
 | CI time from a clean clone | 30 minutes, CPU time under 200 minutes | not measured on this tree; the last clean-clone run, of the tree before the structural changes, took 1,552 s of wall time and 11,978 s of CPU time on eight cores | `.ci/run` |
