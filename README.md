@@ -122,13 +122,13 @@ mode, the nearest served substitute, was not needed.
 | T2, mispredict with a checkpoint | 2 cycles | 2 cycles for all 69 mispredicts of `t2_latency` (full build) | `make test` (`t2_latency`) |
 | T3, error report to refetch, 48-entry shadow queue, other thread retiring | 20 cycles | 16 cycles, with a window of exactly 48 entries at the report, thread 1 retiring 52 micro-ops meanwhile | `make test` (`err_t3`) |
 | T4, single-bit flips under traffic ending correct or in a logged machine check | 99% of 2,000 | 2,000 of 2,000 (100%), seeds 1 to 10 of 200 flips each from the `make t4` image, run side by side with the target's command line; the source checker saw no packet on a source without a value | `make t4` |
-| Top-level and unit tests | every run passes, except those listed | 218 of 223 runs pass (201 top-level runs over five builds and 22 unit-testbench runs); the five failing runs are new flip tests listed in `dv/tests/known_failures.txt`. The three `nrhold` runs were added after that run and passed on their own image | `make test` |
+| Top-level and unit tests | every run passes, except those listed | 218 of 223 runs pass (201 top-level runs over five builds and 22 unit-testbench runs) on the tree before the flush of an unissued non-retryable head; the five failing runs are new flip tests listed in `dv/tests/known_failures.txt`. The three `nrhold` runs were added after that run and passed on their own image | `make test` |
 | Reduced build cells | under 40,000 | 86,273 (94,318 before the structural changes, 265,931 before the first area rework), with 7,940 flops, 118 clock gates and 55 register-file macros, 15,483 um² | `make synth` |
 | Full build cells | none (the full engine exceeds 40,000 cells) | not obtained: a low-priority synthesis of the tree before the structural changes was still in ABC mapping after about two hours, when the run that started it ended | `make synth` |
 | Worst setup slack at 2.6 ns, slow corner, before placement | 0 or more | +291 ps (reduced), from a completion report into the shadow-queue banks, with the decode port budgets of `syn/constraints.sdc`; the full build was not timed | `make synth` |
 | Layout of the reduced build, unit by unit | every net routed, no router DRC violation, no negative slack at WC and BC | on the tree before the structural changes: `wb_ras` clean (WC setup +339.1 ps, hold +21.9 ps; BC setup +728.0 ps, hold +26.0 ps); `wb_replay_retry` routed with no DRC violation but WC setup -135.6 ps and BC setup -62.4 ps on paths from input to output; the other ten units not finished | `make pnr` |
 | Netlist smoke test and start from X (reduced build) | pass | not run on this tree; both passed on the 94,318-cell netlist of the tree before | `make gate` |
-| RTL line and branch coverage over the test list | 90% each | 99.6% of lines (1,360 of 1,365) and 97.9% of branches (946 of 966) over the 223 runs of `make test` on the tree before the last two merges | `make coverage` |
+| RTL line and branch coverage over the test list | 90% each | 99.6% of lines (1,360 of 1,365) and 97.9% of branches (946 of 966) over the 223 runs of `make test` on the tree before the flush of an unissued non-retryable head | `make coverage` |
 | Test-plan cover points | every point reached | 20 of 20 | `make coverage` |
 | Formal proofs | every proof passes | all nine pass on this tree; `freelist_domain` and `freelist_domain_one` are bounded at depth 5, the others unbounded | `make formal` |
 | Planted faults | every row killed, at most two waived | the table holds 30 rows (`m14` and `m43` left it with their lines, `m51` and `m52` were drawn and run: `m52` killed, `m51` survived and is open); the full table was not run on this tree | `make test-mutants` |
