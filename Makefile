@@ -82,6 +82,17 @@ synth-unit:
 	@grep "^worst slack" $(UNIT_OUT)/sta.rpt
 	@echo "ten worst paths: $(UNIT_OUT)/sta.rpt"
 
+# Port budgets of the units laid out alone (syn/budgets.tcl), from the reduced build
+# synthesized with its units kept as modules. Run again after a change of timing.
+.PHONY: budgets
+budgets:
+	@$(MAKE) --no-print-directory synth SYNTH_BUILDS=reduced WB_HIER=1 SYN_OUT=$(OUT)/budgets
+	@WB_NETLIST=$(OUT)/budgets/reduced/results/asap7/wb_top_reduced/base/1_2_yosys.v \
+	  WB_SDC=syn/constraints.sdc WB_RTL=$(CURDIR)/rtl WB_BUDGETS=syn/budgets.tcl \
+	  sta -no_init -no_splash -exit syn/budget.tcl > $(OUT)/budgets/budget.log 2>&1 || \
+	  { echo "budgets failed: $(OUT)/budgets/budget.log"; exit 1; }
+	@echo "budgets of $$(grep -c '^dict' syn/budgets.tcl) ports: syn/budgets.tcl"
+
 # The reduced build is laid out whole under CELL_LIMIT cells and unit by unit at or
 # over it. Sources are copied first, so edits made during the run do not reach it.
 pnr:

@@ -49,8 +49,13 @@ set output_min -10
 # delay and a port driving a top output keeps that output's delay. A port that
 # reads a top output is budgeted like the outside neighbor, with the period
 # less that output's delay. Every other port joins two units, possibly through
-# the top's glue, and each side gets half the period. The glue and the joined
-# paths are timed in the flattened synthesis of the whole build.
+# the top's glue, and takes its point of the cycle from syn/budgets.tcl, which
+# make budgets derives from the timing of the reduced build with its units kept
+# as modules. The input side sees the point as input delay and the output side
+# the rest of the period as output delay, so a path that passes through a unit
+# in one cycle is left the time it had in the whole build. A port missing from
+# the table (one without a timed path) keeps half the period on each side. The
+# glue of wb_top is timed in the synthesis of the whole build only.
 set unit_max [expr {0.50 * $clock_period}]
 set design wb_top
 if {[info exists ::env(DESIGN_NAME)]} {
@@ -127,6 +132,19 @@ if {$design eq "wb_top"} {
   # every port starts on the inter-unit rule
   set_input_delay -max $unit_max {*}$port_clock $data_inputs
   set_output_delay -max $unit_max {*}$port_clock $data_outputs
+  set unit_budget {}
+  source [file join $::env(WB_RTL) .. syn budgets.tcl]
+  if {![dict exists $unit_budget $design]} {
+    error "constraints.sdc: no budgets of $design in syn/budgets.tcl"
+  }
+  dict for {pin point} [dict get $unit_budget $design] {
+    set ports [ports_of $pin]
+    if {[string match i_* $pin]} {
+      set_input_delay -max $point {*}$port_clock $ports
+    } else {
+      set_output_delay -max [expr {$clock_period - $point}] {*}$port_clock $ports
+    }
+  }
 
   dict for {pin net} $tied {
     set ports [ports_of $pin]
