@@ -17,6 +17,13 @@ export VERILOG_FILES = $(addprefix $(WB_ROOT)/,$(filter-out $(WB_MAPPED),$(filte
                        $(WB_ROOT)/syn/wb_regfile_macro.sv
 export VERILOG_DEFINES = $(patsubst +define+%,-D%,$(filter +define+%,$(WB_LIST)))
 export SDC_FILE = $(WB_ROOT)/syn/constraints.sdc
+
+# A unit synthesized alone takes the parameters that wb_top gives its instance.
+# wb_ras is the only unit whose instance values differ from its defaults
+# (NUM_ERR = NUM_UNIT_ERR + 3, OUTCOME_ERR with bits E_COMMIT and E_RECOVER).
+ifeq ($(WB_TOP),wb_ras)
+export VERILOG_TOP_PARAMS = NUM_ERR 9 OUTCOME_ERR 384
+endif
 export WB_RTL = $(WB_ROOT)/rtl
 
 export SYNTH_HDL_FRONTEND = slang
