@@ -119,17 +119,41 @@ pnr-route:
 	@$(PNR_ORFS) run RUN_SCRIPT=$(CURDIR)/$(PNR_OUT)/src/syn/pnr_check.tcl RUN_LOG_NAME_STEM=pnr_check \
 	  >> $(PNR_OUT)/$(UNIT)/pnr.log 2>&1
 
-# start from X in Icarus and the smoke test on the reduced build's netlist, which is
-# synthesized first when it is missing
+# Start from X in Icarus and the smoke test on the netlist that make pnr laid out. Laid
+# out whole, that is the reduced build's own netlist. Laid out unit by unit, it is the
+# netlists of the units joined by the glue of wb_top, which is synthesized for this
+# with the units as black boxes (the parameters of the units' instances are dropped,
+# because each unit was synthesized with them). Without a make pnr, the reduced build
+# is synthesized.
+GATE_OUT := $(OUT)/gate
 gate:
-	@netlist=$(SYN_OUT)/reduced/results/asap7/wb_top_reduced/base/1_2_yosys.v; \
-	if [ ! -f $$netlist ]; then \
-	  mkdir -p $(SYN_OUT)/reduced; \
-	  echo "synth reduced: $(SYN_OUT)/reduced/synth.log"; \
-	  $(ORFS) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WB_BUILD=reduced \
-	    WORK_HOME=$(CURDIR)/$(SYN_OUT)/reduced synth > $(SYN_OUT)/reduced/synth.log 2>&1 || exit 1; \
+	@set -e; mkdir -p $(GATE_OUT); \
+	whole=$(PNR_OUT)/wb_top/results/asap7/wb_top_reduced/base/1_2_yosys.v; \
+	if [ -f $(PNR_OUT)/wb_top/logs/asap7/wb_top_reduced/base/pnr_check.log ]; then \
+	  netlist=$$whole; \
+	elif [ -f $$whole ]; then \
+	  netlist=$(GATE_OUT)/wb_top_units.v; boxes=""; units=""; \
+	  for unit in $(PNR_UNITS); do \
+	    file=$(PNR_OUT)/$$unit/results/asap7/$${unit}_reduced/base/1_2_yosys.v; \
+	    [ -f $$file ] || { echo "gate: no netlist of $$unit in $(PNR_OUT)"; exit 1; }; \
+	    boxes="$$boxes --blackboxed-module $$unit"; units="$$units $$file"; \
+	  done; \
+	  TMPDIR=/tmp yosys -q -l $(GATE_OUT)/glue.log -p "read_slang -DSYNTHESIS -f rtl/wb_reduced.f \
+	    --top wb_top $$boxes; synth -top wb_top; write_verilog -noattr $(GATE_OUT)/glue.v" > /dev/null; \
+	  awk '/^  wb_[a-z_]+ #\($$/ { unit = $$1; skip = 1; next } \
+	    skip && /^  \) / { sub(/^  \)/, "  " unit); skip = 0; print; next } !skip' \
+	    $(GATE_OUT)/glue.v | cat - $$units > $$netlist; \
+	  echo "gate: units of $(PNR_OUT) joined by the glue of wb_top"; \
+	else \
+	  netlist=$(SYN_OUT)/reduced/results/asap7/wb_top_reduced/base/1_2_yosys.v; \
+	  if [ ! -f $$netlist ]; then \
+	    mkdir -p $(SYN_OUT)/reduced; \
+	    echo "synth reduced: $(SYN_OUT)/reduced/synth.log"; \
+	    $(ORFS) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WB_BUILD=reduced \
+	      WORK_HOME=$(CURDIR)/$(SYN_OUT)/reduced synth > $(SYN_OUT)/reduced/synth.log 2>&1; \
+	  fi; \
 	fi; \
-	dv/gate/run.sh $$netlist $(OUT)/gate
+	dv/gate/run.sh $$netlist $(GATE_OUT)
 
 # T4 bit-flip campaign on the full build, 200 flips per seed
 T4_SEEDS := 1 2 3 4 5 6 7 8 9 10

@@ -48,13 +48,14 @@ set output_min -10
 # from their instance in wb_top. A port tied to a top input keeps that input's
 # delay and a port driving a top output keeps that output's delay. A port that
 # reads a top output is budgeted like the outside neighbor, with the period
-# less that output's delay. Every other port joins two units, possibly through
-# the top's glue, and takes its point of the cycle from syn/budgets.tcl, which
-# make budgets derives from the timing of the reduced build with its units kept
-# as modules. The input side sees the point as input delay and the output side
-# the rest of the period as output delay, so a path that passes through a unit
-# in one cycle is left the time it had in the whole build. A port missing from
-# the table (one without a timed path) keeps half the period on each side. The
+# less that output's delay. A port between two units, possibly through the
+# top's glue, takes its point of the cycle from syn/budgets.tcl, bit by bit,
+# which make budgets derives from the timing of the reduced build with its units
+# kept as modules. The input side sees the point as input delay and the output
+# side the rest of the period as output delay. The table also holds a port that
+# drives or reads a top output when another unit is at the other end, and there
+# it wins, because its point lies inside the top's budget and agrees with the
+# other side. A port missing from both keeps half the period on each side. The
 # glue of wb_top is timed in the synthesis of the whole build only.
 set unit_max [expr {0.50 * $clock_period}]
 set design wb_top
@@ -132,20 +133,6 @@ if {$design eq "wb_top"} {
   # every port starts on the inter-unit rule
   set_input_delay -max $unit_max {*}$port_clock $data_inputs
   set_output_delay -max $unit_max {*}$port_clock $data_outputs
-  set unit_budget {}
-  source [file join $::env(WB_RTL) .. syn budgets.tcl]
-  if {![dict exists $unit_budget $design]} {
-    error "constraints.sdc: no budgets of $design in syn/budgets.tcl"
-  }
-  dict for {pin point} [dict get $unit_budget $design] {
-    set ports [ports_of $pin]
-    if {[string match i_* $pin]} {
-      set_input_delay -max $point {*}$port_clock $ports
-    } else {
-      set_output_delay -max [expr {$clock_period - $point}] {*}$port_clock $ports
-    }
-  }
-
   dict for {pin net} $tied {
     set ports [ports_of $pin]
     if {[llength $ports] == 0 || $pin eq "i_clk"} {
@@ -159,6 +146,35 @@ if {$design eq "wb_top"} {
     } else {
       set_output_delay -max [port_budget $net output] {*}$port_clock $ports
     }
+  }
+
+  set budgeted 0
+  proc budget {unit port low high point} {
+    global design clock_period port_clock budgeted
+    if {$unit ne $design} {
+      return
+    }
+    set ports {}
+    foreach item [ports_of $port] {
+      set bit -1
+      regexp {\[([0-9]+)\]$} [get_full_name $item] -> bit
+      if {$bit >= $low && $bit <= $high} {
+        lappend ports $item
+      }
+    }
+    if {[llength $ports] != $high - $low + 1} {
+      error "constraints.sdc: $unit has no port $port bits $low to $high"
+    }
+    if {[string match i_* $port]} {
+      set_input_delay -max $point {*}$port_clock $ports
+    } else {
+      set_output_delay -max [expr {$clock_period - $point}] {*}$port_clock $ports
+    }
+    incr budgeted
+  }
+  source [file join $::env(WB_RTL) .. syn budgets.tcl]
+  if {$budgeted == 0} {
+    error "constraints.sdc: no budgets of $design in syn/budgets.tcl"
   }
 }
 
