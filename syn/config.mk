@@ -62,8 +62,8 @@ export SYNTH_HIERARCHICAL = $(WB_HIER)
 # with WB_HIER=1 every unit instance of wb_top stays a module, also a small one
 # that the platform's size threshold would flatten, so that the port budgets of
 # syn/budgets.tcl can be read at the unit boundaries
-WB_UNITS = dispatch rat freelist rob iq_int iq_mem $(if $(filter reduced,$(WB_BUILD)),,iq_fp) \
-           replay commit recover_err replay_retry recover ras
+WB_UNITS = dispatch rat freelist rob iq_int iq_mem replay commit recover_err replay_retry recover ras
 ifeq ($(WB_HIER),1)
-export SYNTH_KEEP_MODULES = $(foreach u,$(WB_UNITS),wb_$(u)$$wb_top.u_$(u))
+export SYNTH_KEEP_MODULES = $(foreach u,$(WB_UNITS),wb_$(u)$$wb_top.u_$(u)) \
+                            $(if $(filter reduced,$(WB_BUILD)),,wb_iq_fp$$wb_top.g_fp.u_iq_fp)
 endif
