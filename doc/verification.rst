@@ -1332,6 +1332,56 @@ dropped micro-op and the recovery kill meet.
        cycles after reset under dense four-wide traffic on both threads.
        Each thread must take exactly one machine check, with the PC that
        the monitor expects, and ``SYND`` must name ``ES_FREE_LIST``.
+   * - ``err_mcheck_window``
+     - full, one-thread, reduced
+     - A report inside its window rolls thread 0 back, and a report naming
+       a hardened micro-op raises a machine check, placed so that its kill
+       comes in the cycle of the rollback start, one cycle after it (its PC
+       read meets the rollback's lookup of the window records) and two
+       cycles after it. In two-thread builds the machine check is first on
+       thread 1. Thread 0 must then refetch at the PC of the reference
+       model with its FP flags restored (its program has FP adds and flag
+       clears), and thread 1 retires nothing more. Then, and in one-thread
+       builds only, it is on thread 0 itself, which must check-stop with
+       the trap PC of its window as the rollback left it and no refetch,
+       while thread 1 finishes. Both kills must come two cycles after their
+       reports, ``SYND`` must hold ``ES_UNKNOWN_TAG`` of the checked thread
+       as a machine check, ``CNT_MCHECK`` must be 1 and, with the reports in
+       different cycles, ``CNT_CE`` 2.
+   * - ``err_hold_rollback``
+     - full, one-thread
+     - The longest issue hold (see below). The last thread retires four
+       destinations a cycle until its window holds 48 entries, and a
+       report names the oldest of them, so its rollback runs from H + 1.
+       The payload parity bit of every integer entry of thread 0 is
+       inverted in the cycle before the report, so the first check fails
+       in the report cycle, before that rollback starts. With two threads,
+       thread 0 starts eight cycles before the report on micro-ops without
+       a destination, which take no shadow entry, so its refetched path
+       waits in the queues for the release. The hold must not end before
+       the refetch kill of the running rollback and must last at most 17
+       cycles. With two threads it is measured at the ports, from the last
+       packet, which leaves the cycle after the failing check, to the first
+       after the hold, which leaves two cycles after the release. In
+       one-thread builds nothing waits for the release, so the engine's
+       hold signal is counted instead. Up to six attempts move the flip by
+       the offset of the failing check until one fails in the report cycle
+       with a full window, and the test prints ``MEASURE HOLD``.
+
+The longest issue hold is derived from the microarchitecture document
+(Errors, retry and rollback, and Walk timing). For a check that fails in
+cycle *c* the hold starts in *c* + 1. A rollback of the other thread that
+already runs from H + 1 sends no new kill, so the hold waits for that
+rollback's refetch kill. That rollback starts no later than *c* + 2,
+because a start after the classification of the error would be the
+error's own rollback, whose kill releases the hold. The payload error's
+rollback of the failing thread starts in *c* + 3, two cycles after its
+report in *c* + 1, and is the last start. A walk of up to 48 rows ends
+within 12 cycles of its last start, ``o_rb_done`` follows in the next cycle
+and the refetch kill one cycle later, in *c* + 17 at the latest. A second
+failing check in *c* + 1 is classified in *c* + 3 and starts nothing new,
+because both threads already run from H + 1. The hold therefore lasts at
+most 17 cycles, against the 256 that ``a_hold_bounded`` allows.
 
 Protocol models
 ---------------
