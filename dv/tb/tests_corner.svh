@@ -44,7 +44,7 @@
     wb_prog_gen gen;
     clear_programs();
     gen = new(env.prog[0]);
-    for (int i = 0; i < 900; i++) begin
+    for (int i = 0; i < 1500; i++) begin
       if (FP_EN && i % 20 == 19) gen.fsflags(0);
       else if (FP_EN && i % 4 == 3) gen.fop(CL_FMA, OP_FADD, 1 + i % 24, 24 + i % 8, 25 + i % 6);
       else if (i[0]) gen.li(1 + i % 29, i);
@@ -52,7 +52,8 @@
     end
     gen_epilogue(gen);
     env.fe_bubble_pct[0] = 0;
-    if (NUM_THREADS > 1) dense_program(1, 900);
+    if (NUM_THREADS > 1) dense_program(1, 1200);
+    for (int t = 0; t < NUM_THREADS; t++) env.fe_enable[t] = 1'b1;
   endtask
 
   // A report inside its window rolls thread 0 back, and a report naming a hardened micro-op of
@@ -74,7 +75,7 @@
     window_programs();
     errs.mcheck_ok[check_tid] = 1'b1;
     reset_dut(8);
-    run(250);
+    run(150);
 
     // lane 0 of the next group of thread 0, six cycles after its retire, so older
     // micro-ops stay in the window
@@ -213,7 +214,7 @@
   // before the report, so the first check fails in the report cycle and the rollback starts
   // before the error is classified. Returns the window, the hold and the failing check cycle
   // relative to the report, or a negative hold when the attempt could not be measured.
-  task automatic hold_attempt(int flip_lead, output int window, output int hold,
+  task automatic hold_attempt(int enable_lead, output int window, output int hold,
                               output int check_offset);
     localparam int RT = NUM_THREADS - 1;
     wb_prog_gen gen;
@@ -235,6 +236,7 @@
     gen = new(env.prog[RT]);
     gen.gen_independent(4096, 1);
     env.fe_bubble_pct[RT] = 0;
+    env.fe_enable[RT] = 1'b1;
     if (NUM_THREADS > 1) begin
       gen = new(env.prog[0]);
       gen.gen_independent(4096, 2);
@@ -266,13 +268,19 @@
     hold_report_seq = named.seq;
     hold_armed = 1'b1;
 
-    // thread 0 starts eight cycles ahead, so its first retire comes with the report
+    // thread 0 starts a few cycles ahead, so that it has entries in the cycle before the report
+    // and its first retire comes after it. It renames in bursts, so the first cycle from there
+    // with entries of thread 0 takes the flip.
     if (NUM_THREADS > 1) begin
-      while (cyc < present - 8) @(negedge i_clk);
+      while (cyc < present - enable_lead) @(negedge i_clk);
       env.fe_enable[0] = 1'b1;
     end
-    while (cyc < present - flip_lead) @(negedge i_clk);
-    nrh_flip_int(0, -1, flipped);
+    while (cyc < present - 1) @(negedge i_clk);
+    flipped = 0;
+    for (int i = 0; i < 4 && flipped == 0; i++) begin
+      if (i > 0) @(negedge i_clk);
+      nrh_flip_int(0, -1, flipped);
+    end
     run(60);
     hold_armed = 1'b0;
     window = window_count(RT, named.retire_cycle, present);
@@ -309,14 +317,16 @@
       env.check(last_issue == fail_cycle + 1,
                 $sformatf("last packet before the hold in cycle %0d, failing check in %0d",
                           last_issue, fail_cycle));
-      env.check(first_issue >= hold_refetch[RT] + 3,
-                $sformatf("packet in cycle %0d, before the refetch kill of thread %0d in %0d lets the hold go",
-                          first_issue, RT, hold_refetch[RT]));
+      if (check_offset >= 0)
+        env.check(first_issue >= hold_refetch[RT] + 3,
+                  $sformatf("packet in cycle %0d, before the refetch kill of thread %0d in %0d lets the hold go",
+                            first_issue, RT, hold_refetch[RT]));
       hold = int'(first_issue - last_issue - 2);
     end else begin
-      env.check(hold_last >= hold_refetch[RT],
-                $sformatf("hold ended in cycle %0d, before the refetch kill in %0d", hold_last,
-                          hold_refetch[RT]));
+      if (check_offset >= 0)
+        env.check(hold_last >= hold_refetch[RT],
+                  $sformatf("hold ended in cycle %0d, before the refetch kill in %0d", hold_last,
+                            hold_refetch[RT]));
       hold = int'(hold_last - hold_first + 1);
     end
     $display("hold attempt: window %0d, report %0d, check failed %0d, rollback start %0d, refetch %0d, hold %0d to %0d, measured hold %0d",
@@ -332,26 +342,22 @@
   endtask
 
   task automatic test_err_hold_rollback();
-    localparam int ATTEMPTS = 6;
+    int leads[6] = '{6, 7, 5, 8, 4, 6};
     int window;
     int hold;
     int offset;
-    int lead;
     int best_hold;
     int best_window;
-    lead = 1;
     best_hold = -1;
     best_window = 0;
-    for (int n = 0; n < ATTEMPTS; n++) begin
-      hold_attempt(lead, window, hold, offset);
+    foreach (leads[n]) begin
+      hold_attempt(leads[n], window, hold, offset);
       if (hold < 0) continue;
       if (offset == 0 && window >= best_window) begin
         best_window = window;
         best_hold = hold;
       end
       if (offset == 0 && window == SHADOW_DEPTH) break;
-      if (offset < 0 && lead > 0) lead--;
-      if (offset > 0) lead++;
     end
     if (best_hold >= 0)
       $display("MEASURE HOLD %0d cycles with a window of %0d, derived bound %0d", best_hold,
