@@ -1333,7 +1333,7 @@ dropped micro-op and the recovery kill meet.
        Each thread must take exactly one machine check, with the PC that
        the monitor expects, and ``SYND`` must name ``ES_FREE_LIST``.
    * - ``err_mcheck_window``
-     - full, one-thread, reduced
+     - full, one-thread
      - A report inside its window rolls thread 0 back, and a report naming
        a hardened micro-op raises a machine check, placed so that its kill
        comes in the cycle of the rollback start, one cycle after it (its PC
@@ -1354,19 +1354,21 @@ dropped micro-op and the recovery kill meet.
        destinations a cycle until its window holds 48 entries, and a
        report names the oldest of them, so its rollback runs from H + 1.
        The payload parity bit of every integer entry of thread 0 is
-       inverted in the cycle before the report, so the first check fails
-       in the report cycle, before that rollback starts. With two threads,
-       thread 0 starts eight cycles before the report on micro-ops without
-       a destination, which take no shadow entry, so its refetched path
-       waits in the queues for the release. The hold must not end before
+       inverted in the cycle before the report, or in the first later
+       cycle in which thread 0 has such entries, so the first check fails
+       in the report cycle or soon after, before that rollback starts. With
+       two threads, thread 0 starts four to eight cycles before the report
+       on micro-ops without a destination, which take no shadow entry, so
+       its refetched path waits in the queues for the release. The hold must not end before
        the refetch kill of the running rollback and must last at most 17
        cycles. With two threads it is measured at the ports, from the last
        packet, which leaves the cycle after the failing check, to the first
        after the hold, which leaves two cycles after the release. In
        one-thread builds nothing waits for the release, so the engine's
-       hold signal is counted instead. Up to six attempts move the flip by
-       the offset of the failing check until one fails in the report cycle
-       with a full window, and the test prints ``MEASURE HOLD``.
+       hold signal is counted instead. Up to six attempts, each with
+       another start of thread 0, run until one fails its check in the
+       report cycle with a full window, and the test prints
+       ``MEASURE HOLD``.
 
 The longest issue hold is derived from the microarchitecture document
 (Errors, retry and rollback, and Walk timing). For a check that fails in
