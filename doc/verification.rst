@@ -1333,7 +1333,7 @@ dropped micro-op and the recovery kill meet.
        Each thread must take exactly one machine check, with the PC that
        the monitor expects, and ``SYND`` must name ``ES_FREE_LIST``.
    * - ``err_mcheck_window``
-     - full, one-thread
+     - full
      - A report inside its window rolls thread 0 back, and a report naming
        a hardened micro-op raises a machine check, placed so that its kill
        comes in the cycle of the rollback start, one cycle after it (its PC
@@ -1349,7 +1349,7 @@ dropped micro-op and the recovery kill meet.
        as a machine check, ``CNT_MCHECK`` must be 1 and, with the reports in
        different cycles, ``CNT_CE`` 2.
    * - ``err_hold_rollback``
-     - full, one-thread
+     - full
      - The longest issue hold (see below). The last thread retires four
        destinations a cycle until its window holds 48 entries, and a
        report names the oldest of them, so its rollback runs from H + 1.
