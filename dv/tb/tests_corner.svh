@@ -222,7 +222,6 @@
     int id;
     int flipped;
     longint present;
-    longint last_issue;
     longint first_issue;
     longint fail_cycle;
     longint hold_first;
@@ -281,9 +280,14 @@
       if (i > 0) @(negedge i_clk);
       nrh_flip_int(0, -1, flipped);
     end
+
+    // the retire history up to the report, before the rollback rewinds it
+    if (cyc <= present + 1) begin
+      while (cyc < present + 1) @(negedge i_clk);
+      window = window_count(RT, named.retire_cycle, present);
+    end
     run(60);
     hold_armed = 1'b0;
-    window = window_count(RT, named.retire_cycle, present);
 
     env.check(hold_report[RT] == present,
               $sformatf("report presented in cycle %0d, scheduled for %0d", hold_report[RT],
@@ -305,33 +309,24 @@
     fail_cycle = hold_first - 1;
     check_offset = int'(fail_cycle - present);
 
-    if (NUM_THREADS > 1) begin
-      // from the ports: the last packet leaves the cycle after the failing check, and the
-      // first after the hold two cycles after the release
-      last_issue = -1;
-      first_issue = -1;
-      foreach (hold_issue[i]) begin
-        if (hold_issue[i] <= fail_cycle + 1) last_issue = hold_issue[i];
-        if (hold_issue[i] > fail_cycle + 1 && first_issue < 0) first_issue = hold_issue[i];
-      end
-      env.check(last_issue == fail_cycle + 1,
-                $sformatf("last packet before the hold in cycle %0d, failing check in %0d",
-                          last_issue, fail_cycle));
-      if (check_offset >= 0)
+    // the hold signal gives the length, and with two threads the first packet after it shows
+    // that the release did not come before the refetch kill
+    hold = int'(hold_last - hold_first + 1);
+    first_issue = -1;
+    foreach (hold_issue[i])
+      if (hold_issue[i] > fail_cycle + 1 && first_issue < 0) first_issue = hold_issue[i];
+    if (check_offset >= 0) begin
+      if (NUM_THREADS > 1)
         env.check(first_issue >= hold_refetch[RT] + 3,
                   $sformatf("packet in cycle %0d, before the refetch kill of thread %0d in %0d lets the hold go",
                             first_issue, RT, hold_refetch[RT]));
-      hold = int'(first_issue - last_issue - 2);
-    end else begin
-      if (check_offset >= 0)
-        env.check(hold_last >= hold_refetch[RT],
-                  $sformatf("hold ended in cycle %0d, before the refetch kill in %0d", hold_last,
-                            hold_refetch[RT]));
-      hold = int'(hold_last - hold_first + 1);
+      env.check(hold_last >= hold_refetch[RT],
+                $sformatf("hold ended in cycle %0d, before the refetch kill in %0d", hold_last,
+                          hold_refetch[RT]));
     end
-    $display("hold attempt: window %0d, report %0d, check failed %0d, rollback start %0d, refetch %0d, hold %0d to %0d, measured hold %0d",
+    $display("hold attempt: window %0d, report %0d, check failed %0d, rollback start %0d, refetch %0d, hold %0d to %0d (%0d cycles), first packet after it %0d",
              window, present, fail_cycle, hold_start[RT], hold_refetch[RT], hold_first,
-             hold_last, hold);
+             hold_last, hold, first_issue);
     if (check_offset >= 0)
       env.check(hold <= HOLD_BOUND, $sformatf("hold of %0d cycles, derived bound %0d", hold,
                                               HOLD_BOUND));
