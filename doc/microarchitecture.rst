@@ -1159,8 +1159,9 @@ fail in *s* + 2 come from the select of *s* + 1 and extend the hold, and no
 later check can fail before the release, because nothing is selected. With
 both threads rolled back the hold lasts three cycles. A head flush takes
 the path through ``wb_commit`` and lasts about four cycles more, and a
-rollback of a thread that already runs from H + 1 starts no new kill, so
-the hold then waits for that rollback's refetch kill.
+rollback of a thread that already runs from H + 1 starts no new kill. That
+thread holds no reorder-buffer row once the rollback has freed its rows,
+so the hold ends then, and at the latest with the rollback's refetch kill.
 
 A non-retryable micro-op at the head of a thread with an empty window
 whose packet was dropped by the hold, or whose own entry failed its check,

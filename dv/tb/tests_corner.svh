@@ -2,7 +2,7 @@
 
   // Longest issue hold behind a running rollback, from the failing check in cycle c. The
   // hold runs from c + 1. A rollback already running from H + 1 sends no new kill, so the
-  // hold waits for its refetch kill. That rollback starts no later than c + 2, and the
+  // hold lasts at most until its refetch kill. That rollback starts no later than c + 2, and the
   // payload error's own rollback of the other thread starts in c + 3, which is the last
   // start. The walk ends within 12 cycles of its last start, o_rb_done follows one cycle
   // later and the refetch kill one more, so the hold ends by c + 17.
@@ -309,21 +309,17 @@
     fail_cycle = hold_first - 1;
     check_offset = int'(fail_cycle - present);
 
-    // the hold signal gives the length, and with two threads the first packet after it shows
-    // that the release did not come before the refetch kill
+    // The hold signal gives the length. A thread rolled back from H + 1 holds no row once the
+    // rollback has freed them, so the release may come before that rollback's refetch kill,
+    // but never after it.
     hold = int'(hold_last - hold_first + 1);
     first_issue = -1;
     foreach (hold_issue[i])
       if (hold_issue[i] > fail_cycle + 1 && first_issue < 0) first_issue = hold_issue[i];
-    if (check_offset >= 0) begin
-      if (NUM_THREADS > 1)
-        env.check(first_issue >= hold_refetch[RT] + 3,
-                  $sformatf("packet in cycle %0d, before the refetch kill of thread %0d in %0d lets the hold go",
-                            first_issue, RT, hold_refetch[RT]));
-      env.check(hold_last >= hold_refetch[RT],
-                $sformatf("hold ended in cycle %0d, before the refetch kill in %0d", hold_last,
+    if (check_offset >= 0)
+      env.check(hold_last <= hold_refetch[RT],
+                $sformatf("hold ended in cycle %0d, after the refetch kill in %0d", hold_last,
                           hold_refetch[RT]));
-    end
     $display("hold attempt: window %0d, report %0d, check failed %0d, rollback start %0d, refetch %0d, hold %0d to %0d (%0d cycles), first packet after it %0d",
              window, present, fail_cycle, hold_start[RT], hold_refetch[RT], hold_first,
              hold_last, hold, first_issue);
