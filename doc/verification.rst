@@ -716,7 +716,20 @@ Unit testbenches
        and on MEM1 beside an older load on MEM0 (``parity_port1``), both
        checking the port and entry of the report, a kill in
        D2, select, payload, issue and while a report is awaited
-       (``kill_stages``). A miss (``chain_miss``) and a bank conflict
+       (``kill_stages``). Flips while a load waits for its report: its
+       sequence number (``wait_flip``), its report slot (``ring_flip``),
+       its payload before a bank-conflict reissue (``replay_flip``) and
+       its sequence number in its packet stage (``pkt_flip``), where the
+       load still leaves but must keep no report slot. Flips of the issue
+       state: each ``done`` bit of a load waiting for its report
+       (``done_wait``), ``done`` of a load that has not issued
+       (``done_early``), the data part's ``done`` of a store whose address
+       part has issued (``done_store``), and the MMIO mark of a load
+       waiting for the head (``mmio_head``) and of a load waiting for its
+       first report (``mmio_report``). Each must be reported once with its
+       entry and no issue error, and leave the entry free with no report
+       slot, the micro-op issued no more often than before the flip. A
+       miss (``chain_miss``) and a bank conflict
        (``chain_bank``) must each cancel the load's dependent exactly once
        and nothing outside the chain: not a load beside it, not a
        grandchild still waiting, and not a dependent written in the report
@@ -1317,6 +1330,34 @@ dropped micro-op and the recovery kill meet.
        the load waiting for the head-hang flush, take a machine check,
        finish with a state other than the reference model's, or let the
        source checker see a violation.
+   * - ``flip_mem_done``
+     - full, one-thread, reduced
+     - ``done`` of the address part and of the data part of the load of
+       ``flip_iq_mem_entry``, flipped in the cycle after it issues, with a
+       hit and with a bank-conflict report, and ``done`` of the address
+       part flipped while the load waits to issue. Each must log
+       ``ES_IQ_PAYLOAD``, kill thread 0, take no machine check and end
+       with the reference model's state. The load must not issue again
+       before its thread's first recovery kill, and the source checker
+       must see no violation.
+   * - ``flip_mem_mmio``
+     - full, one-thread, reduced
+     - The MMIO mark of the same load, set in the cycle after it issues,
+       and of the same load on the MMIO page, set after its first issue,
+       cleared while it waits for the head and cleared after its issue at
+       the head. Each must log ``ES_IQ_PAYLOAD`` and end with every thread
+       finished or, for the MMIO load, stopped by a machine check. The load
+       must not issue again before its thread's first recovery kill, the
+       MMIO access must be made at most once, and the source checker must
+       see no violation.
+   * - ``flip_mem_copy``
+     - full, one-thread, reduced
+     - As ``flip_iq_mem_entry`` for the copy in the payload row of the
+       fields that the entry flops hold too (thread, sequence number,
+       class, source valid bits and tags). The entry wakes and issues as
+       usual, so every segment must log ``ES_IQ_PAYLOAD`` at payload read,
+       never the head-hang flush. ``make t4`` sends every second flip of a
+       memory entry's fields to this copy.
    * - ``nrhold``
      - full, reduced
      - A CSR write, a fence and an MMIO load at the head of an empty window

@@ -123,10 +123,18 @@ module tb_flip
   end
 
   // A memory entry bit is named in {iq_mem_body_t, parity} and flipped where the field is
-  // stored, in the entry's flops or in both port copies of its payload row. src[2] and the
-  // tag domain bit exist only with FP, and a bit of them flips nothing in other builds.
+  // stored, in the entry's flops or in both port copies of its payload row. The fields that
+  // both hold (thread, sequence number, class, sources) go to the flops, or to the payload
+  // row while mem_copy is set. flip_random sets it for every second flip of the site. src[2]
+  // and the tag domain bit exist only with FP, and a bit of them flips nothing in other
+  // builds.
   localparam int MEM_SRCS = FP_EN ? NUM_SRC : SRC_FP_ONLY;
   localparam int MEM_TAG_W = FP_EN ? PTAG_W : PTAG_W - 1;
+  localparam int MEM_CORE_W = THREAD_W + SEQ_W + $bits(uop_class_e) + MEM_SRCS
+                              + MEM_SRCS * MEM_TAG_W;
+
+  bit mem_copy;
+  bit mem_copy_next;
 
   for (genvar e = 0; e < IQ_MEM_DEPTH; e++) begin : g_iq_mem
     for (genvar p = 0; p < NUM_MEM_PORTS; p++) begin : g_port
@@ -134,19 +142,35 @@ module tb_flip
         iq_mem_body_t m;
         logic par;
         logic [MEM_SRCS-1:0][MEM_TAG_W-1:0] src;
+        logic [MEM_CORE_W-1:0] core;
         if (row_site == SITE_IQ_MEM && row_entry == e) begin
           {m, par} = IQ_MEM_ENTRY_W'(1) << row_bit;
           for (int k = 0; k < MEM_SRCS; k++) src[k] = m.src[k][MEM_TAG_W-1:0];
+          core = {m.tid, m.seq, m.cls, m.src_valid[MEM_SRCS-1:0], src};
           if (p == 0)
             tb_top.u_dut.u_iq_mem.g_entry[e].sched_q = tb_top.u_dut.u_iq_mem.g_entry[e].sched_q
-                ^ {m.tid, m.seq, m.cls, m.src_valid[MEM_SRCS-1:0], src, m.at_head, par};
+                ^ {mem_copy ? MEM_CORE_W'(0) : core, m.at_head, par};
           tb_top.u_dut.u_iq_mem.g_payload[e%RENAME_W].g_port[p].u_ram.g_macro.u_macro.mem_r[e/RENAME_W] =
               tb_top.u_dut.u_iq_mem.g_payload[e%RENAME_W].g_port[p].u_ram.g_macro.u_macro.mem_r[e/RENAME_W]
-              ^ {m.rob, m.ctrl, m.imm, m.dst_valid, m.dst, 1'b0};
+              ^ {mem_copy ? core : MEM_CORE_W'(0), m.rob, m.ctrl, m.imm, m.dst_valid, m.dst, 1'b0};
         end
       end
     end
   end
+
+  // issue state of a memory entry: done of the address part, done of the data part, or the
+  // MMIO mark
+  task automatic flip_mem_state(int e, int field);
+    case (field)
+      0: tb_top.u_dut.u_iq_mem.done_r[0][e] = ~tb_top.u_dut.u_iq_mem.done_r[0][e];
+      1: tb_top.u_dut.u_iq_mem.done_r[1][e] = ~tb_top.u_dut.u_iq_mem.done_r[1][e];
+      default: tb_top.u_dut.u_iq_mem.mmio_r[e] = ~tb_top.u_dut.u_iq_mem.mmio_r[e];
+    endcase
+  endtask
+
+  function automatic bit mem_mmio(int e);
+    return tb_top.u_dut.u_iq_mem.mmio_r[e];
+  endfunction
 
   // FP scheduler entries, every field with its parity bit
   if (FP_EN) begin : g_fp
@@ -565,7 +589,12 @@ module tb_flip
     d = $urandom_range(0, flip_site(s).domains - 1);
     e = $urandom_range(0, flip_site(s).entries - 1);
     b = $urandom_range(0, flip_site_bits(s, d) - 1);
+    if (s == SITE_IQ_MEM) begin
+      mem_copy = mem_copy_next;
+      mem_copy_next = !mem_copy_next;
+    end
     flip(s, d, e, b);
+    mem_copy = 1'b0;
   endtask
 
 endmodule

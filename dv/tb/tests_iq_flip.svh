@@ -367,3 +367,202 @@
     for (int conflict = 0; conflict < 2; conflict++)
       foreach (name[k]) iqf_issued_segment(name[k], bit_idx[k], conflict[0]);
   endtask
+
+  // the load of iqf_program on the MMIO page
+  task automatic iqm_mmio_program(output vaddr_t target_pc);
+    wb_prog_gen gen;
+    clear_programs();
+    gen = new(env.prog[0]);
+    for (int i = 0; i < 40; i++) gen.alu(OP_ADDI, 10 + i % 16, 0, -1, i);
+    gen.li(3, 11);
+    gen.li(MMIO_REG, int'(MMIO_BASE));
+    gen.alu(OP_ADDI, 5, 3, -1, 1);
+    for (int i = 0; i < 20; i++) gen.alu(OP_ADDI, 5, 5, -1, i);
+    gen.alu(OP_AND, 5, 5, 0);
+    gen.alu(OP_ADD, 5, 5, MMIO_REG);
+    target_pc = env.prog[0].base + 39'(4 * gen.here());
+    gen.ld(6, 5, 8);
+    gen.alu(OP_ADDI, 7, 6, -1, 1);
+    gen.alu(OP_ADD, 8, 6, 7);
+    for (int i = 0; i < 24; i++) gen.alu(OP_ADDI, 10 + i % 16, 0, -1, 3 * i);
+    gen_epilogue(gen);
+    env.fe_bubble_pct[0] = 0;
+    if (NUM_THREADS > 1) begin
+      gen = new(env.prog[1]);
+      gen.halt();
+    end
+    env.mem.bank_pct = 0;
+    env.mem.miss_pct = 0;
+  endtask
+
+  // issue state of a memory entry, as tb_flip numbers it
+  localparam int IQM_DONE_A = 0;
+  localparam int IQM_DONE_D = 1;
+  localparam int IQM_MMIO = 2;
+
+  // when the flip is made
+  localparam int IQM_BEFORE_ISSUE = 0;
+  localparam int IQM_AFTER_ISSUE = 1;
+  localparam int IQM_HEAD_WAIT = 2;
+  localparam int IQM_AFTER_HEAD_ISSUE = 3;
+
+  function automatic string iqm_field_name(int field);
+    return (field == IQM_DONE_A) ? "done[0]" : (field == IQM_DONE_D) ? "done[1]" : "mmio";
+  endfunction
+
+  function automatic string iqm_when_name(int when);
+    case (when)
+      IQM_BEFORE_ISSUE: return "before its issue";
+      IQM_AFTER_ISSUE: return "after its issue";
+      IQM_HEAD_WAIT: return "while it waits for the head";
+      default: return "after its issue at the head";
+    endcase
+  endfunction
+
+  // negedges until the target has issued n times; returns the port of the last issue
+  task automatic iqm_wait_issues(vaddr_t pc, int n, int max_cycles, inout int seq,
+                                 output int port);
+    int count;
+    count = 0;
+    port = -1;
+    for (int i = 0; i < max_cycles && count < n; i++) begin
+      @(negedge i_clk);
+      if (seq < 0) seq = iqf_live_seq(0, pc);
+      if (seq < 0) continue;
+      for (int p = P_MEM0; p <= P_MEM1; p++)
+        if (o_iss_valid[p] && o_iss_pkt[p].tid == tid_t'(0) && o_iss_pkt[p].seq == seq_t'(seq)) begin
+          count++;
+          port = p;
+        end
+    end
+    if (count < n) port = -1;
+  endtask
+
+  // The done bits and the MMIO mark of a memory entry change after it is written. A flip of
+  // one must end as a payload error, or for an MMIO load that may already have been
+  // performed in a logged machine check, and never in a second issue of the load before its
+  // thread's recovery, a lost reissue, a second MMIO access or a head-hang flush.
+  task automatic iqm_state_segment(int field, bit mmio, int when, bit conflict);
+    vaddr_t pc;
+    int seq;
+    int where;
+    int port;
+    int violations;
+    int performs;
+    bit payload;
+    bit mcheck;
+    bit done;
+    logic [31:0] synd;
+    logic [31:0] ce;
+    logic [31:0] mc;
+    logic err;
+    string tag;
+    tag = $sformatf("%s load, %s flipped %s%s", mmio ? "MMIO" : "plain", iqm_field_name(field),
+                    iqm_when_name(when), conflict ? ", bank conflict" : "");
+    err_setup();
+    hang_reported = 1'b0;
+    env.n_printed = 0;
+    if (mmio) begin
+      iqm_mmio_program(pc);
+      for (int t = 0; t < NUM_THREADS; t++) errs.mcheck_ok[t] = 1'b1;
+    end else iqf_program(IQF_MEM, IQF_FULL, 0, pc);
+    env.mem.bank_pct = conflict ? 100 : 0;
+    reset_dut(8);
+    u_apb.write(REG_HANG, 32'd400, 4'b0011, err);
+
+    // the entry is looked up before the flip, since the lookup needs it valid
+    seq = -1;
+    where = -1;
+    case (when)
+      IQM_BEFORE_ISSUE: begin
+        iqf_find(IQF_MEM, pc, 400, seq, where);
+        port = 0;
+      end
+      IQM_AFTER_ISSUE: iqm_wait_issues(pc, 1, 400, seq, port);
+      IQM_HEAD_WAIT: begin
+        iqm_wait_issues(pc, 1, 400, seq, port);
+        repeat (LSU_RPT_LAT + 2) @(negedge i_clk);
+      end
+      default: iqm_wait_issues(pc, 2, 800, seq, port);
+    endcase
+    if (when != IQM_BEFORE_ISSUE) begin
+      @(negedge i_clk);
+      if (port >= 0) where = u_flip.mem_entry(0, seq);
+    end
+    env.mem.bank_pct = 0;
+    if (port < 0 || where < 0) begin
+      env.fail($sformatf("%s: the load never reached the state of the flip", tag));
+      return;
+    end
+    if (when == IQM_HEAD_WAIT)
+      env.check(u_flip.mem_mmio(where), $sformatf("%s: entry %0d is not marked MMIO", tag, where));
+
+    iqf_tid = 0;
+    iqf_seq = seq_t'(seq);
+    iqf_rob_known = 1'b0;
+    iqf_ports = '{P_MEM0, P_MEM1};
+    iqf_kills = '{default: 0};
+    iqf_issued = 0;
+    iqf_window = -1;
+    iqf_first_kill = -1;
+    violations = u_issue_check.violations;
+    u_flip.flip_mem_state(where, field);
+    iqf_armed = 1'b1;
+
+    run_until_done(3000);
+    iqf_armed = 1'b0;
+    u_apb.read(12'h040, synd, err);
+    u_apb.read(12'h050, ce, err);
+    u_apb.read(12'h05C, mc, err);
+    payload = synd[0] && synd[5:2] == 4'(ES_IQ_PAYLOAD);
+    mcheck = mc != 0;
+    done = 1'b1;
+    for (int t = 0; t < NUM_THREADS; t++) done &= errs.ckstop[t] || env.refm[t].halted();
+    performs = env.mem.mmio_performs.exists(env.mem.key(tid_t'(0), seq_t'(seq))) ?
+        env.mem.mmio_performs[env.mem.key(tid_t'(0), seq_t'(seq))] : 0;
+    $display("%s: entry %0d, SYND %h, CNT_CE %0d, CNT_MCHECK %0d, kills %0d/%0d, issued %0d, MMIO performs %0d, source violations %0d",
+             tag, where, synd, ce, mc, iqf_kills[0], (NUM_THREADS > 1) ? iqf_kills[1] : 0,
+             iqf_issued, performs, u_issue_check.violations - violations);
+    env.check(payload, $sformatf("%s: SYND %h, CNT_CE %0d, expected the payload error", tag, synd,
+                                 ce));
+    env.check(!mcheck || mmio, $sformatf("%s: machine check on a plain load", tag));
+    env.check(done, $sformatf("%s: a thread neither finished nor stopped", tag));
+    env.check(iqf_issued == 0, $sformatf("%s: the load issued %0d times more before its thread's recovery",
+                                         tag, iqf_issued));
+    env.check(iqf_kills[0] > 0, $sformatf("%s: thread 0 was never killed after the flip", tag));
+    env.check(performs <= 1, $sformatf("%s: the MMIO access was made %0d times", tag, performs));
+    env.check(u_issue_check.violations == violations,
+              $sformatf("%s: %0d issues on a source with no live producer", tag,
+                        u_issue_check.violations - violations));
+  endtask
+
+  task automatic test_flip_mem_done();
+    for (int field = IQM_DONE_A; field <= IQM_DONE_D; field++)
+      for (int conflict = 0; conflict < 2; conflict++)
+        iqm_state_segment(field, 1'b0, IQM_AFTER_ISSUE, conflict[0]);
+    iqm_state_segment(IQM_DONE_A, 1'b0, IQM_BEFORE_ISSUE, 1'b0);
+  endtask
+
+  task automatic test_flip_mem_mmio();
+    iqm_state_segment(IQM_MMIO, 1'b0, IQM_AFTER_ISSUE, 1'b0);
+    for (int when = IQM_AFTER_ISSUE; when <= IQM_AFTER_HEAD_ISSUE; when++)
+      iqm_state_segment(IQM_MMIO, 1'b1, when, 1'b0);
+  endtask
+
+  // the copy of the scheduling fields in the payload row, flipped while the entry waits, must
+  // fail the check at payload read as any other payload bit does
+  task automatic test_flip_mem_copy();
+    string name[$];
+    int bit_idx[$];
+    int queue;
+    int last;
+    u_flip.iq_fields(SITE_IQ_MEM, name, bit_idx);
+    last = (NUM_THREADS > 1) ? IQF_BOTH : IQF_FULL;
+    for (int scen = IQF_EMPTY; scen <= last; scen++)
+      foreach (name[k]) begin
+        if (!(name[k] inside {"tid", "seq", "cls"}) && name[k].substr(0, 2) != "src") continue;
+        u_flip.mem_copy = 1'b1;
+        iqf_segment(IQF_MEM, scen, {name[k], " copy"}, bit_idx[k], 0, queue);
+        u_flip.mem_copy = 1'b0;
+      end
+  endtask

@@ -182,6 +182,26 @@ module tb_iq_mem;
     end
   end
 
+  // issue state flip in an entry's flops: done of the address part, done of the data part,
+  // or the MMIO mark
+  localparam int STATE_DONE_A = 0;
+  localparam int STATE_DONE_D = 1;
+  localparam int STATE_MMIO = 2;
+
+  int state_field;
+  bit state_flip_req;
+
+  always begin
+    @(negedge clk);
+    if (state_flip_req) begin
+      case (state_field)
+        STATE_DONE_A: dut.done_r[0][flip_entry] = ~dut.done_r[0][flip_entry];
+        STATE_DONE_D: dut.done_r[1][flip_entry] = ~dut.done_r[1][flip_entry];
+        default: dut.mmio_r[flip_entry] = ~dut.mmio_r[flip_entry];
+      endcase
+    end
+  end
+
   // reference model
   muop_t       uops         [MAX_UOPS];
   int          num_uops;
@@ -350,6 +370,7 @@ module tb_iq_mem;
     rpt = '0;
     flip_req = 1'b0;
     seq_flip_req = 1'b0;
+    state_flip_req = 1'b0;
   endtask
 
   // one micro-op into the D2 lanes, returns its id
@@ -1333,6 +1354,198 @@ module tb_iq_mem;
     end_test("ring_flip");
   endtask
 
+  // steps until the entry is in a packet register, looked at in the first half of a cycle
+  task automatic step_to_packet(int entry, int limit);
+    bit found;
+    found = 1'b0;
+    for (int c = 0; c < limit && !found; c++) begin
+      for (int p = 0; p < NUM_MEM_PORTS; p++) begin
+        found |= dut.pkt_valid_r[p] && dut.pkt_grant_r[p][entry];
+      end
+      if (!found) begin
+        step();
+      end
+    end
+    if (!found) begin
+      fail($sformatf("entry %0d never reached a packet register", entry));
+    end
+  endtask
+
+  function automatic int slots_naming(int entry);
+    int n;
+    n = 0;
+    for (int m = 0; m < NUM_MEM_PORTS; m++) begin
+      for (int k = 0; k < LSU_RPT_LAT; k++) begin
+        if (dut.ring_r[m][k].valid && (int'(dut.ring_r[m][k].index) == entry)) begin
+          n++;
+        end
+      end
+    end
+    return n;
+  endfunction
+
+  // A flip found in the packet stage frees the entry while its load still issues. The load
+  // must get no report slot, so its report, which the LSU sends here, acts on nothing.
+  task automatic test_pkt_flip();
+    int load;
+    int entry;
+    start_test();
+    load = add_load(0, 0, ready_tag());
+    forced[load] = '{OUT_BANK};
+    step();
+    entry = entry_of(load);
+    flip_entry = entry;
+    step_to_packet(entry, 20);
+    seq_flip_req = 1'b1;
+    step();
+    if (slots_naming(entry) != 0) begin
+      fail("a load released in its packet stage kept its report slot");
+    end
+    repeat (LSU_RPT_LAT + 4) step();
+    if (err_reports != 1) begin
+      fail($sformatf("%0d parity reports, expected 1", err_reports));
+    end else if (!names_entry(last_err, entry)) begin
+      fail($sformatf("parity report %p does not name entry %0d", last_err, entry));
+    end
+    if ((iss_errs != 0) || dut.valid_r[entry]) begin
+      fail($sformatf("%0d issue errors, entry valid %0d", iss_errs, dut.valid_r[entry]));
+    end
+    if (uops[load].issues != 1) begin
+      fail($sformatf("load issued %0d times, expected 1", uops[load].issues));
+    end
+    retire_uop(load);
+    drain("pkt_flip", 50);
+    end_test("pkt_flip");
+  endtask
+
+  // after a flip of an issue state bit: one report naming the entry, no issue error, the
+  // entry freed with its report slots, and the micro-op issued as often as given
+  task automatic check_state_flip(string name, int uid, int entry, int issues);
+    if (err_reports != 1) begin
+      fail($sformatf("%s: %0d parity reports, expected 1", name, err_reports));
+    end else if (!names_entry(last_err, entry)) begin
+      fail($sformatf("%s: parity report %p does not name entry %0d", name, last_err, entry));
+    end
+    if (iss_errs != 0) begin
+      fail($sformatf("%s: %0d issue errors", name, iss_errs));
+    end
+    if (dut.valid_r[entry] || (slots_naming(entry) != 0)) begin
+      fail($sformatf("%s: entry valid %0d with %0d report slots", name, dut.valid_r[entry],
+                     slots_naming(entry)));
+    end
+    if (uops[uid].issues != issues) begin
+      fail($sformatf("%s: issued %0d times, expected %0d", name, uops[uid].issues, issues));
+    end
+    retire_uop(uid);
+    drain(name, 50);
+    window_force = 1'b0;
+    end_test(name);
+  endtask
+
+  // a done bit of a load that waits for its report, cleared, would issue the load again
+  task automatic test_done_wait(int field);
+    int load;
+    int entry;
+    string name;
+    start_test();
+    name = $sformatf("done_wait %0d", field);
+    load = add_load(0, 0, ready_tag());
+    forced[load] = '{OUT_HIT};
+    step();
+    entry = entry_of(load);
+    flip_entry = entry;
+    wait_issued(load, 20);
+    state_field = field;
+    state_flip_req = 1'b1;
+    step();
+    repeat (LSU_RPT_LAT + 4) step();
+    check_state_flip(name, load, entry, 1);
+  endtask
+
+  // done set in a load that has not issued would leave it waiting for a report forever
+  task automatic test_done_early();
+    int load;
+    int entry;
+    start_test();
+    load = add_load(0, 0, ext_tag(cycle + 30));
+    step();
+    entry = entry_of(load);
+    flip_entry = entry;
+    step();
+    state_field = STATE_DONE_A;
+    state_flip_req = 1'b1;
+    step();
+    repeat (6) step();
+    check_state_flip("done_early", load, entry, 0);
+  endtask
+
+  // done set in the data part of a store whose address part has issued would free the entry
+  // without the data part
+  task automatic test_done_store();
+    int store;
+    int entry;
+    start_test();
+    store = add_store(0, 0, ready_tag(), ext_tag(cycle + 30));
+    step();
+    entry = entry_of(store);
+    flip_entry = entry;
+    for (int c = 0; c < 20 && !uops[store].done[0]; c++) begin
+      step();
+    end
+    if (!uops[store].done[0]) begin
+      fail("the address part of the store did not issue");
+    end
+    state_field = STATE_DONE_D;
+    state_flip_req = 1'b1;
+    step();
+    repeat (6) step();
+    check_state_flip("done_store", store, entry, 1);
+  endtask
+
+  // the MMIO mark cleared while the load waits for the head would issue it away from the head
+  task automatic test_mmio_head_flip();
+    int load;
+    int entry;
+    start_test();
+    window_force = 1'b1;
+    window_value = 1'b0;
+    load = add_load(0, 0, ready_tag());
+    forced[load] = '{OUT_MMIO, OUT_MMIO};
+    step();
+    entry = entry_of(load);
+    flip_entry = entry;
+    for (int c = 0; c < 20 && !uops[load].mmio; c++) begin
+      step();
+    end
+    repeat (2) step();
+    state_field = STATE_MMIO;
+    state_flip_req = 1'b1;
+    step();
+    repeat (10) step();
+    check_state_flip("mmio_head", load, entry, 1);
+  endtask
+
+  // the MMIO mark set while the load waits for its first report would free it without the
+  // issue at the head
+  task automatic test_mmio_report_flip();
+    int load;
+    int entry;
+    start_test();
+    window_force = 1'b1;
+    window_value = 1'b0;
+    load = add_load(0, 0, ready_tag());
+    forced[load] = '{OUT_MMIO, OUT_MMIO};
+    step();
+    entry = entry_of(load);
+    flip_entry = entry;
+    wait_issued(load, 20);
+    state_field = STATE_MMIO;
+    state_flip_req = 1'b1;
+    step();
+    repeat (LSU_RPT_LAT + 4) step();
+    check_state_flip("mmio_report", load, entry, 1);
+  endtask
+
   // a payload flip while a load waits is found when the replayed load reads it again
   task automatic test_replay_flip();
     int load;
@@ -1494,6 +1707,20 @@ module tb_iq_mem;
     test_ring_flip();
     do_reset();
     test_replay_flip();
+    do_reset();
+    test_pkt_flip();
+    do_reset();
+    test_done_wait(STATE_DONE_A);
+    do_reset();
+    test_done_wait(STATE_DONE_D);
+    do_reset();
+    test_done_early();
+    do_reset();
+    test_done_store();
+    do_reset();
+    test_mmio_head_flip();
+    do_reset();
+    test_mmio_report_flip();
     do_reset();
     test_kill_stages();
     do_reset();
