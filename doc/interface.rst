@@ -630,6 +630,12 @@ second issue is reported again as a miss with ``mmio`` set, in the usual
 cycle. A load that misses must not be reported complete on its port. A
 fence completes on its port.
 
+The engine ignores the report of a load whose scheduler entry fails its
+parity check between its issue and its report. It logs ``ES_IQ_PAYLOAD``
+for that entry, which rolls both threads back. The LSU sends the report as
+for any other load, so it is missing only when the recovery kill covers the
+load first.
+
 The LSU reports an ordering violation when the later half of a store
 executes and a younger load of the same thread and doubleword has already
 executed. The report names the oldest such load and comes no later than the

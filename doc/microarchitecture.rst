@@ -613,13 +613,31 @@ still feed the kill compare, and the report reaches the entry through the
 ring. The flop word of an entry is therefore also checked in every cycle
 from its packet stage until its report, and each ring slot carries a parity
 bit over its valid bit and entry index. A slot dropped by a kill inverts
-its parity bit along with the valid bit. A flop word that fails in that
-window frees the entry and drops its ring slots. A slot that fails when its
-report cycle reads it matches no entry, so its load stays until the
-recovery kill. Both are reported as ``ES_IQ_PAYLOAD`` in the next cycle
-with port 0 in the index, after any failure found at payload read in the
-same cycle. A load replayed by its report is selected again and passes the
-same checks at payload read as at its first issue.
+its parity bit along with the valid bit.
+
+The issue state of an entry (``done`` of each part and the MMIO mark)
+changes after the write, so it has a parity bit of its own. The bit is set
+at the write and toggles with every state bit that changes, so a flipped
+state bit keeps failing until the entry is written again. Select reads the
+issue state of every entry in every cycle, and a ``done`` bit set by a
+flip would hide the entry from select and from the check at payload read.
+The state word is therefore checked in every valid entry in every cycle,
+and at payload read beside the flop word.
+
+A flop word that fails in the wait window, or a state word that fails in a
+valid entry, frees the entry in that cycle, as a kill does. A select of the
+entry in that cycle is dropped, and its ring slots are dropped, including
+the slot that its packet would write in that cycle. A packet already in
+the packet register still leaves. The load's LSU report, if it comes before
+the recovery kill, matches no slot and changes nothing, and if the kill
+comes first the LSU sends none. A slot that fails when its report cycle
+reads it matches no entry, so its load stays until the recovery kill. Each
+of these failures is reported as ``ES_IQ_PAYLOAD`` in the next cycle, after
+any failure found at payload read in the same cycle. Such a failure has no
+port, so the index carries port 0 and the entry named by the failing slot
+(MEM0 ahead of MEM1), or else the lowest failing entry. A load replayed by
+its report is selected again and passes the same checks at payload read as
+at its first issue.
 
 A parity failure at payload read also drives ``o_iss_err`` in that cycle,
 *s* + 1, before the report is registered. ``wb_recover_err`` answers with
@@ -1221,7 +1239,8 @@ surviving micro-ops.
      - ``{row, lane}``, thread known
    * - Scheduler payload
      - ``ES_IQ_PAYLOAD``
-     - ``{queue, port, entry}``, thread unknown
+     - ``{queue, port, entry}``, thread unknown. A memory-queue failure
+       found outside payload read carries port 0 (see Memory scheduler).
    * - Result error, in flight or late
      - ``ES_RESULT``
      - completion port, thread known

@@ -159,6 +159,9 @@ module wb_iq_mem
   logic          [     NUM_PART-1:0][      DEPTH-1:0]               done_nxt;
   logic          [        DEPTH-1:0]                                mmio_r;
   logic          [        DEPTH-1:0]                                mmio_nxt;
+  logic          [        DEPTH-1:0]                                state_par_r;
+  logic          [        DEPTH-1:0]                                state_par_nxt;
+  logic          [        DEPTH-1:0]                                state_bad;
   logic          [        DEPTH-1:0]                                killed;
   logic          [        DEPTH-1:0]                                head_ok;
   logic          [        DEPTH-1:0]                                head_hit_r;
@@ -533,7 +536,7 @@ module wb_iq_mem
 
     assign sel_any[p] = |grant[p];
     assign sel_std[p] = |(grant[p] & ~part_req[PART_A]);
-    assign sel_killed[p] = |(grant[p] & killed);
+    assign sel_killed[p] = |(grant[p] & released);
     assign sel_pkill[p] = |(sel_poison[p] & i_poison_kill);
     assign sel_live[p] = sel_any[p] && !sel_killed[p] && !sel_pkill[p];
   end
@@ -626,7 +629,8 @@ module wb_iq_mem
     );
 
     // a bad word is reported even when a kill covers it, since its tid and seq are suspect
-    assign rd_par_err[p] = rd_valid_r[p] && (|(rd_grant_r[p] & sched_bad) || payload_bad);
+    assign rd_par_err[p] = rd_valid_r[p] && (|(rd_grant_r[p] & (sched_bad | state_bad))
+                                             || payload_bad);
     assign rd_killed[p] = kill_hit(
         i_kill, rd_payload[p].payload.core.tid, rd_payload[p].payload.core.seq
     );
@@ -637,14 +641,26 @@ module wb_iq_mem
   assign o_iss_err = |rd_par_err;
 
   // An issued load keeps its entry until its report, so the entry flops are checked in every
-  // cycle from the packet stage to the report. A bad entry is freed and its report dropped.
+  // cycle from the packet stage to the report. The issue state is checked in every valid
+  // entry, because select reads it there and a set done bit hides the entry from every
+  // other check. A bad entry is freed and its report slots dropped.
+  for (genvar e = 0; e < DEPTH; e++) begin : g_state_chk
+    wb_parity_chk #(
+        .WIDTH(NUM_PART + 1)
+    ) u_chk (
+        .i_data  ({done_r[PART_A][e], done_r[PART_D][e], mmio_r[e]}),
+        .i_parity(state_par_r[e]),
+        .o_err   (state_bad[e])
+    );
+  end
+
   always_comb begin
     logic [DEPTH-1:0] in_pkt;
     in_pkt = '0;
     for (int p = 0; p < NUM_SEL; p++) begin
       in_pkt |= pkt_valid_r[p] ? pkt_grant_r[p] : '0;
     end
-    wait_bad = valid_r & sched_bad & ((done_r[PART_A] & done_r[PART_D]) | in_pkt);
+    wait_bad = valid_r & ((sched_bad & ((done_r[PART_A] & done_r[PART_D]) | in_pkt)) | state_bad);
     released = killed | wait_bad;
   end
 
@@ -722,8 +738,9 @@ module wb_iq_mem
       rpt_sel[m][now.index] = now.valid && !ring_bad[m] && i_lsu_rpt_valid[m];
     end
 
+    // a load released in its issue cycle gets no slot
     always_comb begin
-      next.valid  = confirm[m] && (pkt_r[m].cls == CL_LOAD);
+      next.valid  = confirm[m] && (pkt_r[m].cls == CL_LOAD) && !(|(pkt_grant_r[m] & released));
       next.index  = IDX_W'(onehot_index(ONEHOT_MAX'(pkt_grant_r[m])));
       next.parity = ^{next.valid, next.index};
     end
@@ -783,15 +800,20 @@ module wb_iq_mem
       cancelled |= iss_pkill[p] ? pkt_grant_r[p] : '0;
     end
 
+    // the state parity toggles with each state bit that changes, so a flipped bit keeps
+    // failing until the entry is written again
     for (int e = 0; e < DEPTH; e++) begin
       if (wr_any[e]) begin
         done_nxt[PART_A][e] = 1'b0;
         done_nxt[PART_D][e] = bank_body[e%NUM_BANKS].cls != CL_STORE;
         mmio_nxt[e] = 1'b0;
+        state_par_nxt[e] = done_nxt[PART_D][e];
       end else begin
         done_nxt[PART_A][e] = (done_r[PART_A][e] || issued[PART_A][e]) && !rpt_retry[e];
         done_nxt[PART_D][e] = done_r[PART_D][e] || issued[PART_D][e];
         mmio_nxt[e] = mmio_r[e] || rpt_mmio[e];
+        state_par_nxt[e] = state_par_r[e] ^ (done_nxt[PART_A][e] ^ done_r[PART_A][e])
+                           ^ (done_nxt[PART_D][e] ^ done_r[PART_D][e]) ^ (mmio_nxt[e] ^ mmio_r[e]);
       end
       issue_free[e] = done_nxt[PART_A][e] && done_nxt[PART_D][e]
                       && (entry_r[e].core.cls != CL_LOAD);
@@ -809,8 +831,9 @@ module wb_iq_mem
   end
 
   always_ff @(posedge i_clk) begin
-    done_r <= done_nxt;
-    mmio_r <= mmio_nxt;
+    done_r      <= done_nxt;
+    mmio_r      <= mmio_nxt;
+    state_par_r <= state_par_nxt;
   end
 
   // thread counts of the next cycle
@@ -880,12 +903,59 @@ module wb_iq_mem
     else $error("port %0d issued with a poison bit that outlives its issue cycle", p);
   end
 
+  // slots dropped by a failed check, whose load the LSU may still report until the recovery
+  // kill reaches it
+  logic [NUM_MEM_PORTS-1:0][LSU_RPT_LAT-1:0] fault_drop_r;
+  logic [DEPTH-1:0] slot_live;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fault_drop_r <= '0;
+    end else begin
+      for (int m = 0; m < NUM_MEM_PORTS; m++) begin
+        for (int k = 0; k < LSU_RPT_LAT; k++) begin
+          if (ring_r[m][k].valid && wait_bad[ring_r[m][k].index]) begin
+            fault_drop_r[m][k] <= 1'b1;
+          end
+        end
+        fault_drop_r[m][i_poison_slot] <= confirm[m] && (pkt_r[m].cls == CL_LOAD)
+                                          && |(pkt_grant_r[m] & wait_bad);
+      end
+    end
+  end
+
+  always_comb begin
+    slot_live = '0;
+    for (int m = 0; m < NUM_MEM_PORTS; m++) begin
+      for (int k = 0; k < LSU_RPT_LAT; k++) begin
+        if (ring_r[m][k].valid && !(^ring_r[m][k])) begin
+          slot_live[ring_r[m][k].index] = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_release_drops_slots :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) released != '0 |=> ($past(
+      released
+  ) & slot_live) == '0)
+  else $error("a released memory entry kept a report slot");
+
   for (genvar m = 0; m < NUM_MEM_PORTS; m++) begin : g_rpt_chk
+    // a live slot gets its report
     a_report_expected :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (g_ring[m].now.valid && !ring_bad[m] && !released[g_ring[m].now.index])
       |-> i_lsu_rpt_valid[m])
     else $error("load on port %0d got no report", m);
+
+    // Without a fault every report has a live slot. A failing slot, or a slot dropped by a
+    // failed check, may still see the report of its load, which then acts on no entry.
+    a_report_has_slot :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_lsu_rpt_valid[m] |-> (g_ring[m].now.valid || ring_bad[m]
+                              || fault_drop_r[m][i_poison_slot]))
+    else $error("report on port %0d names no issued load", m);
 
     a_report_seq :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
