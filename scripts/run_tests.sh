@@ -120,11 +120,17 @@ for i in "${!runs[@]}"; do
   rm -f "${logs[$i]}.status"
 done
 
+# wall and CPU seconds of one job, which runs in its own subshell
 timed() {
-  local label=$1 start=$SECONDS
+  local label=$1 start=$SECONDS cpu file=$out/building/times.$BASHPID
   shift
   "$@"
-  printf '%s\t%s\n' "$((SECONDS - start))" "$label" >>"$out/times.txt"
+  # times must run in this shell, not in a command substitution, to see the job's children
+  times >"$file"
+  cpu=$(awk 'NR == 2 { for (i = 1; i <= 2; i++) { split($i, part, /[ms]/); cpu += part[1] * 60 + part[2] } }
+    END { printf "%d", cpu }' "$file")
+  rm -f "$file"
+  printf '%s\t%s\t%s\n' "$((SECONDS - start))" "$cpu" "$label" >>"$out/times.txt"
 }
 
 : >"$out/times.txt"
@@ -187,11 +193,11 @@ for i in "${!runs[@]}"; do
 done
 
 # job seconds by kind, for the CI time
-awk -F'\t' '{ split($2, word, " "); kind = word[1];
+awk -F'\t' '{ split($3, word, " "); kind = word[1];
   if (kind != "mutant") kind = kind (word[2] ~ /^tb\./ ? " top" : " unit");
-  total[kind] += $1; count[kind]++; if ($1 > most[kind]) { most[kind] = $1; name[kind] = $2 } }
-  END { for (k in total) printf "time %s: %d jobs, %d s, longest %s (%d s)\n", k, count[k], total[k], name[k], most[k] }' \
-  "$out/times.txt" | sort
+  wall[kind] += $1; cpu[kind] += $2; count[kind]++; if ($2 > most[kind]) { most[kind] = $2; name[kind] = $3 } }
+  END { for (k in wall) printf "time %s: %d jobs, %d s wall, %d s cpu, longest %s (%d s cpu)\n",
+    k, count[k], wall[k], cpu[k], name[k], most[k] }' "$out/times.txt" | sort
 
 echo "known failures: $expected"
 echo "$passed passed, $failed failed"
