@@ -129,10 +129,10 @@ one() {
     return
   fi
   local status=0
-  (cd "$copy" && timeout 600 obj/V"$top" +TEST="$tname" \
+  (cd "$copy" && limited obj/V"$top" +TEST="$tname" \
     +verilator+rand+reset+2 +verilator+seed+"$tseed" >run.log 2>&1) || status=$?
-  if ((status == 124)); then
-    echo "$id: wall-clock time-out, not a kill" >"$out/$id.result"
+  if ((status == 124 || status == 137 || status == 152)); then
+    echo "$id: time-out, not a kill" >"$out/$id.result"
   elif ((status == 0)) && grep -qE ': [1-9][0-9]* passed, 0 failed$' "$copy/run.log"; then
     echo "$id: survived ($unit, $file)" >"$out/$id.result"
   else

@@ -40,9 +40,10 @@ run_one() {
     echo "no image for $kind/$list/$test/$seed" >"$log"
     status=1
   else
-    timeout 600 "$bin" +TEST="$test" +verilator+rand+reset+2 +verilator+seed+"$seed" \
+    limited "$bin" +TEST="$test" +verilator+rand+reset+2 +verilator+seed+"$seed" \
       +verilator+coverage+file+"$out/cov/$(basename "$log" .log).dat" >"$log" 2>&1
     status=$?
+    ((status == 124 || status == 137 || status == 152)) && echo "stopped at the time limit" >>"$log"
     grep -qE ': [1-9][0-9]* passed, 0 failed$' "$log" || status=1
   fi
   echo "$status" >"$log.status"

@@ -54,3 +54,16 @@ verilate() {
   } >"$dir/opt.mk"
   make -C "$dir" -f "V$top.mk" -f opt.mk -j 2 "V$top"
 }
+
+# A run is limited to 600 s of CPU time rather than of wall time, because on a loaded machine
+# a passing run can take several times longer. A run that stops making progress is ended by
+# the testbench's cycle watchdog, and the one-hour wall-clock limit only catches a run that
+# stops using the processor. The limits end a run with 124, 137 or 152, never a pass.
+limited() {
+  (
+    ulimit -c 0
+    ulimit -S -t 600
+    ulimit -H -t 660
+    exec timeout 3600 "$@"
+  )
+}
