@@ -16,12 +16,12 @@ export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file
 # and -Os took more CPU time to compile without running faster. The unit tests run for
 # seconds, so their images are compiled at -O0.
 #
-# tb_rob calls its per-cycle checks from 29 places, and Verilator inlines every call with its
-# loops over the reorder-buffer rows unrolled, which made its image 267 MB of C++ and took
-# Verilator 134 s of CPU time. With loops of more than four passes kept as loops it is 31 MB
-# and 16 s, and its run takes 45 s instead of 27 s, so that image keeps such loops.
+# The unit testbenches call their checks from many places, and Verilator inlines every call
+# with its loops unrolled, which made the tb_rob image 267 MB of C++ and took Verilator 134 s
+# of CPU time. With loops of more than four passes kept as loops it is 31 MB and 16 s, and
+# its run takes 45 s instead of 27 s, so every unit image keeps such loops.
 verilate() {
-  local opt=-O0 cache= top= dir= arg extra=()
+  local opt=-O0 cache= top= dir= arg extra=(--unroll-count 4)
   [[ $1 == tb ]] && opt=-O1 extra=(dv/tb/tb_cover.sv)
   command -v ccache >/dev/null && cache=ccache
   shift
@@ -31,7 +31,6 @@ verilate() {
     [[ $arg == --top-module ]] && top=next
     [[ $arg == -Mdir ]] && dir=next
   done
-  [[ $top == tb_rob ]] && extra=(--unroll-count 4)
   verilator --main --exe --timing --assert -Wno-fatal --x-initial unique -j 2 \
     --coverage-line --coverage-user --output-groups 0 \
     -CFLAGS "-include cstdlib -include V${top}__Syms.h" "$@" "${extra[@]}" || return
