@@ -1758,7 +1758,17 @@ of its runs, and each unit testbench has one image per file list it runs
 on. A run
 waits only for its own image, and a planted fault waits for the image that
 it modifies. ``JOBS`` sets how many jobs run at once (all cores by default)
-and ``TOP_BUILDS`` how many of them may build a top-level image.
+and ``TOP_BUILDS`` how many of them may build a top-level image. The wall
+and CPU time of every job go to ``build/test/times.txt``, and the script
+ends with their sums for top-level builds, unit builds, runs and planted
+faults.
+
+A run may use 600 s of CPU time and one hour of wall time. The limit is
+set in CPU time because a passing run can take several times longer on a
+loaded machine. A run that stops making progress is ended earlier by the
+testbench's cycle watchdog. A run that reaches either limit fails, and a
+planted fault whose run reaches it is a time-out, which fails the run like
+a fault that does not build.
 
 Verilator splits its output into many files, and each file is compiled on
 its own through ccache, so a change in one module recompiles only the files
@@ -1781,17 +1791,16 @@ lines is compiled at ``-O0``.
 Verilator inlines every task call and unrolls the loops inside it.
 ``tb_rob`` calls its per-cycle checks from 29 places, so its image for the
 full build became 267 MB of C++ from 11 MB of sources, and Verilator alone
-needed 134 s of CPU time and 2.4 GB for it. That image is therefore
-verilated with ``--unroll-count 4``, which keeps longer loops as loops. It
-is then 31 MB, Verilator needs 16 s and 253 MB, and gcc 227 s at ``-O0``
-from an empty cache. Its run takes 45 s of CPU time instead of 27 s and
-reaches the same 208 of 213 RTL coverage points. The one-thread, no-FP and
-reduced ``tb_rob`` images were built with it and run in 724 s of CPU time
-altogether (``ONLY='^unit_rob (one_thread|no_fp|reduced) '
-scripts/run_tests.sh``), and all three runs pass. The other images keep the
-default, because their runs were not timed with loops kept. With
-``--unroll-count 4`` the full top-level image would be 65 MB instead of
-132 MB, and Verilator would need 65 s instead of 102 s of CPU time.
+needed 134 s of CPU time and 2.4 GB for it. Every unit image is therefore
+verilated with ``--unroll-count 4``, which keeps longer loops as loops. The
+``tb_rob`` image is then 31 MB, Verilator needs 16 s and 253 MB, and its
+run takes 45 s of CPU time instead of 27 s and reaches the same 208 of 213
+RTL coverage points. The ``tb_freelist`` image of the no-FP build shrinks
+from 215,455 to 111,581 lines of C++. The unit runs last seconds, so the
+slower loops cost far less than the compile time they save. The top-level
+image keeps the default, because its tests were not timed with loops kept.
+With ``--unroll-count 4`` the full top-level image would be 65 MB instead
+of 132 MB, and Verilator would need 65 s instead of 102 s of CPU time.
 
 .. list-table:: Build figures
    :header-rows: 1
