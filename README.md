@@ -148,7 +148,6 @@ Per-unit figures are in `doc/physical.rst`.
 | One-thread shadow queue | No shadow row pops while the thread walks, and the room in the cycle after a walk counts no pops, because the head rows are read again. Hardening must stay at least one cycle behind retire, because a row read in the cycle after its push is stale, and the ownership proof `freelist_domain_one` assumes it. |
 | Retire room hold | Any result error or non-retryable bad entry at the head counts as a hold for the room check, so near a full shadow queue a retire that the exact hold would allow can wait a cycle. Two rollbacks close together can hold H back for up to 12 cycles, because the delay line keeps one trim limit. |
 | CI time | The last clean-clone `.ci/run`, of the tree before the structural changes, took 1,552 s of wall time and 11,978 s of CPU time on eight cores, at the 200-minute CPU aim, so a two-core machine would need close to CI's 120-minute limit. Since then planted faults that are killed on the reduced build or a unit testbench run there, but no clean-clone run of the present tree and no run restricted to two cores has been timed. |
-| Wall-clock limit of a run | `scripts/run_tests.sh` stops a run after 600 s of wall time, so on a heavily loaded machine a slow unit run (`tb_iq_int` full and one-thread) fails although it passes. |
 | Issued loads in the memory queue | A waiting issued load now has its entry flops checked every cycle until its LSU report, and the report slots carry parity, but its `done` and `mmio` flops are not covered, so a flip there can issue it twice or lose its replay. A fault found during the wait is reported with port 0 in the error index. |
 | Window read port | The rollback window's records have one read port. A machine-check PC read has priority over a rollback lookup in the same cycle, and no test places a machine check in the cycle after a rollback start. |
 | Exception record | Each thread keeps one oldest-exception record. A younger exception reported in the cycle in which an older micro-op retires with a report is lost, which needs an exception report on a micro-op that is already done. |
