@@ -1904,6 +1904,36 @@ aim and the 200-minute CPU budget. A clean-clone run of the tree with the
 its first top-level image was built, while the load average of the shared
 machine was near 60, so the CI time of the present tree is not measured.
 
+With loops kept, four unit images of the present tree shrink as below. A
+planted fault of a unit row then costs its Verilator run, the compile of
+the changed files and the run, 19 s to 34 s of CPU time for ``m22``,
+``m23`` and ``m49``.
+
+.. list-table:: Unit images with loops of more than four passes kept
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Image
+     - C++ lines before
+     - C++ lines after
+     - CPU time to build after
+   * - ``tb_freelist``, no-FP build
+     - 215,455
+     - 111,581
+     - 137 s
+   * - ``tb_iq_int``, reduced build
+     - 271,630
+     - 185,440
+     - 179 s
+   * - ``tb_rat``, reduced build
+     - 280,854
+     - 230,550
+     - 205 s
+   * - ``tb_iq_fp``, full build
+     - 1,016,322
+     - 720,758
+     - not measured
+
 Every run of ``dv/tb/tests.txt`` and every unit testbench runs in CI, and no
 two of them are the same run of one image.
 
