@@ -1904,7 +1904,7 @@ aim and the 200-minute CPU budget. A clean-clone run of the tree with the
 its first top-level image was built, while the load average of the shared
 machine was near 60, so the CI time of the present tree is not measured.
 
-With loops kept, four unit images of the present tree shrink as below. A
+With loops kept, the unit images of the present tree shrink as below. A
 planted fault of a unit row then costs its Verilator run, the compile of
 the changed files and the run, 19 s to 34 s of CPU time for ``m22``,
 ``m23`` and ``m49``.
@@ -1929,6 +1929,18 @@ the changed files and the run, 19 s to 34 s of CPU time for ``m22``,
      - 280,854
      - 230,550
      - 205 s
+   * - ``tb_freelist``, reduced build
+     - 167,590
+     - 91,455
+     - not measured
+   * - ``tb_iq_int``, full build
+     - 483,907
+     - 245,548
+     - not measured
+   * - ``tb_rat``, full build
+     - 456,817
+     - 276,252
+     - not measured
    * - ``tb_iq_fp``, full build
      - 1,016,322
      - 720,758
