@@ -1906,8 +1906,8 @@ machine was near 60, so the CI time of the present tree is not measured.
 
 With loops kept, the unit images of the present tree shrink as below. A
 planted fault of a unit row then costs its Verilator run, the compile of
-the changed files and the run, 19 s to 34 s of CPU time for ``m22``,
-``m23`` and ``m49``.
+the changed files and the run, 16 s to 34 s of CPU time for ``m22``,
+``m23``, ``m42`` and ``m49``.
 
 .. list-table:: Unit images with loops of more than four passes kept
    :header-rows: 1
