@@ -1852,7 +1852,17 @@ of its runs, and each unit testbench has one image per file list it runs
 on. A run
 waits only for its own image, and a planted fault waits for the image that
 it modifies. ``JOBS`` sets how many jobs run at once (all cores by default)
-and ``TOP_BUILDS`` how many of them may build a top-level image.
+and ``TOP_BUILDS`` how many of them may build a top-level image. The wall
+and CPU time of every job go to ``build/test/times.txt``, and the script
+ends with their sums for top-level builds, unit builds, runs and planted
+faults.
+
+A run may use 600 s of CPU time and one hour of wall time. The limit is
+set in CPU time because a passing run can take several times longer on a
+loaded machine. A run that stops making progress is ended earlier by the
+testbench's cycle watchdog. A run that reaches either limit fails, and a
+planted fault whose run reaches it is a time-out, which fails the run like
+a fault that does not build.
 
 Verilator splits its output into many files, and each file is compiled on
 its own through ccache, so a change in one module recompiles only the files
@@ -1875,17 +1885,16 @@ lines is compiled at ``-O0``.
 Verilator inlines every task call and unrolls the loops inside it.
 ``tb_rob`` calls its per-cycle checks from 29 places, so its image for the
 full build became 267 MB of C++ from 11 MB of sources, and Verilator alone
-needed 134 s of CPU time and 2.4 GB for it. That image is therefore
-verilated with ``--unroll-count 4``, which keeps longer loops as loops. It
-is then 31 MB, Verilator needs 16 s and 253 MB, and gcc 227 s at ``-O0``
-from an empty cache. Its run takes 45 s of CPU time instead of 27 s and
-reaches the same 208 of 213 RTL coverage points. The one-thread, no-FP and
-reduced ``tb_rob`` images were built with it and run in 724 s of CPU time
-altogether (``ONLY='^unit_rob (one_thread|no_fp|reduced) '
-scripts/run_tests.sh``), and all three runs pass. The other images keep the
-default, because their runs were not timed with loops kept. With
-``--unroll-count 4`` the full top-level image would be 65 MB instead of
-132 MB, and Verilator would need 65 s instead of 102 s of CPU time.
+needed 134 s of CPU time and 2.4 GB for it. Every unit image is therefore
+verilated with ``--unroll-count 4``, which keeps longer loops as loops. The
+``tb_rob`` image is then 31 MB, Verilator needs 16 s and 253 MB, and its
+run takes 45 s of CPU time instead of 27 s and reaches the same 208 of 213
+RTL coverage points. The ``tb_freelist`` image of the no-FP build shrinks
+from 215,455 to 111,581 lines of C++. The unit runs last seconds, so the
+slower loops cost far less than the compile time they save. The top-level
+image keeps the default, because its tests were not timed with loops kept.
+With ``--unroll-count 4`` the full top-level image would be 65 MB instead
+of 132 MB, and Verilator would need 65 s instead of 102 s of CPU time.
 
 .. list-table:: Build figures
    :header-rows: 1
@@ -1988,6 +1997,48 @@ aim and the 200-minute CPU budget. A clean-clone run of the tree with the
 ``tb_rob`` and ``tb_ras`` changes above was stopped after 55 minutes, before
 its first top-level image was built, while the load average of the shared
 machine was near 60, so the CI time of the present tree is not measured.
+
+With loops kept, the unit images of the present tree shrink as below. A
+planted fault of a unit row then costs its Verilator run, the compile of
+the changed files and the run, 16 s to 34 s of CPU time for ``m22``,
+``m23``, ``m42`` and ``m49``.
+
+.. list-table:: Unit images with loops of more than four passes kept
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Image
+     - C++ lines before
+     - C++ lines after
+     - CPU time to build after
+   * - ``tb_freelist``, no-FP build
+     - 215,455
+     - 111,581
+     - 137 s
+   * - ``tb_iq_int``, reduced build
+     - 271,630
+     - 185,440
+     - 179 s
+   * - ``tb_rat``, reduced build
+     - 280,854
+     - 230,550
+     - 205 s
+   * - ``tb_freelist``, reduced build
+     - 167,590
+     - 91,455
+     - not measured
+   * - ``tb_iq_int``, full build
+     - 483,907
+     - 245,548
+     - not measured
+   * - ``tb_rat``, full build
+     - 456,817
+     - 276,252
+     - not measured
+   * - ``tb_iq_fp``, full build
+     - 1,016,322
+     - 720,758
+     - not measured
 
 Every run of ``dv/tb/tests.txt`` and every unit testbench runs in CI, and no
 two of them are the same run of one image.

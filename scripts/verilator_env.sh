@@ -16,12 +16,12 @@ export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file
 # and -Os took more CPU time to compile without running faster. The unit tests run for
 # seconds, so their images are compiled at -O0.
 #
-# tb_rob calls its per-cycle checks from 29 places, and Verilator inlines every call with its
-# loops over the reorder-buffer rows unrolled, which made its image 267 MB of C++ and took
-# Verilator 134 s of CPU time. With loops of more than four passes kept as loops it is 31 MB
-# and 16 s, and its run takes 45 s instead of 27 s, so that image keeps such loops.
+# The unit testbenches call their checks from many places, and Verilator inlines every call
+# with its loops unrolled, which made the tb_rob image 267 MB of C++ and took Verilator 134 s
+# of CPU time. With loops of more than four passes kept as loops it is 31 MB and 16 s, and
+# its run takes 45 s instead of 27 s, so every unit image keeps such loops.
 verilate() {
-  local opt=-O0 cache= top= dir= arg extra=()
+  local opt=-O0 cache= top= dir= arg extra=(--unroll-count 4)
   [[ $1 == tb ]] && opt=-O1 extra=(dv/tb/tb_cover.sv)
   command -v ccache >/dev/null && cache=ccache
   shift
@@ -31,7 +31,6 @@ verilate() {
     [[ $arg == --top-module ]] && top=next
     [[ $arg == -Mdir ]] && dir=next
   done
-  [[ $top == tb_rob ]] && extra=(--unroll-count 4)
   verilator --main --exe --timing --assert -Wno-fatal --x-initial unique -j 2 \
     --coverage-line --coverage-user --output-groups 0 \
     -CFLAGS "-include cstdlib -include V${top}__Syms.h" "$@" "${extra[@]}" || return
@@ -53,4 +52,17 @@ verilate() {
       "$dir"/*.cpp
   } >"$dir/opt.mk"
   make -C "$dir" -f "V$top.mk" -f opt.mk -j 2 "V$top"
+}
+
+# A run is limited to 600 s of CPU time rather than of wall time, because on a loaded machine
+# a passing run can take several times longer. A run that stops making progress is ended by
+# the testbench's cycle watchdog, and the one-hour wall-clock limit only catches a run that
+# stops using the processor. The limits end a run with 124, 137 or 152, never a pass.
+limited() {
+  (
+    ulimit -c 0
+    ulimit -S -t 600
+    ulimit -H -t 660
+    exec timeout 3600 "$@"
+  )
 }
