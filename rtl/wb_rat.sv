@@ -51,6 +51,7 @@ module wb_rat
     input poison_t                     i_poison_kill,
     input poison_t                     i_poison_clear,
     input poison_slot_t                i_poison_slot,
+    input logic                        i_iss_err,
 
     output err_rpt_t o_err
 );
@@ -274,7 +275,8 @@ module wb_rat
       .i_poison_slot (i_poison_slot),
       .i_rd_tag      (rd_tag),
       .o_rd_ready    (rd_ready),
-      .o_rd_poison   (rd_poison)
+      .o_rd_poison   (rd_poison),
+      .i_iss_err     (i_iss_err)
   );
 
   // checkpoint allocation

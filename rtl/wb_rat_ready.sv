@@ -19,7 +19,10 @@ module wb_rat_ready
     // D2 source reads, read r holds source r mod NUM_SRC of its lane
     input  ptag_t   [NUM_RD-1:0] i_rd_tag,
     output logic    [NUM_RD-1:0] o_rd_ready,
-    output poison_t [NUM_RD-1:0] o_rd_poison
+    output poison_t [NUM_RD-1:0] o_rd_poison,
+
+    // issue-time check of the integer scheduler failed, read by the assertions only
+    input logic i_iss_err
 );
 
   localparam int TABLE_REGS = 1 << PREG_W;
@@ -322,6 +325,23 @@ module wb_rat_ready
     end
   end
 
+  // slots of the integer select-cycle wakeups, and the integer check failures of the last
+  // cycles, bit a from a cycles ago
+  localparam logic [NUM_WAKE-1:0] SEL_SLOTS = (NUM_WAKE'(1) << W_ALU0) | (NUM_WAKE'(1) << W_ALUBR)
+                                              | (NUM_WAKE'(1) << W_ALU1) | (NUM_WAKE'(1) << W_ALUMD);
+
+  logic [AGES-2:0] iss_err_age;
+
+  assign iss_err_age[0] = i_iss_err;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      iss_err_age[AGES-2:1] <= '0;
+    end else begin
+      iss_err_age[AGES-2:1] <= iss_err_age[AGES-3:0];
+    end
+  end
+
   for (genvar k = 0; k < NUM_WAKE; k++) begin : g_assert_wake
     // a divide without a destination still reports, with a tag that means nothing
     if ((k != W_DIV) && BUILT[k]) begin : g_domain
@@ -363,17 +383,27 @@ module wb_rat_ready
       end
     end
 
-    // a register is woken again only after its poison was killed
+    // A register is woken again only after its poison was killed. The one exception is an
+    // integer select whose issue-time check fails in the next cycle: its wakeup may name any
+    // register, and other slots may wake that register while the bad wakeup is held.
     if ((k != W_DIV) && BUILT[k]) begin : g_rewake
       for (genvar j = 0; j < NUM_WAKE; j++) begin : g_other
         for (genvar s = 1; s <= hold_cycles(j); s++) begin : g_stage
-          a_rewake_after_kill :
-          assert property (@(posedge i_clk) disable iff (!i_rst_n)
-              i_wake[k].valid && stage_valid[j][s] && !stage_killed[j][s]
-              |-> !same_reg(
+          logic rewake;
+
+          assign rewake = i_wake[k].valid && stage_valid[j][s] && !stage_killed[j][s] && same_reg(
               i_wake[k].tag, stage_tag[j][s]
-          ))
-          else $error("slot %0d wakes a register that slot %0d still holds", k, j);
+          ) && !(SEL_SLOTS[j] && iss_err_age[s-1]);
+
+          if (SEL_SLOTS[k]) begin : g_select
+            a_rewake_after_kill :
+            assert property (@(posedge i_clk) disable iff (!i_rst_n) rewake |=> i_iss_err)
+            else $error("slot %0d wakes a register that slot %0d still holds", k, j);
+          end else begin : g_late
+            a_rewake_after_kill :
+            assert property (@(posedge i_clk) disable iff (!i_rst_n) !rewake)
+            else $error("slot %0d wakes a register that slot %0d still holds", k, j);
+          end
         end
       end
     end

@@ -341,6 +341,7 @@ module wb_top
       .i_poison_kill     (poison_kill),
       .i_poison_clear    (poison_clear),
       .i_poison_slot     (poison_slot),
+      .i_iss_err         (iss_err_int),
       .o_err             (err[0])
   );
 

@@ -89,6 +89,7 @@ module tb_rat;
       .i_poison_kill     (poison_kill),
       .i_poison_clear    (poison_clear),
       .i_poison_slot     (poison_slot),
+      .i_iss_err         (1'b0),
       .o_err             (err)
   );
 
