@@ -1301,6 +1301,19 @@ dropped micro-op and the recovery kill meet.
        window, fails its check there and must be handled as a payload
        error, with its dependents never issued on its register. In
        two-thread builds it runs again with thread 1 busy.
+   * - ``flip_iq_int_dst``
+     - full, one-thread, reduced
+     - The destination of the ALU target of ``flip_iq_int_entry`` is
+       rewritten to the register of an older ALU micro-op that waits on a
+       divide of 60 cycles, with the parity left wrong. That producer's one
+       consumer waits for nothing else. The target's wakeup must name the
+       register, the consumer must be selected in the next cycle and the
+       issue hold must start in the cycle after. Neither the consumer nor
+       the target may issue before thread 0's first kill, the source
+       checker must see no violation, ``ES_IQ_PAYLOAD`` must be logged
+       without a machine check, and both threads finish with the reference
+       model's state. In two-thread builds it runs again with thread 1
+       retiring a dense program.
    * - ``flip_campaign_seed2``
      - full
      - The stream of ``make t4`` with seed 2 up to flip 10, which is judged

@@ -2085,6 +2085,7 @@ module tb_top;
       "flip_iq_mem_entry": test_flip_iq_entry(IQF_MEM);
       "flip_iq_fp_entry": test_flip_iq_entry(IQF_FP);
       "flip_iq_at_head": test_flip_iq_at_head();
+      "flip_iq_int_dst": test_flip_iq_int_dst();
       "flip_campaign_seed2": test_flip_campaign(10);
       "flip_mem_issued": test_flip_mem_issued();
       "nrhold": test_nrhold();

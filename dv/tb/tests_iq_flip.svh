@@ -287,6 +287,176 @@
     env.check(found, "no program put the target in integer queue 1");
   endtask
 
+  // The target's destination is rewritten to the register of an older ALU micro-op that
+  // waits on a divide, with the payload parity left wrong. The target's select-cycle wakeup
+  // then wakes that register, and its one consumer, which waits for nothing else, is selected
+  // in the next cycle, before the issue hold. Its packet must be dropped, so no consumer
+  // issues on the waiting producer's register.
+  bit iqd_armed;
+  ptag_t iqd_tag;
+  seq_t iqd_seq;
+  longint iqd_wake_at;
+  longint iqd_sel_at;
+  longint iqd_hold_at;
+  int iqd_issued;
+
+  always @(posedge i_clk) begin
+    if (i_rst_n && iqd_armed && iqf_kills[0] == 0) begin
+      for (int p = P_ALU0; p <= P_ALUMD; p++) begin
+        if (u_dut.u_iq_int.o_wake[p].valid && u_dut.u_iq_int.o_wake[p].tag == iqd_tag &&
+            iqd_wake_at < 0)
+          iqd_wake_at = cyc;
+        if (o_iss_valid[p] && o_iss_pkt[p].tid == tid_t'(0) && o_iss_pkt[p].seq == iqd_seq) begin
+          iqd_issued++;
+          env.note($sformatf("consumer of the woken register issued in cycle %0d on port %0d",
+                             cyc, p));
+        end
+      end
+      for (int p = 0; p < 2; p++) begin
+        if ((u_dut.u_iq_int.g_queue[0].u_queue.o_sel_valid[p] &&
+             u_dut.u_iq_int.g_queue[0].u_queue.o_sel_tid[p] == tid_t'(0) &&
+             u_dut.u_iq_int.g_queue[0].u_queue.o_sel_seq[p] == iqd_seq) ||
+            (u_dut.u_iq_int.g_queue[1].u_queue.o_sel_valid[p] &&
+             u_dut.u_iq_int.g_queue[1].u_queue.o_sel_tid[p] == tid_t'(0) &&
+             u_dut.u_iq_int.g_queue[1].u_queue.o_sel_seq[p] == iqd_seq))
+          if (iqd_sel_at < 0) iqd_sel_at = cyc;
+      end
+      if (u_dut.iss_hold && iqd_hold_at < 0) iqd_hold_at = cyc;
+    end
+  end
+
+  task automatic iqd_segment(bit both);
+    wb_prog_gen gen;
+    vaddr_t base;
+    int pc_producer;
+    int pc_consumer;
+    int pc_target;
+    int seq;
+    int seq_producer;
+    int where;
+    int count;
+    int violations;
+    int dst_bit;
+    int parity_bit;
+    ptag_t target_tag;
+    ptag_t flips;
+    bit payload;
+    logic [31:0] synd;
+    logic err;
+    string name[$];
+    int bit_idx[$];
+    string tag;
+    tag = both ? "woken waiting register, both threads busy" : "woken waiting register";
+    err_setup();
+    hang_reported = 1'b0;
+    env.n_printed = 0;
+
+    // divide, producer on it, consumer on the producer, then the chain and the target
+    clear_programs();
+    gen = new(env.prog[0]);
+    for (int i = 0; i < 40; i++) gen.alu(OP_ADDI, 10 + i % 16, 0, -1, i);
+    gen.li(1, 100000);
+    gen.li(2, 7);
+    gen.li(3, 11);
+    gen.div(4, 1, 2);
+    pc_producer = gen.here();
+    gen.alu(OP_ADDI, 9, 4, -1, 1);
+    pc_consumer = gen.here();
+    gen.alu(OP_ADDI, 26, 9, -1, 1);
+    gen.alu(OP_ADDI, 5, 3, -1, 1);
+    for (int i = 0; i < 20; i++) gen.alu(OP_ADDI, 5, 5, -1, i);
+    pc_target = gen.here();
+    gen.alu(OP_ADD, 6, 5, 3);
+    gen.alu(OP_ADDI, 7, 6, -1, 1);
+    gen.alu(OP_ADD, 8, 6, 7);
+    for (int i = 0; i < 24; i++) gen.alu(OP_ADDI, 10 + i % 16, 0, -1, 3 * i);
+    gen_epilogue(gen);
+    env.fe_bubble_pct[0] = 0;
+    if (NUM_THREADS > 1 && both) dense_program(1, 900);
+    else if (NUM_THREADS > 1) begin
+      gen = new(env.prog[1]);
+      gen.halt();
+    end
+    env.div_min = 60;
+    env.div_max = 60;
+    env.mem.bank_pct = 0;
+    env.mem.miss_pct = 0;
+    base = env.prog[0].base;
+
+    reset_dut(8);
+    u_apb.write(REG_HANG, 32'd400, 4'b0011, err);
+    iqf_find(IQF_INT, base + 39'(4 * pc_target), 400, seq, where);
+    seq_producer = iqf_live_seq(0, base + 39'(4 * pc_producer));
+    iqd_seq = seq_t'(iqf_live_seq(0, base + 39'(4 * pc_consumer)));
+    if (where < 0 || seq_producer < 0) begin
+      env.fail($sformatf("%s: the target never reached its queue", tag));
+      return;
+    end
+
+    // x9 and x6 are written only by the producer and the target
+    iqd_tag = u_dut.u_rat.map_tag_r[0][DOM_INT][9];
+    target_tag = u_dut.u_rat.map_tag_r[0][DOM_INT][6];
+    u_flip.int_fields(name, bit_idx);
+    dst_bit = -1;
+    parity_bit = -1;
+    foreach (name[k]) begin
+      if (name[k] == "dst") dst_bit = bit_idx[k];
+      if (name[k] == "parity") parity_bit = bit_idx[k];
+    end
+    iqf_tid = 0;
+    iqf_seq = seq_t'(seq);
+    iqf_ports = '{P_ALU0, P_ALUMD};
+    iqf_kills = '{default: 0};
+    iqf_issued = 0;
+    iqf_window = -1;
+    iqf_first_kill = -1;
+    iqd_wake_at = -1;
+    iqd_sel_at = -1;
+    iqd_hold_at = -1;
+    iqd_issued = 0;
+    violations = u_issue_check.violations;
+
+    flips = target_tag ^ iqd_tag;
+    for (int b = 0; b < PTAG_W; b++) if (flips[b]) u_flip.flip_int_uop(0, seq, dst_bit + b, count, where);
+    if (!(^flips)) u_flip.flip_int_uop(0, seq, parity_bit, count, where);
+    iqf_rob = rob_idx_t'(u_flip.match_rob);
+    iqf_rob_known = 1'b1;
+    iqf_armed = 1'b1;
+    iqd_armed = 1'b1;
+
+    run_until_done(3000);
+    iqf_armed = 1'b0;
+    iqd_armed = 1'b0;
+    for (int t = 0; t < NUM_THREADS; t++) expect_done(t);
+    u_apb.read(12'h040, synd, err);
+    payload = synd[0] && synd[5:2] == 4'(ES_IQ_PAYLOAD);
+    $display("%s: tag %h for %h, woken in cycle %0d, consumer selected in cycle %0d, hold from cycle %0d, consumer issued %0d, SYND %h, kills %0d, source violations %0d",
+             tag, iqd_tag, target_tag, iqd_wake_at, iqd_sel_at, iqd_hold_at, iqd_issued, synd,
+             iqf_kills[0], u_issue_check.violations - violations);
+    env.check(iqd_wake_at >= 0, $sformatf("%s: the flipped destination was never woken", tag));
+    env.check(iqd_sel_at == iqd_wake_at + 1,
+              $sformatf("%s: the consumer was selected in cycle %0d, not the cycle after the wakeup in cycle %0d",
+                        tag, iqd_sel_at, iqd_wake_at));
+    env.check(iqd_hold_at == iqd_wake_at + 2,
+              $sformatf("%s: the issue hold began in cycle %0d, two cycles after the wakeup in cycle %0d",
+                        tag, iqd_hold_at, iqd_wake_at));
+    env.check(iqd_issued == 0, $sformatf("%s: the consumer issued %0d times before thread 0's recovery",
+                                         tag, iqd_issued));
+    env.check(iqf_issued == 0, $sformatf("%s: the flipped entry issued %0d times before thread 0's recovery",
+                                         tag, iqf_issued));
+    env.check(payload, $sformatf("%s: SYND %h, expected the payload error", tag, synd));
+    env.check(iqf_kills[0] > 0, $sformatf("%s: thread 0 was never killed after the flip", tag));
+    env.check(u_issue_check.violations == violations,
+              $sformatf("%s: %0d issues on a source with no live producer", tag,
+                        u_issue_check.violations - violations));
+    expect_cnt(12'h05C, "CNT_MCHECK", 0);
+  endtask
+
+  task automatic test_flip_iq_int_dst();
+    iqd_segment(1'b0);
+    if (NUM_THREADS > 1) iqd_segment(1'b1);
+  endtask
+
   // A load stays in the memory queue from its issue to its LSU report, and after a bank
   // conflict it issues again from the same entry. A flip there must be caught where the
   // entry is next used: a hit report that no longer matches must not leave the load waiting,
