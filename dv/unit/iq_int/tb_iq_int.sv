@@ -976,17 +976,23 @@ module tb_iq_int;
   // A producer whose payload fails its check has already woken its 1-cycle dependent. The
   // hold, set here like the recovery flop a cycle after the error and kept for HOLD_CYCLES,
   // must stop the dependent's packet, and nothing may issue in a cycle after a hold cycle.
-  // With held set, the dependent waits on a load's poison, so it is held in its entry.
-  task automatic test_hold(bit poisoned);
+  // With held set, the dependent waits on a load's poison, so it is held in its entry. With
+  // named set, the producer carries the register of a third micro-op that never issues, as a
+  // flipped destination would, and the dependent reads that register.
+  task automatic test_hold(bit poisoned, bit named);
     localparam int HOLD_CYCLES = 6;
     int start_errors;
     int sel_at;
     int err_at;
     int hold_left;
+    int dep_sel_at;
     bit hold_now;
     bit dep_issued;
+    ptag_t woken;
     iq_int_payload_t payload;
+    string name;
     start_errors = errors;
+    woken = named ? ptag_t'(40) : ptag_t'(20);
     do_reset();
     // producer, held back by its source until the flip is in
     wr_valid[Q_INT0][0] = 1'b1;
@@ -996,20 +1002,29 @@ module tb_iq_int;
     wr_uop[0].src_valid[0] = 1'b1;
     wr_uop[0].src[0] = ptag_t'(9);
     wr_uop[0].dst_valid = 1'b1;
-    wr_uop[0].dst = ptag_t'(20);
+    wr_uop[0].dst = woken;
     // dependent, the other source a load result that is still speculative when held is set
     wr_valid[Q_INT0][1] = 1'b1;
     wr_uop[1].cls = CL_ALU;
     wr_uop[1].seq = seq_t'(11);
     wr_uop[1].rob = rob_idx_t'(11);
     wr_uop[1].src_valid[0] = 1'b1;
-    wr_uop[1].src[0] = ptag_t'(20);
+    wr_uop[1].src[0] = woken;
     wr_uop[1].src_valid[1] = poisoned;
     wr_uop[1].src[1] = ptag_t'(30);
     wr_uop[1].src_ready[1] = 1'b1;
     wr_uop[1].src_poison[1] = poison_t'(1);
     wr_uop[1].dst_valid = 1'b1;
     wr_uop[1].dst = ptag_t'(21);
+    // owner of the named register, waiting on a source that is never woken
+    wr_valid[Q_INT0][2] = named;
+    wr_uop[2].cls = CL_ALU;
+    wr_uop[2].seq = seq_t'(12);
+    wr_uop[2].rob = rob_idx_t'(12);
+    wr_uop[2].src_valid[0] = 1'b1;
+    wr_uop[2].src[0] = ptag_t'(41);
+    wr_uop[2].dst_valid = 1'b1;
+    wr_uop[2].dst = ptag_t'(40);
     @(posedge clk);
     #1;
     clear_inputs();
@@ -1023,12 +1038,18 @@ module tb_iq_int;
     ext_wake[W_FILL].tag = ptag_t'(9);
     sel_at = -1;
     err_at = -1;
+    dep_sel_at = -1;
     hold_left = 0;
     dep_issued = 1'b0;
     for (int c = 0; c < 16; c++) begin
       #1;
-      if (int_wake[P_ALU0].valid && (int_wake[P_ALU0].tag == ptag_t'(20))) sel_at = c;
-      if (int_wake[P_ALUBR].valid && (int_wake[P_ALUBR].tag == ptag_t'(20))) sel_at = c;
+      if (int_wake[P_ALU0].valid && (int_wake[P_ALU0].tag == woken)) sel_at = c;
+      if (int_wake[P_ALUBR].valid && (int_wake[P_ALUBR].tag == woken)) sel_at = c;
+      for (int p = 0; p < 4; p++) begin
+        if (int_wake[p].valid && (int_wake[p].tag == ptag_t'(21)) && (dep_sel_at < 0)) begin
+          dep_sel_at = c;
+        end
+      end
       if (iss_err) begin
         if (err_at >= 0) fail("second issue-time error");
         err_at = c;
@@ -1044,6 +1065,9 @@ module tb_iq_int;
       for (int p = 0; p < 4; p++) begin
         if (iss_valid[p] && (iss_pkt[p].seq == seq_t'(10))) fail("producer with a bad payload issued");
         if (iss_valid[p] && (iss_pkt[p].seq == seq_t'(11))) dep_issued = 1'b1;
+        if (iss_valid[p] && (iss_pkt[p].seq == seq_t'(12))) begin
+          fail("owner of the named register issued");
+        end
       end
       // recovery hold from the cycle after the error, and the kill in its last cycle
       if (err_at == c) hold_left = HOLD_CYCLES;
@@ -1056,14 +1080,18 @@ module tb_iq_int;
     end
     if (sel_at < 0) fail("producer never selected");
     if (err_at != sel_at + 1) fail($sformatf("select in cycle %0d, error in cycle %0d", sel_at, err_at));
+    if (dep_sel_at != sel_at + 1) begin
+      fail($sformatf("producer selected in cycle %0d, dependent in cycle %0d", sel_at, dep_sel_at));
+    end
     if (dep_issued) fail("dependent of the bad producer issued");
     do_reset();
+    name = {poisoned ? "held" : "clean", named ? " named" : ""};
     if (errors == start_errors) begin
       passed++;
-      $display("PASS hold %s", poisoned ? "held" : "clean");
+      $display("PASS hold %s", name);
     end else begin
       failed++;
-      $display("FAIL hold %s", poisoned ? "held" : "clean");
+      $display("FAIL hold %s", name);
     end
   endtask
 
@@ -1152,8 +1180,9 @@ module tb_iq_int;
       test_parity((f == FLIP_CLS) ? Q_INT1 : Q_INT0, flip_field_e'(f));
     end
     test_parity(Q_INT1, FLIP_PC_USED);
-    test_hold(1'b0);
-    if (LOAD_SPEC_EN) test_hold(1'b1);
+    test_hold(1'b0, 1'b0);
+    test_hold(1'b0, 1'b1);
+    if (LOAD_SPEC_EN) test_hold(1'b1, 1'b0);
 
     $display("tb_iq_int: %0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
