@@ -306,6 +306,18 @@ assertion in ``wb_rat_ready``:
 #. A register is woken again only after the poison of its last wakeup was
    killed or the register was allocated again, and by one slot at a time.
 
+The third rule holds in every run without a fault. An integer entry with a
+flipped destination broadcasts the wrong register in its select cycle *s*,
+and its check fails only in *s* + 1. That register may have a held wakeup
+of its own producer, or its producer may wake it while the bad wakeup is
+held. The assertion therefore accepts a second wakeup of a held register
+when one of the two was sent on ``W_ALU0``, ``W_ALUBR``, ``W_ALU1`` or
+``W_ALUMD`` in the cycle before the integer scheduler raised ``o_iss_err``
+(``i_iss_err`` of ``wb_rat_ready``), and nothing else. Such a wakeup can
+mark a register ready whose producer has not issued or whose poison is
+later killed, but only for micro-ops that the issue hold keeps from issuing
+and the payload error's recovery kills (see Errors, retry and rollback).
+
 A flush kills a producer without reporting its poison, and its register can
 be released and allocated again while a wakeup of that producer is still
 held. The allocation therefore drops every held stage whose tag matches one
@@ -1150,7 +1162,10 @@ from *s* + 2. While the hold is asserted no scheduler selects or wakes, and
 every issue packet that would load at the end of the cycle loads invalid.
 The dependent's packet is dropped that way, and the micro-op stays
 unretired until the kill of the payload error's recovery, which rolls back
-both threads or flushes the head of a thread with an empty window. The
+both threads or flushes the head of a thread with an empty window. When a
+flipped destination names the register of another producer that has not
+issued, the consumers of that register selected in *s* + 1 are dropped in
+the same way, so none issues on the unwritten register. The
 hold is released at the end of the first cycle in which every thread has
 had a kill at or before R + 1, is in check-stop or holds no reorder-buffer
 row. Only kills after the classification of the hold's last failure count,
