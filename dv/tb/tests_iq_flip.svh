@@ -417,7 +417,8 @@
     violations = u_issue_check.violations;
 
     flips = target_tag ^ iqd_tag;
-    for (int b = 0; b < PTAG_W; b++) if (flips[b]) u_flip.flip_int_uop(0, seq, dst_bit + b, count, where);
+    for (int b = 0; b < PTAG_W; b++)
+      if (flips[b]) u_flip.flip_int_uop(0, seq, dst_bit + b, count, where);
     if (!(^flips)) u_flip.flip_int_uop(0, seq, parity_bit, count, where);
     iqf_rob = rob_idx_t'(u_flip.match_rob);
     iqf_rob_known = 1'b1;
@@ -438,7 +439,7 @@
               $sformatf("%s: the consumer was selected in cycle %0d, not the cycle after the wakeup in cycle %0d",
                         tag, iqd_sel_at, iqd_wake_at));
     env.check(iqd_hold_at == iqd_wake_at + 2,
-              $sformatf("%s: the issue hold began in cycle %0d, two cycles after the wakeup in cycle %0d",
+              $sformatf("%s: the issue hold began in cycle %0d, not two cycles after the wakeup in cycle %0d",
                         tag, iqd_hold_at, iqd_wake_at));
     env.check(iqd_issued == 0, $sformatf("%s: the consumer issued %0d times before thread 0's recovery",
                                          tag, iqd_issued));
