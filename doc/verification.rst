@@ -664,7 +664,13 @@ Unit testbenches
        immediate, thread, ``seq``, class, ROB index, a source and its valid
        bit, destination and its valid bit, ``fast``, ``at_head``,
        ``pc_used`` in both queues), which must drop the micro-op and report
-       its queue and entry. A jump-and-link and an AUIPC (``pc_b2b``) must
+       its queue and entry. A producer whose payload fails its check wakes
+       a 1-cycle dependent, which is selected in the next cycle, and the
+       issue hold from the cycle after the check must keep the dependent's
+       packet from leaving (``hold``). It runs with a clean dependent, with
+       a dependent held by a load's poison, and with the producer's
+       destination naming the register of a micro-op that never issues.
+       A jump-and-link and an AUIPC (``pc_b2b``) must
        issue on ALU/BR with the PC of their ROB index, one cycle before
        their 1-cycle dependent. The PC copy is modelled as a function of the
        ROB index with a registered read. Each cycle it checks
