@@ -311,9 +311,9 @@ flipped destination broadcasts the wrong register in its select cycle *s*,
 and its check fails only in *s* + 1. That register may have a held wakeup
 of its own producer, or its producer may wake it while the bad wakeup is
 held. The assertion therefore accepts a second wakeup of a held register
-when one of the two was sent on ``W_ALU0``, ``W_ALUBR``, ``W_ALU1`` or
+only when one of the two was sent on ``W_ALU0``, ``W_ALUBR``, ``W_ALU1`` or
 ``W_ALUMD`` in the cycle before the integer scheduler raised ``o_iss_err``
-(``i_iss_err`` of ``wb_rat_ready``), and nothing else. Such a wakeup can
+(``i_iss_err`` of ``wb_rat_ready``). Such a wakeup can
 mark a register ready whose producer has not issued or whose poison is
 later killed, but only for micro-ops that the issue hold keeps from issuing
 and the payload error's recovery kills (see Errors, retry and rollback).
@@ -1733,6 +1733,15 @@ of the cycle in which they are seen.
    * - ``err[n]`` (``err_rpt_t``)
      - units, ras and recover
      - Parity error found in an array this cycle.
+   * - ``iss_err_int``, ``iss_err_mem``, ``iss_err_fp``
+     - schedulers, recover_err and (``iss_err_int`` only) rat
+     - A scheduler's issue-time check failed this cycle, the cycle after
+       the select. The ready table reads ``iss_err_int`` in its assertions
+       only.
+   * - ``iss_hold``
+     - recover_err, schedulers
+     - No select and no packet load, from two cycles after a select whose
+       check failed until the recovery kill.
    * - ``poison_kill``, ``poison_clear`` (``poison_t``)
      - replay, schedulers and rat
      - Poison bits cancelled or resolved as hits in this cycle (see

@@ -383,9 +383,9 @@ module wb_rat_ready
       end
     end
 
-    // A register is woken again only after its poison was killed. The one exception is an
-    // integer select whose issue-time check fails in the next cycle: its wakeup may name any
-    // register, and other slots may wake that register while the bad wakeup is held.
+    // A register is woken again only after its poison was killed, except by an integer select
+    // whose issue-time check fails in the next cycle. Its wakeup may name any register, and
+    // other slots may wake that register while the bad wakeup is held.
     if ((k != W_DIV) && BUILT[k]) begin : g_rewake
       for (genvar j = 0; j < NUM_WAKE; j++) begin : g_other
         for (genvar s = 1; s <= hold_cycles(j); s++) begin : g_stage
@@ -399,7 +399,7 @@ module wb_rat_ready
             a_rewake_after_kill :
             assert property (@(posedge i_clk) disable iff (!i_rst_n) rewake |=> i_iss_err)
             else $error("slot %0d wakes a register that slot %0d still holds", k, j);
-          end else begin : g_late
+          end else begin : g_report
             a_rewake_after_kill :
             assert property (@(posedge i_clk) disable iff (!i_rst_n) !rewake)
             else $error("slot %0d wakes a register that slot %0d still holds", k, j);
