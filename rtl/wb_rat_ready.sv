@@ -330,7 +330,10 @@ module wb_rat_ready
   localparam logic [NUM_WAKE-1:0] SEL_SLOTS = (NUM_WAKE'(1) << W_ALU0) | (NUM_WAKE'(1) << W_ALUBR)
                                               | (NUM_WAKE'(1) << W_ALU1) | (NUM_WAKE'(1) << W_ALUMD);
 
+  // a build without load-hit speculation holds no wakeup and reads none of it
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [AGES-2:0] iss_err_age;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign iss_err_age[0] = i_iss_err;
 
