@@ -664,7 +664,13 @@ Unit testbenches
        immediate, thread, ``seq``, class, ROB index, a source and its valid
        bit, destination and its valid bit, ``fast``, ``at_head``,
        ``pc_used`` in both queues), which must drop the micro-op and report
-       its queue and entry. A jump-and-link and an AUIPC (``pc_b2b``) must
+       its queue and entry. A producer whose payload fails its check wakes
+       a 1-cycle dependent, which is selected in the next cycle, and the
+       issue hold from the cycle after the check must keep the dependent's
+       packet from leaving (``hold``). It runs with a clean dependent, with
+       a dependent held by a load's poison, and with the producer's
+       destination naming the register of a micro-op that never issues.
+       A jump-and-link and an AUIPC (``pc_b2b``) must
        issue on ALU/BR with the PC of their ROB index, one cycle before
        their 1-cycle dependent. The PC copy is modelled as a function of the
        ROB index with a registered read. Each cycle it checks
@@ -1314,6 +1320,19 @@ dropped micro-op and the recovery kill meet.
        window, fails its check there and must be handled as a payload
        error, with its dependents never issued on its register. In
        two-thread builds it runs again with thread 1 busy.
+   * - ``flip_iq_int_dst``
+     - full, one-thread, reduced
+     - The destination of the ALU target of ``flip_iq_int_entry`` is
+       rewritten to the register of an older ALU micro-op that waits on a
+       divide of 60 cycles, with the parity left wrong. That producer's one
+       consumer waits for nothing else. The target's wakeup must name the
+       register, the consumer must be selected in the next cycle and the
+       issue hold must start in the cycle after. Neither the consumer nor
+       the target may issue before thread 0's first kill, the source
+       checker must see no violation, ``ES_IQ_PAYLOAD`` must be logged
+       without a machine check, and both threads finish with the reference
+       model's state. In two-thread builds it runs again with thread 1
+       retiring a dense program.
    * - ``flip_campaign_seed2``
      - full
      - The stream of ``make t4`` with seed 2 up to flip 10, which is judged
