@@ -87,8 +87,8 @@ module wb_freelist_shadow_ram
   endfunction
 
   // plain multiplexer trees, cheaper than a variable index into a packed array
-  function automatic shadow_word_t pick_bank(shadow_word_t [NUM_BANKS-1:0] words, bank_t sel);
-    shadow_word_t [NUM_BANKS-1:0] level;
+  function automatic shadow_data_t pick_bank(shadow_data_t [NUM_BANKS-1:0] words, bank_t sel);
+    shadow_data_t [NUM_BANKS-1:0] level;
     level = words;
     for (int k = 0; k < BANK_W; k++) begin
       for (int i = 0; i < (NUM_BANKS >> (k + 1)); i++) begin
@@ -138,7 +138,7 @@ module wb_freelist_shadow_ram
   logic         [NUM_BANKS-1:0]             bank_ahead;
 
   shadow_data_t [    LANES-1:0]             lane_out;
-  logic         [    LANES-1:0]             lane_out_par;
+  logic         [NUM_BANKS-1:0]             bank_err;
   logic         [    LANES-1:0]             lane_stale;
   logic         [    LANES-1:0]             lane_err;
   logic         [    LANES-1:0]             pop_hole;
@@ -214,12 +214,32 @@ module wb_freelist_shadow_ram
     end
   end
 
+  sptr_t [1:0]                case_base;
+  brow_t [1:0][NUM_BANKS-1:0] case_raddr;
+  logic  [1:0][NUM_BANKS-1:0] case_same;
+
   // every cycle reads the eight rows from the next head, or during a walk the
-  // rows below the next tail
-  assign base_nxt = busy_nxt ? shadow_ptr_add(tail_nxt, scount_t'(DEPTH - WALK_W)) : head_nxt;
+  // rows below the next tail. a walk cycle pushes nothing, so the walk rows are
+  // taken from the tail before the push count, and both head outcomes are
+  // formed ahead of the late hold, which only selects
+  always_comb begin
+    sptr_t walk_tail;
+    sptr_t walk_base;
+    walk_tail = shadow_ptr_add(tail_r, scount_t'(DEPTH) - retract);
+    walk_base = shadow_ptr_add(walk_tail, scount_t'(DEPTH - WALK_W));
+    for (int h = 0; h < 2; h++) begin
+      case_base[h] = busy_nxt ? walk_base : shadow_ptr_add(head_r, case_count[h]);
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        case_raddr[h][b] = bank_row(case_base[h], b);
+        case_same[h][b]  = bank_waddr[b] == case_raddr[h][b];
+      end
+    end
+  end
+
+  assign base_nxt = case_base[i_harden_hold[0]];
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
-    assign bank_raddr[b] = bank_row(base_nxt, b);
+    assign bank_raddr[b] = case_raddr[i_harden_hold[0]][b];
 
     wb_ram_1r1w #(
         .DEPTH     (RAM_ROWS),
@@ -244,34 +264,40 @@ module wb_freelist_shadow_ram
       stale_r <= '0;
     end else begin
       for (int b = 0; b < NUM_BANKS; b++) begin
-        stale_r[b] <= bank_we[b] && (bank_waddr[b] == bank_raddr[b]);
+        stale_r[b] <= bank_we[b] && case_same[i_harden_hold[0]][b];
       end
     end
   end
 
+  // each bank is checked at the macro output, ahead of the lane select, because
+  // the error reaches the hold of hardening and the room of retire in this cycle
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank_chk
+    wb_parity_chk #(
+        .WIDTH(DATA_W)
+    ) u_chk (
+        .i_data  (bank_rdata[b].data),
+        .i_parity(bank_rdata[b].par),
+        .o_err   (bank_err[b])
+    );
+  end
+
   // four lanes from the read pointer, head lanes or walk lanes
   always_comb begin
+    shadow_data_t [NUM_BANKS-1:0] bank_out;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      bank_out[b] = bank_rdata[b].data;
+    end
     for (int j = 0; j < LANES; j++) begin
       bank_t bank;
-      shadow_word_t word;
-      bank            = base_r[BANK_W-1:0] + bank_t'(j);
-      word            = pick_bank(bank_rdata, bank);
-      lane_out[j]     = word.data;
-      lane_out_par[j] = word.par;
-      lane_stale[j]   = stale_r[bank];
-      pop_hole[j]     = scount_t'(j) < holes_r;
+      bank          = base_r[BANK_W-1:0] + bank_t'(j);
+      lane_out[j]   = pick_bank(bank_out, bank);
+      lane_err[j]   = bank_err[bank];
+      lane_stale[j] = stale_r[bank];
+      pop_hole[j]   = scount_t'(j) < holes_r;
     end
   end
 
   for (genvar j = 0; j < LANES; j++) begin : g_lane
-    wb_parity_chk #(
-        .WIDTH(DATA_W)
-    ) u_chk (
-        .i_data  (lane_out[j]),
-        .i_parity(lane_out_par[j]),
-        .o_err   (lane_err[j])
-    );
-
     assign pop_ok[j]     = !i_rb_busy[0] && !lane_stale[j];
     assign hard_cur[j]   = seq_reached(i_harden_cur[0], lane_out[j].seq);
     assign hard_nxt[j]   = seq_reached(i_harden_nxt[0], lane_out[j].seq);
@@ -553,6 +579,12 @@ module wb_freelist_shadow_ram
 
   a_walk_no_push :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !((busy_r || start) && (push_count != '0)));
+
+  // the read rows as the next head or the rows below the next tail
+  a_read_base :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) base_nxt == (busy_nxt ? shadow_ptr_add(
+      tail_nxt, scount_t'(DEPTH - WALK_W)
+  ) : head_nxt));
 
   a_walk_within_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(busy_r && !i_rb_busy[0]));
