@@ -451,6 +451,7 @@ module wb_rob
       .i_alloc_tid    (i_alloc_tid),
       .i_tail_cnt     (tail_cnt),
       .i_row_empty    (row_empty),
+      .i_live_early   (live_early),
       .i_live_nxt     (live_nxt),
       .i_walk_nxt     (walk_nxt),
       .i_walk_drop    (i_walk_drop),

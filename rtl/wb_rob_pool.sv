@@ -13,6 +13,7 @@ module wb_rob_pool
 
     // rows emptied in this cycle, and the next entry state
     input logic [ROB_ROWS-1:0] i_row_empty,
+    input logic [RENAME_W-1:0] i_live_early[ROB_ROWS],
     input logic [RENAME_W-1:0] i_live_nxt[ROB_ROWS],
     input logic [RENAME_W-1:0] i_walk_nxt[ROB_ROWS],
     input logic [NUM_THREADS-1:0] i_walk_drop,
@@ -95,7 +96,9 @@ module wb_rob_pool
     alloc_row_nxt = first_row(free_nxt);
     free_cnt_nxt = count_rows(free_nxt);
 
-    // a row that holds only walk marks is returned if the thread drops its marks next cycle
+    // a row that holds only walk marks is returned if the thread drops its marks next cycle.
+    // the marks are taken before this cycle's retire, which is late. a drop follows the kill
+    // cycle of its thread, in which the thread retires nothing, so the counts are exact
     for (int t = 0; t < NUM_THREADS; t++) begin
       logic [ROB_ROWS-1:0] owned;
       logic [ROB_ROWS-1:0] marked;
@@ -105,7 +108,7 @@ module wb_rob_pool
         if (NUM_THREADS > 1) begin
           owned[r] &= alloc_hit[r] ? (i_alloc_tid == tid_t'(t)) : (row_tid_r[r] == tid_t'(t));
         end
-        marked[r] = owned[r] && !alloc_hit[r] && (i_live_nxt[r] == '0) && (i_walk_nxt[r] != '0);
+        marked[r] = owned[r] && !alloc_hit[r] && (i_live_early[r] == '0) && (i_walk_nxt[r] != '0);
         walk_pend_nxt[t] |= owned[r] && (i_walk_nxt[r] != '0);
       end
       if (NUM_THREADS > 1) begin
@@ -246,6 +249,31 @@ module wb_rob_pool
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       free_nxt[r] |-> (i_live_nxt[r] == '0) && (i_walk_nxt[r] == '0));
   end
+
+  // rows that this cycle's retire leaves with walk marks only, which the drop counts miss
+  logic [NUM_THREADS-1:0] marked_late;
+  logic [NUM_THREADS-1:0] marked_late_r;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      marked_late[t] = 1'b0;
+      for (int r = 0; r < ROB_ROWS; r++) begin
+        marked_late[t] |= busy_nxt[r] && !alloc_hit[r] && (row_tid_r[r] == tid_t'(t)) &&
+            (i_live_early[r] != '0) && (i_live_nxt[r] == '0) && (i_walk_nxt[r] != '0);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      marked_late_r <= '0;
+    end else begin
+      marked_late_r <= marked_late;
+    end
+  end
+
+  a_drop_counts_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_walk_drop & marked_late_r) == '0);
 `endif
 
 endmodule
