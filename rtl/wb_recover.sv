@@ -164,7 +164,6 @@ module wb_recover
   logic          [NUM_THREADS-1:0] rb_read_r;
   logic          [NUM_THREADS-1:0] rb_fin_r;
   logic          [NUM_THREADS-1:0] rb_new_r;
-  logic          [NUM_THREADS-1:0] rb_req;
   seq_t          [NUM_THREADS-1:0] rb_req_seq;
   logic          [NUM_THREADS-1:0] rb_accept;
   logic          [NUM_THREADS-1:0] rb_finish;
@@ -212,25 +211,31 @@ module wb_recover
   // rollback requests; an older one extends a running rollback, a younger one
   // is dropped, and a machine check ends everything of the thread. A report
   // inside a retired instruction extends its own rollback to the instruction's
-  // first micro-op, which the window names in the start cycle.
+  // first micro-op, which the window names in the start cycle. The escalation request
+  // comes late through the retry unit, so the request and its compares are formed with
+  // and without it, and it only selects.
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      rb_req[t] = i_err_act[t].rollback || i_esc_req[t] || inst_ext_r[t];
-      rb_req_seq[t] = i_err_act[t].seq;
-      if (i_esc_req[t] && (!i_err_act[t].rollback || seq_older(
-              i_esc_seq[t], i_err_act[t].seq
-          ))) begin
-        rb_req_seq[t] = i_esc_seq[t];
+      logic [1:0] case_ok;
+      seq_t [1:0] case_seq;
+      for (int e = 0; e < 2; e++) begin
+        logic req;
+        req = i_err_act[t].rollback || (e != 0) || inst_ext_r[t];
+        case_seq[e] = i_err_act[t].seq;
+        if ((e != 0) && (!i_err_act[t].rollback || seq_older(i_esc_seq[t], i_err_act[t].seq))) begin
+          case_seq[e] = i_esc_seq[t];
+        end
+        if (inst_ext_r[t] && (!(i_err_act[t].rollback || (e != 0)) || seq_older(
+                inst_ext_seq_r[t], case_seq[e]
+            ))) begin
+          case_seq[e] = inst_ext_seq_r[t];
+        end
+        case_ok[e] = req && !ckstop_r[t] && (!rb_act_r[t] || seq_older(case_seq[e], rb_seq_r[t]));
       end
-      if (inst_ext_r[t] && (!(i_err_act[t].rollback || i_esc_req[t]) || seq_older(
-              inst_ext_seq_r[t], rb_req_seq[t]
-          ))) begin
-        rb_req_seq[t] = inst_ext_seq_r[t];
-      end
+      rb_req_seq[t] = case_seq[i_esc_req[t]];
       mc_req[t] = i_err_act[t].mcheck || i_mcheck_req[t] || nr_hit_r[t];
       mc_accept[t] = mc_req[t] && !ckstop_r[t];
-      rb_accept[t] = rb_req[t] && !mc_req[t] && !ckstop_r[t] &&
-          (!rb_act_r[t] || seq_older(rb_req_seq[t], rb_seq_r[t]));
+      rb_accept[t] = case_ok[i_esc_req[t]] && !mc_req[t];
       rb_finish[t] = rb_act_r[t] && i_rb_done[t] && !rb_start_r[t] && !rb_accept[t] && !mc_req[t];
       refetch_take[t] = i_refetch[t] && !rb_accept[t] && !mc_req[t] && !rb_act_r[t];
     end
