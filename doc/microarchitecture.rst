@@ -821,7 +821,9 @@ pushed in the previous cycle is already a hole. In a cycle with a hold,
 retire goes ahead only if the room with the held points still takes four
 entries. The hold of that check (``o_room_hold``) is a superset of the
 real one that is formed without the kill compare and without the
-machine-check request of ``wb_commit_trap``. It counts any result error at
+machine-check request of ``wb_commit_trap``. Because the error hold reaches
+the check late in the cycle, retire picks its thread and lanes without it,
+and the check only gates the result. It counts any result error at
 the head, which covers an escalation and a retry that ends in a machine
 check, any non-retryable head lane with an entry parity error, a second
 head hang whose count has expired, and the machine checks that
@@ -935,7 +937,10 @@ good checkpoint drops the marks in *t* + 2 (``i_walk_drop`` of
 ``wb_rob``), and the rows return to the pool at its end. The reorder
 buffer counts the rows that hold marks only in *t* + 1, so the free-row and
 thread-row counts that D0 reads in *t* + 2 already exclude them, and T2
-holds on a wrong path that filled the buffer or the thread's cap.
+holds on a wrong path that filled the buffer or the thread's cap. The
+count takes the live bits before the retire of *t* + 1, which keeps the
+late retire mask out of it. This is exact, because the thread has its kill
+in *t* + 1 and retires nothing in that cycle.
 
 A checkpoint that fails its parity check is not written into the maps. It
 is logged as a corrected error (``ES_CKPT``), and the thread walks the kept
@@ -1379,7 +1384,12 @@ a ``fakeregfile_32x46`` macro. Any eight consecutive rows are one row of
 each bank, so a push of four rows writes four banks, and one read of every
 bank returns the eight rows from a pointer. The read is registered, so the
 address is formed from the next pointers: the eight rows from the next
-head, or during a walk the rows below the next tail. The four lanes from
+head, or during a walk the rows below the next tail. A walk cycle pushes
+nothing, so the rows below the tail are addressed without the push count.
+The head address and the stale compare (below) are formed for a held and
+an advancing H, and the late hold only selects. Each bank's word is
+checked for parity at the macro output, ahead of the lane select, because
+a failure holds H in the same cycle. The four lanes from
 the pointer serve as pop lanes or as walk lanes, and the eight rows from
 the head give the room of the next cycle (the rows that can pop then lie
 among them, so each is compared with the point that H takes next, and the
