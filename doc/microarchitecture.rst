@@ -1385,9 +1385,8 @@ each bank, so a push of four rows writes four banks, and one read of every
 bank returns the eight rows from a pointer. The read is registered, so the
 address is formed from the next pointers: the eight rows from the next
 head, or during a walk the rows below the next tail. A walk cycle pushes
-nothing, so the rows below the tail are addressed without the push count.
-The head address and the stale compare (below) are formed for a held and
-an advancing H, and the late hold only selects. Each bank's word is
+nothing, so the rows below the tail are addressed without the push count,
+which comes late from the retire decision. Each bank's word is
 checked for parity at the macro output, ahead of the lane select, because
 a failure holds H in the same cycle. The four lanes from
 the pointer serve as pop lanes or as walk lanes, and the eight rows from

@@ -214,32 +214,17 @@ module wb_freelist_shadow_ram
     end
   end
 
-  sptr_t [1:0]                case_base;
-  brow_t [1:0][NUM_BANKS-1:0] case_raddr;
-  logic  [1:0][NUM_BANKS-1:0] case_same;
-
   // every cycle reads the eight rows from the next head, or during a walk the
   // rows below the next tail. a walk cycle pushes nothing, so the walk rows are
-  // taken from the tail before the push count, and both head outcomes are
-  // formed ahead of the late hold, which only selects
+  // taken from the tail before the late push count
   always_comb begin
     sptr_t walk_tail;
-    sptr_t walk_base;
     walk_tail = shadow_ptr_add(tail_r, scount_t'(DEPTH) - retract);
-    walk_base = shadow_ptr_add(walk_tail, scount_t'(DEPTH - WALK_W));
-    for (int h = 0; h < 2; h++) begin
-      case_base[h] = busy_nxt ? walk_base : shadow_ptr_add(head_r, case_count[h]);
-      for (int b = 0; b < NUM_BANKS; b++) begin
-        case_raddr[h][b] = bank_row(case_base[h], b);
-        case_same[h][b]  = bank_waddr[b] == case_raddr[h][b];
-      end
-    end
+    base_nxt  = busy_nxt ? shadow_ptr_add(walk_tail, scount_t'(DEPTH - WALK_W)) : head_nxt;
   end
 
-  assign base_nxt = case_base[i_harden_hold[0]];
-
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
-    assign bank_raddr[b] = case_raddr[i_harden_hold[0]][b];
+    assign bank_raddr[b] = bank_row(base_nxt, b);
 
     wb_ram_1r1w #(
         .DEPTH     (RAM_ROWS),
@@ -264,7 +249,7 @@ module wb_freelist_shadow_ram
       stale_r <= '0;
     end else begin
       for (int b = 0; b < NUM_BANKS; b++) begin
-        stale_r[b] <= bank_we[b] && case_same[i_harden_hold[0]][b];
+        stale_r[b] <= bank_we[b] && (bank_waddr[b] == bank_raddr[b]);
       end
     end
   end
