@@ -295,11 +295,52 @@ With the decode queue's port budgets (see Constraints) the path from
 ``i_dec_uop`` to ``o_dec_ready`` meets timing. Against the former two
 780 ps budgets it failed by about 350 ps.
 
-With the units kept as modules (``WB_HIER=1``) the worst slack was -336 ps
-(total -11,798 ps), from the base pointer of the shadow queue through the
-free list's parity report, the error hold and the retire room to the row
-release of ``wb_rob``, because nothing is optimized across the unit
-boundaries.
+With the units kept as modules nothing is optimized across the unit
+boundaries, so the retire chain of one cycle crossed five units. The base
+pointer of the shadow queue selected a bank word ahead of its parity
+check, the report held H through the glue of ``wb_top``, the held room
+gated the retire decision of ``wb_commit``, and the retire mask reached the
+drop counts of the row pool in ``wb_rob``. The push count of the same
+retire reached the shadow queue's read address and stale flags, and a late
+escalation request reached the rollback state of ``wb_recover``. The
+following changes keep every cycle of behaviour and cut the chain:
+
+- each shadow bank is checked for parity at its macro output, ahead of
+  the lane select
+- a walk addresses the rows below the tail without the push count, since
+  a walk cycle pushes nothing
+- retire picks its thread and lanes without the held room, which only
+  gates the result
+- the row pool counts walk-marked rows from the live bits before the
+  cycle's retire, which is exact because a drop follows the kill cycle of
+  its thread
+- ``wb_recover`` forms its rollback request with and without the
+  escalation request, which only selects
+
+.. list-table:: Reduced build with the units kept as modules (``make synth SYNTH_BUILDS=reduced WB_HIER=1``)
+   :header-rows: 1
+   :widths: 52 16 16 16
+
+   * - RTL
+     - Cells
+     - Worst slack, ps
+     - Total, ps
+   * - before the changes
+     - 113,802
+     - −265
+     - −7,609
+   * - with the changes, the read address also formed for both hold
+       outcomes
+     - 114,127
+     - −51
+     - −121
+
+The remaining paths run from the kill register of ``wb_recover`` through
+the head compare, the trap unit's machine-check request and the hardening
+hold into the shadow queue's pop, and end in the parity of the free
+vector of ``wb_freelist_pool``. The copies of the read address for both
+hold outcomes had widened the hold's fanout on that path, so they were
+dropped again. The RTL without them has not been synthesized yet.
 
 The earlier worst path, from the kill register of ``wb_recover`` through
 the reorder-buffer head, the retire and trap decision and the shadow room
