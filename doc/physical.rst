@@ -334,13 +334,17 @@ following changes keep every cycle of behaviour and cut the chain:
      - 114,127
      - −51
      - −121
+   * - with the changes
+     - 113,617
+     - +103
+     - 0
 
-The remaining paths run from the kill register of ``wb_recover`` through
-the head compare, the trap unit's machine-check request and the hardening
-hold into the shadow queue's pop, and end in the parity of the free
-vector of ``wb_freelist_pool``. The copies of the read address for both
-hold outcomes had widened the hold's fanout on that path, so they were
-dropped again. The RTL without them has not been synthesized yet.
+The copies of the read address for both hold outcomes widened the fanout
+of the hardening hold, which then failed on its way through the shadow
+queue's pop into the free vector's parity in ``wb_freelist_pool``, so they
+were dropped. That path, from the kill register of ``wb_recover`` through
+the head compare, the trap unit's machine-check request and the hold, is
+now the worst one.
 
 The earlier worst path, from the kill register of ``wb_recover`` through
 the reorder-buffer head, the retire and trap decision and the shadow room
