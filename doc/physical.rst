@@ -353,14 +353,72 @@ retire takes the head lanes without the kill and the registered
 machine-check sources of ``wb_recover`` (``o_mcheck_early``), and the
 pending head flush of ``wb_commit_trap`` clears a cycle after it is taken.
 
-The full build has not been synthesized to the end since the first area
-rework, when it counted 626,932 cells with the units kept as modules and its
-worst slack was -1,400 ps on the kill path described above. A ``make synth
-SYNTH_BUILDS=full`` of the tree before the structural changes, run at low
-priority on a loaded machine, spent 11 minutes in Yosys before mapping and
-was still in ABC mapping when it was stopped after about two hours (about
-25 minutes of ABC CPU time), so no cell count or slack was obtained. The
-present tree's full build was not synthesized.
+The full build was synthesized with its units kept as modules (``make
+synth SYNTH_BUILDS=full WB_HIER=1``) on the tree before the retire-chain
+changes above. It counts 498,817 cells and 68,169 um², and its worst setup
+slack is -1,145 ps at the slow corner before placement, from the walk
+state of the FP shadow queue's walk buffer through the retire decision to
+the drop counts of the row pool, the chain that the changes above cut in
+the reduced build. The flattened full build was not synthesized, because
+its ABC mapping did not finish in two hours on an earlier tree.
+
+.. list-table:: Full build by unit, units kept as modules (``make synth SYNTH_BUILDS=full WB_HIER=1``)
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Unit
+     - Cells
+     - Area, um²
+   * - ``wb_freelist``
+     - 165,007
+     - 20,923
+   * - ``wb_rat``
+     - 64,135
+     - 8,389
+   * - ``wb_iq_int``
+     - 61,516
+     - 9,171
+   * - ``wb_iq_fp``
+     - 58,606
+     - 7,448
+   * - ``wb_iq_mem``
+     - 52,982
+     - 8,462
+   * - ``wb_rob``
+     - 50,697
+     - 7,903
+   * - ``wb_commit``
+     - 15,832
+     - 2,228
+   * - ``wb_dispatch``
+     - 9,128
+     - 1,184
+   * - ``wb_recover``
+     - 7,659
+     - 867
+   * - ``wb_recover_err``
+     - 6,958
+     - 744
+   * - ``wb_replay``
+     - 2,419
+     - 303
+   * - ``wb_ras``
+     - 2,182
+     - 322
+   * - ``wb_replay_retry``
+     - 1,138
+     - 143
+   * - glue of ``wb_top``
+     - 558
+     - 82
+   * - total
+     - 498,817
+     - 68,169
+
+The free list is a third of the full build. Its committed maps, shadow
+queues and walk buffers are built per thread and per domain, and the
+full build has two threads and two domains against one of each in the
+reduced build.
 
 Constraints
 -----------
