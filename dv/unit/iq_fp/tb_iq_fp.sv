@@ -214,18 +214,14 @@ module tb_iq_fp;
     return hit;
   endfunction
 
+  `include "dv/unit/iq_source_read.svh"
+
   // contract rule for one held source: wakeup, then poison broadcast, then clear
   task automatic update_source(inout bit rdy, inout poison_t poi, input ptag_t tag);
     poison_t wp;
-    if (wake_hit(tag, wp)) begin
-      rdy = !(|(wp & poison_kill));
-      poi = rdy ? wp & ~poison_clear : '0;
-    end else if (|(poi & poison_kill)) begin
-      rdy = 1'b0;
-      poi = '0;
-    end else begin
-      poi = poi & ~poison_clear;
-    end
+    bit hit;
+    hit = wake_hit(tag, wp);
+    void'(source_read(hit, wp, poison_kill, poison_clear, rdy, poi));
   endtask
 
   // the head match is registered, so select sees the head of the cycle before
@@ -689,15 +685,19 @@ module tb_iq_fp;
       if (!wr_valid[l]) continue;
       for (int s = 0; s < NUM_SRC; s++) begin
         bit      ready;
+        bit      hit;
         poison_t poison;
         poison_t woken;
         if (!wr_uop[l].src_valid[s]) continue;
         ready = wr_uop[l].src_ready[s];
         poison = ready ? wr_uop[l].src_poison[s] : '0;
-        if (wake_hit(wr_uop[l].src[s], woken)) read_woken++;
-        else if (|(poison & poison_kill)) read_killed++;
-        else if (|(poison & poison_clear)) read_cleared++;
-        update_source(ready, poison, wr_uop[l].src[s]);
+        hit = wake_hit(wr_uop[l].src[s], woken);
+        case (source_read(hit, woken, poison_kill, poison_clear, ready, poison))
+          SRC_WOKEN: read_woken++;
+          SRC_KILLED: read_killed++;
+          SRC_CLEARED: read_cleared++;
+          default: ;
+        endcase
         wr_uop[l].src_ready[s] = ready;
         wr_uop[l].src_poison[s] = poison;
       end

@@ -211,6 +211,8 @@ module tb_iq_int;
     end
   endtask
 
+  `include "dv/unit/iq_source_read.svh"
+
   // D2 read of the written sources, from the tag table and this cycle's bus
   task automatic table_read(input wake_t bus[NUM_WAKE]);
     for (int l = 0; l < RENAME_W; l++) begin
@@ -224,18 +226,12 @@ module tb_iq_int;
           ready = wr_uop[l].src_ready[s];
           poison = ready ? wr_uop[l].src_poison[s] : '0;
           bus_wake(bus, wr_uop[l].src[s], hit, woken);
-          if (hit) begin
-            ready  = (woken & poison_kill) == '0;
-            poison = ready ? woken & ~poison_clear : '0;
-            read_woken++;
-          end else if ((poison & poison_kill) != '0) begin
-            ready  = 1'b0;
-            poison = '0;
-            read_killed++;
-          end else if ((poison & poison_clear) != '0) begin
-            poison &= ~poison_clear;
-            read_cleared++;
-          end
+          case (source_read(hit, woken, poison_kill, poison_clear, ready, poison))
+            SRC_WOKEN: read_woken++;
+            SRC_KILLED: read_killed++;
+            SRC_CLEARED: read_cleared++;
+            default: ;
+          endcase
           wr_uop[l].src_ready[s]  = ready;
           wr_uop[l].src_poison[s] = poison;
         end

@@ -686,6 +686,8 @@ module tb_iq_mem;
     end
   endtask
 
+  `include "dv/unit/iq_source_read.svh"
+
   // D2 read of the written sources from the ready table and this cycle's bus
   task automatic table_read();
     for (int l = 0; l < RENAME_W; l++) begin
@@ -706,18 +708,12 @@ module tb_iq_mem;
             woken |= wake[k].poison;
           end
         end
-        if (hit) begin
-          ready = !(|(woken & poison_kill));
-          poison = ready ? woken & ~poison_clear : '0;
-          read_woken++;
-        end else if (|(poison & poison_kill)) begin
-          ready = 1'b0;
-          poison = '0;
-          read_killed++;
-        end else if (|(poison & poison_clear)) begin
-          poison &= ~poison_clear;
-          read_cleared++;
-        end
+        case (source_read(hit, woken, poison_kill, poison_clear, ready, poison))
+          SRC_WOKEN: read_woken++;
+          SRC_KILLED: read_killed++;
+          SRC_CLEARED: read_cleared++;
+          default: ;
+        endcase
         wr_uop[l].src_ready[s] = ready;
         wr_uop[l].src_poison[s] = poison;
       end
