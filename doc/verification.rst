@@ -270,6 +270,18 @@ its reason.
        cycles blocked by its own cap do not count towards the limit. The run
        needs five stretches blocked by the cap for over twice the limit and
        five such takes.
+   * - ``starve_tie``
+     - full
+     - Both threads wait behind a divide at their heads with the reorder
+       buffer full and their caps above anything they can hold, so each
+       counts every cycle in which it presents a lane. One front end is
+       paused while the other thread takes the last rows, then one front end
+       at a time is paused for single cycles until the two waits are equal.
+       With STARVE at 16 and 40, and each thread in turn renaming last, the
+       thread that did not rename last must rename first once rows come
+       free, and the other thread must rename next. With STARVE at 24 the
+       thread that renamed last is left two cycles ahead and must rename
+       first.
    * - ``cap_write_edge``
      - full
      - Thread 1 waits at a scheduler cap of two behind a divide while thread

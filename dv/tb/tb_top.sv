@@ -1662,6 +1662,7 @@ module tb_top;
   `include "tests_commit.svh"
   `include "tests_iq_flip.svh"
   `include "tests_nrhold.svh"
+  `include "tests_starve.svh"
 
   // every group of four holds a branch, so its ALU lanes must start on the other
   // integer queue (ALU1 and ALU/MD ports), which then takes two of every three
@@ -2088,6 +2089,7 @@ module tb_top;
       "flip_campaign_seed2": test_flip_campaign(10);
       "flip_mem_issued": test_flip_mem_issued();
       "nrhold": test_nrhold();
+      "starve_tie": test_starve_tie();
       "starve_idle": test_starve_idle();
       "br_steer": test_br_steer();
       "starve_hold": test_starve_hold();
