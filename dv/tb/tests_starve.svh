@@ -5,9 +5,10 @@
   int tie_last;
   int tie_kills;
 
-  // The caps are raised so that neither thread meets its own, and every cycle with a
-  // valid lane and no take adds to the thread's wait. The ports are read at the negedge,
-  // where the decode lanes and o_dec_ready of the cycle have settled.
+  // The reorder-buffer caps are raised past the whole buffer, so that neither thread meets
+  // its own cap even when it holds every row, and every cycle with a valid lane and no
+  // take adds to the thread's wait. The ports are read at the negedge, where the decode
+  // lanes and o_dec_ready of the cycle have settled.
   task automatic tie_step();
     @(negedge i_clk);
     for (int t = 0; t < NUM_THREADS; t++) begin
@@ -44,7 +45,7 @@
     for (int t = 0; t < NUM_THREADS; t++) env.fe_enable[t] = 1'b1;
     reset_dut(8);
     caps = u_apb.cap_reset();
-    caps[7:0] = 8'(ROB_ENTRIES);
+    caps[7:0] = 8'hff;
     for (int t = 0; t < NUM_THREADS; t++) begin
       u_apb.write(12'h010 + 12'(4 * t), caps, 4'b0011, err);
       env.check(!err, "CAP write raised PSLVERR");
@@ -59,7 +60,7 @@
     tie_kills = 0;
 
     // last alone takes the final rows
-    for (int c = 0; c < 200 && (tie_takes[last] < 4 || tie_takes[other] < 4); c++) tie_step();
+    for (int c = 0; c < 200 && (tie_takes[last] < 1 || tie_takes[other] < 1); c++) tie_step();
     env.fe_enable[other] = 1'b0;
     quiet = 0;
     for (int c = 0; c < 200 && quiet < 4; c++) begin
@@ -140,8 +141,8 @@
       gen.jump_to(0);
       env.fe_bubble_pct[t] = 0;
     end
-    env.div_min = 150;
-    env.div_max = 160;
+    env.div_min = 220;
+    env.div_max = 230;
     starve_tie_round(1, 16, 0);
     starve_tie_round(0, 16, 0);
     starve_tie_round(1, 40, 0);
