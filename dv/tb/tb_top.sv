@@ -1663,6 +1663,7 @@ module tb_top;
   `include "tests_iq_flip.svh"
   `include "tests_nrhold.svh"
   `include "tests_corner.svh"
+  `include "tests_starve.svh"
 
   // every group of four holds a branch, so its ALU lanes must start on the other
   // integer queue (ALU1 and ALU/MD ports), which then takes two of every three
@@ -2095,6 +2096,7 @@ module tb_top;
       "nrhold": test_nrhold();
       "err_mcheck_window": test_err_mcheck_window();
       "err_hold_rollback": test_err_hold_rollback();
+      "starve_tie": test_starve_tie();
       "starve_idle": test_starve_idle();
       "br_steer": test_br_steer();
       "starve_hold": test_starve_hold();
