@@ -419,7 +419,7 @@ interface specification.
        and room under its own caps. Past the limit the other thread is held
        out of rename until the starved thread has renamed. Of two threads
        past the limit the one with the higher count goes first.
-     - ``starve_guard``, ``starve_hold``, ``starve_idle``
+     - ``starve_guard``, ``starve_hold``, ``starve_idle``, ``starve_tie``
    * - 40
      - A thread whose correct path arrived in the cycle after its kill could
        lose that cycle to the other thread on the occupancy compare, so T2
@@ -999,10 +999,12 @@ physical design notes.
        machine check in the cycle after a rollback start reads a stale PC.
      - medium
      - The window has one read port, and the machine-check read has
-       priority over the rollback lookup in the same cycle. No directed
-       test places a machine check in the cycle after a rollback start, and
-       the case is listed as a known issue.
-     - none; listed in the known issues
+       priority over the rollback lookup in the same cycle. On the other
+       thread the rollback completes with the right PC and flags. On the
+       same thread one cycle after the start, the check-stopped thread's
+       ``o_fflags`` takes the machine check's record, which is listed as a
+       known issue.
+     - ``err_mcheck_window`` (known failure on the same-thread case)
    * - 88
      - A flush kills a speculatively woken load's producer without a poison
        report, its register is freed and allocated again, and the ready
@@ -1152,3 +1154,74 @@ architecture and the plan.
        the case is listed in the known issues. The bit could be set when
        the load issues at the head instead.
      - listed in the known issues
+   * - 98
+     - With the units kept as modules, one cycle's retire chain crossed five
+       units: the shadow queue's parity report held H, the held room gated
+       retire, and the retire mask reached the row pool's drop counts
+       (-265 ps at the slow corner before placement), so no unit on the
+       chain could be laid out alone.
+     - high
+     - Bank parity checked at the macro output, walk rows addressed without
+       the push count, the retire select made without the held room, drop
+       counts taken from the live bits before the retire, and the rollback
+       request formed on both sides of the escalation. +103 ps.
+     - ``make synth SYNTH_BUILDS=reduced WB_HIER=1``; ``tb_rob``,
+       ``tb_freelist``; ``a_read_base``, ``a_drop_counts_exact``
+   * - 99
+     - An integer entry with a flipped destination wakes the wrong register
+       in its select cycle *s*, and its check fails only in *s* + 1. If that
+       register belongs to a producer that has not issued, its consumer is
+       selected in *s* + 1, and ``a_rewake_after_kill`` fired when a wakeup
+       of the register was still held.
+     - low
+     - No RTL change. The consumer's packet loads invalid under the issue
+       hold from *s* + 2 and the recovery kill removes it. The ready table
+       sees the integer scheduler's ``o_iss_err`` (assertions only), and the
+       assertion accepts a second wakeup of a held register only when one
+       of the two came from an integer select slot in the cycle before that
+       error.
+     - ``flip_iq_int_dst``, ``flip_iq_int_entry``, ``tb_iq_int`` named hold
+       case
+   * - 100
+     - A flip of a memory entry's done or MMIO bits was not covered. A
+       cleared done bit issued a waiting load twice, a set one left an
+       unissued load to the head-hang flush or freed a store without its
+       data part, and a flipped MMIO bit freed a deferred MMIO load or
+       issued it away from the head.
+     - high
+     - Per-entry parity over these bits, set at write and toggled on each
+       change, checked in every valid entry each cycle (select reads them
+       every cycle) and at payload read. A failure frees the entry and its
+       report slots and takes the payload error's recovery.
+     - ``tb_iq_mem`` done and MMIO cases, ``flip_mem_done``,
+       ``flip_mem_mmio``
+   * - 101
+     - A load whose entry failed the wait check in its packet stage still
+       wrote its report slot, so either ``a_report_expected`` fired when the
+       kill came first, or the report acted on a freed, possibly reused
+       entry.
+     - high
+     - No report slot for a load released in its issue cycle, the select of
+       a released entry is dropped, and its report is ignored as the
+       interface specification states.
+     - ``tb_iq_mem`` packet-stage case, ``flip_mem_issued``
+   * - 102
+     - The copy of a memory entry's scheduling fields in its payload row was
+       checked but never flipped, and a fault found outside the payload read
+       reported port 0 with no stated rule.
+     - low
+     - The flip hook sends every second memory-entry flip of the campaign
+       to the payload copy. The error-index rule is stated in the
+       microarchitecture.
+     - ``flip_mem_copy``, ``make t4``
+   * - 103
+     - The microarchitecture said that the issue hold behind a rollback
+       already running from H + 1 waits for that rollback's refetch kill,
+       while its release rule also ends the hold when a thread holds no
+       reorder-buffer row, which the rolled-back thread reaches first.
+     - low
+     - The release rule is kept, because a thread with no row has nothing
+       to issue, and the sentence now says the hold ends when the thread
+       holds no row and at the latest with the refetch kill. The longest
+       hold is derived as 17 cycles in the verification plan.
+     - ``err_hold_rollback``
