@@ -142,14 +142,13 @@ Per-unit figures are in `doc/physical.rst`.
 | --- | --- |
 | Reduced build over 40,000 and 60,000 cells | 86,273 cells by `make synth` (flattened) after three rounds of area work, against 94,318 before the last. Every unit is over its budget in `doc/physical.rst`. The entry wakeup compares and poison select of the schedulers, the ready table, the map reads, the masks and shadow queue of the free list, the report checks of the reorder buffer and the window compares of commit are the largest parts. The estimates of the area plan for the ready table and the free list did not follow from their changes (design review row 95). |
 | Layout incomplete | `make pnr` lays the reduced build out unit by unit. Of the units of the tree before the structural changes, `wb_ras` passed every check, `wb_replay_retry` routed cleanly but fails setup on paths from its inputs to its outputs, and the other ten did not finish. No unit of the present RTL has been laid out, and the gate-level checks ran on a synthesis netlist, not a routed one. |
-| Paths through a unit in one cycle | A port between two units gets half the period on each side, so a path from a unit input to a unit output in the same cycle (`wb_replay_retry`, `i_head_err_nonretry` to `o_retry`) is left no time when the unit is laid out alone. The joined path meets timing in the flattened synthesis. The constraints have no rule yet that shares the cycle for such paths. |
-| Full build timing and cells | The full build has not been synthesized or timed since the first area rework (626,932 cells with the units kept as modules). A run of the tree before the structural changes, at low priority on a loaded machine, was still in ABC mapping after about two hours, when the run that started it ended. |
-| Memory-queue payload in macros | The memory queue's payload sits in 16 register-file macros of 32 rows, of which each bank uses three. That saves about 5,000 cells but adds about 550 um² of cell area. The copy of an entry's scheduling fields in its payload row is checked, but no test flips it. |
+| Unit port budgets | A unit laid out alone takes the point of the cycle of each port bit from `syn/budgets.tcl`, which `make budgets` derives from the timing of the reduced build with its units kept as modules, with cell delays derated by 15% for placement. The budgets follow the whole build's synthesis timing, not its layout, and a unit whose own synthesis differs from its module in the whole build can still fail at its boundary. |
+| Full build timing and cells | With its units kept as modules the full build counts 498,817 cells (68,169 um²), and its worst setup slack is -1,145 ps before placement, on the retire chain from the FP shadow queue's walk buffer to the row pool, which the changes of design review row 98 cut in the reduced build. It was synthesized on the tree before those changes, and the flattened full build was not synthesized. |
+| Memory-queue payload in macros | The memory queue's payload sits in 16 register-file macros of 32 rows, of which each bank uses three. That saves about 5,000 cells but adds about 550 um² of cell area. |
 | One-thread shadow queue | No shadow row pops while the thread walks, and the room in the cycle after a walk counts no pops, because the head rows are read again. Hardening must stay at least one cycle behind retire, because a row read in the cycle after its push is stale, and the ownership proof `freelist_domain_one` assumes it. |
 | Retire room hold | Any result error or non-retryable bad entry at the head counts as a hold for the room check, so near a full shadow queue a retire that the exact hold would allow can wait a cycle. Two rollbacks close together can hold H back for up to 12 cycles, because the delay line keeps one trim limit. |
 | CI time | The last clean-clone `.ci/run`, of the tree before the structural changes, took 1,552 s of wall time and 11,978 s of CPU time on eight cores, at the 200-minute CPU aim, so a two-core machine would need close to CI's 120-minute limit. Since then planted faults that are killed on the reduced build or a unit testbench run there, but no clean-clone run of the present tree and no run restricted to two cores has been timed. |
-| Issued loads in the memory queue | A waiting issued load now has its entry flops checked every cycle until its LSU report, and the report slots carry parity, but its `done` and `mmio` flops are not covered, so a flip there can issue it twice or lose its replay. A fault found during the wait is reported with port 0 in the error index. |
-| Window read port | The rollback window's records have one read port. A machine-check PC read has priority over a rollback lookup in the same cycle, and no test places a machine check in the cycle after a rollback start. |
+| Window read port | The rollback window's records have one read port, and a machine-check read has priority over a rollback lookup in the same cycle. When a thread's machine check comes one cycle after the start of its own rollback, its `o_fflags` shows the flags before its oldest unhardened group instead of those before the rollback target (`err_mcheck_window`, known failure). The thread is check-stopped, and its trap PC is right. |
 | Exception record | Each thread keeps one oldest-exception record. A younger exception reported in the cycle in which an older micro-op retires with a report is lost, which needs an exception report on a micro-op that is already done. |
 | Walk and retire share a read port | While a thread has reorder-buffer rows marked for a walk, its row RAM serves the walk, and the thread retires nothing until the walk ends. |
 | Scheduler free counts | The integer queues write through four banks. A group with two or more micro-ops for one queue can be cut while that queue's free entries sit unevenly in its banks. |
@@ -159,10 +158,10 @@ Per-unit figures are in `doc/physical.rst`.
 | Planted faults | `m35` is waived in `dv/mutants/waivers.txt` by argument, because eqy did not finish. Rows whose lines are gone are in `dv/mutants/removed.tsv` (`m14`, whose line now appears twice, and `m43` left with the D2 ready-table read), and later draws added rows in their place (`m51`, `m52`). `m52` is killed by `tb_rat`. `m51` survives `smoke` and is listed in `dv/mutants/open.txt`: of two threads forced by the starvation guard with equal waits, the one that did not rename last goes first, and no test forces both threads with equal counts in one cycle. The full table has not been run on the present tree. |
 | Refill-queue entries without a register | Every refill-queue entry is checked, also one that holds no free register, so a flip in such an entry ends in a machine check of both threads rather than being ignored. |
 | Free-register refill | Each of the four banks refills one register a cycle. If the free registers gather in fewer than four banks, fewer than four can be allocated in a cycle. |
-| Unprotected control state | Free-list pointers, scheduler ready, valid and age bits, and reorder-buffer status bits carry no parity. |
+| Unprotected control state | Free-list pointers, scheduler ready, valid and age bits, and reorder-buffer status, live and walk bits carry no parity. A flip there can end in silent corruption or a hang, so the block is not yet released. |
 | Non-retryable bit of a deferred MMIO load | The LSU's MMIO report sets the non-retryable bit although the load has not executed, so a payload error that rolls both threads back over it ends in a machine check rather than a retry (design review row 97). |
 | Third source without FP | Builds without FP still carry the third source field, map read and ready read that only FMA uses. Removing them needs a separate three-source width for the decode and issue ports, which was not done. |
-| Issue hold behind a running rollback | When the other thread's rollback already runs from H + 1 at a payload error, the issue hold waits for that rollback's refetch kill. The bound of 256 cycles checked by `a_hold_bounded` was never approached in a test but is not derived from the longest rollback. |
-| Failing flip tests | `flip_iq_int_entry` (full, one-thread, reduced) and `flip_mem_issued` (full, one-thread) fail on design assertions that hold only without a fault: a flipped destination is woken in its select cycle before the entry's check (`a_rewake_after_kill` in the ready table), and a load released by a failed wait check is still expected to get its LSU report (`a_report_expected` in the memory queue). Every segment ends with the error logged or nothing changed, no dependent issued on a source without a value, and the reference model's state. They are listed in `dv/tests/known_failures.txt`. |
+| Issue hold behind a running rollback | The longest issue hold is derived as 17 cycles in the verification plan (Error tests), and `err_hold_rollback` measured 5, but `a_hold_bounded` still allows 256 cycles. |
+| Failing tests | `dv/tests/known_failures.txt` lists the runs that may fail, each with its reason: `err_mcheck_window` (see Window read port), `err_hold_rollback` (changed to the release rule and not yet run in that form when it was listed) and `flip_mem_issued` on the one-thread build (passes on the full build since the released load keeps no report slot, not yet rerun on the one-thread build when it was listed). |
 | Interrupt behind a non-retryable micro-op | The interrupt waits for that micro-op to issue and retire, about two window drains. |
 | A group of no-issue lanes only | It still takes a reorder-buffer row, and a no-issue branch still takes a checkpoint. |
