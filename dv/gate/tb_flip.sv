@@ -22,6 +22,36 @@ module tb_flip
     no_flips();
   endtask
 
+  task automatic flip_row(int s, int d, int e, int b);
+    no_flips();
+  endtask
+
+  task automatic flip_iq(int d, int e, int b);
+    no_flips();
+  endtask
+
+  task automatic int_fields(ref string name[$], ref int bit_idx[$]);
+    no_flips();
+  endtask
+
+  // lookups find nothing, so a test stops at its first flip
+  int match_rob = -1;
+  rob_idx_t fp_rob[IQ_FP_DEPTH];
+
+  task automatic flip_int_uop(int t, int seq, int b, output int count, output int queue);
+    count = 0;
+    queue = -1;
+    no_flips();
+  endtask
+
+  function automatic int mem_entry(int t, int seq);
+    return -1;
+  endfunction
+
+  function automatic int fp_entry(int t, int seq);
+    return -1;
+  endfunction
+
   task automatic flip_iq_waiting(int s, int b, int max_cycles, output bit flipped);
     flipped = 1'b0;
     no_flips();
