@@ -724,7 +724,8 @@ module wb_iq_mem
 
     always_comb begin
       next.valid  = confirm[m] && (pkt_r[m].cls == CL_LOAD);
-      next.index  = IDX_W'(onehot_index(ONEHOT_MAX'(pkt_grant_r[m])));
+      // pkt_grant_r has no reset, and the parity of an empty slot is checked too
+      next.index  = pkt_valid_r[m] ? IDX_W'(onehot_index(ONEHOT_MAX'(pkt_grant_r[m]))) : '0;
       next.parity = ^{next.valid, next.index};
     end
 
