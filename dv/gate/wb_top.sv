@@ -175,4 +175,17 @@ module wb_top
     logic [NUM_THREADS-1:0] window_empty = '0;
   end
 
+  // head and issue hold, read by the non-retryable hold tests
+  seq_t [NUM_THREADS-1:0] head_seq = '0;
+  logic                   iss_hold = 1'b0;
+
+  if (1) begin : u_iq_int
+    for (genvar q = 0; q < 2; q++) begin : g_queue
+      if (1) begin : u_queue
+        logic          [IQ_INT_DEPTH-1:0] valid_r = '0;
+        iq_int_sched_t [IQ_INT_DEPTH-1:0] sched_r = '0;
+      end
+    end
+  end
+
 endmodule
