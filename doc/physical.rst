@@ -568,10 +568,9 @@ the top-level ``smoke`` test on the netlist rewritten from the cells'
 Liberty functions. The procedure is in the verification plan under
 Gate-level check.
 
-On the 94,318-cell netlist of this tree, the start from X passes (no
+On the 87,165-cell netlist of this tree, the start from X passes (no
 unknown control output and no wrong value in 36 cycles after a one-cycle
-reset). The ``smoke`` test passes on that
-netlist with 87,695 checks and none failed.
+reset). The ``smoke`` test has not yet run to its end on this netlist.
 
 Not run
 -------
@@ -579,5 +578,5 @@ Not run
 The layout of the present RTL was not run. Of the units of the earlier
 tree, only ``wb_ras`` and ``wb_replay_retry`` finished their layout, so
 routing, DRC and two-corner setup and hold have been checked on those two
-alone. The gate-level checks ran on the synthesis netlist of the earlier
-tree, not on a routed one. The full build's netlist was not simulated.
+alone. The gate-level checks ran on a synthesis netlist, not on a routed
+one. The full build's netlist was not simulated.

@@ -1709,9 +1709,12 @@ holds a placeholder at each of these paths, set to zero. A test that reads
 one gets zero, and a test that writes one (a bit flip) stops with an error,
 so only tests that use the ports alone give a result on the netlist. A new
 hierarchical reference in ``dv/tb`` needs a placeholder in the wrapper, or
-the gate build fails.
+the gate build fails. The bit-flip module is replaced by the stub
+``dv/gate/tb_flip.sv`` in the same way. Its flip tasks stop the run and its
+lookups find no entry, and every task, function or variable of
+``dv/tb/tb_flip.sv`` that a test names must also be declared in the stub.
 
-.. list-table:: Results of ``make gate`` on the reduced build (158,940 cells)
+.. list-table:: Results of ``make gate`` on the reduced build (87,165 cells)
    :header-rows: 1
    :widths: 22 30 48
 
@@ -1720,13 +1723,12 @@ the gate build fails.
      - Time
    * - Start from X
      - pass, no unknown control bit and no wrong value in 36 cycles
-     - 73 s
+     - 221 s
    * - Smoke test, seed 1
-     - pass, 87,695 checks and none failed
-     - 769 s to rewrite, flatten and build, 10 s of run
+     - not run to its end, the image build had not finished
+     - not measured
 
-Both checks ran once, on the netlist of the integrated tree before its
-last change to the free-list mask assertions, which are not synthesized.
+The start from X ran once, on the netlist of this tree.
 An earlier smoke run on the PDK flop models failed from the first issue
 (packets on the integer ports with sequence number 0 and class 0). It was
 traced to the simulation race of those models described above, not to the
