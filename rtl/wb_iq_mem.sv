@@ -741,7 +741,8 @@ module wb_iq_mem
     // a load released in its issue cycle gets no slot
     always_comb begin
       next.valid  = confirm[m] && (pkt_r[m].cls == CL_LOAD) && !(|(pkt_grant_r[m] & released));
-      next.index  = IDX_W'(onehot_index(ONEHOT_MAX'(pkt_grant_r[m])));
+      // pkt_grant_r has no reset, and the parity of an empty slot is checked too
+      next.index  = pkt_valid_r[m] ? IDX_W'(onehot_index(ONEHOT_MAX'(pkt_grant_r[m]))) : '0;
       next.parity = ^{next.valid, next.index};
     end
 
