@@ -91,7 +91,7 @@ budgets:
 	  WB_SDC=syn/constraints.sdc WB_RTL=$(CURDIR)/rtl WB_BUDGETS=syn/budgets.tcl \
 	  sta -no_init -no_splash -exit syn/budget.tcl > $(OUT)/budgets/budget.log 2>&1 || \
 	  { echo "budgets failed: $(OUT)/budgets/budget.log"; exit 1; }
-	@echo "budgets of $$(grep -c '^dict' syn/budgets.tcl) ports: syn/budgets.tcl"
+	@echo "budgets of $$(grep -c '^budget' syn/budgets.tcl) ports: syn/budgets.tcl"
 
 # The reduced build is laid out whole under CELL_LIMIT cells and unit by unit at or
 # over it. Sources are copied first, so edits made during the run do not reach it.
