@@ -87,4 +87,14 @@ module tb_flip
     no_flips();
   endtask
 
+  bit mem_copy;
+
+  task automatic flip_mem_state(int e, int field);
+    no_flips();
+  endtask
+
+  function automatic bit mem_mmio(int e);
+    return 1'b0;
+  endfunction
+
 endmodule
