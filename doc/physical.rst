@@ -685,9 +685,16 @@ above, and a unit without a row has not finished its layout.
 Gate-level check
 ----------------
 
-``make gate`` simulates the reduced build's synthesis netlist
-(``1_2_yosys.v`` of ``make synth``) before placement, so the netlist holds
-no clock tree, buffers or fill cells and the simulation has no delays.
+``make gate`` simulates the netlist that ``make pnr`` laid out. Laid out
+whole, that is the reduced build's synthesis netlist. Laid out unit by
+unit, it is the synthesis netlists of the units (``1_2_yosys.v`` of each
+unit's run in ``build/pnr``) joined by the glue of ``wb_top``, which Yosys
+synthesizes for this with the units as black boxes. The glue's unit
+instances drop their parameters, because each unit was synthesized with
+them. Without a ``make pnr`` it takes the reduced build's netlist of
+``make synth``. Every one of these netlists is taken before placement, so
+it holds no clock tree, buffers or fill cells, and the simulation has no
+delays.
 Icarus starts it from X with the ASAP7 behavioural cell models and checks
 that one reset edge leaves every control output known, and Verilator runs
 the top-level ``smoke`` test on the netlist rewritten from the cells'
