@@ -165,6 +165,7 @@ module wb_top
     ckpt_id_t                                                o_ckpt_alloc_id = '0;
     logic                                                    o_ckpt_bad = 1'b0;
     logic [NUM_THREADS-1:0][NUM_DOMAINS-1:0][ARCH_REGS-1:0] map_err = '0;
+    ptag_t [NUM_THREADS-1:0][NUM_DOMAINS-1:0][ARCH_REGS-1:0] map_tag_r = '0;
   end
 
   if (1) begin : u_rob
@@ -180,10 +181,14 @@ module wb_top
   logic                   iss_hold = 1'b0;
 
   if (1) begin : u_iq_int
+    wake_t [3:0] o_wake = '0;
     for (genvar q = 0; q < 2; q++) begin : g_queue
       if (1) begin : u_queue
         logic          [IQ_INT_DEPTH-1:0] valid_r = '0;
         iq_int_sched_t [IQ_INT_DEPTH-1:0] sched_r = '0;
+        logic          [             1:0] o_sel_valid = '0;
+        tid_t          [             1:0] o_sel_tid = '0;
+        seq_t          [             1:0] o_sel_seq = '0;
       end
     end
   end
