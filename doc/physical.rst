@@ -623,7 +623,7 @@ routed, DRC count, and the setup and hold slack of both corners) from each
 ``pnr_check.log``, and fails if any unit failed, left no result or was not
 run.
 
-.. list-table:: Layout of the reduced build by unit (``make pnr``)
+.. list-table:: Layout of the reduced build by unit (``make pnr-route`` per unit, this tree, ``syn/pnr_report.sh``)
    :header-rows: 1
    :widths: 18 9 9 8 7 10 9 10 9 11
 
@@ -638,49 +638,45 @@ run.
      - BC hold
      - Result
    * - ``wb_ras``
-     - 1,995
-     - 289.8
+     - 2,214
+     - 323.2
      - yes
      - 0
-     - +339.1
-     - +21.9
-     - +728.0
-     - +26.0
+     - +215.2
+     - +20.3
+     - +273.2
+     - +25.5
      - clean
    * - ``wb_replay_retry``
-     - 1,003
-     - 106.1
+     - 1,002
+     - 106.4
      - yes
      - 0
-     - −135.6
-     - +51.2
-     - −62.4
-     - +41.0
+     - −50.5
+     - +50.7
+     - −4.5
+     - +40.7
      - setup fails
 
 Slack is in picoseconds, and cells and area leave out fill and tap cells.
-The worst setup path of ``wb_ras`` runs from ``i_paddr`` to ``o_prdata``
-(the APB read mux), and the worst hold paths from ``i_err`` into the
-report fields. With port delays from the reference pin, clock-tree
-synthesis found no hold violation in ``wb_ras``, where the former
-constraints needed 437 hold buffers and still left -50 ps. Detailed
-routing converged to no violation, and the unit took about an hour on
-three cores of a loaded machine.
+The two units ran on two cores each, with the port budgets of
+``syn/budgets.tcl`` as committed. ``wb_ras`` met every check, and its
+clock tree again needed no hold buffer. The worst setup paths of
+``wb_replay_retry`` run from ``i_head_err`` to ``o_mcheck`` and
+``o_escalate`` through the unit, and from ``i_dec_take`` into the
+single-step counter ``step_r``. Both lie on joined paths whose budgets the
+whole build leaves nearly without slack, and the wire between ports on
+opposite sides of a small block is longer than the 15% derating covers.
+Against half the period on each side the same unit failed by -135.6 ps.
 
-The setup failures of ``wb_replay_retry`` are combinational paths from
-``i_head_err_nonretry`` to ``o_retry``, ``o_escalate`` and ``o_mcheck``.
-Both ends join other units, so each side of the unit boundary takes half
-the period and a path that runs from an input to an output of the unit in
-the same cycle is left no time at all. Such a path must either be
-registered in the RTL or be given an explicit share of the cycle between
-the units it joins. The whole path through ``wb_top`` is timed in the
-flattened synthesis, where it is not among the ten worst. 
-
-The rows above come from the layout of the tree before the structural
-area changes (the units were started at the beginning of that work, as
-the flow needs about an hour per 30,000 cells), so they are not figures
-of the present RTL. The other units run one after the other in the order
-above, and a unit without a row has not finished its layout.
+No other unit of this tree finished its layout. ``wb_recover_err`` was
+running when the figures were taken. ``wb_iq_int`` and ``wb_rat`` of the
+tree at the start of the same work, with the first budget table, ran for
+about two and a half hours on three cores each of a loaded machine and
+were stopped in the first iteration of detailed routing (about 2,000 and
+3,000 open violations), so they gave no figures. The largest units need
+more than an hour each on a quiet machine, so a full unit-by-unit run
+takes most of a working day and is best started at its beginning.
 
 Gate-level check
 ----------------
@@ -708,8 +704,8 @@ reset). The ``smoke`` test has not yet run to its end on this netlist.
 Not run
 -------
 
-The layout of the present RTL was not run. Of the units of the earlier
-tree, only ``wb_ras`` and ``wb_replay_retry`` finished their layout, so
-routing, DRC and two-corner setup and hold have been checked on those two
-alone. The gate-level checks ran on a synthesis netlist, not on a routed
-one. The full build's netlist was not simulated.
+Of the units of this tree only ``wb_ras`` and ``wb_replay_retry`` finished
+their layout, so routing, DRC and two-corner setup and hold have been
+checked on those two alone. The gate-level checks ran on a synthesis
+netlist, not on a routed one. The full build's netlist was not simulated,
+and the flattened full build was not synthesized.
