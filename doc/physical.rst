@@ -276,11 +276,11 @@ Timing
 
 The glue of ``wb_top`` and every path that crosses a unit boundary are
 checked by the flattened synthesis of the whole reduced build, timed with
-``syn/sta.tcl`` at the slow corner before placement. On the 86,273-cell
-netlist of ``make synth`` the worst setup slack is +291 ps with no failing
-endpoint. The worst paths start at a completion report (``i_cmpl``) and
-end in the banks and stale flags of the one-thread shadow queue. The path
-from a completion report into the walk state of ``wb_recover``, which
+``syn/sta.tcl`` at the slow corner before placement. On the 87,540-cell
+netlist of ``make synth`` of this tree the worst setup slack is +298 ps,
+with no failing endpoint, from the hardening sequence of ``wb_commit`` to
+the trap port (``o_trap``) and its 780 ps output budget. The path from a
+completion report into the walk state of ``wb_recover``, which
 failed by 31 ps before, now meets timing with the recovery event picked
 ahead of the branch valid.
 
@@ -345,6 +345,17 @@ queue's pop into the free vector's parity in ``wb_freelist_pool``, so they
 were dropped. That path, from the kill register of ``wb_recover`` through
 the head compare, the trap unit's machine-check request and the hold, is
 now the worst one.
+
+The table above was measured with the platform's size threshold, which
+flattens the small units (``wb_freelist``'s top, ``wb_iq_int``'s top,
+``wb_replay_retry``) into ``wb_top``. ``syn/config.mk`` now keeps every unit
+instance as a module, so that the port budgets can be read at the unit
+boundaries, and ``make budgets`` on the tree with every change of this
+section, the memory-queue state parity and the ready table's assertion
+input counts 105,845 cells with a worst slack of -110 ps. The worst path
+runs from the kill register of ``wb_recover`` into the hole flags of the
+shadow queue (``holes_r``), through logic that the threshold had merged
+into ``wb_top`` before.
 
 The earlier worst path, from the kill register of ``wb_recover`` through
 the reorder-buffer head, the retire and trap decision and the shadow room
