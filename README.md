@@ -69,12 +69,15 @@ requirements leave the reduced build's scheduler depths and checkpoint count
 free. They are set to two integer queues of eight entries, a memory queue of
 twelve and four checkpoints. The shadow queue stays 48 entries. The flow fits
 about 60,000 cells in the memory of the project machines, and the reduced
-build counts 86,273 cells, so `make pnr` lays it out unit by unit: every unit
+build counts 87,540 cells, so `make pnr` lays it out unit by unit: every unit
 instance of `wb_top` alone, from one config (`syn/config.mk`) and one SDC
-(`syn/constraints.sdc`), with the glue of `wb_top` and the joined paths
-timed by the flattened synthesis of the whole build. Under 60,000 cells it
-lays the build out whole. Only two units have finished their layout so far
-(see Measured results and Known issues).
+(`syn/constraints.sdc`). The SDC gives each port bit between two units its
+point of the cycle from `syn/budgets.tcl`, which `make budgets` derives from
+the timing of the whole reduced build with its units kept as modules, and
+the glue of `wb_top` and the joined paths are timed by the flattened
+synthesis of the whole build. Under 60,000 cells it lays the build out
+whole. Only two units of this tree have finished their layout (see Measured
+results and Known issues), so the block is not released.
 
 ## Use
 
@@ -121,13 +124,13 @@ mode, the nearest served substitute, was not needed.
 | T1, one thread, full build | 3.4 retired per cycle | 3.997 | `make test` (`t1_one`) |
 | T2, mispredict with a checkpoint | 2 cycles | 2 cycles for all 69 mispredicts of `t2_latency` (full build) | `make test` (`t2_latency`) |
 | T3, error report to refetch, 48-entry shadow queue, other thread retiring | 20 cycles | 16 cycles, with a window of exactly 48 entries at the report, thread 1 retiring 52 micro-ops meanwhile | `make test` (`err_t3`) |
-| T4, single-bit flips under traffic ending correct or in a logged machine check | 99% of 2,000 | 2,000 of 2,000 (100%), seeds 1 to 10 of 200 flips each from the `make t4` image, run side by side with the target's command line; the source checker saw no packet on a source without a value | `make t4` |
+| T4, single-bit flips under traffic ending correct or in a logged machine check | 99% of 2,000 | not re-measured on this tree, whose campaign also sends every second memory-entry flip to the payload copy; on the tree before, 2,000 of 2,000 (100%), seeds 1 to 10 of 200 flips each, and the source checker saw no packet on a source without a value | `make t4` |
 | Top-level and unit tests | every run passes, except those listed | 218 of 223 runs pass (201 top-level runs over five builds and 22 unit-testbench runs) on the tree before the flush of an unissued non-retryable head; the five failing runs are new flip tests listed in `dv/tests/known_failures.txt`. The three `nrhold` runs were added after that run and passed on their own image | `make test` |
-| Reduced build cells | under 40,000 | 86,273 (94,318 before the structural changes, 265,931 before the first area rework), with 7,940 flops, 118 clock gates and 55 register-file macros, 15,483 um² | `make synth` |
-| Full build cells | none (the full engine exceeds 40,000 cells) | not obtained: a low-priority synthesis of the tree before the structural changes was still in ABC mapping after about two hours, when the run that started it ended | `make synth` |
-| Worst setup slack at 2.6 ns, slow corner, before placement | 0 or more | +291 ps (reduced), from a completion report into the shadow-queue banks, with the decode port budgets of `syn/constraints.sdc`; the full build was not timed | `make synth` |
-| Layout of the reduced build, unit by unit | every net routed, no router DRC violation, no negative slack at WC and BC | on the tree before the structural changes: `wb_ras` clean (WC setup +339.1 ps, hold +21.9 ps; BC setup +728.0 ps, hold +26.0 ps); `wb_replay_retry` routed with no DRC violation but WC setup -135.6 ps and BC setup -62.4 ps on paths from input to output; the other ten units not finished | `make pnr` |
-| Netlist smoke test and start from X (reduced build) | pass | not run on this tree; both passed on the 94,318-cell netlist of the tree before | `make gate` |
+| Reduced build cells | under 40,000 | 87,540 (86,273 before the retire-chain and memory-queue changes, 94,318 before the structural changes, 265,931 before the first area rework); 105,845 with every unit kept as a module | `make synth`, `make budgets` |
+| Full build cells | none (the full engine exceeds 40,000 cells) | 498,817 (68,169 um²) with the units kept as modules, on the tree before the retire-chain changes; the flattened full build was not synthesized | `make synth SYNTH_BUILDS=full WB_HIER=1` |
+| Worst setup slack at 2.6 ns, slow corner, before placement | 0 or more | reduced build +298 ps flattened, -110 ps with every unit kept as a module (kill register of `wb_recover` into the shadow queue's hole flags); full build -1,145 ps with the units kept as modules, on the tree before the retire-chain changes | `make synth`, `make budgets` |
+| Layout of the reduced build, unit by unit | every net routed, no router DRC violation, no negative slack at WC and BC | `wb_ras` clean (WC setup +215.2 ps, hold +20.3 ps; BC setup +273.2 ps, hold +25.5 ps); `wb_replay_retry` routed with no DRC violation but setup -50.5 ps at WC and -4.5 ps at BC on paths joined through it; the other ten units of this tree not laid out | `make pnr-route UNIT=<unit>`, `syn/pnr_report.sh` |
+| Netlist smoke test and start from X (reduced build) | pass | start from X passes on the 87,540-cell netlist of this tree (no unknown control output after reset); the smoke test on it had not finished when these figures were taken | `make gate` |
 | RTL line and branch coverage over the test list | 90% each | 99.6% of lines (1,360 of 1,365) and 97.9% of branches (946 of 966) over the 223 runs of `make test` on the tree before the flush of an unissued non-retryable head | `make coverage` |
 | Test-plan cover points | every point reached | 20 of 20 | `make coverage` |
 | Formal proofs | every proof passes | all nine pass on this tree; `freelist_domain` and `freelist_domain_one` are bounded at depth 5, the others unbounded | `make formal` |
