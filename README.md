@@ -143,8 +143,8 @@ Per-unit figures are in `doc/physical.rst`.
 
 | Item | Reason |
 | --- | --- |
-| Reduced build over 40,000 and 60,000 cells | 86,273 cells by `make synth` (flattened) after three rounds of area work, against 94,318 before the last. Every unit is over its budget in `doc/physical.rst`. The entry wakeup compares and poison select of the schedulers, the ready table, the map reads, the masks and shadow queue of the free list, the report checks of the reorder buffer and the window compares of commit are the largest parts. The estimates of the area plan for the ready table and the free list did not follow from their changes (design review row 95). |
-| Layout incomplete | `make pnr` lays the reduced build out unit by unit. Of the units of the tree before the structural changes, `wb_ras` passed every check, `wb_replay_retry` routed cleanly but fails setup on paths from its inputs to its outputs, and the other ten did not finish. No unit of the present RTL has been laid out, and the gate-level checks ran on a synthesis netlist, not a routed one. |
+| Reduced build over 40,000 and 60,000 cells | 87,540 cells by `make synth` (flattened) after three rounds of area work and the parity of the memory queue's issue state, against 94,318 before the last round. Every unit is over its budget in `doc/physical.rst`. The entry wakeup compares and poison select of the schedulers, the ready table, the map reads, the masks and shadow queue of the free list, the report checks of the reorder buffer and the window compares of commit are the largest parts. The estimates of the area plan for the ready table and the free list did not follow from their changes (design review row 95). |
+| Layout incomplete | `make pnr` lays the reduced build out unit by unit. Of this tree, `wb_ras` passed every check and `wb_replay_retry` routed cleanly but fails setup by 50.5 ps at WC on paths that pass through it between two other units. The other ten units were not laid out, because a unit-by-unit run takes most of a working day on this machine. The gate-level checks ran on a synthesis netlist, not a routed one. |
 | Unit port budgets | A unit laid out alone takes the point of the cycle of each port bit from `syn/budgets.tcl`, which `make budgets` derives from the timing of the reduced build with its units kept as modules, with cell delays derated by 15% for placement. The budgets follow the whole build's synthesis timing, not its layout, and a unit whose own synthesis differs from its module in the whole build can still fail at its boundary. |
 | Full build timing and cells | With its units kept as modules the full build counts 498,817 cells (68,169 um²), and its worst setup slack is -1,145 ps before placement, on the retire chain from the FP shadow queue's walk buffer to the row pool, which the changes of design review row 98 cut in the reduced build. It was synthesized on the tree before those changes, and the flattened full build was not synthesized. |
 | Memory-queue payload in macros | The memory queue's payload sits in 16 register-file macros of 32 rows, of which each bank uses three. That saves about 5,000 cells but adds about 550 um² of cell area. |
