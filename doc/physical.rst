@@ -708,9 +708,14 @@ the top-level ``smoke`` test on the netlist rewritten from the cells'
 Liberty functions. The procedure is in the verification plan under
 Gate-level check.
 
-On the 87,165-cell netlist of this tree, the start from X passes (no
-unknown control output and no wrong value in 36 cycles after a one-cycle
-reset). The ``smoke`` test has not yet run to its end on this netlist.
+On the 87,540-cell netlist of ``make synth`` of this tree the start from X
+passes (no unknown control output and no wrong value in 36 cycles after a
+one-cycle reset), and the ``smoke`` test passes with 87,695 checks and none
+failed. Before, the report ring of the memory queue took its slot index from
+a grant flop without reset even when the slot was empty, and the parity
+check of the empty slot then carried X into the error report and from there
+into the hardening and rollback outputs. The joined netlist of the laid-out
+units was not checked, because only two units of this tree were laid out.
 
 Not run
 -------

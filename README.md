@@ -130,7 +130,7 @@ mode, the nearest served substitute, was not needed.
 | Full build cells | none (the full engine exceeds 40,000 cells) | 498,817 (68,169 um²) with the units kept as modules, on the tree before the retire-chain changes; the flattened full build was not synthesized | `make synth SYNTH_BUILDS=full WB_HIER=1` |
 | Worst setup slack at 2.6 ns, slow corner, before placement | 0 or more | reduced build +298 ps flattened, -110 ps with every unit kept as a module (kill register of `wb_recover` into the shadow queue's hole flags); full build -1,145 ps with the units kept as modules, on the tree before the retire-chain changes | `make synth`, `make budgets` |
 | Layout of the reduced build, unit by unit | every net routed, no router DRC violation, no negative slack at WC and BC | `wb_ras` clean (WC setup +215.2 ps, hold +20.3 ps; BC setup +273.2 ps, hold +25.5 ps); `wb_replay_retry` routed with no DRC violation but setup -50.5 ps at WC and -4.5 ps at BC on paths joined through it; the other ten units of this tree not laid out | `make pnr-route UNIT=<unit>`, `syn/pnr_report.sh` |
-| Netlist smoke test and start from X (reduced build) | pass | start from X passes on the 87,540-cell netlist of this tree (no unknown control output after reset); the smoke test on it had not finished when these figures were taken | `make gate` |
+| Netlist smoke test and start from X (reduced build) | pass | both pass on the 87,540-cell synthesis netlist of this tree: no unknown control output in 36 cycles after a one-cycle reset, and `smoke` with 87,695 checks and none failed; the units' own netlists of `make pnr` were not joined and checked, because only two units were laid out | `make gate` |
 | RTL line and branch coverage over the test list | 90% each | 99.6% of lines (1,360 of 1,365) and 97.9% of branches (946 of 966) over the 223 runs of `make test` on the tree before the flush of an unissued non-retryable head | `make coverage` |
 | Test-plan cover points | every point reached | 20 of 20 | `make coverage` |
 | Formal proofs | every proof passes | all nine pass on this tree; `freelist_domain` and `freelist_domain_one` are bounded at depth 5, the others unbounded | `make formal` |
