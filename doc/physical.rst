@@ -658,6 +658,16 @@ run.
      - +273.2
      - +25.5
      - clean
+   * - ``wb_recover_err``
+     - 2,972
+     - 328.6
+     - yes
+     - 0
+     - +37.4
+     - +19.0
+     - +402.4
+     - +28.5
+     - clean
    * - ``wb_replay_retry``
      - 1,002
      - 106.4
@@ -670,9 +680,10 @@ run.
      - setup fails
 
 Slack is in picoseconds, and cells and area leave out fill and tap cells.
-The two units ran on two cores each, with the port budgets of
-``syn/budgets.tcl`` as committed. ``wb_ras`` met every check, and its
-clock tree again needed no hold buffer. The worst setup paths of
+The units ran one after the other on two cores each, with the port
+budgets of ``syn/budgets.tcl`` as committed. ``wb_ras`` and
+``wb_recover_err`` met every check, and the clock tree of ``wb_ras`` again
+needed no hold buffer. The worst setup paths of
 ``wb_replay_retry`` run from ``i_head_err`` to ``o_mcheck`` and
 ``o_escalate`` through the unit, and from ``i_dec_take`` into the
 single-step counter ``step_r``. Both lie on joined paths whose budgets the
@@ -680,8 +691,8 @@ whole build leaves nearly without slack, and the wire between ports on
 opposite sides of a small block is longer than the 15% derating covers.
 Against half the period on each side the same unit failed by -135.6 ps.
 
-No other unit of this tree finished its layout. ``wb_recover_err`` was
-running when the figures were taken. ``wb_iq_int`` and ``wb_rat`` of the
+No other unit of this tree finished its layout. ``wb_replay`` was running
+when the figures were taken. ``wb_iq_int`` and ``wb_rat`` of the
 tree at the start of the same work, with the first budget table, ran for
 about two and a half hours on three cores each of a loaded machine and
 were stopped in the first iteration of detailed routing (about 2,000 and
@@ -720,8 +731,8 @@ units was not checked, because only two units of this tree were laid out.
 Not run
 -------
 
-Of the units of this tree only ``wb_ras`` and ``wb_replay_retry`` finished
-their layout, so routing, DRC and two-corner setup and hold have been
-checked on those two alone. The gate-level checks ran on a synthesis
+Of the units of this tree only ``wb_ras``, ``wb_recover_err`` and
+``wb_replay_retry`` finished their layout, so routing, DRC and two-corner
+setup and hold have been checked on those three alone. The gate-level checks ran on a synthesis
 netlist, not on a routed one. The full build's netlist was not simulated,
 and the flattened full build was not synthesized.
