@@ -726,7 +726,7 @@ failed. Before, the report ring of the memory queue took its slot index from
 a grant flop without reset even when the slot was empty, and the parity
 check of the empty slot then carried X into the error report and from there
 into the hardening and rollback outputs. The joined netlist of the laid-out
-units was not checked, because only two units of this tree were laid out.
+units was not checked, because only three units of this tree were laid out.
 
 Not run
 -------
