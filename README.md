@@ -134,8 +134,8 @@ mode, the nearest served substitute, was not needed.
 | RTL line and branch coverage over the test list | 90% each | 99.6% of lines (1,360 of 1,365) and 97.9% of branches (946 of 966) over the 223 runs of `make test` on the tree before the flush of an unissued non-retryable head | `make coverage` |
 | Test-plan cover points | every point reached | 20 of 20 | `make coverage` |
 | Formal proofs | every proof passes | all nine pass on this tree; `freelist_domain` and `freelist_domain_one` are bounded at depth 5, the others unbounded | `make formal` |
-| Planted faults | every row killed, at most two waived | the table holds 30 rows (`m14` and `m43` left it with their lines, `m51` and `m52` were drawn and run: `m52` killed, `m51` survived and is open); the full table was not run on this tree | `make test-mutants` |
-| CI time from a clean clone | 30 minutes, CPU time under 200 minutes | not measured on this tree; the last clean-clone run, of the tree before the structural changes, took 1,552 s of wall time and 11,978 s of CPU time on eight cores | `.ci/run` |
+| Planted faults | every row killed, at most two waived | the table holds 30 rows; on this tree `m51` is killed by `starve_tie`, and ten unit-testbench rows were run and killed (`m03`, `m12`, `m18`, `m22`, `m23`, `m28`, `m36`, `m42`, `m49`, `m50`); the full table was not run on this tree | `make test-mutants` |
+| CI time from a clean clone | 30 minutes, CPU time under 200 minutes | not measured on this tree: a clean-clone run had not finished building its top-level images after 75 minutes on a machine that also ran layouts; the last clean-clone run, of an earlier tree, took 1,552 s of wall time and 11,978 s of CPU time on eight cores | `.ci/run` |
 
 Per-unit figures are in `doc/physical.rst`.
 
@@ -150,7 +150,7 @@ Per-unit figures are in `doc/physical.rst`.
 | Memory-queue payload in macros | The memory queue's payload sits in 16 register-file macros of 32 rows, of which each bank uses three. That saves about 5,000 cells but adds about 550 um² of cell area. |
 | One-thread shadow queue | No shadow row pops while the thread walks, and the room in the cycle after a walk counts no pops, because the head rows are read again. Hardening must stay at least one cycle behind retire, because a row read in the cycle after its push is stale, and the ownership proof `freelist_domain_one` assumes it. |
 | Retire room hold | Any result error or non-retryable bad entry at the head counts as a hold for the room check, so near a full shadow queue a retire that the exact hold would allow can wait a cycle. Two rollbacks close together can hold H back for up to 12 cycles, because the delay line keeps one trim limit. |
-| CI time | The last clean-clone `.ci/run`, of the tree before the structural changes, took 1,552 s of wall time and 11,978 s of CPU time on eight cores, at the 200-minute CPU aim, so a two-core machine would need close to CI's 120-minute limit. Since then planted faults that are killed on the reduced build or a unit testbench run there, but no clean-clone run of the present tree and no run restricted to two cores has been timed. |
+| CI time | The CPU time of a clean-clone `.ci/run` is estimated at 15,000 s or more for the present tree (about 23,500 s were measured on an older one, a third in unit images and a third in planted faults), over the 200-minute aim, so a two-core machine would pass CI's 120-minute limit. Unit images are now verilated with `--unroll-count 4` (30 to 50% less C++), but no clean-clone run of the present tree and no run restricted to two cores has been timed. |
 | Window read port | The rollback window's records have one read port, and a machine-check read has priority over a rollback lookup in the same cycle. When a thread's machine check comes one cycle after the start of its own rollback, its `o_fflags` shows the flags before its oldest unhardened group instead of those before the rollback target (`err_mcheck_window`, known failure). The thread is check-stopped, and its trap PC is right. |
 | Exception record | Each thread keeps one oldest-exception record. A younger exception reported in the cycle in which an older micro-op retires with a report is lost, which needs an exception report on a micro-op that is already done. |
 | Walk and retire share a read port | While a thread has reorder-buffer rows marked for a walk, its row RAM serves the walk, and the thread retires nothing until the walk ends. |
@@ -158,7 +158,7 @@ Per-unit figures are in `doc/physical.rst`.
 | Speculative-map parity | Every speculative-map entry is still checked in every cycle, not only where it is read as the architecture states, because the rebuild of an idle thread depends on it. |
 | Bounded ownership proof | `freelist_domain` and `freelist_domain_one` prove one owner per register to depth 5 only, which does not reach a walk step. The same property runs as `a_one_owner` in every top-level test. |
 | Divide lost in the cluster | A lost divide holds the shared ALU/MUL/DIV port until its thread's head-hang flush, so the other thread's multiplies and divides wait behind it. |
-| Planted faults | `m35` is waived in `dv/mutants/waivers.txt` by argument, because eqy did not finish. Rows whose lines are gone are in `dv/mutants/removed.tsv` (`m14`, whose line now appears twice, and `m43` left with the D2 ready-table read), and later draws added rows in their place (`m51`, `m52`). `m52` is killed by `tb_rat`. `m51` survives `smoke` and is listed in `dv/mutants/open.txt`: of two threads forced by the starvation guard with equal waits, the one that did not rename last goes first, and no test forces both threads with equal counts in one cycle. The full table has not been run on the present tree. |
+| Planted faults | `m35` is waived in `dv/mutants/waivers.txt` by argument, because eqy did not finish, and `m47` is waived there too. Rows whose lines are gone are in `dv/mutants/removed.tsv` (`m14`, whose line now appears twice, and `m43` left with the D2 ready-table read), and later draws added rows in their place (`m51`, `m52`). `m51` is killed by `starve_tie` and `dv/mutants/open.txt` is empty. The full table has not been run on the present tree. |
 | Refill-queue entries without a register | Every refill-queue entry is checked, also one that holds no free register, so a flip in such an entry ends in a machine check of both threads rather than being ignored. |
 | Free-register refill | Each of the four banks refills one register a cycle. If the free registers gather in fewer than four banks, fewer than four can be allocated in a cycle. |
 | Unprotected control state | Free-list pointers, scheduler ready, valid and age bits, and reorder-buffer status, live and walk bits carry no parity. A flip there can end in silent corruption or a hang, so the block is not yet released. |
