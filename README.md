@@ -150,7 +150,7 @@ Per-unit figures are in `doc/physical.rst`.
 | Memory-queue payload in macros | The memory queue's payload sits in 16 register-file macros of 32 rows, of which each bank uses three. That saves about 5,000 cells but adds about 550 um² of cell area. |
 | One-thread shadow queue | No shadow row pops while the thread walks, and the room in the cycle after a walk counts no pops, because the head rows are read again. Hardening must stay at least one cycle behind retire, because a row read in the cycle after its push is stale, and the ownership proof `freelist_domain_one` assumes it. |
 | Retire room hold | Any result error or non-retryable bad entry at the head counts as a hold for the room check, so near a full shadow queue a retire that the exact hold would allow can wait a cycle. Two rollbacks close together can hold H back for up to 12 cycles, because the delay line keeps one trim limit. |
-| CI time | The CPU time of a clean-clone `.ci/run` is estimated at 15,000 s or more for the present tree (about 23,500 s were measured on an older one, a third in unit images and a third in planted faults), over the 200-minute aim, so a two-core machine would pass CI's 120-minute limit. Unit images are now verilated with `--unroll-count 4` (30 to 50% less C++), but no clean-clone run of the present tree and no run restricted to two cores has been timed. |
+| CI time | The last clean-clone `.ci/run`, of an earlier tree, took 11,978 s of CPU time on eight cores, at the 200-minute aim, so a two-core machine would need close to CI's 120-minute limit. Unit images are now verilated with `--unroll-count 4` (30 to 50% less C++), while this tree adds tests. No clean-clone run of the present tree and no run restricted to two cores has been timed. |
 | Window read port | The rollback window's records have one read port, and a machine-check read has priority over a rollback lookup in the same cycle. When a thread's machine check comes one cycle after the start of its own rollback, its `o_fflags` shows the flags before its oldest unhardened group instead of those before the rollback target (`err_mcheck_window`, known failure). The thread is check-stopped, and its trap PC is right. |
 | Exception record | Each thread keeps one oldest-exception record. A younger exception reported in the cycle in which an older micro-op retires with a report is lost, which needs an exception report on a micro-op that is already done. |
 | Walk and retire share a read port | While a thread has reorder-buffer rows marked for a walk, its row RAM serves the walk, and the thread retires nothing until the walk ends. |
