@@ -668,6 +668,16 @@ run.
      - +402.4
      - +28.5
      - clean
+   * - ``wb_replay``
+     - 1,833
+     - 239.3
+     - yes
+     - 0
+     - +451.9
+     - +10.6
+     - +546.2
+     - +21.3
+     - clean
    * - ``wb_replay_retry``
      - 1,002
      - 106.4
@@ -681,8 +691,8 @@ run.
 
 Slack is in picoseconds, and cells and area leave out fill and tap cells.
 The units ran one after the other on two cores each, with the port
-budgets of ``syn/budgets.tcl`` as committed. ``wb_ras`` and
-``wb_recover_err`` met every check, and the clock tree of ``wb_ras`` again
+budgets of ``syn/budgets.tcl`` as committed. ``wb_ras``, ``wb_recover_err``
+and ``wb_replay`` met every check, and the clock tree of ``wb_ras`` again
 needed no hold buffer. The worst setup paths of
 ``wb_replay_retry`` run from ``i_head_err`` to ``o_mcheck`` and
 ``o_escalate`` through the unit, and from ``i_dec_take`` into the
@@ -691,8 +701,12 @@ whole build leaves nearly without slack, and the wire between ports on
 opposite sides of a small block is longer than the 15% derating covers.
 Against half the period on each side the same unit failed by -135.6 ps.
 
-No other unit of this tree finished its layout. ``wb_replay`` was running
-when the figures were taken. ``wb_iq_int`` and ``wb_rat`` of the
+``wb_dispatch`` stopped at pin placement, because its 2,548 port bits need
+more positions (1,752) than the edge of a die at 45% utilization offers
+(a perimeter of about 245 um instead of 174 um). Such a unit needs its die
+area set from its port count rather than from its cells. No other unit of
+this tree finished its layout, and ``wb_recover`` was running when the
+figures were taken. ``wb_iq_int`` and ``wb_rat`` of the
 tree at the start of the same work, with the first budget table, ran for
 about two and a half hours on three cores each of a loaded machine and
 were stopped in the first iteration of detailed routing (about 2,000 and
@@ -726,13 +740,13 @@ failed. Before, the report ring of the memory queue took its slot index from
 a grant flop without reset even when the slot was empty, and the parity
 check of the empty slot then carried X into the error report and from there
 into the hardening and rollback outputs. The joined netlist of the laid-out
-units was not checked, because only three units of this tree were laid out.
+units was not checked, because only four units of this tree were laid out.
 
 Not run
 -------
 
-Of the units of this tree only ``wb_ras``, ``wb_recover_err`` and
-``wb_replay_retry`` finished their layout, so routing, DRC and two-corner
-setup and hold have been checked on those three alone. The gate-level checks ran on a synthesis
+Of the units of this tree only ``wb_ras``, ``wb_recover_err``, ``wb_replay``
+and ``wb_replay_retry`` finished their layout, so routing, DRC and two-corner
+setup and hold have been checked on those four alone. The gate-level checks ran on a synthesis
 netlist, not on a routed one. The full build's netlist was not simulated,
 and the flattened full build was not synthesized.

@@ -76,7 +76,7 @@ point of the cycle from `syn/budgets.tcl`, which `make budgets` derives from
 the timing of the whole reduced build with its units kept as modules, and
 the glue of `wb_top` and the joined paths are timed by the flattened
 synthesis of the whole build. Under 60,000 cells it lays the build out
-whole. Only three units of this tree have finished their layout (see Measured
+whole. Only four units of this tree have finished their layout (see Measured
 results and Known issues), so the block is not released.
 
 ## Use
@@ -129,8 +129,8 @@ mode, the nearest served substitute, was not needed.
 | Reduced build cells | under 40,000 | 87,540 (86,273 before the retire-chain and memory-queue changes, 94,318 before the structural changes, 265,931 before the first area rework); 105,845 with every unit kept as a module | `make synth`, `make budgets` |
 | Full build cells | none (the full engine exceeds 40,000 cells) | 498,817 (68,169 um²) with the units kept as modules, on the tree before the retire-chain changes; the flattened full build was not synthesized | `make synth SYNTH_BUILDS=full WB_HIER=1` |
 | Worst setup slack at 2.6 ns, slow corner, before placement | 0 or more | reduced build +298 ps flattened, -110 ps with every unit kept as a module (kill register of `wb_recover` into the shadow queue's hole flags); full build -1,145 ps with the units kept as modules, on the tree before the retire-chain changes | `make synth`, `make budgets` |
-| Layout of the reduced build, unit by unit | every net routed, no router DRC violation, no negative slack at WC and BC | `wb_ras` clean (WC setup +215.2 ps, hold +20.3 ps; BC setup +273.2 ps, hold +25.5 ps); `wb_recover_err` clean (WC +37.4 / +19.0 ps, BC +402.4 / +28.5 ps); `wb_replay_retry` routed with no DRC violation but setup -50.5 ps at WC and -4.5 ps at BC on paths joined through it; the other nine units of this tree not laid out | `make pnr-route UNIT=<unit>`, `syn/pnr_report.sh` |
-| Netlist smoke test and start from X (reduced build) | pass | both pass on the 87,540-cell synthesis netlist of this tree: no unknown control output in 36 cycles after a one-cycle reset, and `smoke` with 87,695 checks and none failed; the units' own netlists of `make pnr` were not joined and checked, because only three units were laid out | `make gate` |
+| Layout of the reduced build, unit by unit | every net routed, no router DRC violation, no negative slack at WC and BC | `wb_ras` clean (WC setup +215.2 ps, hold +20.3 ps; BC setup +273.2 ps, hold +25.5 ps); `wb_recover_err` clean (WC +37.4 / +19.0 ps, BC +402.4 / +28.5 ps); `wb_replay` clean (WC +451.9 / +10.6 ps, BC +546.2 / +21.3 ps); `wb_replay_retry` routed with no DRC violation but setup -50.5 ps at WC and -4.5 ps at BC on paths joined through it; `wb_dispatch` stopped at pin placement (2,548 port bits for 1,752 positions on the die edge); the other seven units of this tree not laid out | `make pnr-route UNIT=<unit>`, `syn/pnr_report.sh` |
+| Netlist smoke test and start from X (reduced build) | pass | both pass on the 87,540-cell synthesis netlist of this tree: no unknown control output in 36 cycles after a one-cycle reset, and `smoke` with 87,695 checks and none failed; the units' own netlists of `make pnr` were not joined and checked, because only four units were laid out | `make gate` |
 | RTL line and branch coverage over the test list | 90% each | 99.6% of lines (1,360 of 1,365) and 97.9% of branches (946 of 966) over the 223 runs of `make test` on the tree before the flush of an unissued non-retryable head | `make coverage` |
 | Test-plan cover points | every point reached | 20 of 20 | `make coverage` |
 | Formal proofs | every proof passes | all nine pass on this tree; `freelist_domain` and `freelist_domain_one` are bounded at depth 5, the others unbounded | `make formal` |
@@ -144,7 +144,7 @@ Per-unit figures are in `doc/physical.rst`.
 | Item | Reason |
 | --- | --- |
 | Reduced build over 40,000 and 60,000 cells | 87,540 cells by `make synth` (flattened) after three rounds of area work and the parity of the memory queue's issue state, against 94,318 before the last round. Every unit is over its budget in `doc/physical.rst`. The entry wakeup compares and poison select of the schedulers, the ready table, the map reads, the masks and shadow queue of the free list, the report checks of the reorder buffer and the window compares of commit are the largest parts. The estimates of the area plan for the ready table and the free list did not follow from their changes (design review row 95). |
-| Layout incomplete | `make pnr` lays the reduced build out unit by unit. Of this tree, `wb_ras` and `wb_recover_err` passed every check and `wb_replay_retry` routed cleanly but fails setup by 50.5 ps at WC on paths that pass through it between two other units. The other nine units were not laid out, because a unit-by-unit run takes most of a working day on this machine. The gate-level checks ran on a synthesis netlist, not a routed one. |
+| Layout incomplete | `make pnr` lays the reduced build out unit by unit. Of this tree, `wb_ras`, `wb_recover_err` and `wb_replay` passed every check, `wb_replay_retry` routed cleanly but fails setup by 50.5 ps at WC on paths that pass through it between two other units, and `wb_dispatch` stopped at pin placement because its ports need a larger die edge than its cells give. The other seven units were not laid out, because a unit-by-unit run takes most of a working day on this machine. The gate-level checks ran on a synthesis netlist, not a routed one. |
 | Unit port budgets | A unit laid out alone takes the point of the cycle of each port bit from `syn/budgets.tcl`, which `make budgets` derives from the timing of the reduced build with its units kept as modules, with cell delays derated by 15% for placement. The budgets follow the whole build's synthesis timing, not its layout, and a unit whose own synthesis differs from its module in the whole build can still fail at its boundary. |
 | Full build timing and cells | With its units kept as modules the full build counts 498,817 cells (68,169 um²), and its worst setup slack is -1,145 ps before placement, on the retire chain from the FP shadow queue's walk buffer to the row pool, which the changes of design review row 98 cut in the reduced build. It was synthesized on the tree before those changes, and the flattened full build was not synthesized. |
 | Memory-queue payload in macros | The memory queue's payload sits in 16 register-file macros of 32 rows, of which each bank uses three. That saves about 5,000 cells but adds about 550 um² of cell area. |
