@@ -71,24 +71,6 @@ module wb_dispatch
   localparam int CAP_W = 8;
   localparam int PC_STEP_W = 2;
 
-  // scheduler lane held in D2, its poison comes from the D2 table read
-  typedef struct packed {
-    tid_t                tid;
-    rob_idx_t            rob;
-    seq_t                seq;
-    uop_class_e          cls;
-    logic [CTRL_W-1:0]   ctrl;
-    logic [IMM_W-1:0]    imm;
-    vaddr_t              pc;
-    logic                pc_used;
-    logic [NUM_SRC-1:0]  src_valid;
-    ptag_t [NUM_SRC-1:0] src;
-    logic [NUM_SRC-1:0]  src_ready;
-    logic                dst_valid;
-    ptag_t               dst;
-    logic                at_head;
-  } d2_uop_t;
-
   // pipeline registers
   logic                                     d1_valid_r;
   tid_t                                     d1_tid_r;
@@ -100,7 +82,7 @@ module wb_dispatch
   logic     [  RENAME_W-1:1][PC_STEP_W-1:0] d2_pc_step_r;
   logic     [  RENAME_W-1:0]                d2_rob_lane_r;
   logic     [  RENAME_W-1:0]                d2_rob_done_r;
-  d2_uop_t  [  RENAME_W-1:0]                d2_iq_uop_r;
+  iq_uop_t  [  RENAME_W-1:0]                d2_iq_uop_r;
   logic     [NUM_QUEUES-1:0][ RENAME_W-1:0] d2_iq_wr_r;
 
   // stage kills
@@ -448,7 +430,7 @@ module wb_dispatch
 
   // renamed group into D2
   rob_wr_t [RENAME_W-1:0] rob_wr_nxt;
-  d2_uop_t [RENAME_W-1:0] iq_uop_nxt;
+  iq_uop_t [RENAME_W-1:0] iq_uop_nxt;
 
   always_comb begin
     for (int l = 0; l < RENAME_W; l++) begin
@@ -476,6 +458,7 @@ module wb_dispatch
       end
       iq_uop_nxt[l].src = i_rat_src_tag[l];
       iq_uop_nxt[l].src_ready = i_rat_src_ready[l];
+      iq_uop_nxt[l].src_poison = '0;
       iq_uop_nxt[l].dst_valid = o_d1_lane[l].uop.dst.valid;
       iq_uop_nxt[l].dst = i_fl_new_tag[l];
       iq_uop_nxt[l].at_head = o_d1_lane[l].uop.nonretry;
@@ -547,20 +530,8 @@ module wb_dispatch
   // sources with this cycle's ready table read, which has the wakeup bus applied
   always_comb begin
     for (int l = 0; l < RENAME_W; l++) begin
-      o_d2_src_tag[l]          = d2_iq_uop_r[l].src;
-      o_iq_wr_uop[l].tid       = d2_iq_uop_r[l].tid;
-      o_iq_wr_uop[l].rob       = d2_iq_uop_r[l].rob;
-      o_iq_wr_uop[l].seq       = d2_iq_uop_r[l].seq;
-      o_iq_wr_uop[l].cls       = d2_iq_uop_r[l].cls;
-      o_iq_wr_uop[l].ctrl      = d2_iq_uop_r[l].ctrl;
-      o_iq_wr_uop[l].imm       = d2_iq_uop_r[l].imm;
-      o_iq_wr_uop[l].pc        = d2_iq_uop_r[l].pc;
-      o_iq_wr_uop[l].pc_used   = d2_iq_uop_r[l].pc_used;
-      o_iq_wr_uop[l].src_valid = d2_iq_uop_r[l].src_valid;
-      o_iq_wr_uop[l].src       = d2_iq_uop_r[l].src;
-      o_iq_wr_uop[l].dst_valid = d2_iq_uop_r[l].dst_valid;
-      o_iq_wr_uop[l].dst       = d2_iq_uop_r[l].dst;
-      o_iq_wr_uop[l].at_head   = d2_iq_uop_r[l].at_head;
+      o_d2_src_tag[l] = d2_iq_uop_r[l].src;
+      o_iq_wr_uop[l]  = d2_iq_uop_r[l];
       for (int s = 0; s < NUM_SRC; s++) begin
         o_iq_wr_uop[l].src_ready[s]  = d2_iq_uop_r[l].src_ready[s] || i_d2_src_ready[l][s];
         o_iq_wr_uop[l].src_poison[s] = d2_iq_uop_r[l].src_ready[s] ? '0 : i_d2_src_poison[l][s];
