@@ -155,9 +155,10 @@ gate:
 	fi; \
 	dv/gate/run.sh $$netlist $(GATE_OUT)
 
-# T4 bit-flip campaign on the full build, 200 flips per seed
+# T4 bit-flip campaign on the full build, 200 flips per seed, T4_JOBS seeds at a time
 T4_SEEDS := 1 2 3 4 5 6 7 8 9 10
 T4_OUT   := $(OUT)/t4
+T4_JOBS  ?= 4
 
 # built like the test image, so after make test the compiler cache holds every object
 t4:
@@ -165,9 +166,10 @@ t4:
 	root=$(CURDIR); source scripts/verilator_env.sh; \
 	  verilate tb -f rtl/wb_full.f -f dv/tb/tb.f --top-module tb_top -Mdir $(T4_OUT)/full \
 	  > $(T4_OUT)/build.log 2>&1
+	@printf '%s\n' $(T4_SEEDS) | xargs -P $(T4_JOBS) -I{} sh -c '$(T4_OUT)/full/Vtb_top +TEST=flip_campaign \
+	  +FLIPS=200 +verilator+rand+reset+2 +verilator+seed+{} +verilator+coverage+file+$(T4_OUT)/seed{}.dat \
+	  > $(T4_OUT)/seed{}.log 2>&1' || true
 	@for s in $(T4_SEEDS); do \
-	  $(T4_OUT)/full/Vtb_top +TEST=flip_campaign +FLIPS=200 +verilator+rand+reset+2 \
-	    +verilator+seed+$$s +verilator+coverage+file+$(T4_OUT)/seed$$s.dat > $(T4_OUT)/seed$$s.log 2>&1; \
 	  grep -a -h "^MEASURE T4" $(T4_OUT)/seed$$s.log || echo "seed $$s: no T4 line"; \
 	done | awk '/^MEASURE T4/ { ok += $$3 * $$5 / 100; n += $$5; print } !/^MEASURE/ { bad = 1; print } \
 	  END { if (n > 0) printf "T4: %.0f of %d flips correct or machine-checked (%.1f%%)\n", ok, n, 100 * ok / n; \
