@@ -762,6 +762,15 @@ affected unless the error was in a shared structure (free list, shadow
 queue). The syndrome register logs the first error report, and the
 machine-check counter counts the entries into check-stop.
 
+``o_fflags`` follows the retire point. A retired FP micro-op accrues its
+flags into it or replaces them, and a rollback to X restores the flags as
+of X, the value left by the micro-ops older than X, because the retires from
+X on are undone. The restored value is on ``o_fflags`` from the second cycle
+after the rollback start. A machine check does not change the flags. A
+thread that is check-stopped after its own rollback has started therefore
+shows the flags as of the rollback target until reset, even when its
+machine-check kill comes in the cycle after the start.
+
 Retire trace
 ------------
 

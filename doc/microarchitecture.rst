@@ -881,25 +881,30 @@ cut. Its fields are taken through that one-hot select, with no rotation of
 the compare results. A non-retryable micro-op retires only as the first
 lane of its group, so one bit per group is enough. The lane valid bits sit
 in plain flops because a trim rewrites them in every group, and the rest of
-these flops sit behind one row clock gate per group. The group's record
-holds the PC of its first lane, a 4-bit offset for each later lane, each
-lane's FP flags and write-flag bit, and the thread's FP flags before the
-group (80 bits). A build without FP writes the flag fields as zero and
-restores no flags. The record is written at the push into a ``wb_ram_1r1w`` of 16
-rows and read a cycle after the lookup, and the PC of the lane read is the
-first PC plus its offset. The offsets are the differences of the low four
-PC bits, which is exact because the lanes of a row have consecutive PCs
-(at most 4 bytes apart), and an assertion checks that at every push. The
-record array is mapped to a register-file macro in every build.
+these flops sit behind one row clock gate per group. The group's record is
+written at the push into two ``wb_ram_1r1w`` arrays of 16 rows, each with
+its own read port, and read a cycle after the lookup. The PC array holds
+the PC of the first lane and the step in halfwords from each lane to the
+next (45 bits), as the reorder buffer's PC array does, and the PC of the
+lane read is the first PC plus the steps up to it. The steps are exact
+because the lanes of a row have the same PC or one 2 or 4 bytes further on,
+and an assertion checks that at every push. The flag array holds each
+lane's FP flags and write-flag bit and the thread's FP flags before the
+group (29 bits). A build without FP has no flag array and restores no
+flags. Both arrays are mapped to a register-file macro.
 
-The array has one read port, used by a rollback start and by the cycle
-before a machine-check kill. A rollback start reads the group found at the
-cut, and the refetch PC and the FP flags to restore follow in the next
-cycle. In the cycle before a machine-check kill (``o_mcheck_next`` of
-``wb_recover``) the oldest unhardened group is read, and H of the thread
+A rollback start reads the group found at the cut from both arrays, and the
+refetch PC and the FP flags to restore follow in the next cycle. In the
+cycle before a machine-check kill (``o_mcheck_next`` of ``wb_recover``) the
+PC array reads the oldest unhardened group instead, and H of the thread
 holds in that cycle, so the group is still the oldest when the trap names
 its PC. A group pushed in that cycle is not yet in the array, and its PC is
-taken from a bypass register instead.
+taken from a bypass register instead. The flag array is read by a rollback
+start alone. A rollback that starts in the cycle before a machine-check
+kill of its own thread therefore still restores the flags as of its target,
+and the check-stopped thread keeps them. Its refetch PC is then the PC of
+the oldest group, which is never used, because the machine check ends the
+rollback.
 
 An exception or interrupt is taken at the head once the thread's window is
 empty. ``wb_commit_trap`` requests the flush, and the trap goes out together
@@ -1168,7 +1173,7 @@ X - 1 while the walk runs, and ``wb_freelist`` starts the walk of the
 thread's shadow entries at and after X (see Shadow queue and walk
 buffer). In the same cycle the window ring looks X up for the
 non-retryable check and drops the lanes at and after X, and the refetch PC
-and the FP flags to restore follow from its record array in the next
+and the FP flags to restore follow from its record arrays in the next
 cycle. A retired non-retryable micro-op at or after X
 turns the rollback into a machine check (``ES_ROLLBACK_NR``). When
 ``o_rb_done`` arrives, ``wb_recover`` copies the committed map into the

@@ -1416,7 +1416,9 @@ dropped micro-op and the recovery kill meet.
        clears), and thread 1 retires nothing more. Then, and in one-thread
        builds only, it is on thread 0 itself, which must check-stop with
        the trap PC of its window as the rollback left it and no refetch,
-       while thread 1 finishes. Both kills must come two cycles after their
+       while thread 1 finishes. When its rollback started first,
+       ``o_fflags`` of the stopped thread must then hold the reference
+       model's flags as of the rollback target. Both kills must come two cycles after their
        reports, ``SYND`` must hold ``ES_UNKNOWN_TAG`` of the checked thread
        as a machine check, ``CNT_MCHECK`` must be 1 and, with the reports in
        different cycles, ``CNT_CE`` 2.

@@ -33,18 +33,22 @@ module wb_commit_window
     output vaddr_t o_oldest_pc
 );
 
-  // the lanes of a row have consecutive pcs, so a lane is at most 4 bytes past the one before
-  localparam int PC_OFF_W = 4;
+  // the lanes of a row have consecutive pcs, so each lane is 0, 1 or 2 halfwords past the one
+  // before
+  localparam int STEP_W = 2;
+  localparam int OFFSET_W = 3;
 
-  typedef logic [PC_OFF_W-1:0] pc_off_t;
-
+  // records, pc and flags apart
   typedef struct packed {
     vaddr_t pc;
-    pc_off_t [RETIRE_W-1:1] pc_off;
+    logic [RETIRE_W-1:1][STEP_W-1:0] step;
+  } pc_record_t;
+
+  typedef struct packed {
     fflags_t fflags_before;
     fflags_t [RETIRE_W-1:0] fflags;
     logic [RETIRE_W-1:0] fflags_wr;
-  } record_t;
+  } flag_record_t;
 
   typedef enum logic [1:0] {
     OLDEST_PUSH   = 2'd0,
@@ -59,9 +63,8 @@ module wb_commit_window
   typedef logic [NEAR_W-1:0] near_t;
 
   localparam int CNT_W = WIN_W + 1;
-  localparam int RECORD_W = $bits(record_t);
-  // the records go to a regfile macro in every build
-  localparam int RECORD_MACRO_BITS = 1024;
+  // both arrays go to a regfile macro in every build
+  localparam int RECORD_MACRO_BITS = 256;
 
   // lookup state in flops
   logic        [WIN_GROUPS-1:0]               live_r;
@@ -95,13 +98,14 @@ module wb_commit_window
   logic                                       found;
 
   // record read
-  record_t                                    push_record;
-  record_t                                    record_rd;
+  pc_record_t                                 push_pc_record;
+  pc_record_t                                 pc_record_rd;
+  flag_record_t                               flag_record_rd;
   logic                                       read_en;
   logic        [     WIN_W-1:0]               read_idx;
   logic                                       found_r;
   logic        [    LANE_W-1:0]               read_lane_r;
-  pc_off_t                                    read_off;
+  logic        [  OFFSET_W-1:0]               read_off;
   vaddr_t                                     read_pc;
   logic        [  RETIRE_W-1:0]               found_kept_r;
 
@@ -280,34 +284,62 @@ module wb_commit_window
     assign nonretry_r[g] = nonretry_q;
   end
 
-  // first pc and lane offsets, taken from the low bits only
+  // first pc and the halfword step from each lane to the next
   always_comb begin
-    push_record.pc = i_push_pc[0];
+    push_pc_record.pc = i_push_pc[0];
     for (int l = 1; l < RETIRE_W; l++) begin
-      push_record.pc_off[l] = i_push_pc[l][PC_OFF_W-1:0] - i_push_pc[0][PC_OFF_W-1:0];
+      push_pc_record.step[l] = i_push_pc[l][STEP_W:1] - i_push_pc[l-1][STEP_W:1];
     end
-    push_record.fflags_before = i_push_fflags_before;
-    push_record.fflags = i_push_fflags;
-    push_record.fflags_wr = i_push_fflags_wr;
   end
 
-  // a machine check ends any rollback of its thread, so its read goes first
+  // a machine check ends any rollback of its thread, so its pc read goes first
   assign read_en  = i_trim || i_read_oldest;
   assign read_idx = i_read_oldest ? oldest_idx : found_idx;
 
   wb_ram_1r1w #(
       .DEPTH     (WIN_GROUPS),
-      .WIDTH     (RECORD_W),
+      .WIDTH     ($bits(pc_record_t)),
       .MACRO_BITS(RECORD_MACRO_BITS)
-  ) u_record_ram (
+  ) u_pc_ram (
       .i_clk  (i_clk),
       .i_we   (push_we),
       .i_waddr(tail_r),
-      .i_wdata(push_record),
+      .i_wdata(push_pc_record),
       .i_re   (read_en),
       .i_raddr(read_idx),
-      .o_rdata(record_rd)
+      .o_rdata(pc_record_rd)
   );
+
+  // The flags have their own array and read address, because the cycle before a machine-check
+  // kill can be a rollback start of the same thread, and the pc read then takes the other one.
+  if (FP_EN) begin : g_flags
+    flag_record_t push_flag_record;
+
+    always_comb begin
+      push_flag_record.fflags_before = i_push_fflags_before;
+      push_flag_record.fflags = i_push_fflags;
+      push_flag_record.fflags_wr = i_push_fflags_wr;
+    end
+
+    wb_ram_1r1w #(
+        .DEPTH     (WIN_GROUPS),
+        .WIDTH     ($bits(flag_record_t)),
+        .MACRO_BITS(RECORD_MACRO_BITS)
+    ) u_flag_ram (
+        .i_clk  (i_clk),
+        .i_we   (push_we),
+        .i_waddr(tail_r),
+        .i_wdata(push_flag_record),
+        .i_re   (i_trim),
+        .i_raddr(found_idx),
+        .o_rdata(flag_record_rd)
+    );
+  end else begin : g_no_flags
+    logic unused_flags;
+
+    assign unused_flags   = ^{i_push_fflags_before, i_push_fflags, i_push_fflags_wr};
+    assign flag_record_rd = '0;
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -333,11 +365,11 @@ module wb_commit_window
   always_comb begin
     read_off = '0;
     for (int l = 1; l < RETIRE_W; l++) begin
-      if (read_lane_r == LANE_W'(l)) begin
-        read_off = record_rd.pc_off[l];
+      if (LANE_W'(l) <= read_lane_r) begin
+        read_off += OFFSET_W'(pc_record_rd.step[l]);
       end
     end
-    read_pc = record_rd.pc + VADDR_W'(read_off);
+    read_pc = pc_record_rd.pc + VADDR_W'({read_off, 1'b0});
   end
 
   assign o_found = found_r;
@@ -345,18 +377,15 @@ module wb_commit_window
 
   // flags before the cut lane, none without FP
   always_comb begin
-    o_found_fflags = record_rd.fflags_before;
+    o_found_fflags = flag_record_rd.fflags_before;
     for (int l = 0; l < RETIRE_W; l++) begin
       if (found_kept_r[l]) begin
-        if (record_rd.fflags_wr[l]) begin
-          o_found_fflags = record_rd.fflags[l];
+        if (flag_record_rd.fflags_wr[l]) begin
+          o_found_fflags = flag_record_rd.fflags[l];
         end else begin
-          o_found_fflags = o_found_fflags | record_rd.fflags[l];
+          o_found_fflags = o_found_fflags | flag_record_rd.fflags[l];
         end
       end
-    end
-    if (!FP_EN) begin
-      o_found_fflags = '0;
     end
   end
 
@@ -436,11 +465,12 @@ module wb_commit_window
 
   always_comb begin
     for (int l = 1; l < RETIRE_W; l++) begin
-      pc_gap[l] = i_push_valid[l] && ((i_push_pc[l] - i_push_pc[l-1]) > VADDR_W'(4));
+      pc_gap[l] = i_push_valid[l] &&
+          !((i_push_pc[l] - i_push_pc[l-1]) inside {VADDR_W'(0), VADDR_W'(2), VADDR_W'(4)});
     end
   end
 
-  a_pc_offset_fits :
+  a_pc_step_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> pc_gap == '0);
 `endif
 

@@ -130,6 +130,18 @@
       env.check(errs.last_refetch_cycle[0] < mcheck,
                 $sformatf("%s: refetch of thread 0 in cycle %0d after its check-stop", tag,
                           errs.last_refetch_cycle[0]));
+
+      // A rollback that started before the check-stop has undone its retires, so o_fflags keeps
+      // the flags as of its target, which the model restored at the start. Without a rollback
+      // the model keeps the flags of every retire.
+      if (offset > 0)
+        env.check(start >= 0 && start < mcheck,
+                  $sformatf("%s: rollback start in cycle %0d, check-stop in %0d", tag, start,
+                            mcheck));
+      if (!env.lost_sync[0])
+        env.check(o_fflags[0] == env.refm[0].fflags,
+                  $sformatf("%s: o_fflags of thread 0 in check-stop %b, expected %b (rollback to seq %0d)",
+                            tag, o_fflags[0], env.refm[0].fflags, errs.last_rollback_seq[0]));
       if (NUM_THREADS > 1) begin
         env.check(env.retired[NUM_THREADS-1] > other_before,
                   $sformatf("%s: thread 1 retired nothing after the machine check", tag));
