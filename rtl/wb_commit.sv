@@ -155,8 +155,6 @@ module wb_commit
   // retire select
   logic     [NUM_THREADS-1:0]                   ready_early;
   logic                                         held_ok;
-  tid_t                                         tid_early;
-  logic     [NUM_THREADS-1:0]                   retire_ready;
   logic     [NUM_THREADS-1:0]                   retire_thread;
   tid_t                                         retire_tid;
   tid_t                                         retire_last_r;
@@ -357,19 +355,17 @@ module wb_commit
 
   // retire select. the held room comes late through the error hold, so the
   // thread and its lanes are picked without it and it only gates the result
-  assign held_ok      = &i_shadow_held_ok;
-  assign retire_ready = ready_early & {NUM_THREADS{held_ok}};
-  assign tid_early    = rr_pick(ready_early, retire_last_r);
-  assign retire_tid   = rr_pick(retire_ready, retire_last_r);
-  assign retire_mask  = (held_ok && (|ready_early)) ? lane_mask[tid_early] : '0;
+  assign held_ok        = &i_shadow_held_ok;
+  assign retire_tid     = rr_pick(ready_early, retire_last_r);
+  assign o_retire_valid = held_ok && (|ready_early);
+  assign retire_mask    = o_retire_valid ? lane_mask[retire_tid] : '0;
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      retire_thread[t] = held_ok && (|ready_early) && (tid_early == tid_t'(t));
+      retire_thread[t] = o_retire_valid && (retire_tid == tid_t'(t));
     end
   end
 
-  assign o_retire_valid = held_ok && (|ready_early);
   assign o_retire_tid = retire_tid;
   assign o_retire_mask = retire_mask;
   assign o_pc_rd_row = (|trap_cand) ? i_head_row[trap_cand_tid] : i_head_row[retire_tid];
@@ -377,7 +373,7 @@ module wb_commit
   // committed map writes and shadow pushes
   always_comb begin
     for (int l = 0; l < RETIRE_W; l++) begin
-      o_retire_map[l].valid = retire_mask[l] && head[tid_early][l].dst_valid;
+      o_retire_map[l].valid = retire_mask[l] && head[retire_tid][l].dst_valid;
       o_retire_map[l].tid = retire_tid;
       o_retire_map[l].seq = head[retire_tid][l].seq;
       o_retire_map[l].fp = head[retire_tid][l].dst_fp;
