@@ -1225,3 +1225,21 @@ architecture and the plan.
        holds no row and at the latest with the refetch kill. The longest
        hold is derived as 17 cycles in the verification plan.
      - ``err_hold_rollback``
+   * - 104
+     - Row 87 revisited. A machine check whose kill came one cycle after
+       the start of its own thread's rollback took the one read port of
+       the window records in the start cycle, so the rollback restored the
+       flags before the oldest unhardened group, and the stopped thread's
+       ``o_fflags`` showed them instead of the flags as of the rollback
+       target. The interface specification did not say which flags a
+       thread shows once it is check-stopped during its own rollback.
+     - medium
+     - The interface specification now states that ``o_fflags`` follows
+       the retire point, so a thread stopped after its rollback has
+       started keeps the flags as of the rollback target. The window
+       records sit in a PC array (PC and halfword steps, 45 bits) and a
+       flag array (29 bits), each with its own read port, so the
+       machine-check PC read leaves the flag array to the rollback. Each
+       array fits one 32x46 macro, so the FP builds keep two macros per
+       thread and the builds without FP have one.
+     - ``err_mcheck_window``

@@ -151,7 +151,6 @@ Per-unit figures are in `doc/physical.rst`.
 | One-thread shadow queue | No shadow row pops while the thread walks, and the room in the cycle after a walk counts no pops, because the head rows are read again. Hardening must stay at least one cycle behind retire, because a row read in the cycle after its push is stale, and the ownership proof `freelist_domain_one` assumes it. |
 | Retire room hold | Any result error or non-retryable bad entry at the head counts as a hold for the room check, so near a full shadow queue a retire that the exact hold would allow can wait a cycle. Two rollbacks close together can hold H back for up to 12 cycles, because the delay line keeps one trim limit. |
 | CI time | The last clean-clone `.ci/run`, of an earlier tree, took 11,978 s of CPU time on eight cores, at the 200-minute aim, so a two-core machine would need close to CI's 120-minute limit. Unit images are now verilated with `--unroll-count 4` (30 to 50% less C++), while this tree adds tests. No clean-clone run of the present tree and no run restricted to two cores has been timed. |
-| Window read port | The rollback window's records have one read port, and a machine-check read has priority over a rollback lookup in the same cycle. When a thread's machine check comes one cycle after the start of its own rollback, its `o_fflags` shows the flags before its oldest unhardened group instead of those before the rollback target (`err_mcheck_window`, known failure). The thread is check-stopped, and its trap PC is right. |
 | Exception record | Each thread keeps one oldest-exception record. A younger exception reported in the cycle in which an older micro-op retires with a report is lost, which needs an exception report on a micro-op that is already done. |
 | Walk and retire share a read port | While a thread has reorder-buffer rows marked for a walk, its row RAM serves the walk, and the thread retires nothing until the walk ends. |
 | Scheduler free counts | The integer queues write through four banks. A group with two or more micro-ops for one queue can be cut while that queue's free entries sit unevenly in its banks. |
@@ -165,6 +164,6 @@ Per-unit figures are in `doc/physical.rst`.
 | Non-retryable bit of a deferred MMIO load | The LSU's MMIO report sets the non-retryable bit although the load has not executed, so a payload error that rolls both threads back over it ends in a machine check rather than a retry (design review row 97). |
 | Third source without FP | Builds without FP still carry the third source field, map read and ready read that only FMA uses. Removing them needs a separate three-source width for the decode and issue ports, which was not done. |
 | Issue hold behind a running rollback | The longest issue hold is derived as 17 cycles in the verification plan (Error tests), and `err_hold_rollback` measured 5, but `a_hold_bounded` still allows 256 cycles. |
-| Failing tests | `dv/tests/known_failures.txt` lists the runs that may fail, each with its reason: `err_mcheck_window` (see Window read port), `err_hold_rollback` (changed to the release rule and not yet run in that form when it was listed) and `flip_mem_issued` on the one-thread build (passes on the full build since the released load keeps no report slot, not yet rerun on the one-thread build when it was listed). |
+| Failing tests | `dv/tests/known_failures.txt` lists the runs that may fail, each with its reason: `err_hold_rollback` (changed to the release rule and not yet run in that form when it was listed) and `flip_mem_issued` on the one-thread build (passes on the full build since the released load keeps no report slot, not yet rerun on the one-thread build when it was listed). |
 | Interrupt behind a non-retryable micro-op | The interrupt waits for that micro-op to issue and retire, about two window drains. |
 | A group of no-issue lanes only | It still takes a reorder-buffer row, and a no-issue branch still takes a checkpoint. |
