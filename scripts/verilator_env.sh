@@ -1,15 +1,15 @@
 # Every generated file is compiled on its own through ccache, so an image that differs from
-# one already built in a single module recompiles only that module's files. With the
-# precompiled header the cache missed on every generated file, so it is left out, and the
-# two header files that the build would still make (about 9 s of CPU time each) are left
-# empty. Without it the prototype of the DPI import of exit() must follow <cstdlib>, and the
-# testbench classes must be complete in the main file, so <cstdlib> and the symbol table
-# header are included first in every file of the model.
-#
-# Verilator's own runtime files (verilated.cpp and five more) are compiled without those two
-# headers, so they no longer depend on the image and every image after the first at the same
-# optimization takes them from the cache. With the headers they took 24.9 s of CPU time
-# in every image build of the full top-level image, and without them 13.0 s once.
+# one already built in a single module recompiles only that module's files. The precompiled
+# headers go through the cache too, and -fpch-preprocess lets the cache hash them, so a
+# planted fault that leaves the headers alone takes both .gch files and every unchanged
+# object from the cache (70 of 72 for m10 of wb_dispatch). The headers cost gcc about 3 s in
+# every generated file without them, and the full top-level image compiled in 321 s with
+# them against 395 s. The testbench's own tb_dpi.cpp takes no precompiled header, so it keeps
+# <cstdlib> and the symbol table header included first, which the DPI import of exit() and
+# the testbench classes need. Verilator's own runtime files no longer see the image's
+# headers, so every image after the first at the same optimization level takes them from the
+# cache. With the headers forced into them they cost 24.9 s of CPU time in every full
+# top-level image, and 13.0 s without.
 export CCACHE_DIR=${CCACHE_DIR:-$root/build/ccache}
 export CCACHE_BASEDIR=$root
 export CCACHE_NOHASHDIR=1
@@ -28,15 +28,17 @@ export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file
 #
 # The top-level image keeps them too. The full one is then 83 MB of C++ instead of 181 MB,
 # Verilator takes 36 s instead of 65 s and gcc 571 s instead of 955 s (the image of
-# scripts/run_tests.sh, built alone from an empty cache), while t1_two and flip_campaign run
-# the same checks in 5% more CPU time. A planted fault costs a Verilator run, so the 15
-# top-level rows gain too.
+# scripts/run_tests.sh, built alone from an empty cache). Its t1_two, rand_mix and
+# flip_campaign runs passed the same checks and reached the same coverage points in 1% to 5%
+# more CPU time. Every top-level planted fault runs Verilator again, so it gains too.
 #
-# The model headers alone cost gcc about 3 s in every generated file, so files are split at
-# 100,000 statements instead of 20,000, with functions still split at 20,000. That took the
-# full image from 94 files to 63 and gcc from 571 s to 395 s. The planted fault m10 of
-# wb_dispatch still recompiled two files, one of them larger, and cost 59 s of Verilator and
-# gcc time against 101 s before both changes (scripts/mutants.sh one).
+# Files are split at 100,000 statements instead of 20,000, with functions still split at
+# 20,000, which took the full image from 94 files to 63 and gcc from 571 s to 395 s before
+# the precompiled headers. The planted fault m10 then recompiled two files, one of them
+# larger, and cost 59 s of Verilator and gcc time against 101 s before the loops were kept
+# and the files joined (scripts/mutants.sh one). With all of these, scripts/run_tests.sh
+# built the reduced top-level image in 229 s of CPU time instead of 443 s and the reduced
+# tb_rob image in 72 s instead of 95 s, each from an empty cache.
 verilate() {
   local opt=-O0 cache= top= dir= arg extra=()
   [[ $1 == tb ]] && opt=-O1 extra=(dv/tb/tb_cover.sv)
@@ -51,23 +53,20 @@ verilate() {
   verilator --main --exe --timing --assert -Wno-fatal --x-initial unique -j 2 \
     --coverage-line --coverage-user --output-groups 0 --unroll-count 4 \
     --output-split 100000 --output-split-cfuncs 20000 \
-    -CFLAGS "-include cstdlib -include V${top}__Syms.h" "$@" "${extra[@]}" || return
+    -CFLAGS -fpch-preprocess "$@" "${extra[@]}" || return
 
   # The body of the top-level tests becomes one coroutine of over 100,000 lines, whose file
   # takes gcc more than four minutes of CPU time at -O1 and under one minute at -O0. It waits
   # on clock edges for most of a run, so a file with a coroutine over 10,000 lines is
-  # compiled at -O0.
+  # compiled at -O0, without the precompiled header, which gcc only takes at the same level.
   {
     echo "OPT_FAST = $opt"
     echo "OPT_GLOBAL = $opt"
     echo "OBJCACHE = $cache"
-    echo "VK_PCH_I_FAST ="
-    echo "VK_PCH_I_SLOW ="
-    printf 'V%s__pch.h.fast.gch V%s__pch.h.slow.gch:\n\ttouch $@\n' "$top" "$top"
-    printf '$(VK_GLOBAL_OBJS): VM_USER_CFLAGS := $(filter-out -include cstdlib V%s__Syms.h,$(VM_USER_CFLAGS))\n' "$top"
+    printf '$(VK_USER_OBJS): VM_USER_CFLAGS += -include cstdlib -include V%s__Syms.h\n' "$top"
     awk '/^VlCoroutine .*\{$/ { start = FNR }
       /^}$/ && start { if (FNR - start > 10000) long[FILENAME] = 1; start = 0 }
-      END { for (name in long) { sub(/.*\//, "", name); sub(/\.cpp$/, ".o", name); print name ": OPT_FAST = -O0" } }' \
+      END { for (name in long) { sub(/.*\//, "", name); sub(/\.cpp$/, ".o", name); print name ": OPT_FAST = -O0"; print name ": VK_PCH_I_FAST =" } }' \
       "$dir"/*.cpp
   } >"$dir/opt.mk"
   make -C "$dir" -f "V$top.mk" -f opt.mk -j 2 "V$top"
