@@ -2,14 +2,14 @@
 # one already built in a single module recompiles only that module's files. The precompiled
 # headers go through the cache too, and -fpch-preprocess lets the cache hash them, so a
 # planted fault that leaves the headers alone takes both .gch files and every unchanged
-# object from the cache (70 of 72 for m10 of wb_dispatch). The headers cost gcc about 3 s in
-# every generated file without them, and the full top-level image compiled in 321 s with
-# them against 395 s. The testbench's own tb_dpi.cpp takes no precompiled header, so it keeps
-# <cstdlib> and the symbol table header included first, which the DPI import of exit() and
-# the testbench classes need. Verilator's own runtime files no longer see the image's
-# headers, so every image after the first at the same optimization level takes them from the
-# cache. With the headers forced into them they cost 24.9 s of CPU time in every full
-# top-level image, and 13.0 s without.
+# object from the cache (70 of 72 for m10 of wb_dispatch). Without them the headers cost gcc
+# about 3 s in every generated file, and the full top-level image compiled in 395 s of CPU
+# time against 321 s with them. The testbench's own tb_dpi.cpp takes no precompiled header,
+# so it keeps <cstdlib> and the symbol table header included first, which the DPI import of
+# exit() and the testbench classes need. Verilator's own runtime files no longer see the
+# image's headers, so every image after the first at the same optimization level takes them
+# from the cache. With the headers forced into them they cost 24.9 s of CPU time in every
+# full top-level image, and 13.0 s once without.
 export CCACHE_DIR=${CCACHE_DIR:-$root/build/ccache}
 export CCACHE_BASEDIR=$root
 export CCACHE_NOHASHDIR=1
@@ -26,22 +26,24 @@ export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file
 # of CPU time. With loops of more than four passes kept as loops it is 31 MB and 16 s, and
 # its run takes 45 s instead of 27 s, so every unit image keeps such loops.
 #
-# The top-level image keeps them too. The full one is then 83 MB of C++ instead of 181 MB,
-# Verilator takes 36 s instead of 65 s and gcc 571 s instead of 955 s (the image of
-# scripts/run_tests.sh, built alone from an empty cache). Its t1_two, rand_mix and
-# flip_campaign runs passed the same checks and reached the same coverage points in 1% to 5%
-# more CPU time. Every top-level planted fault runs Verilator again, so it gains too.
+# The top-level image keeps loops of more than 16 passes. Its full image is then 92 MB of C++
+# instead of 181 MB, and with the changes below Verilator took 53 s instead of 65 s and gcc
+# 346 s instead of 955 s of CPU time. The reduced image took Verilator 31 s instead of 37 s
+# and gcc 218 s instead of 406 s. Both ran the same checks and reached the same coverage
+# points. Run side by side, because the load of the machine moved CPU times by up to 15%,
+# rand_mix and mem_rand of the reduced image took 5% and 8% less CPU time than with every
+# loop unrolled, and rand_mix and t1_two of the full image 4% and 6% less than with loops of
+# more than four passes kept, which had made the reduced runs 9% to 20% slower.
 #
 # Files are split at 100,000 statements instead of 20,000, with functions still split at
-# 20,000, which took the full image from 94 files to 63 and gcc from 571 s to 395 s before
-# the precompiled headers. The planted fault m10 then recompiled two files, one of them
-# larger, and cost 59 s of Verilator and gcc time against 101 s before the loops were kept
-# and the files joined (scripts/mutants.sh one). With all of these, scripts/run_tests.sh
-# built the reduced top-level image in 229 s of CPU time instead of 443 s and the reduced
-# tb_rob image in 72 s instead of 95 s, each from an empty cache.
+# 20,000. With loops of more than four passes kept, that took the full image from 94 files to
+# 63 and gcc from 571 s to 395 s. The planted fault m10 of wb_dispatch then recompiled two
+# files, one of them larger, and took 59 s of Verilator and gcc time against 101 s before
+# (scripts/mutants.sh one). The reduced tb_rob image took 72 s instead of 95 s in all. Every
+# figure is for an image built alone from an empty cache.
 verilate() {
-  local opt=-O0 cache= top= dir= arg extra=()
-  [[ $1 == tb ]] && opt=-O1 extra=(dv/tb/tb_cover.sv)
+  local opt=-O0 unroll=4 cache= top= dir= arg extra=()
+  [[ $1 == tb ]] && opt=-O1 unroll=16 extra=(dv/tb/tb_cover.sv)
   command -v ccache >/dev/null && cache=ccache
   shift
   for arg in "$@"; do
@@ -51,7 +53,7 @@ verilate() {
     [[ $arg == -Mdir ]] && dir=next
   done
   verilator --main --exe --timing --assert -Wno-fatal --x-initial unique -j 2 \
-    --coverage-line --coverage-user --output-groups 0 --unroll-count 4 \
+    --coverage-line --coverage-user --output-groups 0 --unroll-count "$unroll" \
     --output-split 100000 --output-split-cfuncs 20000 \
     -CFLAGS -fpch-preprocess "$@" "${extra[@]}" || return
 
@@ -66,7 +68,8 @@ verilate() {
     printf '$(VK_USER_OBJS): VM_USER_CFLAGS += -include cstdlib -include V%s__Syms.h\n' "$top"
     awk '/^VlCoroutine .*\{$/ { start = FNR }
       /^}$/ && start { if (FNR - start > 10000) long[FILENAME] = 1; start = 0 }
-      END { for (name in long) { sub(/.*\//, "", name); sub(/\.cpp$/, ".o", name); print name ": OPT_FAST = -O0"; print name ": VK_PCH_I_FAST =" } }' \
+      END { for (name in long) { sub(/.*\//, "", name); sub(/\.cpp$/, ".o", name)
+        print name ": OPT_FAST = -O0"; print name ": VK_PCH_I_FAST =" } }' \
       "$dir"/*.cpp
   } >"$dir/opt.mk"
   make -C "$dir" -f "V$top.mk" -f opt.mk -j 2 "V$top"
