@@ -2,7 +2,7 @@
 # one already built in a single module recompiles only that module's files. The precompiled
 # headers go through the cache too, and -fpch-preprocess lets the cache hash them, so a
 # planted fault that leaves the headers alone takes both .gch files and every unchanged
-# object from the cache (70 of 72 for m10 of wb_dispatch). Without them the headers cost gcc
+# object from the cache (71 of 73 for m10 of wb_dispatch). Without them the headers cost gcc
 # about 3 s in every generated file, and the full top-level image compiled in 395 s of CPU
 # time against 321 s with them. The testbench's own tb_dpi.cpp takes no precompiled header,
 # so it keeps <cstdlib> and the symbol table header included first, which the DPI import of
@@ -37,10 +37,10 @@ export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file
 #
 # Files are split at 100,000 statements instead of 20,000, with functions still split at
 # 20,000. With loops of more than four passes kept, that took the full image from 94 files to
-# 63 and gcc from 571 s to 395 s. The planted fault m10 of wb_dispatch then recompiled two
-# files, one of them larger, and took 59 s of Verilator and gcc time against 101 s before
-# (scripts/mutants.sh one). The reduced tb_rob image took 72 s instead of 95 s in all. Every
-# figure is for an image built alone from an empty cache.
+# 63 and gcc from 571 s to 395 s. With all of these, the planted fault m10 of wb_dispatch
+# still recompiled two files and took 61 s of Verilator and gcc time against 101 s before
+# (scripts/mutants.sh one), and the reduced tb_rob image took 72 s instead of 95 s in all.
+# Every other figure is for an image built alone from an empty cache.
 verilate() {
   local opt=-O0 unroll=4 cache= top= dir= arg extra=()
   [[ $1 == tb ]] && opt=-O1 unroll=16 extra=(dv/tb/tb_cover.sv)
