@@ -39,8 +39,9 @@ export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file
 # 20,000. With loops of more than four passes kept, that took the full image from 94 files to
 # 63 and gcc from 571 s to 395 s. With all of these, the planted fault m10 of wb_dispatch
 # still recompiled two files and took 61 s of Verilator and gcc time against 101 s before
-# (scripts/mutants.sh one), and the reduced tb_rob image took 72 s instead of 95 s in all.
-# Every other figure is for an image built alone from an empty cache.
+# (scripts/mutants.sh one), with the unmodified image in the cache. The reduced tb_rob image
+# took 72 s instead of 95 s in all. The other figures are for an image built alone from an
+# empty cache.
 verilate() {
   local opt=-O0 unroll=4 cache= top= dir= arg extra=()
   [[ $1 == tb ]] && opt=-O1 unroll=16 extra=(dv/tb/tb_cover.sv)
