@@ -42,8 +42,13 @@ export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file
 # (scripts/mutants.sh one), with the unmodified image in the cache. The reduced tb_rob image
 # took 72 s instead of 95 s in all. The other figures are for an image built alone from an
 # empty cache.
+#
+# Verilator's gate pass took 330 of its 359 s on tb_iq_fp and 80 of 107 s on tb_iq_mem, so the
+# unit images are verilated without it (-fno-gate). tb_iq_fp then built in 175 s of CPU time
+# instead of 324 s and tb_iq_mem in 213 s instead of 243 s, with the same C++ size and the
+# same run time.
 verilate() {
-  local opt=-O0 unroll=4 cache= top= dir= arg extra=()
+  local opt=-O0 unroll=4 cache= top= dir= arg extra=(-fno-gate)
   [[ $1 == tb ]] && opt=-O1 unroll=16 extra=(dv/tb/tb_cover.sv)
   command -v ccache >/dev/null && cache=ccache
   shift
