@@ -1225,3 +1225,22 @@ architecture and the plan.
        holds no row and at the latest with the refetch kill. The longest
        hold is derived as 17 cycles in the verification plan.
      - ``err_hold_rollback``
+   * - 106
+     - The reorder buffer's status flops carried no parity. A flipped half
+       of a store whose other half was done made the entry done before it
+       executed, and it retired. A cleared live bit dropped an unretired
+       micro-op from retire. A cleared result-error mark or a flipped
+       exception record retired a faulting micro-op. A walk mark set
+       without a kept kill hid the thread's head for good.
+     - critical
+     - Two parity bits per entry, presence (live, walk mark, MMIO bit) and
+       progress (halves, result-error mark), flipped by every update by
+       the bits it changes, and one over each exception record. They are
+       checked at the head, at the walk and, for the record, every cycle.
+       A progress fault or a lost record flushes the head through the
+       rebuild path, a presence fault at the head is a machine check, a
+       faulty walk row is not walked and starts a rebuild, and walk marks
+       without a kept kill are dropped. Each fault is logged once as
+       ``ES_ROB``. The gaps left are listed in the microarchitecture
+       (Status parity).
+     - ``tb_rob`` status flips, ``flip_rob_done``, ``flip_rob_status``

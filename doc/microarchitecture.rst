@@ -1077,6 +1077,9 @@ A speculative-map or reorder-buffer entry parity error sets a rebuild
 request. The thread retires nothing more, and the next micro-op at the
 head is flushed with reason rebuild and refetched, which copies the
 committed map into the speculative map and releases the in-flight mask.
+A progress-parity error of a live head entry and a lost exception record
+take the same path, and a presence-parity error at the head is a machine
+check of the thread (see Status parity).
 
 A non-retryable micro-op issues only at the head of its thread with the
 window empty, and nothing enters the window while it stays at the head.
@@ -1255,9 +1258,11 @@ surviving micro-ops.
      - ``ES_SHADOW``
      - ``{fp, walk, entry}``, thread known (the thread named by the
        entry). ``walk`` is set for a row read by the walk.
-   * - Reorder-buffer entry
+   * - Reorder-buffer entry, entry status or exception record
      - ``ES_ROB``
-     - ``{row, lane}``, thread known
+     - ``{row, lane}``, thread known. A fault of a whole head row or of
+       the exception record names the first lane shown, a walk row
+       lane 0, and dropped walk marks the head row and lane 0.
    * - Scheduler payload
      - ``ES_IQ_PAYLOAD``
      - ``{queue, port, entry}``, thread unknown. A memory-queue failure
@@ -1555,6 +1560,82 @@ only lane 0's PC and the steps into D2 (``o_rob_wr_pc``,
 ``pc`` field of ``o_iq_wr_uop`` is driven to zero. ``wb_commit`` reads the first copy a cycle ahead of the trap,
 refetch and retire trace that need it. The second copy serves the ALU/BR
 port and the ordering-violation lookup.
+
+Status parity
+~~~~~~~~~~~~~
+
+Each entry keeps two parity bits beside its status flops. The presence
+parity covers live, the walk mark and the MMIO bit, and the progress parity
+covers the two completion halves and the result-error mark. Every update
+(row write, completion, MMIO report, kill, walk step, drop and retire)
+flips a parity bit by the number of covered bits that it changes, taken
+from the flops themselves, so a flipped bit stays visible through later
+updates until the next row write replaces the entry. The row write sets the
+presence parity to live XOR walk mark of the new entry and the progress
+parity to zero, because both halves start alike. Retire arrives late in the
+cycle, so its share is added last. The exception record of each thread
+(valid bit, sequence number and cause) keeps one parity bit, computed from
+the next record in every cycle. A record that fails its check is dropped
+in that cycle, so no fault is carried into the new parity.
+
+The bits are checked where they are read, not in every entry in every
+cycle.
+
+.. list-table:: Status checks
+   :header-rows: 1
+   :widths: 34 16 50
+
+   * - Check
+     - Where
+     - Reaction
+   * - Presence parity of the four head entries, and the head row being
+       busy and owned by the thread at the low bits of its head count
+     - head, each cycle the thread holds a row
+     - The head row is held, and from the next cycle every lane is shown
+       valid, bad and non-retryable, which ``wb_commit`` takes as a
+       machine check of the thread.
+   * - Progress parity of a live head entry
+     - head
+     - The entry is shown bad. Retire stops in front of it, and its
+       instruction is flushed with reason rebuild and refetched, or taken
+       as a machine check when it is non-retryable.
+   * - Presence parity of the row read by the walk, and the row being busy
+       and owned by the thread at the walk count
+     - walk step
+     - No lane of the row is walked, and the row is reported, so the
+       rebuild copies the committed map and releases the in-flight mask.
+   * - Parity of the exception record
+     - every cycle, per thread
+     - The record is dropped, and the head entries are shown bad until a
+       kill covers every live lane of the head row, so the head is flushed
+       and refetched and the exception is raised again.
+   * - Walk marks that appear without a kill that keeps rows
+     - next cycle, per thread
+     - The marks are dropped and reported. A kill that keeps rows in that
+       cycle starts a walk, which reads the row and checks it instead.
+
+A presence fault cannot be repaired. A live bit that reads 1 below the
+first live lane of the head row may belong to a retired micro-op, and a
+refetch from it would execute that micro-op twice, while one that reads 0
+may hide an unretired micro-op. A cleared MMIO bit may hide a load that has
+already read its device. A progress fault leaves the presence of the entry
+known, and every micro-op from the head on is unretired, so the flush of
+the head repairs it. The result-error path is not used for it, because
+that path counts against the micro-op's retry and escalates a second
+failure to a rollback. A walk mark appearing without a kept kill would
+otherwise hide the head for good, because no walk is requested for it.
+Each fault is reported once as ``ES_ROB``, a lane's own check on its lane
+and a fault of the whole row on the first lane shown.
+
+Not covered by these checks are the instruction ends of the
+ordering-violation lookup, the FP flags and their write bits, the trap
+value of the exception record, the free mask and counts of the row pool,
+the row lists, the registered state of the read ports and the error
+report. A flip that clears the last live bit of a row behind the head
+returns the row to the pool at once. The head or the walk finds such a row
+free or owned at another count when it reaches it. A kill that keeps rows
+and ends its walk before that row, however, leaves the lane unwalked, and
+no check sees it.
 
 Unit details
 ------------

@@ -798,7 +798,17 @@ Unit testbenches
        retires in their own cycle, followed by traffic past the wrap of
        the sequence numbers, and exceptions on both memory ports in one
        cycle. Random traffic on two seeds with kills at instruction starts,
-       walks, exceptions, result errors and MMIO reports, drained to empty.
+       walks, exceptions, result errors and MMIO reports, drained to empty,
+       in which no status check may fail. Status flips in a head row of
+       four single-micro-op instructions: each progress field of lane 1
+       must stop that lane alone, retire lane 0 and hold lane 1 as a
+       retryable bad entry. Each presence field, and live set in a dead
+       lane, must hold the head row with every lane bad and non-retryable.
+       Each field of the exception record, with and without a held
+       exception, must drop the record and stop retire until a kill covers
+       the head. A walk mark set behind the head must be dropped, and each
+       presence field of a marked row must keep that row out of the walk.
+       Each fault must be reported once as ``ES_ROB``.
    * - ``tb_ras``
      - Every register offset, unmapped and unaligned offsets with
        ``PSLVERR``, byte strobes, ``PREADY`` low in reset and an access in
@@ -1278,6 +1288,28 @@ dropped micro-op and the recovery kill meet.
        ``CNT_CE`` 1, no machine check, and both threads finish. Last,
        ``nonretry`` cleared in a non-retryable head entry (a CSR access)
        must end in a machine check of thread 0 with ``ES_ROB`` logged.
+   * - ``flip_rob_done``
+     - full, reduced
+     - The missing half of a store entry whose other half is done is
+       flipped, so the entry reads done before it executed, once for each
+       half. Then each half of a live head entry that is not done. Each
+       segment runs a straight mixed program with loads and stores on
+       every thread. Each must end with thread 0 flushed through the
+       rebuild path, ``ES_ROB`` of thread 0 logged as corrected, ``CNT_CE``
+       1, no machine check, and every thread finished with the reference
+       model's state.
+   * - ``flip_rob_status``
+     - full, reduced
+     - On the same programs, one segment per field of an entry of thread
+       0: the result-error mark and the progress parity of a live head
+       entry, as for ``flip_rob_done``. Live cleared in a live head entry,
+       live set in a retired lane of the head row, the MMIO bit set and the
+       presence parity of a live head entry must each end in a machine
+       check of thread 0 logged as ``ES_ROB`` with kind machine check,
+       ``CNT_CE`` 1, and the other thread finished. A walk mark set in a
+       dead lane of a row behind the head, and the valid bit of thread 0's
+       empty exception record, must each end as a corrected ``ES_ROB``
+       with a flush of thread 0 and a correct finish.
    * - ``flip_iq_fields``
      - full, reduced
      - One segment per field of a memory scheduler entry and, in the full

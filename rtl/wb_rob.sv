@@ -86,7 +86,7 @@ module wb_rob
   localparam int MAP_W = 2 + ARCH_W + 2 * PTAG_W;
   localparam int CTL_W = 3 + CAUSE_W;
   localparam int ERR_IDX_W = 8;
-  localparam int NUM_ERR_SRC = WALK_W + NUM_THREADS * RETIRE_W;
+  localparam int NUM_ERR_SRC = WALK_W + NUM_THREADS * RETIRE_W + NUM_THREADS;
   localparam int FLAG_ROWS = FP_EN ? ROB_ROWS : 1;
 
   // only csr micro-ops and memory accesses can trap after issue in RV64GC
@@ -112,7 +112,8 @@ module wb_rob
   logic      [   RENAME_W-1:0]                live_nxt         [ ROB_ROWS];
   logic      [   RENAME_W-1:0]                walk_r           [ ROB_ROWS];
   logic      [   RENAME_W-1:0]                walk_nxt         [ ROB_ROWS];
-  logic      [   RENAME_W-1:0]                done_r           [ ROB_ROWS];
+  logic      [   RENAME_W-1:0]                sta_r            [ ROB_ROWS];
+  logic      [   RENAME_W-1:0]                std_r            [ ROB_ROWS];
   logic      [   RENAME_W-1:0]                res_err_r        [ ROB_ROWS];
   logic      [   RENAME_W-1:0]                mmio_r           [ ROB_ROWS];
   logic      [   RENAME_W-1:0]                end_r            [ ROB_ROWS];
@@ -177,6 +178,22 @@ module wb_rob
   logic      [NUM_THREADS-1:0][ RETIRE_W-1:0] head_nr_copy;
   logic      [NUM_THREADS-1:0][ RETIRE_W-1:0] head_bad;
 
+  // status checks at the head and in the walk
+  logic      [   RENAME_W-1:0]                pres_par         [ ROB_ROWS];
+  logic      [   RENAME_W-1:0]                prog_par         [ ROB_ROWS];
+  logic      [NUM_THREADS-1:0]                head_pres_bad;
+  logic      [NUM_THREADS-1:0][ RETIRE_W-1:0] head_prog_bad;
+  logic      [NUM_THREADS-1:0][ RETIRE_W-1:0] head_lane_bad;
+  logic      [NUM_THREADS-1:0][ RETIRE_W-1:0] head_first;
+  logic      [NUM_THREADS-1:0]                head_lost_r;
+  logic      [NUM_THREADS-1:0]                exc_bad;
+  logic      [NUM_THREADS-1:0]                exc_lost_r;
+  logic      [NUM_THREADS-1:0]                exc_lost;
+  logic                                       walk_pres_bad;
+  logic      [NUM_THREADS-1:0]                walk_spur;
+  logic      [NUM_THREADS-1:0]                walk_spur_r;
+  logic      [NUM_THREADS-1:0]                spur_drop;
+
   // walk read
   logic                                       walk_step;
   rob_row_t                                   walk_rd_row;
@@ -236,6 +253,25 @@ module wb_rob
     );
   end
 
+  // Walk marks appear only with a kill that keeps rows. Marks that appear without one come from
+  // a flip, and no walk would ever read them while the head waits for it, so they are dropped
+  // in the next cycle and reported. A kept kill in that cycle starts a real walk, which reads
+  // the flipped row and catches it there instead.
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      walk_spur[t] = walk_pend_nxt[t] && !walk_pend_r[t] && !(i_kill[t].valid && i_kill[t].keep_rows);
+      spur_drop[t] = walk_spur_r[t] && !(i_kill[t].valid && i_kill[t].keep_rows);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      walk_spur_r <= '0;
+    end else begin
+      walk_spur_r <= walk_spur;
+    end
+  end
+
   // kill per row and lane
   always_comb begin
     for (int r = 0; r < ROB_ROWS; r++) begin
@@ -249,7 +285,7 @@ module wb_rob
       row_drop[r] = 1'b0;
       for (int t = 0; t < NUM_THREADS; t++) begin
         if (row_tid_r[r] == tid_t'(t)) begin
-          row_drop[r] = i_walk_drop[t];
+          row_drop[r] = i_walk_drop[t] || spur_drop[t];
         end
         if ((row_tid_r[r] == tid_t'(t)) && i_kill[t].valid) begin
           kill_all = seq_killed({row_cnt_r[r], LANE_W'(0)}, i_kill[t].seq);
@@ -338,7 +374,8 @@ module wb_rob
       .o_valid    (exc_hold),
       .o_seq      (exc_hold_seq),
       .o_cause    (exc_hold_cause),
-      .o_tval     (o_tval)
+      .o_tval     (o_tval),
+      .o_bad      (exc_bad)
   );
 
   // parity of the mapping fields and of the control fields read at the head, and a copy of
@@ -420,12 +457,15 @@ module wb_rob
       .o_live_nxt     (live_nxt),
       .o_walk         (walk_r),
       .o_walk_nxt     (walk_nxt),
-      .o_done         (done_r),
+      .o_sta          (sta_r),
+      .o_std          (std_r),
       .o_res_err      (res_err_r),
       .o_mmio         (mmio_r),
       .o_end          (end_r),
       .o_fflags       (fflags_r),
-      .o_fflags_wr    (fflags_wr_r)
+      .o_fflags_wr    (fflags_wr_r),
+      .o_pres_par     (pres_par),
+      .o_prog_par     (prog_par)
   );
 
   // head drain, the retire mask is the late input
@@ -436,7 +476,8 @@ module wb_rob
         if (i_wr_valid && (i_wr_row == head_row[t])) begin
           early[l] = i_wr_lane[l] && !head_kill[t][l];
         end else begin
-          early[l] = list_valid[t] && live_r[head_row[t]][l] && !head_kill[t][l];
+          early[l] = list_valid[t] && (live_r[head_row[t]][l] || head_pres_bad[t]) &&
+              !head_kill[t][l];
         end
       end
       head_drained[t] = (early & ~head_ret[t]) == '0;
@@ -587,6 +628,47 @@ module wb_rob
     assign unused_flags   = ^{fflags_r[0], fflags_wr_r[0]};
   end
 
+  // Status checks of the head row. A row whose presence parity fails, or that is free or owned
+  // by another count, cannot tell a retired lane from a live one, so it holds the head and
+  // shows its lanes as bad non-retryable entries, which is a machine check. A live entry whose
+  // progress parity fails, or any entry while the exception record is lost, is flushed like a
+  // bad entry.
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      rob_row_t row;
+      logic     owned;
+      row = head_row[t];
+      owned = busy_r[row] && (row_cnt_r[row][ROB_ROW_W-1:0] == head_cnt[t][ROB_ROW_W-1:0]);
+      if (NUM_THREADS > 1) begin
+        owned &= row_tid_r[row] == tid_t'(t);
+      end
+      // the head row's status is not yet valid in the cycle of its row write
+      head_pres_bad[t] = list_valid[t] && !(i_wr_valid && (i_wr_row == row)) &&
+          (((live_r[row] ^ walk_r[row] ^ mmio_r[row] ^ pres_par[row]) != '0) || !owned);
+      head_prog_bad[t] = {RETIRE_W{list_valid[t]}} &
+          (sta_r[row] ^ std_r[row] ^ res_err_r[row] ^ prog_par[row]);
+      exc_lost[t] = exc_lost_r[t] || exc_bad[t];
+    end
+  end
+
+  // A dropped exception record stays lost until every live lane of the head row is killed,
+  // and a presence fault at the head stays until then too. The valid and live bits of the
+  // head lanes leave early, so a head row with a presence fault is shown whole, and as bad,
+  // from the next cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      exc_lost_r  <= '0;
+      head_lost_r <= '0;
+    end else begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        logic covered;
+        covered = i_kill[t].valid && ((live_r[head_row[t]] & ~head_kill[t]) == '0);
+        exc_lost_r[t] <= exc_lost[t] && list_valid[t] && !covered;
+        head_lost_r[t] <= (head_pres_bad[t] || head_lost_r[t]) && list_valid[t] && !covered;
+      end
+    end
+  end
+
   // head read
   // a reported exception stays out of its entry, because the per-thread register holds the
   // oldest one and no younger one can reach the head before that trap kills it
@@ -600,11 +682,12 @@ module wb_rob
         uop = rd_uop[t][l];
         held = exc_hold[t] && (exc_hold_seq[t] == {head_cnt[t], LANE_W'(l)});
         head_rd[t][l] = '0;
-        head_rd[t][l].valid = list_valid[t] && live_r[row][l] && !head_kill[t][l] && head_show[t];
+        head_rd[t][l].valid = list_valid[t] && (live_r[row][l] || head_lost_r[t]) &&
+            !head_kill[t][l] && head_show[t];
         head_rd[t][l].seq = {head_cnt[t], LANE_W'(l)};
         head_rd[t][l].inst_end = uop.inst_end;
         head_rd[t][l].nonretry = uop.nonretry || mmio_r[row][l];
-        head_rd[t][l].done = done_r[row][l];
+        head_rd[t][l].done = sta_r[row][l] && std_r[row][l];
         head_rd[t][l].exc = uop.exc || held;
         head_rd[t][l].cause = held ? exc_hold_cause[t] : uop.cause;
         head_rd[t][l].res_err = res_err_r[row][l];
@@ -616,7 +699,10 @@ module wb_rob
         head_rd[t][l].new_tag = uop.new_tag;
         head_rd[t][l].prev_tag = uop.prev_tag;
         head_nr_copy[t][l] = rd_nr_copy[t][l] || mmio_r[row][l];
-        head_bad[t][l] = head_show[t] && (rd_map_bad[t][l] || rd_ctl_bad[t][l] || rd_nr_bad[t][l]);
+        head_lane_bad[t][l] = rd_map_bad[t][l] || rd_ctl_bad[t][l] || rd_nr_bad[t][l] ||
+            head_prog_bad[t][l];
+        head_bad[t][l] = head_show[t] && (head_lane_bad[t][l] || head_pres_bad[t] || head_lost_r[t]
+            || exc_lost[t]);
       end
     end
   end
@@ -631,6 +717,9 @@ module wb_rob
         if (rd_ctl_bad[t][l]) begin
           o_head[t][l].nonretry = head_nr_copy[t][l];
         end
+        if (head_pres_bad[t] || head_lost_r[t]) begin
+          o_head[t][l].nonretry = 1'b1;
+        end
         o_head_valid[t] |= head_rd[t][l].valid;
       end
     end
@@ -640,7 +729,8 @@ module wb_rob
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       for (int l = 0; l < RETIRE_W; l++) begin
-        o_head_live[t][l] = list_valid[t] && live_r[head_row[t]][l] && head_show[t];
+        o_head_live[t][l] = list_valid[t] && (live_r[head_row[t]][l] || head_lost_r[t]) &&
+            head_show[t];
       end
     end
   end
@@ -657,7 +747,16 @@ module wb_rob
         walk_bad = rd_map_bad[t];
       end
     end
+    // a walk row that fails its presence parity or is not the thread's row at that count is
+    // not walked at all, and the rebuild that its report starts repairs the map
+    walk_pres_bad = ((live_r[walk_rd_row] ^ walk_r[walk_rd_row] ^ mmio_r[walk_rd_row]
+                      ^ pres_par[walk_rd_row]) != '0) || !busy_r[walk_rd_row] ||
+        (row_cnt_r[walk_rd_row][ROB_ROW_W-1:0] != walk_rd_cnt[ROB_ROW_W-1:0]);
+    if (NUM_THREADS > 1) begin
+      walk_pres_bad |= row_tid_r[walk_rd_row] != i_walk_tid;
+    end
     for (int l = 0; l < WALK_W; l++) begin
+      walk_bad[l] |= walk_pres_bad;
       walk_rd_lane[l] = walk_r[walk_rd_row][l];
       walk_kill[l] = 1'b0;
       for (int t = 0; t < NUM_THREADS; t++) begin
@@ -682,19 +781,38 @@ module wb_rob
     end
   end
 
+  // a row-wide fault is reported once, on the first lane shown
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      logic seen_one;
+      seen_one = 1'b0;
+      for (int l = 0; l < RETIRE_W; l++) begin
+        head_first[t][l] = o_head[t][l].valid && !seen_one;
+        seen_one |= o_head[t][l].valid;
+      end
+    end
+  end
+
   // parity error report
   always_comb begin
     for (int l = 0; l < WALK_W; l++) begin
-      err_cand[l] = walk_step && walk_rd_lane[l] && walk_bad[l];
+      err_cand[l] = walk_step && walk_bad[l] && (walk_rd_lane[l] || walk_pres_bad);
       err_idx[l]  = {walk_rd_row, LANE_W'(l)};
       err_tid[l]  = i_walk_tid;
     end
     for (int t = 0; t < NUM_THREADS; t++) begin
       for (int l = 0; l < RETIRE_W; l++) begin
-        err_cand[WALK_W+t*RETIRE_W+l] = o_head[t][l].par_err && !seen_r[t][l];
+        err_cand[WALK_W+t*RETIRE_W+l] = o_head[t][l].par_err && !seen_r[t][l] &&
+            (head_lane_bad[t][l] || head_first[t][l]);
         err_idx[WALK_W+t*RETIRE_W+l]  = {head_row[t], LANE_W'(l)};
         err_tid[WALK_W+t*RETIRE_W+l]  = tid_t'(t);
       end
+    end
+
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      err_cand[WALK_W+NUM_THREADS*RETIRE_W+t] = spur_drop[t];
+      err_idx[WALK_W+NUM_THREADS*RETIRE_W+t]  = {head_row[t], LANE_W'(0)};
+      err_tid[WALK_W+NUM_THREADS*RETIRE_W+t]  = tid_t'(t);
     end
 
     err_grant = '0;
@@ -796,7 +914,8 @@ module wb_rob
 
     a_head_owned :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_head_valid[t] |-> busy_r[head_row[t]] && (row_tid_r[head_row[t]] == tid_t'(t)));
+      o_head_valid[t] && !head_pres_bad[t] && !head_lost_r[t] |-> busy_r[head_row[t]]
+          && (row_tid_r[head_row[t]] == tid_t'(t)));
 
     a_walk_pending :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

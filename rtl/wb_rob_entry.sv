@@ -44,12 +44,17 @@ module wb_rob_entry
     output logic    [RENAME_W-1:0] o_live_nxt  [ ROB_ROWS],
     output logic    [RENAME_W-1:0] o_walk      [ ROB_ROWS],
     output logic    [RENAME_W-1:0] o_walk_nxt  [ ROB_ROWS],
-    output logic    [RENAME_W-1:0] o_done      [ ROB_ROWS],
+    output logic    [RENAME_W-1:0] o_sta       [ ROB_ROWS],
+    output logic    [RENAME_W-1:0] o_std       [ ROB_ROWS],
     output logic    [RENAME_W-1:0] o_res_err   [ ROB_ROWS],
     output logic    [RENAME_W-1:0] o_mmio      [ ROB_ROWS],
     output logic    [RENAME_W-1:0] o_end       [ ROB_ROWS],
     output fflags_t [RENAME_W-1:0] o_fflags    [FLAG_ROWS],
-    output logic    [RENAME_W-1:0] o_fflags_wr [FLAG_ROWS]
+    output logic    [RENAME_W-1:0] o_fflags_wr [FLAG_ROWS],
+
+    // status parity of each entry, presence and progress
+    output logic    [RENAME_W-1:0] o_pres_par  [ ROB_ROWS],
+    output logic    [RENAME_W-1:0] o_prog_par  [ ROB_ROWS]
 );
 
   localparam int RPT_FILL = NUM_PORTS;
@@ -88,6 +93,12 @@ module wb_rob_entry
   logic     [RENAME_W-1:0]               end_r      [ ROB_ROWS];
   logic     [RENAME_W-1:0]               fflags_wr_r[FLAG_ROWS];
   fflags_t  [RENAME_W-1:0]               fflags_r   [FLAG_ROWS];
+
+  // status parity per entry
+  logic     [RENAME_W-1:0]               pres_par_r [ ROB_ROWS];
+  logic     [RENAME_W-1:0]               pres_par_nxt[ROB_ROWS];
+  logic     [RENAME_W-1:0]               prog_par_r [ ROB_ROWS];
+  logic     [RENAME_W-1:0]               prog_par_nxt[ROB_ROWS];
 
   // reports
   cmpl_t    [ NUM_RPT-1:0]               rpt;
@@ -239,6 +250,36 @@ module wb_rob_entry
     end
   end
 
+  // Each entry keeps one parity bit over live, walk and mmio and one over the two completion
+  // halves and the result-error mark. Every update flips the parity by the bits that it
+  // changes, so a flipped bit stays visible until the row write replaces the entry. Retire is
+  // late, so its share enters last. A row write sets both halves alike and no error, so its
+  // progress parity is zero.
+  always_comb begin
+    for (int r = 0; r < ROB_ROWS; r++) begin
+      for (int l = 0; l < RENAME_W; l++) begin
+        if (wr_hit[r]) begin
+          pres_par_nxt[r][l] = live_early[r][l] ^ walk_nxt[r][l];
+          prog_par_nxt[r][l] = 1'b0;
+        end else begin
+          pres_par_nxt[r][l] = pres_par_r[r][l] ^ live_r[r][l] ^ live_early[r][l] ^ walk_r[r][l]
+              ^ walk_nxt[r][l] ^ mmio_r[r][l] ^ mmio_nxt[r][l];
+          prog_par_nxt[r][l] = prog_par_r[r][l] ^ sta_r[r][l] ^ sta_nxt[r][l] ^ std_r[r][l]
+              ^ std_nxt[r][l] ^ res_err_r[r][l] ^ res_err_nxt[r][l];
+        end
+        pres_par_nxt[r][l] ^= i_ret[r][l] && live_early[r][l];
+      end
+    end
+  end
+
+  // status parity, qualified like the status it covers
+  always_ff @(posedge i_clk) begin
+    for (int r = 0; r < ROB_ROWS; r++) begin
+      pres_par_r[r] <= pres_par_nxt[r];
+      prog_par_r[r] <= prog_par_nxt[r];
+    end
+  end
+
   // live and walk marks
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -323,6 +364,9 @@ module wb_rob_entry
   assign o_fflags    = fflags_r;
   assign o_fflags_wr = fflags_wr_r;
 
+  assign o_pres_par  = pres_par_r;
+  assign o_prog_par  = prog_par_r;
+
   always_comb begin
     for (int r = 0; r < ROB_ROWS; r++) begin
       o_live[r]       = live_r[r];
@@ -330,7 +374,8 @@ module wb_rob_entry
       o_live_nxt[r]   = live_nxt[r];
       o_walk[r]       = walk_r[r];
       o_walk_nxt[r]   = walk_nxt[r];
-      o_done[r]       = sta_r[r] & std_r[r];
+      o_sta[r]        = sta_r[r];
+      o_std[r]        = std_r[r];
       o_res_err[r]    = res_err_r[r];
       o_mmio[r]       = mmio_r[r];
       o_end[r]        = end_r[r];

@@ -23,7 +23,10 @@ module wb_rob_exc
     output logic   [NUM_THREADS-1:0]           o_valid,
     output seq_t   [NUM_THREADS-1:0]           o_seq,
     output cause_t [NUM_THREADS-1:0]           o_cause,
-    output logic   [NUM_THREADS-1:0][XLEN-1:0] o_tval
+    output logic   [NUM_THREADS-1:0][XLEN-1:0] o_tval,
+
+    // the record failed its parity check and is dropped
+    output logic   [NUM_THREADS-1:0]           o_bad
 );
 
   logic   [NUM_THREADS-1:0]              hold_r;
@@ -38,6 +41,16 @@ module wb_rob_exc
   logic   [    NUM_RPT-1:0][NUM_RPT-1:0] ahead;
   logic   [NUM_THREADS-1:0][NUM_RPT-1:0] win;
   logic   [NUM_THREADS-1:0]              keep;
+  logic   [NUM_THREADS-1:0]              par_r;
+  logic   [NUM_THREADS-1:0]              par_nxt;
+  logic   [NUM_THREADS-1:0]              bad;
+
+  // record parity, checked in every cycle because the head compares the record in every cycle
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      bad[t] = ^{hold_r[t], seq_r[t], cause_r[t], par_r[t]};
+    end
+  end
 
   // report i goes ahead of report j, ties to the lower index
   // the last report may be the row written in this cycle, which is younger than every
@@ -67,7 +80,7 @@ module wb_rob_exc
   // oldest report per thread against the held one
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      keep[t] = hold_r[t] && !i_drop[t] &&
+      keep[t] = hold_r[t] && !i_drop[t] && !bad[t] &&
           !(i_kill[t].valid && seq_killed(seq_r[t], i_kill[t].seq));
       for (int i = 0; i < NUM_RPT; i++) begin
         win[t][i] = i_rpt_valid[i] && rpt_thread(i_rpt_tid[i], tid_t'(t));
@@ -93,30 +106,35 @@ module wb_rob_exc
         cause_nxt[t] |= win[t][i] ? i_rpt_cause[i] : '0;
         tval_nxt[t] |= win[t][i] ? i_rpt_tval[i] : '0;
       end
+
+      // a record that fails its check is dropped, so the next record starts clean
+      par_nxt[t] = ^{hold_nxt[t], seq_nxt[t], cause_nxt[t]};
     end
   end
 
-  // the trap value leaves the unit in every cycle, so it is reset with the valid bit
+  // The record is reset whole, so its parity holds from the first cycle. The trap value
+  // leaves the unit in every cycle anyway.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      hold_r <= '0;
-      tval_r <= '0;
+      hold_r  <= '0;
+      seq_r   <= '0;
+      cause_r <= '0;
+      tval_r  <= '0;
+      par_r   <= '0;
     end else begin
-      hold_r <= hold_nxt;
-      tval_r <= tval_nxt;
+      hold_r  <= hold_nxt;
+      seq_r   <= seq_nxt;
+      cause_r <= cause_nxt;
+      tval_r  <= tval_nxt;
+      par_r   <= par_nxt;
     end
-  end
-
-  // the sequence number and cause are read only while held
-  always_ff @(posedge i_clk) begin
-    seq_r   <= seq_nxt;
-    cause_r <= cause_nxt;
   end
 
   assign o_valid = hold_r;
   assign o_seq   = seq_r;
   assign o_cause = cause_r;
   assign o_tval  = tval_r;
+  assign o_bad   = bad;
 
 `ifndef SYNTHESIS
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_chk

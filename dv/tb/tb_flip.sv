@@ -557,6 +557,116 @@ module tb_flip
     end
   endtask
 
+  // Status flops of a reorder-buffer entry and the exception record of thread 0, read and
+  // inverted by name. The exception fields take the lane as their bit.
+  function automatic bit rob_status(string field, int r, int l);
+    case (field)
+      "live": return tb_top.u_dut.u_rob.u_entry.live_r[r][l];
+      "walk": return tb_top.u_dut.u_rob.u_entry.walk_r[r][l];
+      "mmio": return tb_top.u_dut.u_rob.u_entry.mmio_r[r][l];
+      "pres_par": return tb_top.u_dut.u_rob.u_entry.pres_par_r[r][l];
+      "sta": return tb_top.u_dut.u_rob.u_entry.sta_r[r][l];
+      "std": return tb_top.u_dut.u_rob.u_entry.std_r[r][l];
+      "res_err": return tb_top.u_dut.u_rob.u_entry.res_err_r[r][l];
+      "prog_par": return tb_top.u_dut.u_rob.u_entry.prog_par_r[r][l];
+      "exc_hold": return tb_top.u_dut.u_rob.u_exc.hold_r[0];
+      "exc_cause": return tb_top.u_dut.u_rob.u_exc.cause_r[0][l];
+      default: env.fail($sformatf("no reorder-buffer status field %s", field));
+    endcase
+    return 1'b0;
+  endfunction
+
+  task automatic flip_rob_field(string field, int r, int l);
+    case (field)
+      "live": tb_top.u_dut.u_rob.u_entry.live_r[r][l] = ~tb_top.u_dut.u_rob.u_entry.live_r[r][l];
+      "walk": tb_top.u_dut.u_rob.u_entry.walk_r[r][l] = ~tb_top.u_dut.u_rob.u_entry.walk_r[r][l];
+      "mmio": tb_top.u_dut.u_rob.u_entry.mmio_r[r][l] = ~tb_top.u_dut.u_rob.u_entry.mmio_r[r][l];
+      "pres_par":
+      tb_top.u_dut.u_rob.u_entry.pres_par_r[r][l] = ~tb_top.u_dut.u_rob.u_entry.pres_par_r[r][l];
+      "sta": tb_top.u_dut.u_rob.u_entry.sta_r[r][l] = ~tb_top.u_dut.u_rob.u_entry.sta_r[r][l];
+      "std": tb_top.u_dut.u_rob.u_entry.std_r[r][l] = ~tb_top.u_dut.u_rob.u_entry.std_r[r][l];
+      "res_err":
+      tb_top.u_dut.u_rob.u_entry.res_err_r[r][l] = ~tb_top.u_dut.u_rob.u_entry.res_err_r[r][l];
+      "prog_par":
+      tb_top.u_dut.u_rob.u_entry.prog_par_r[r][l] = ~tb_top.u_dut.u_rob.u_entry.prog_par_r[r][l];
+      "exc_hold": tb_top.u_dut.u_rob.u_exc.hold_r[0] = ~tb_top.u_dut.u_rob.u_exc.hold_r[0];
+      "exc_cause":
+      tb_top.u_dut.u_rob.u_exc.cause_r[0][l] = ~tb_top.u_dut.u_rob.u_exc.cause_r[0][l];
+      default: env.fail($sformatf("no reorder-buffer status field %s", field));
+    endcase
+  endtask
+
+  // An entry of a row that thread 0 holds, in the state that where asks for: "live", "idle"
+  // (live, neither half done), "half" (live, one half done), "clean" (live, no result error
+  // or mmio mark), "retired" (not live and not marked, before a live lane of the head row)
+  // and "spare" (not live and not marked, in a row behind the head). With at_head only the
+  // head row is taken. One of the entries found is picked at random.
+  function automatic bit rob_pick(string where, bit at_head, output int row, output int lane);
+    int rows[$];
+    int lanes[$];
+    int head;
+    int pick;
+    head = int'(tb_top.u_dut.u_rob.o_head_row[0]);
+    for (int r = 0; r < ROB_ROWS; r++) begin
+      bit first_live;
+      if (!tb_top.u_dut.u_rob.busy_r[r] || tb_top.u_dut.u_rob.row_tid_r[r] != tid_t'(0)) continue;
+      if (!tb_top.u_dut.u_rob.list_valid[0] || (at_head && r != head)) continue;
+      first_live = 1'b0;
+      for (int l = RENAME_W - 1; l >= 0; l--) begin
+        bit live;
+        bit walk;
+        bit ok;
+        live = tb_top.u_dut.u_rob.u_entry.live_r[r][l];
+        walk = tb_top.u_dut.u_rob.u_entry.walk_r[r][l];
+        case (where)
+          "live": ok = live;
+          "idle": ok = live && !rob_status("sta", r, l) && !rob_status("std", r, l);
+          "half": ok = live && (rob_status("sta", r, l) != rob_status("std", r, l));
+          "clean": ok = live && !rob_status("res_err", r, l) && !rob_status("mmio", r, l);
+          "retired": ok = (r == head) && !live && !walk && first_live;
+          "spare": ok = (r != head) && !live && !walk;
+          default: ok = 1'b0;
+        endcase
+        if (live) first_live = 1'b1;
+        if (ok) begin
+          rows.push_back(r);
+          lanes.push_back(l);
+        end
+      end
+    end
+    if (rows.size() == 0 || tb_top.u_dut.u_rob.walk_pend_r[0]) return 1'b0;
+    pick = $urandom_range(0, rows.size() - 1);
+    row = rows[pick];
+    lane = lanes[pick];
+    return 1'b1;
+  endfunction
+
+  // one status bit of an entry of thread 0 in the state asked for, flipped in the cycle it is
+  // found; the exception fields flip bit 0 of the record
+  task automatic flip_rob_status(string field, string where, bit at_head, int max_cycles,
+                                 output bit flipped, output int row, output int lane);
+    flipped = 1'b0;
+    row = -1;
+    lane = -1;
+    for (int i = 0; i < max_cycles && !flipped; i++) begin
+      @(negedge i_clk);
+      if (field == "exc_hold") begin
+        if (!tb_top.u_dut.u_rob.u_exc.hold_r[0] && tb_top.u_dut.u_rob.o_head_valid[0]) begin
+          flip_rob_field(field, 0, 0);
+          flipped = 1'b1;
+        end
+      end else if (field == "exc_cause") begin
+        if (tb_top.u_dut.u_rob.u_exc.hold_r[0]) begin
+          flip_rob_field(field, 0, 0);
+          flipped = 1'b1;
+        end
+      end else if (rob_pick(where, at_head, row, lane)) begin
+        flip_rob_field(field, row, lane);
+        flipped = 1'b1;
+      end
+    end
+  endtask
+
   // bit position of the one field set in a mask
   function automatic int rob_field_bit(rob_wr_t mask);
     for (int b = 0; b < $bits(rob_wr_t); b++) begin

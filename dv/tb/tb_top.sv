@@ -1664,6 +1664,7 @@ module tb_top;
   `include "tests_nrhold.svh"
   `include "tests_corner.svh"
   `include "tests_starve.svh"
+  `include "tests_robpar.svh"
 
   // every group of four holds a branch, so its ALU lanes must start on the other
   // integer queue (ALU1 and ALU/MD ports), which then takes two of every three
@@ -2081,6 +2082,8 @@ module tb_top;
       "flip_campaign": test_flip_campaign();
       "flip_rob_heads": test_flip_rob_heads();
       "flip_rob_ctl": test_flip_rob_ctl();
+      "flip_rob_done": test_flip_rob_done();
+      "flip_rob_status": test_flip_rob_status();
       "flip_iq_fields": test_flip_iq_fields();
       "flip_free_mcheck": test_flip_free_mcheck();
       "flip_iq_int_entry": test_flip_iq_entry(IQF_INT);

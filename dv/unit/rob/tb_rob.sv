@@ -178,6 +178,7 @@ module tb_rob;
   int               pct_alloc;
   int               pct_cmpl;
   int               pct_exc;
+  bit               flip_active;
   int               pct_err;
   int               pct_flush;
   int               pct_walk;
@@ -430,6 +431,7 @@ module tb_rob;
 
   // every shown head lane against the model
   task automatic check_head();
+    if (flip_active) return;
     for (int t = 0; t < NUM_THREADS; t++) begin
       int row;
       int lane;
@@ -587,7 +589,9 @@ module tb_rob;
           e = model[row][l];
           expect_lane = e.marked && e.uop.dst_valid
               && !(kill[t].valid && !kill[t].keep_rows && seq_killed(e.seq, kill[t].seq));
-          if (walk_lane[l].valid != expect_lane) begin
+          if (flip_active) begin
+            // a flipped row is held back whole, which test_status_flips checks
+          end else if (walk_lane[l].valid != expect_lane) begin
             fail($sformatf("walk row %0d lane %0d valid %0d, expected %0d", row, l,
                            walk_lane[l].valid, expect_lane));
           end else if (expect_lane && ({walk_lane[l].arch, walk_lane[l].new_tag,
@@ -1118,6 +1122,220 @@ module tb_rob;
     end_test("two exceptions in one cycle");
   endtask
 
+  // one status bit of an entry or of the exception record, inverted between two edges
+  task automatic flip_status(string field, int row, int lane);
+    case (field)
+      "live": dut.u_entry.live_r[row][lane] = ~dut.u_entry.live_r[row][lane];
+      "walk": dut.u_entry.walk_r[row][lane] = ~dut.u_entry.walk_r[row][lane];
+      "mmio": dut.u_entry.mmio_r[row][lane] = ~dut.u_entry.mmio_r[row][lane];
+      "pres_par": dut.u_entry.pres_par_r[row][lane] = ~dut.u_entry.pres_par_r[row][lane];
+      "sta": dut.u_entry.sta_r[row][lane] = ~dut.u_entry.sta_r[row][lane];
+      "std": dut.u_entry.std_r[row][lane] = ~dut.u_entry.std_r[row][lane];
+      "res_err": dut.u_entry.res_err_r[row][lane] = ~dut.u_entry.res_err_r[row][lane];
+      "prog_par": dut.u_entry.prog_par_r[row][lane] = ~dut.u_entry.prog_par_r[row][lane];
+      "exc_hold": dut.u_exc.hold_r[0] = ~dut.u_exc.hold_r[0];
+      "exc_seq": dut.u_exc.seq_r[0][lane] = ~dut.u_exc.seq_r[0][lane];
+      "exc_cause": dut.u_exc.cause_r[0][lane] = ~dut.u_exc.cause_r[0][lane];
+      "exc_par": dut.u_exc.par_r[0] = ~dut.u_exc.par_r[0];
+      default: fail($sformatf("no status field %s", field));
+    endcase
+  endtask
+
+  // reorder-buffer reports of the last cycles, counted by step_err
+  int err_count;
+  err_rpt_t err_last;
+
+  task automatic step_err();
+    step();
+    if (err.valid) begin
+      err_count++;
+      err_last = err;
+    end
+  endtask
+
+  // A flipped bit of a live head entry in thread 0, one field a segment. A progress field
+  // must stop that lane alone and flag it for a flush, a presence field must hold the head
+  // row and show it as a bad non-retryable entry, and an exception-record field must drop
+  // the record and flag the head. Each fault is reported once, as ES_ROB.
+  task automatic test_status_flips();
+    string prog[$];
+    string pres[$];
+    string exc[$];
+    int row;
+    prog = '{"sta", "std", "res_err", "prog_par"};
+    pres = '{"live", "mmio", "pres_par"};
+    exc = '{"exc_hold", "exc_seq", "exc_cause", "exc_par"};
+    start_test();
+
+    foreach (prog[k]) begin
+      do_reset();
+      flip_active = 1'b1;
+      err_count = 0;
+      one_row(0, row);
+      repeat (3) step_err();
+      flip_status(prog[k], row, 1);
+      drive_cmpl(P_ALU0, row, 0, 1'b0, '0, 1'b0);
+      drive_cmpl(P_ALU1, row, 1, 1'b0, '0, 1'b0);
+      step_err();
+      drive_cmpl(P_ALU0, row, 2, 1'b0, '0, 1'b0);
+      drive_cmpl(P_ALU1, row, 3, 1'b0, '0, 1'b0);
+      #1;
+      if (!head[0][1].par_err || !head_bad[0][1] || head_bad[0][0])
+        fail($sformatf("%s flipped in lane 1: par_err %b, bad %b", prog[k],
+                       {head[0][3].par_err, head[0][2].par_err, head[0][1].par_err,
+                        head[0][0].par_err}, head_bad[0]));
+      if (retire_prefix(0) != 4'b0001)
+        fail($sformatf("%s flipped in lane 1: retire would take %b", prog[k], retire_prefix(0)));
+      retire_mask = retire_prefix(0);
+      retire_valid = 1'b1;
+      step_err();
+      repeat (4) step_err();
+      #1;
+      if (!head[0][1].par_err || head[0][1].nonretry)
+        fail($sformatf("%s flipped in lane 1: not held as a retryable bad entry", prog[k]));
+      if ((err_count != 1) || (err_last.src != ES_ROB) ||
+          (err_last.index != 8'({rob_row_t'(row), LANE_W'(1)})))
+        fail($sformatf("%s flipped in lane 1: %0d reports, last source %0d index %0d", prog[k],
+                       err_count, err_last.src, err_last.index));
+    end
+
+    foreach (pres[k]) begin
+      do_reset();
+      flip_active = 1'b1;
+      err_count = 0;
+      one_row(0, row);
+      repeat (3) step_err();
+      flip_status(pres[k], row, 1);
+      drive_cmpl(P_ALU0, row, 0, 1'b0, '0, 1'b0);
+      step_err();
+      step_err();
+      #1;
+      for (int l = 0; l < RETIRE_W; l++) begin
+        if (!head[0][l].valid || !head[0][l].par_err || !head[0][l].nonretry || !head_bad[0][l])
+          fail($sformatf("%s flipped in lane 1: head lane %0d valid %0d par_err %0d nonretry %0d",
+                         pres[k], l, head[0][l].valid, head[0][l].par_err, head[0][l].nonretry));
+      end
+      if (retire_prefix(0) != '0) fail($sformatf("%s flipped in lane 1: retire would take %b",
+                                                 pres[k], retire_prefix(0)));
+      repeat (4) step_err();
+      if (!head_valid[0] || (head_row[0] != rob_row_t'(row)))
+        fail($sformatf("%s flipped in lane 1: head left row %0d", pres[k], row));
+      if ((err_count != 1) || (err_last.src != ES_ROB))
+        fail($sformatf("%s flipped in lane 1: %0d reports", pres[k], err_count));
+    end
+
+    // the lane flipped live in the last segment was live, a dead lane flipped live is a fault
+    // of its row in the same way
+    do_reset();
+    flip_active = 1'b1;
+    drive_alloc(0);
+    step();
+    drive_write(2, 1'b0, PC_BASE);
+    row = int'(d1_row);
+    step();
+    repeat (3) step();
+    flip_status("live", row, 3);
+    step();
+    #1;
+    if (!head[0][3].valid || !head[0][3].par_err || !head[0][0].nonretry)
+      fail("dead lane flipped live: head not shown as a bad non-retryable row");
+
+    foreach (exc[k]) begin
+      do_reset();
+      flip_active = 1'b1;
+      err_count = 0;
+      one_row(0, row);
+      repeat (2) step_err();
+      // the record holds an exception of lane 2 before the flip, except for the hold bit
+      if (exc[k] != "exc_hold") begin
+        drive_cmpl(P_MEM0, row, 2, 1'b1, cause_t'(13), 1'b0);
+        step_err();
+      end
+      flip_status(exc[k], row, 1);
+      #1;
+      if (!head[0][0].par_err) fail($sformatf("%s flipped: head not flagged", exc[k]));
+      step_err();
+      #1;
+      if (dut.exc_hold[0]) fail($sformatf("%s flipped: record still held", exc[k]));
+      drive_cmpl(P_ALU0, row, 0, 1'b0, '0, 1'b0);
+      drive_cmpl(P_ALU1, row, 1, 1'b0, '0, 1'b0);
+      step_err();
+      repeat (3) step_err();
+      #1;
+      if (retire_prefix(0) != '0)
+        fail($sformatf("%s flipped: retire would take %b with the record lost", exc[k],
+                       retire_prefix(0)));
+      if ((err_count != 1) || (err_last.src != ES_ROB))
+        fail($sformatf("%s flipped: %0d reports", exc[k], err_count));
+      // the flush of the head ends the loss
+      drive_kill(0, model[row][0].seq, 1'b0);
+      step();
+      step();
+      #1;
+      if (dut.exc_lost_r[0]) fail($sformatf("%s flipped: record still lost after the flush", exc[k]));
+    end
+
+    // a walk mark that appears without a kept kill behind the head is dropped and reported
+    do_reset();
+    flip_active = 1'b1;
+    err_count = 0;
+    one_row(0, row);
+    drive_alloc(0);
+    step();
+    drive_write(2, 1'b0, PC_BASE);
+    row = int'(d1_row);
+    step();
+    repeat (3) step_err();
+    flip_status("walk", row, 3);
+    step_err();
+    if (!walk_pending[0]) fail("flipped walk mark not seen as pending");
+    repeat (3) step_err();
+    if (walk_pending[0]) fail("flipped walk mark not dropped");
+    #1;
+    if (head[0][0].par_err || head[0][1].par_err) fail("row still flagged after the mark was dropped");
+    if ((err_count != 1) || (err_last.src != ES_ROB))
+      fail($sformatf("flipped walk mark: %0d reports", err_count));
+
+    // a walk row whose presence parity fails is not walked, and is reported
+    foreach (pres[k]) begin
+      int marked;
+      do_reset();
+      flip_active = 1'b1;
+      for (int i = 0; i < 3; i++) begin
+        if (d1_valid) drive_write(RENAME_W, 1'b0, PC_BASE + vaddr_t'(16 * i));
+        drive_alloc(0);
+        step();
+      end
+      drive_write(RENAME_W, 1'b0, PC_BASE);
+      marked = int'(d1_row);
+      step();
+      drive_kill(0, model[marked][0].seq - SEQ_W'(2 * RENAME_W), 1'b1);
+      step();
+      err_count = 0;
+      flip_status((pres[k] == "live") ? "walk" : pres[k], marked, 1);
+      walk_steps = 0;
+      for (int i = 0; (i < 4 * ROB_ROWS) && walk_pending[0]; i++) begin
+        walk_req = 1'b1;
+        walk_tid = '0;
+        #1;
+        if (walk_valid && (walk_seq == model[marked][0].seq)) begin
+          for (int l = 0; l < WALK_W; l++) begin
+            if (walk_lane[l].valid)
+              fail($sformatf("%s flipped in a marked row: lane %0d walked", pres[k], l));
+          end
+        end
+        step_err();
+      end
+      if (walk_pending[0]) fail($sformatf("%s flipped in a marked row: walk did not end", pres[k]));
+      if ((err_count != 1) || (err_last.src != ES_ROB) || (int'(err_last.index >> LANE_W) != marked))
+        fail($sformatf("%s flipped in a marked row: %0d reports, index %0d", pres[k], err_count,
+                       err_last.index));
+    end
+
+    flip_active = 1'b0;
+    end_test("status flips");
+  endtask
+
   // +trace_exc prints every change of the exception records
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_trace
     always @(posedge clk) begin
@@ -1143,6 +1361,7 @@ module tb_rob;
     test_walk(1'b1);
     test_late_reports();
     test_two_exceptions();
+    test_status_flips();
     do_reset();
     test_random(1, 3000);
     do_reset();

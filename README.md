@@ -161,7 +161,7 @@ Per-unit figures are in `doc/physical.rst`.
 | Planted faults | `m35` is waived in `dv/mutants/waivers.txt` by argument, because eqy did not finish, and `m47` is waived there too. Rows whose lines are gone are in `dv/mutants/removed.tsv` (`m14`, whose line now appears twice, and `m43` left with the D2 ready-table read), and later draws added rows in their place (`m51`, `m52`). `m51` is killed by `starve_tie` and `dv/mutants/open.txt` is empty. The full table has not been run on the present tree. |
 | Refill-queue entries without a register | Every refill-queue entry is checked, also one that holds no free register, so a flip in such an entry ends in a machine check of both threads rather than being ignored. |
 | Free-register refill | Each of the four banks refills one register a cycle. If the free registers gather in fewer than four banks, fewer than four can be allocated in a cycle. |
-| Unprotected control state | Free-list pointers, scheduler ready, valid and age bits, and reorder-buffer status, live and walk bits carry no parity. A flip there can end in silent corruption or a hang, so the block is not yet released. |
+| Unprotected control state | Free-list pointers and scheduler ready, valid and age bits carry no parity. The reorder buffer's entry status and exception records carry parity (microarchitecture, Status parity), but its instruction ends, FP flags, trap values, row pool and row lists do not, and a cleared last live bit of a row that a kill keeping rows then drops is not seen. A flip there can end in silent corruption or a hang, so the block is not yet released. |
 | Non-retryable bit of a deferred MMIO load | The LSU's MMIO report sets the non-retryable bit although the load has not executed, so a payload error that rolls both threads back over it ends in a machine check rather than a retry (design review row 97). |
 | Third source without FP | Builds without FP still carry the third source field, map read and ready read that only FMA uses. Removing them needs a separate three-source width for the decode and issue ports, which was not done. |
 | Issue hold behind a running rollback | The longest issue hold is derived as 17 cycles in the verification plan (Error tests), and `err_hold_rollback` measured 5, but `a_hold_bounded` still allows 256 cycles. |
