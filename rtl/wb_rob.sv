@@ -190,6 +190,8 @@ module wb_rob
   logic      [NUM_THREADS-1:0]                exc_lost_r;
   logic      [NUM_THREADS-1:0]                exc_lost;
   logic                                       walk_pres_bad;
+  logic                                       wr_due_r;
+  rob_row_t                                   alloc_row_prev_r;
   logic      [NUM_THREADS-1:0]                walk_spur;
   logic      [NUM_THREADS-1:0]                walk_spur_r;
   logic      [NUM_THREADS-1:0]                spur_drop;
@@ -642,13 +644,26 @@ module wb_rob
       if (NUM_THREADS > 1) begin
         owned &= row_tid_r[row] == tid_t'(t);
       end
-      // the head row's status is not yet valid in the cycle of its row write
-      head_pres_bad[t] = list_valid[t] && !(i_wr_valid && (i_wr_row == row)) &&
+      // The head row's status is not yet valid in the cycle of its row write. The write port
+      // arrives late, so the row allocated in the last cycle stands for it.
+      head_pres_bad[t] = list_valid[t] && !(wr_due_r && (alloc_row_prev_r == row)) &&
           (((live_r[row] ^ walk_r[row] ^ mmio_r[row] ^ pres_par[row]) != '0) || !owned);
       head_prog_bad[t] = {RETIRE_W{list_valid[t]}} &
           (sta_r[row] ^ std_r[row] ^ res_err_r[row] ^ prog_par[row]);
       exc_lost[t] = exc_lost_r[t] || exc_bad[t];
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_due_r <= 1'b0;
+    end else begin
+      wr_due_r <= i_alloc;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    alloc_row_prev_r <= alloc_row_r;
   end
 
   // A dropped exception record stays lost until every live lane of the head row is killed,
