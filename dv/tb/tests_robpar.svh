@@ -18,7 +18,8 @@
 
   // One status bit of an entry of thread 0 in the asked state, flipped under traffic of both
   // threads. A progress fault (halves, result-error mark, their parity) or a lost exception
-  // record must end in a flush of thread 0's head and a correct finish. A presence fault
+  // record must end in a flush of thread 0's head and a correct finish. A result-error mark
+  // set on a done entry is a result error at the head, which the retry flushes instead. A presence fault
   // (live, walk or mmio mark, their parity) at the head is a machine check of thread 0 only.
   // A walk mark that appears behind the head is dropped, which is a corrected error. The
   // reference model checks every retired micro-op either way.
@@ -44,8 +45,8 @@
     u_apb.read(12'h040, synd, err);
     u_apb.read(12'h050, ce, err);
     u_apb.read(12'h05C, mc, err);
-    $display("%s flipped: SYND %h, CNT_CE %0d, CNT_MCHECK %0d, machine checks %0d, rebuild kills %0d",
-             tag, synd, ce, mc, errs.mchecks[0], kills_of(0, KR_REBUILD));
+    $display("%s flipped: SYND %h, CNT_CE %0d, CNT_MCHECK %0d, machine checks %0d, rebuild kills %0d, retry kills %0d",
+             tag, synd, ce, mc, errs.mchecks[0], kills_of(0, KR_REBUILD), kills_of(0, KR_RETRY));
     expect_synd(ES_ROB, 0, 1'b1);
     env.check(synd[16] == mcheck, $sformatf("%s: SYND kind %0d, expected %0d", tag, synd[16],
                                              mcheck));
@@ -55,7 +56,9 @@
     if (mcheck) begin
       env.check(errs.ckstop[0], $sformatf("%s: thread 0 not stopped", tag));
     end else begin
-      env.check(kills_of(0, KR_REBUILD) >= 1, $sformatf("%s: thread 0 never flushed", tag));
+      // a result-error mark set on a done entry takes the retry of the result-error path
+      env.check(kills_of(0, KR_REBUILD) + kills_of(0, KR_RETRY) >= 1,
+                $sformatf("%s: thread 0 never flushed", tag));
       expect_done(0);
     end
     for (int t = 1; t < NUM_THREADS; t++) expect_done(t);
