@@ -12,6 +12,7 @@
       gen.gen_mixed(n, w, 12, 12, 0, 0, 0, 1'b0);
       gen_epilogue(gen);
       env.fe_bubble_pct[t] = 5;
+      env.fe_enable[t] = 1'b1;
     end
     env.cmpl_jitter_pct = 20;
   endtask
