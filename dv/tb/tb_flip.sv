@@ -599,8 +599,9 @@ module tb_flip
   // An entry of a row that thread 0 holds, in the state that where asks for: "live", "idle"
   // (live, neither half done), "half" (live, one half done), "clean" (live, no result error
   // or mmio mark), "retired" (not live and not marked, before a live lane of the head row)
-  // and "spare" (not live and not marked, in a row behind the head). With at_head only the
-  // head row is taken. One of the entries found is picked at random.
+  // and "spare" (not live and not marked, in a row at least two rows behind the head, which
+  // the head cannot reach before a flipped mark is dropped). With at_head only the head row
+  // is taken. One of the entries found is picked at random.
   function automatic bit rob_pick(string where, bit at_head, output int row, output int lane);
     int rows[$];
     int lanes[$];
@@ -609,6 +610,9 @@ module tb_flip
     head = int'(tb_top.u_dut.u_rob.o_head_row[0]);
     for (int r = 0; r < ROB_ROWS; r++) begin
       bit first_live;
+      int behind;
+      behind = int'(ROB_ROW_W'(tb_top.u_dut.u_rob.row_cnt_r[r][ROB_ROW_W-1:0]
+                                - tb_top.u_dut.u_rob.head_cnt[0][ROB_ROW_W-1:0]));
       if (!tb_top.u_dut.u_rob.busy_r[r] || tb_top.u_dut.u_rob.row_tid_r[r] != tid_t'(0)) continue;
       if (!tb_top.u_dut.u_rob.list_valid[0] || (at_head && r != head)) continue;
       first_live = 1'b0;
@@ -624,7 +628,7 @@ module tb_flip
           "half": ok = live && (rob_status("sta", r, l) != rob_status("std", r, l));
           "clean": ok = live && !rob_status("res_err", r, l) && !rob_status("mmio", r, l);
           "retired": ok = (r == head) && !live && !walk && first_live;
-          "spare": ok = (r != head) && !live && !walk;
+          "spare": ok = (behind >= 2) && !live && !walk;
           default: ok = 1'b0;
         endcase
         if (live) first_live = 1'b1;
