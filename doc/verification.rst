@@ -1307,9 +1307,13 @@ dropped micro-op and the recovery kill meet.
        presence parity of a live head entry must each end in a machine
        check of thread 0 logged as ``ES_ROB`` with kind machine check,
        ``CNT_CE`` 1, and the other thread finished. A walk mark set in a
-       dead lane of a row behind the head, and the valid bit of thread 0's
-       empty exception record, must each end as a corrected ``ES_ROB``
-       with a flush of thread 0 and a correct finish.
+       dead lane of a row at least two rows behind the head, and the valid
+       bit of thread 0's empty exception record, must each end as a
+       corrected ``ES_ROB`` with a flush of thread 0 and a correct finish.
+       The row lists see a walk pending while rename allocates until the
+       flipped mark is dropped, so assertions are off for three edges
+       after that flip. The other fields of the exception record are
+       flipped in ``tb_rob`` only.
    * - ``flip_iq_fields``
      - full, reduced
      - One segment per field of a memory scheduler entry and, in the full
