@@ -92,6 +92,7 @@ module wb_iq_queue
     seq_t       seq;
     uop_class_e cls;
     rob_idx_t   rob;
+    logic       state_par;
   } sel_info_t;
 
   typedef struct packed {
@@ -104,9 +105,14 @@ module wb_iq_queue
   // entry state
   logic            [    DEPTH-1:0]             valid_r;
   logic            [    DEPTH-1:0]             valid_nxt;
+  logic            [    DEPTH-1:0]             valid_keep;
   iq_int_sched_t   [    DEPTH-1:0]             sched_r;
   logic            [    DEPTH-1:0][  SRCS-1:0] ready_r;
   logic            [    DEPTH-1:0][  SRCS-1:0] ready_nxt;
+  logic            [    DEPTH-1:0][  SRCS-1:0] ready_keep;
+  logic            [    DEPTH-1:0]             state_par_r;
+  logic            [    DEPTH-1:0]             state_par_nxt;
+  logic            [NUM_BANKS-1:0]             bank_par;
   poison_t         [    DEPTH-1:0][  SRCS-1:0] poison_r;
   poison_t         [    DEPTH-1:0]             entry_poison;
   logic            [    DEPTH-1:0]             head_hit_r;
@@ -128,6 +134,7 @@ module wb_iq_queue
   logic            [  NUM_SEL-1:0]             sel_hit;
   logic            [  NUM_SEL-1:0]             sel_dirty;
   logic            [  NUM_SEL-1:0]             port_en;
+  logic            [  NUM_SEL-1:0]             sel_state_par;
 
   // write state
   logic            [   NUM_WR-1:0]             wr_en;
@@ -298,15 +305,9 @@ module wb_iq_queue
     // ready bits, every source every cycle
     always_comb begin
       for (int s = 0; s < SRCS; s++) begin
-        if (wr_any[e]) begin
-          ready_nxt[e][s] = bank_data[BANK].ready[s];
-        end else if (!sched_r[e].src_valid[s]) begin
-          ready_nxt[e][s] = 1'b1;
-        end else if (entry_hit[e*SRCS+s]) begin
-          ready_nxt[e][s] = 1'b1;
-        end else begin
-          ready_nxt[e][s] = ready_r[e][s] && !(|(poison_r[e][s] & i_poison_kill));
-        end
+        ready_keep[e][s] = !sched_r[e].src_valid[s] || entry_hit[e*SRCS+s]
+                           || (ready_r[e][s] && !(|(poison_r[e][s] & i_poison_kill)));
+        ready_nxt[e][s] = wr_any[e] ? bank_data[BANK].ready[s] : ready_keep[e][s];
       end
     end
 
@@ -370,6 +371,34 @@ module wb_iq_queue
 
   always_ff @(posedge i_clk) begin
     ready_r <= ready_nxt;
+  end
+
+  // State parity over the valid and ready bits, inverted by every change so that a flipped bit
+  // keeps failing until the entry is written again. The write is muxed in last, because the
+  // bank's ready bits and the wakeup compares arrive late.
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      bank_par[b] = ~^bank_data[b].ready;
+    end
+    for (int e = 0; e < DEPTH; e++) begin
+      if (wr_any[e]) begin
+        state_par_nxt[e] = bank_par[e/BANK_DEPTH];
+      end else begin
+        state_par_nxt[e] = state_par_r[e] ^ (valid_r[e] && !valid_keep[e])
+                           ^ (^(ready_r[e] ^ ready_keep[e]));
+      end
+    end
+  end
+
+  // the ready bits have no reset, so reset takes their parity with the valid bit low
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int e = 0; e < DEPTH; e++) begin
+        state_par_r[e] <= ^ready_nxt[e];
+      end
+    end else begin
+      state_par_r <= state_par_nxt;
+    end
   end
 
   // payload rows, entry e in row e of the RAM of the lane that wrote it
@@ -438,6 +467,8 @@ module wb_iq_queue
         info[e].seq = sched_r[e].seq;
         info[e].cls = sched_r[e].cls;
         info[e].rob = sched_r[e].rob;
+        // valid with both sources ready, so it must read 1
+        info[e].state_par = state_par_r[e];
         tags[e].dst = sched_r[e].dst;
         tags[e].poison = entry_poison[e];
       end
@@ -477,6 +508,7 @@ module wb_iq_queue
       o_sel_tid[p] = info_out.tid;
       o_sel_seq[p] = info_out.seq;
       o_sel_rob[p] = info_out.rob;
+      sel_state_par[p] = info_out.state_par;
       o_sel_wake[p].valid = fast_hit;
       o_sel_wake[p].tag = tag_out.dst;
       sel_dst[p] = tag_out.dst;
@@ -493,7 +525,8 @@ module wb_iq_queue
       end
       leave[e] |= late_free[e];
     end
-    valid_nxt = (valid_r & ~leave & ~killed) | wr_any;
+    valid_keep = valid_r & ~leave & ~killed;
+    valid_nxt  = valid_keep | wr_any;
   end
 
   always_ff @(posedge i_clk) begin
@@ -549,6 +582,7 @@ module wb_iq_queue
       .i_sel_cls     (o_sel_cls),
       .i_sel_rob     (o_sel_rob),
       .i_sel_dst     (sel_dst),
+      .i_sel_state   (sel_state_par),
       .i_rd_pc       (i_rd_pc),
       .o_free        (late_free),
       .o_held_end    (late_held_end),

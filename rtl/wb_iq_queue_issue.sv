@@ -35,6 +35,7 @@ module wb_iq_queue_issue
     input uop_class_e [NUM_SEL-1:0]            i_sel_cls,
     input rob_idx_t   [NUM_SEL-1:0]            i_sel_rob,
     input ptag_t      [NUM_SEL-1:0]            i_sel_dst,
+    input logic       [NUM_SEL-1:0]            i_sel_state,
 
     // payload read cycle, the pc read in the select cycle, taken only by the PC_READ ports
     /* verilator lint_off UNUSEDSIGNAL */
@@ -72,6 +73,7 @@ module wb_iq_queue_issue
   uop_class_e      [NUM_SEL-1:0]             rd_cls_r;
   rob_idx_t        [NUM_SEL-1:0]             rd_rob_r;
   ptag_t           [NUM_SEL-1:0]             rd_dst_r;
+  logic            [NUM_SEL-1:0]             rd_state_r;
   iq_int_sched_t   [NUM_SEL-1:0]             rd_sched;
   iq_int_payload_t [NUM_SEL-1:0]             rd_payload;
   logic            [NUM_SEL-1:0]             rd_par_err;
@@ -110,6 +112,7 @@ module wb_iq_queue_issue
       rd_cls_r[p]    <= i_sel_cls[p];
       rd_rob_r[p]    <= i_sel_rob[p];
       rd_dst_r[p]    <= i_sel_dst[p];
+      rd_state_r[p]  <= i_sel_state[p];
     end
   end
 
@@ -176,7 +179,7 @@ module wb_iq_queue_issue
     );
 
     // a bad word is reported even when a kill covers it, since its tid and seq are suspect
-    assign rd_par_err[p] = rd_valid_r[p] && (par_bad || lane_bad);
+    assign rd_par_err[p] = rd_valid_r[p] && (par_bad || lane_bad || !rd_state_r[p]);
     assign rd_killed[p]  = kill_hit(i_kill, rd_sched[p].tid, rd_sched[p].seq);
     assign rd_hit[p]     = |(rd_poison_r[p] & i_poison_kill);
     assign rd_dirty[p]   = |(rd_poison_r[p] & ~i_poison_clear);

@@ -969,6 +969,100 @@ module tb_iq_int;
     end
   endtask
 
+  // valid and ready bits and their parity, flipped in entry 0
+  typedef enum int {
+    STATE_READY,
+    STATE_VALID,
+    STATE_PAR
+  } state_flip_e;
+
+  task automatic flip_state(int q, state_flip_e kind);
+    if (q == Q_INT0) begin
+      case (kind)
+        STATE_READY: dut.g_queue[0].u_queue.ready_r[0][0] = ~dut.g_queue[0].u_queue.ready_r[0][0];
+        STATE_VALID: dut.g_queue[0].u_queue.valid_r[0] = ~dut.g_queue[0].u_queue.valid_r[0];
+        default: dut.g_queue[0].u_queue.state_par_r[0] = ~dut.g_queue[0].u_queue.state_par_r[0];
+      endcase
+    end else begin
+      case (kind)
+        STATE_READY: dut.g_queue[1].u_queue.ready_r[0][0] = ~dut.g_queue[1].u_queue.ready_r[0][0];
+        STATE_VALID: dut.g_queue[1].u_queue.valid_r[0] = ~dut.g_queue[1].u_queue.valid_r[0];
+        default: dut.g_queue[1].u_queue.state_par_r[0] = ~dut.g_queue[1].u_queue.state_par_r[0];
+      endcase
+    end
+  endtask
+
+  // A set ready bit of a source that was never woken, a set valid bit of an entry whose
+  // micro-op has already issued, and a flipped parity bit must each stop the micro-op at its
+  // payload read and report entry 0.
+  task automatic test_state(int q, state_flip_e kind);
+    int start_errors;
+    bit seen;
+    bit err_seen;
+    bit issued;
+    start_errors = errors;
+    do_reset();
+    $assertoff(0, dut);
+    wr_valid[q][0] = 1'b1;
+    wr_uop[0] = '0;
+    wr_uop[0].cls = CL_ALU;
+    wr_uop[0].seq = seq_t'(41);
+    wr_uop[0].rob = rob_idx_t'(6);
+    wr_uop[0].src_valid[0] = 1'b1;
+    wr_uop[0].src[0] = ptag_t'(9);
+    wr_uop[0].src_ready[0] = (kind == STATE_VALID);
+    wr_uop[0].src_valid[1] = 1'b1;
+    wr_uop[0].src[1] = ptag_t'(3);
+    wr_uop[0].src_ready[1] = 1'b1;
+    wr_uop[0].dst_valid = 1'b1;
+    wr_uop[0].dst = ptag_t'(12);
+    @(posedge clk);
+    #1;
+    clear_inputs();
+
+    // the stale entry is revived only after its micro-op has issued
+    issued = 1'b0;
+    for (int c = 0; c < 4; c++) begin
+      issued |= (iss_valid != '0);
+      @(posedge clk);
+      #1;
+      clear_inputs();
+    end
+    if ((kind == STATE_VALID) != issued)
+      fail($sformatf("micro-op before the %s flip %s", kind.name(), issued ? "issued" : "did not issue"));
+    flip_state(q, kind);
+    if (kind == STATE_PAR) begin
+      ext_wake[W_FILL].valid = 1'b1;
+      ext_wake[W_FILL].tag = ptag_t'(9);
+    end
+    seen = 1'b0;
+    err_seen = 1'b0;
+    for (int c = 0; c < 6; c++) begin
+      err_seen |= iss_err;
+      @(posedge clk);
+      #1;
+      clear_inputs();
+      if (iss_valid != '0) fail($sformatf("micro-op issued after the %s flip", kind.name()));
+      if (err.valid) begin
+        seen = 1'b1;
+        if ((err.src != ES_IQ_PAYLOAD) || (err.index[7:6] != 2'(q)) || (err.index[4:0] != '0)) begin
+          fail($sformatf("state parity report src %0d index %0d", err.src, err.index));
+        end
+      end
+    end
+    if (!seen) fail($sformatf("no parity report for the %s flip", kind.name()));
+    if (!err_seen) fail($sformatf("no issue-time error for the %s flip", kind.name()));
+    do_reset();
+    $asserton(0, dut);
+    if (errors == start_errors) begin
+      passed++;
+      $display("PASS state_%s queue %0d", kind.name(), q);
+    end else begin
+      failed++;
+      $display("FAIL state_%s queue %0d", kind.name(), q);
+    end
+  endtask
+
   // A producer whose payload fails its check has already woken its 1-cycle dependent. The
   // hold, set here like the recovery flop a cycle after the error and kept for HOLD_CYCLES,
   // must stop the dependent's packet, and nothing may issue in a cycle after a hold cycle.
@@ -1176,6 +1270,10 @@ module tb_iq_int;
       test_parity((f == FLIP_CLS) ? Q_INT1 : Q_INT0, flip_field_e'(f));
     end
     test_parity(Q_INT1, FLIP_PC_USED);
+    for (int k = STATE_READY; k <= STATE_PAR; k++) begin
+      test_state(Q_INT0, state_flip_e'(k));
+      test_state(Q_INT1, state_flip_e'(k));
+    end
     test_hold(1'b0, 1'b0);
     test_hold(1'b0, 1'b1);
     if (LOAD_SPEC_EN) test_hold(1'b1, 1'b0);
