@@ -149,10 +149,13 @@ module wb_iq_mem
   // entry state
   logic          [        DEPTH-1:0]                                valid_r;
   logic          [        DEPTH-1:0]                                valid_nxt;
+  logic          [        DEPTH-1:0]                                valid_keep;
   sched_word_t   [        DEPTH-1:0]                                entry_r;
   tid_t          [        DEPTH-1:0]                                entry_tid;
   logic          [        DEPTH-1:0][   MEM_SRCS-1:0]               ready_r;
   logic          [        DEPTH-1:0][   MEM_SRCS-1:0]               ready_nxt;
+  logic          [        DEPTH-1:0][   MEM_SRCS-1:0]               ready_keep;
+  logic          [    NUM_BANKS-1:0]                                bank_state_par;
   poison_t       [        DEPTH-1:0][   MEM_SRCS-1:0]               poison_r;
   poison_t       [        DEPTH-1:0][   MEM_SRCS-1:0]               poison_nxt;
   logic          [     NUM_PART-1:0][      DEPTH-1:0]               done_r;
@@ -426,17 +429,16 @@ module wb_iq_mem
   always_comb begin
     for (int e = 0; e < DEPTH; e++) begin
       for (int s = 0; s < MEM_SRCS; s++) begin
+        ready_keep[e][s] = (entry_r[e].core.src_valid[s] && src_hit[e][s])
+                           || (ready_r[e][s] && !(|(poison_r[e][s] & i_poison_kill)));
+        ready_nxt[e][s] = wr_any[e] ? bank_ready[e%NUM_BANKS][s] : ready_keep[e][s];
         if (wr_any[e]) begin
-          ready_nxt[e][s]  = bank_ready[e%NUM_BANKS][s];
           poison_nxt[e][s] = bank_poison[e%NUM_BANKS][s];
         end else if (entry_r[e].core.src_valid[s] && src_hit[e][s]) begin
-          ready_nxt[e][s]  = 1'b1;
           poison_nxt[e][s] = src_woken[e][s];
         end else if (|(poison_r[e][s] & i_poison_kill)) begin
-          ready_nxt[e][s]  = 1'b0;
           poison_nxt[e][s] = '0;
         end else begin
-          ready_nxt[e][s]  = ready_r[e][s];
           poison_nxt[e][s] = poison_r[e][s] & ~i_poison_clear;
         end
       end
@@ -641,14 +643,15 @@ module wb_iq_mem
   assign o_iss_err = |rd_par_err;
 
   // An issued load keeps its entry until its report, so the entry flops are checked in every
-  // cycle from the packet stage to the report. The issue state is checked in every valid
-  // entry, because select reads it there and a set done bit hides the entry from every
-  // other check. A bad entry is freed and its report slots dropped.
+  // cycle from the packet stage to the report. The issue state and the ready and valid bits
+  // are checked in every valid entry, because select reads them there and a set done bit
+  // hides the entry from every other check. A bad entry is freed and its report slots
+  // dropped.
   for (genvar e = 0; e < DEPTH; e++) begin : g_state_chk
     wb_parity_chk #(
-        .WIDTH(NUM_PART + 1)
+        .WIDTH(NUM_PART + 2 + MEM_SRCS)
     ) u_chk (
-        .i_data  ({done_r[PART_A][e], done_r[PART_D][e], mmio_r[e]}),
+        .i_data  ({done_r[PART_A][e], done_r[PART_D][e], mmio_r[e], ready_r[e], valid_r[e]}),
         .i_parity(state_par_r[e]),
         .o_err   (state_bad[e])
     );
@@ -801,26 +804,39 @@ module wb_iq_mem
       cancelled |= iss_pkill[p] ? pkt_grant_r[p] : '0;
     end
 
-    // the state parity toggles with each state bit that changes, so a flipped bit keeps
-    // failing until the entry is written again
+    // The state parity covers the issue state, the ready bits and the valid bit, and toggles
+    // with each of them that changes, so a flipped bit keeps failing until the entry is
+    // written again. A valid bit set in a free entry therefore fails at once.
     for (int e = 0; e < DEPTH; e++) begin
       if (wr_any[e]) begin
         done_nxt[PART_A][e] = 1'b0;
         done_nxt[PART_D][e] = bank_body[e%NUM_BANKS].cls != CL_STORE;
         mmio_nxt[e] = 1'b0;
-        state_par_nxt[e] = done_nxt[PART_D][e];
       end else begin
         done_nxt[PART_A][e] = (done_r[PART_A][e] || issued[PART_A][e]) && !rpt_retry[e];
         done_nxt[PART_D][e] = done_r[PART_D][e] || issued[PART_D][e];
         mmio_nxt[e] = mmio_r[e] || rpt_mmio[e];
-        state_par_nxt[e] = state_par_r[e] ^ (done_nxt[PART_A][e] ^ done_r[PART_A][e])
-                           ^ (done_nxt[PART_D][e] ^ done_r[PART_D][e]) ^ (mmio_nxt[e] ^ mmio_r[e]);
       end
       issue_free[e] = done_nxt[PART_A][e] && done_nxt[PART_D][e]
                       && (entry_r[e].core.cls != CL_LOAD);
     end
 
-    valid_nxt = (valid_r & ~killed & ~issue_free & ~rpt_free & ~par_free) | wr_any;
+    valid_keep = valid_r & ~killed & ~issue_free & ~rpt_free & ~par_free;
+    valid_nxt  = valid_keep | wr_any;
+
+    // the write is muxed in last, because the bank's ready bits arrive late
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      bank_state_par[b] = (bank_body[b].cls != CL_STORE) ^ (~^bank_ready[b][MEM_SRCS-1:0]);
+    end
+    for (int e = 0; e < DEPTH; e++) begin
+      if (wr_any[e]) begin
+        state_par_nxt[e] = bank_state_par[e%NUM_BANKS];
+      end else begin
+        state_par_nxt[e] = state_par_r[e] ^ (done_nxt[PART_A][e] ^ done_r[PART_A][e])
+                           ^ (done_nxt[PART_D][e] ^ done_r[PART_D][e]) ^ (mmio_nxt[e] ^ mmio_r[e])
+                           ^ (^(ready_keep[e] ^ ready_r[e])) ^ (valid_r[e] && !valid_keep[e]);
+      end
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -832,9 +848,20 @@ module wb_iq_mem
   end
 
   always_ff @(posedge i_clk) begin
-    done_r      <= done_nxt;
-    mmio_r      <= mmio_nxt;
-    state_par_r <= state_par_nxt;
+    done_r <= done_nxt;
+    mmio_r <= mmio_nxt;
+  end
+
+  // the state bits have no reset, so reset takes their parity with the valid bit low
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int e = 0; e < DEPTH; e++) begin
+        state_par_r[e] <= done_nxt[PART_A][e] ^ done_nxt[PART_D][e] ^ mmio_nxt[e]
+                          ^ (^ready_nxt[e]);
+      end
+    end else begin
+      state_par_r <= state_par_nxt;
+    end
   end
 
   // thread counts of the next cycle

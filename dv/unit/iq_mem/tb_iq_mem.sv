@@ -183,10 +183,12 @@ module tb_iq_mem;
   end
 
   // issue state flip in an entry's flops: done of the address part, done of the data part,
-  // or the MMIO mark
+  // the MMIO mark, the ready bit of source 0 or the valid bit
   localparam int STATE_DONE_A = 0;
   localparam int STATE_DONE_D = 1;
   localparam int STATE_MMIO = 2;
+  localparam int STATE_READY = 3;
+  localparam int STATE_VALID = 4;
 
   int state_field;
   bit state_flip_req;
@@ -197,6 +199,8 @@ module tb_iq_mem;
       case (state_field)
         STATE_DONE_A: dut.done_r[0][flip_entry] = ~dut.done_r[0][flip_entry];
         STATE_DONE_D: dut.done_r[1][flip_entry] = ~dut.done_r[1][flip_entry];
+        STATE_READY: dut.ready_r[flip_entry][0] = ~dut.ready_r[flip_entry][0];
+        STATE_VALID: dut.valid_r[flip_entry] = ~dut.valid_r[flip_entry];
         default: dut.mmio_r[flip_entry] = ~dut.mmio_r[flip_entry];
       endcase
     end
@@ -1475,6 +1479,63 @@ module tb_iq_mem;
     check_state_flip("done_early", load, entry, 0);
   endtask
 
+  // the address ready bit set in a load that waits for it would issue the load early
+  task automatic test_ready_set();
+    int load;
+    int entry;
+    start_test();
+    load = add_load(0, 0, ext_tag(cycle + 30));
+    step();
+    entry = entry_of(load);
+    flip_entry = entry;
+    step();
+    state_field = STATE_READY;
+    state_flip_req = 1'b1;
+    step();
+    repeat (6) step();
+    check_state_flip("ready_set", load, entry, 0);
+  endtask
+
+  // the address ready bit cleared in a store whose data part waits would leave it waiting
+  task automatic test_ready_clear();
+    int store;
+    int entry;
+    start_test();
+    store = add_store(0, 0, ready_tag(), ext_tag(cycle + 30));
+    step();
+    entry = entry_of(store);
+    flip_entry = entry;
+    for (int c = 0; c < 20 && !uops[store].done[0]; c++) begin
+      step();
+    end
+    state_field = STATE_READY;
+    state_flip_req = 1'b1;
+    step();
+    repeat (6) step();
+    check_state_flip("ready_clear", store, entry, 1);
+  endtask
+
+  // the valid bit set in the entry of a load that has left would revive it
+  task automatic test_valid_set();
+    int load;
+    int entry;
+    start_test();
+    load = add_load(0, 0, ready_tag());
+    forced[load] = '{OUT_HIT};
+    step();
+    entry = entry_of(load);
+    flip_entry = entry;
+    wait_issued(load, 20);
+    for (int c = 0; c < 20 && dut.valid_r[entry]; c++) begin
+      step();
+    end
+    state_field = STATE_VALID;
+    state_flip_req = 1'b1;
+    step();
+    repeat (6) step();
+    check_state_flip("valid_set", load, entry, 1);
+  endtask
+
   // done set in the data part of a store whose address part has issued would free the entry
   // without the data part
   task automatic test_done_store();
@@ -1717,6 +1778,12 @@ module tb_iq_mem;
     test_mmio_head_flip();
     do_reset();
     test_mmio_report_flip();
+    do_reset();
+    test_ready_set();
+    do_reset();
+    test_ready_clear();
+    do_reset();
+    test_valid_set();
     do_reset();
     test_kill_stages();
     do_reset();
