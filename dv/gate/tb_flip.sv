@@ -36,6 +36,35 @@ module tb_flip
 
   // lookups find nothing, so a test stops at its first flip
   int match_rob = -1;
+  int match_entry = -1;
+
+  localparam int IQ_READY = 0;
+  localparam int IQ_VALID = 1;
+  localparam int IQ_STATE_PAR = 2;
+
+  iq_int_sched_t                                     iq_sched [2][IQ_INT_DEPTH];
+  logic          [IQ_INT_DEPTH-1:0]                  iq_valid [2];
+  logic          [IQ_INT_DEPTH-1:0][INT_SRC_MAX-1:0] iq_ready [2];
+
+  assign iq_sched = '{default: '{default: '0}};
+  assign iq_valid = '{default: '0};
+  assign iq_ready = '{default: '0};
+
+  function automatic bit mem_valid(int e);
+    return 1'b0;
+  endfunction
+
+  function automatic logic [THREAD_W+SEQ_W-1:0] mem_held_id(int e);
+    return '0;
+  endfunction
+
+  task automatic flip_iq_state(int q, int e, int kind, int b);
+    no_flips();
+  endtask
+
+  task automatic flip_iq_age(int q, int a, int b);
+    no_flips();
+  endtask
   rob_idx_t fp_rob[IQ_FP_DEPTH];
 
   task automatic flip_int_uop(int t, int seq, int b, output int count, output int queue);

@@ -158,15 +158,27 @@ module tb_flip
     end
   end
 
-  // issue state of a memory entry: done of the address part, done of the data part, or the
-  // MMIO mark
+  // state of a memory entry: done of the address part, done of the data part, the MMIO mark,
+  // the ready bits of sources 0 and 1, or the valid bit
   task automatic flip_mem_state(int e, int field);
     case (field)
       0: tb_top.u_dut.u_iq_mem.done_r[0][e] = ~tb_top.u_dut.u_iq_mem.done_r[0][e];
       1: tb_top.u_dut.u_iq_mem.done_r[1][e] = ~tb_top.u_dut.u_iq_mem.done_r[1][e];
+      3: tb_top.u_dut.u_iq_mem.ready_r[e][0] = ~tb_top.u_dut.u_iq_mem.ready_r[e][0];
+      4: tb_top.u_dut.u_iq_mem.ready_r[e][1] = ~tb_top.u_dut.u_iq_mem.ready_r[e][1];
+      5: tb_top.u_dut.u_iq_mem.valid_r[e] = ~tb_top.u_dut.u_iq_mem.valid_r[e];
       default: tb_top.u_dut.u_iq_mem.mmio_r[e] = ~tb_top.u_dut.u_iq_mem.mmio_r[e];
     endcase
   endtask
+
+  function automatic bit mem_valid(int e);
+    return tb_top.u_dut.u_iq_mem.valid_r[e];
+  endfunction
+
+  // thread and sequence number held by a memory entry, valid or not
+  function automatic logic [THREAD_W+SEQ_W-1:0] mem_held_id(int e);
+    return mem_id[e];
+  endfunction
 
   function automatic bit mem_mmio(int e);
     return tb_top.u_dut.u_iq_mem.mmio_r[e];
@@ -343,6 +355,7 @@ module tb_flip
   int   match_bit;
   int   match_count;
   int   match_queue;
+  int   match_entry;
   int   match_rob;
   int   match_payload[$];
   event match_ev;
@@ -355,6 +368,7 @@ module tb_flip
         if (sch.tid == tid_t'(match_tid) && sch.seq == seq_t'(match_seq)) begin
           match_count++;
           match_queue = q;
+          match_entry = e;
           match_rob = int'(sch.rob);
           if (match_bit < 0) ;
           else if (match_bit < IQ_PAYLOAD_W) match_payload.push_back(q * IQ_INT_DEPTH + e);
@@ -381,6 +395,80 @@ module tb_flip
     foreach (match_payload[i]) flip_iq(match_payload[i] / IQ_INT_DEPTH, match_payload[i] % IQ_INT_DEPTH, b);
     count = match_count;
     queue = match_queue;
+  endtask
+
+  // Valid and ready bits, state parity and age pairs of the integer queues. They sit in
+  // plain vectors, except the age pairs, which are one flop per pair of entries in
+  // generated blocks.
+  localparam int IQ_READY = 0;
+  localparam int IQ_VALID = 1;
+  localparam int IQ_STATE_PAR = 2;
+
+  iq_int_sched_t                                     iq_sched [2][IQ_INT_DEPTH];
+  logic          [IQ_INT_DEPTH-1:0]                  iq_valid [2];
+  logic          [IQ_INT_DEPTH-1:0][INT_SRC_MAX-1:0] iq_ready [2];
+
+  for (genvar q = 0; q < 2; q++) begin : g_state_queue
+    assign iq_valid[q] = tb_top.u_dut.u_iq_int.g_queue[q].u_queue.valid_r;
+    assign iq_ready[q] = tb_top.u_dut.u_iq_int.g_queue[q].u_queue.ready_r;
+    for (genvar e = 0; e < IQ_INT_DEPTH; e++) begin : g_state
+      assign iq_sched[q][e] = iq_int_sched_t'(tb_top.u_dut.u_iq_int.g_queue[q].u_queue.g_entry[e].sched_q);
+    end
+  end
+
+  // made at the falling edge that the caller waits for; kind IQ_READY takes the source in b
+  task automatic flip_iq_state(int q, int e, int kind, int b);
+    if (q == 0) begin
+      case (kind)
+        IQ_READY:
+        tb_top.u_dut.u_iq_int.g_queue[0].u_queue.ready_r[e][b] =
+            ~tb_top.u_dut.u_iq_int.g_queue[0].u_queue.ready_r[e][b];
+        IQ_VALID:
+        tb_top.u_dut.u_iq_int.g_queue[0].u_queue.valid_r[e] =
+            ~tb_top.u_dut.u_iq_int.g_queue[0].u_queue.valid_r[e];
+        default:
+        tb_top.u_dut.u_iq_int.g_queue[0].u_queue.state_par_r[e] =
+            ~tb_top.u_dut.u_iq_int.g_queue[0].u_queue.state_par_r[e];
+      endcase
+    end else begin
+      case (kind)
+        IQ_READY:
+        tb_top.u_dut.u_iq_int.g_queue[1].u_queue.ready_r[e][b] =
+            ~tb_top.u_dut.u_iq_int.g_queue[1].u_queue.ready_r[e][b];
+        IQ_VALID:
+        tb_top.u_dut.u_iq_int.g_queue[1].u_queue.valid_r[e] =
+            ~tb_top.u_dut.u_iq_int.g_queue[1].u_queue.valid_r[e];
+        default:
+        tb_top.u_dut.u_iq_int.g_queue[1].u_queue.state_par_r[e] =
+            ~tb_top.u_dut.u_iq_int.g_queue[1].u_queue.state_par_r[e];
+      endcase
+    end
+  endtask
+
+  int   age_queue;
+  int   age_low;
+  int   age_high;
+  event age_ev;
+
+  for (genvar q = 0; q < 2; q++) begin : g_age_queue
+    for (genvar i = 0; i < IQ_INT_DEPTH; i++) begin : g_age_row
+      for (genvar j = i + 1; j < IQ_INT_DEPTH; j++) begin : g_age_col
+        always @(age_ev) begin
+          if (age_queue == q && age_low == i && age_high == j)
+            tb_top.u_dut.u_iq_int.g_queue[q].u_queue.u_age.g_row[i].g_col[j].older_r =
+                ~tb_top.u_dut.u_iq_int.g_queue[q].u_queue.u_age.g_row[i].g_col[j].older_r;
+        end
+      end
+    end
+  end
+
+  // the one flop that orders entries a and b of queue q, at the caller's falling edge
+  task automatic flip_iq_age(int q, int a, int b);
+    age_queue = q;
+    age_low = (a < b) ? a : b;
+    age_high = (a < b) ? b : a;
+    ->age_ev;
+    #0;
   endtask
 
   // the valid memory and FP entries of a micro-op, found by thread and sequence number

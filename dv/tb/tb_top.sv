@@ -1661,6 +1661,7 @@ module tb_top;
   `include "tests_review.svh"
   `include "tests_commit.svh"
   `include "tests_iq_flip.svh"
+  `include "tests_iqpar.svh"
   `include "tests_nrhold.svh"
   `include "tests_corner.svh"
   `include "tests_starve.svh"
@@ -2093,6 +2094,10 @@ module tb_top;
       "flip_mem_done": test_flip_mem_done();
       "flip_mem_mmio": test_flip_mem_mmio();
       "flip_mem_copy": test_flip_mem_copy();
+      "flip_iq_valid": test_flip_iq_valid();
+      "flip_iq_ready": test_flip_iq_ready();
+      "flip_iq_age": test_flip_iq_age();
+      "flip_mem_state": test_flip_mem_state();
       "nrhold": test_nrhold();
       "err_mcheck_window": test_err_mcheck_window();
       "err_hold_rollback": test_err_hold_rollback();
