@@ -1225,3 +1225,24 @@ architecture and the plan.
        holds no row and at the latest with the refetch kill. The longest
        hold is derived as 17 cycles in the verification plan.
      - ``err_hold_rollback``
+   * - 108
+     - The valid, ready and age bits of the scheduler entries had no
+       parity. A valid bit set in a free entry issued a micro-op that had
+       already left, and a ready bit set while its producer ran issued the
+       micro-op before its source was written, both with good entry parity.
+       A reversed age pair can form a cycle of three ready entries, which
+       stops the port while all three request.
+     - high
+     - Each integer entry has a state parity bit over its valid and ready
+       bits, inverted with every change of them and checked at payload
+       read, where a granted entry must read 1. The memory queue adds its
+       valid and ready bits to the parity of its issue state, which is
+       checked in every valid entry in every cycle. A failure takes the
+       payload error's reaction. A cleared valid bit, a cleared integer
+       ready bit and an age cycle leave the entry unissued and are left to
+       the head-hang flush. The age bits stay without parity, because one
+       flop per pair keeps every port's grant one-hot. The FP queue is
+       unchanged.
+     - ``flip_iq_ready``, ``flip_iq_valid``, ``flip_iq_age``,
+       ``flip_mem_state``, ``tb_iq_int`` state cases, ``tb_iq_mem`` ready
+       and valid cases

@@ -407,6 +407,9 @@ a group.
      - every cycle
      - Source state, set by wakeups and by the write, poison cleared by
        ``poison_clear``, both cleared by ``poison_kill``.
+   * - ``state_par``
+     - every cycle
+     - Parity of ``valid`` and ``ready[2]``, checked at payload read.
    * - ``head_hit``
      - every cycle
      - Registered execute-at-head match.
@@ -435,6 +438,43 @@ rollback then kills every micro-op that the wakeup reached. A flipped
 or can remove the entry with a kill meant for younger work. A flipped
 source tag that is never woken again leaves the entry waiting. Parity does
 not see the last two, because the entry never issues.
+
+The valid and ready bits change after the write, so the entry parity cannot
+cover them. A valid bit set in a free entry would issue a micro-op that has
+already left, and a ready bit set early would issue a micro-op before its
+source is written. Both would corrupt state silently, so each entry keeps a
+state parity bit over its valid and ready bits. The write sets it from the
+ready bits of the bank's image with the valid bit set, and in every later
+cycle it is inverted once for each of the three bits that changes. A flipped
+bit therefore keeps its mismatch until the entry is written again, also while
+the entry is free. Reset sets the bit to the parity of the ready bits with
+the valid bit clear, because the ready flops have no reset. A granted entry
+is valid and has both sources ready, so its state parity must be 1. The bit
+is read through the grant with the thread and ``seq`` in the select cycle and
+checked in *s* + 1 beside the payload parity, and a failure is handled as a
+payload error. In the reduced build the bit adds 20 flops, and
+``make synth-unit UNIT=wb_iq_int BUILD=reduced`` counted 20,203 cells
+(3,982 um²) against 19,894 (3,946 um²) without it. The worst path, +100 ps,
+then ends at the state parity, so the write is multiplexed in after the
+parity of the held bits.
+
+A valid or ready bit cleared by a flip leaves a micro-op that never issues,
+and the head-hang flush recovers its thread (see Errors, retry and
+rollback). A revived free entry whose sources are not both ready does not
+request. It holds the entry and counts in its thread's occupancy until a
+wakeup of one of its old tags makes it request and its check fails, or until
+a kill of its thread covers its sequence number.
+
+The age matrix (``wb_iq_age``) keeps one flop per pair of entries, and the
+two directions of a pair are that flop and its inverse. Of two requests one
+is always older, so a port grants at most one entry whatever pairs are
+flipped, and the second port masks the first port's grant. A flipped pair
+changes only the order of ready entries, which never decides a result. When
+it reverses entries *a* and *c* that have a third entry *b* between them in
+age, the three form a cycle with no oldest member. While all three request,
+the port grants neither them nor any entry younger than one of them, and
+their threads are recovered by the head-hang flush. The pair is rewritten
+with the next write of either entry. The age bits carry no parity.
 
 A failed check raises ``o_iss_err`` of ``wb_iq_int`` in the cycle of the
 check, *s* + 1, one cycle after select. By then the bad micro-op may have
@@ -627,14 +667,24 @@ from its packet stage until its report, and each ring slot carries a parity
 bit over its valid bit and entry index. A slot dropped by a kill inverts
 its parity bit along with the valid bit.
 
-The issue state of an entry (``done`` of each part and the MMIO mark)
-changes after the write, so it has a parity bit of its own. The bit is set
-at the write and toggles with every state bit that changes, so a flipped
-state bit keeps failing until the entry is written again. Select reads the
-issue state of every entry in every cycle, and a ``done`` bit set by a
-flip would hide the entry from select and from the check at payload read.
-The state word is therefore checked in every valid entry in every cycle,
-and at payload read beside the flop word.
+The issue state of an entry (``done`` of each part and the MMIO mark), its
+ready bits and its valid bit change after the write, so they have a parity
+bit of their own. The bit is set at the write and toggles with every state
+bit that changes, also after the entry is freed, so a flipped state bit
+keeps failing until the entry is written again. Reset sets it to the parity
+of the state bits with the valid bit clear, because they have no reset.
+Select reads the issue state of every entry in every cycle, and a ``done``
+bit set by a flip would hide the entry from select and from the check at
+payload read. The state word is therefore checked in every valid entry in
+every cycle, and at payload read beside the flop word. A valid bit set in a
+free entry and a ready bit flipped either way in a valid entry thus fail in
+the cycle after the flip. A cleared valid bit is not seen, because a free
+entry is not checked, and the head-hang flush recovers the lost micro-op.
+The age matrix is the integer queues' and carries no parity (see Integer
+queues). In the reduced build the ready and valid bits raised the
+``make synth-unit UNIT=wb_iq_mem BUILD=reduced`` count from 16,486 to 17,227
+cells (3,327 to 3,388 um²), and the worst path, +33 ps, ends at the state
+parity.
 
 A flop word that fails in the wait window, or a state word that fails in a
 valid entry, frees the entry in that cycle, as a kill does. A select of the
@@ -718,6 +768,11 @@ class, ROB index and ``at_head``). A word that fails its parity check at
 payload read is not issued and its entry is freed. ``ES_IQ_PAYLOAD`` is
 reported in the cycle the packet would have left, with index
 ``{2'd3, port, entry}``.
+
+The valid, ready and issued bits and the age matrix of the FP queue carry
+no parity. A set valid or ready bit, or a cleared issued bit, can issue a
+micro-op that has left or whose source is not written, and such a fault is
+not detected.
 
 The issue hold works as in the memory queue. ``o_iss_err`` is high in the
 cycle of a failing check at payload read, and while ``i_iss_hold`` is high
@@ -1101,9 +1156,10 @@ flushed. An entry parity error on a non-retryable micro-op is a machine
 check. A checkpoint parity error needs no rebuild, because the walk
 replaces the checkpoint (see Recovery).
 
-A flipped source tag in a scheduler entry, or a neighbor that loses a
-wakeup or a completion, can leave the head micro-op of a thread waiting
-forever, and no parity check sees it because the entry never issues.
+A flipped source tag in a scheduler entry, a cleared valid or ready bit, a
+cycle in an age matrix, or a neighbor that loses a wakeup or a completion,
+can leave the head micro-op of a thread waiting forever, and no parity check
+sees it because the entry never issues.
 ``wb_commit_trap`` therefore counts the cycles in which a thread holds a
 head micro-op and retires nothing. Cycles with a kill of the thread, a
 rollback, a blocked retire or check-stop restart the count. When the count

@@ -1345,6 +1345,50 @@ dropped micro-op and the recovery kill meet.
        without a machine check, and both threads finish with the reference
        model's state. In two-thread builds it runs again with thread 1
        retiring a dense program.
+   * - ``flip_iq_ready``
+     - full, reduced
+     - In the ALU target of ``flip_iq_int_entry``, while it waits on the
+       chain, the ready bit of the waiting source is set, the ready bit of
+       its other source is cleared, and the state parity bit is inverted,
+       each in the three window cases. A set bit and the parity bit must
+       be logged as ``ES_IQ_PAYLOAD`` without a thread, the entry must not
+       issue before thread 0's first kill, and a busy thread 1 must be
+       killed. A cleared bit must end in the head-hang flush (``HANG`` at
+       400, ``CNT_CE`` 1, ``SYND`` empty). Every segment must have no
+       source checker violation and no machine check, and every program
+       must finish with the reference model's state.
+   * - ``flip_iq_valid``
+     - full, reduced
+     - As ``flip_iq_ready``. The valid bit of the waiting target is
+       cleared, which must end in the head-hang flush. The valid bit is set
+       in a free entry of either queue whose micro-op has retired or been
+       killed and whose sources are both ready, so that it requests at
+       once. That must be logged as ``ES_IQ_PAYLOAD``, and the revived
+       micro-op must not issue before its thread's first kill.
+   * - ``flip_iq_age``
+     - full, reduced
+     - The program of ``flip_iq_int_entry`` with two to eleven older
+       consumers of the chain's result ahead of the target, which wake with
+       it. With an even number of them in the target's queue, the age pair
+       of the target and the youngest of them is flipped, and the target
+       must issue in an earlier cycle than that consumer, with no error
+       logged. With at least two, the pair with the oldest of them is
+       flipped, which makes a cycle, and the queue's ALU ports must stop
+       until the head-hang flush. Design assertions are off while the
+       flipped pair orders two valid entries. Every segment must end with
+       the reference model's state, no source checker violation and no
+       machine check, in each window case.
+   * - ``flip_mem_state``
+     - full, reduced
+     - The load of ``flip_iq_mem_entry`` while it waits on the chain, in
+       the three window cases: the ready bit of its address source set and
+       the ready bit of its unused second source cleared, and the valid bit
+       set in a free entry whose micro-op has retired or been killed. Each
+       must be logged as ``ES_IQ_PAYLOAD`` without a thread, with no issue
+       of the flipped micro-op before its thread's first kill. Clearing the
+       load's valid bit must end in the head-hang flush. Every segment must
+       have no source checker violation and no machine check, and every
+       program must finish with the reference model's state.
    * - ``flip_campaign_seed2``
      - full
      - The stream of ``make t4`` with seed 2 up to flip 10, which is judged
