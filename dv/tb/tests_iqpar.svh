@@ -199,7 +199,11 @@
     end
 
     // Design assertions hold the fault-free age order, so they are off while the flipped
-    // pair still orders two valid entries. Verilator ignores the scope of $assertoff.
+    // pair still orders two valid entries. The thread counts registered before a valid flip
+    // disagree with the valid bits for one edge, so they are off for that edge too.
+    // Verilator ignores the scope of $assertoff.
+    if (kind inside {IQP_VALID_SET, IQP_VALID_CLEAR, IQP_MEM_VALID_SET, IQP_MEM_VALID_CLEAR})
+      $assertoff;
     case (kind)
       IQP_READY_SET: u_flip.flip_iq_state(q, e, u_flip.IQ_READY, 0);
       IQP_READY_CLEAR: u_flip.flip_iq_state(q, e, u_flip.IQ_READY, 1);
@@ -217,6 +221,10 @@
     endcase
     iqf_armed = kind != IQP_AGE_ORDER && kind != IQP_AGE_CYCLE;
     iqp_watch = 1'b1;
+    if (kind inside {IQP_VALID_SET, IQP_VALID_CLEAR, IQP_MEM_VALID_SET, IQP_MEM_VALID_CLEAR}) begin
+      @(negedge i_clk);
+      $asserton;
+    end
     if (partner >= 0) begin
       for (int i = 0; i < 3000 && u_flip.iq_valid[q][e] && u_flip.iq_valid[q][partner]; i++)
         @(negedge i_clk);
