@@ -460,10 +460,13 @@ parity of the held bits.
 
 A valid or ready bit cleared by a flip leaves a micro-op that never issues,
 and the head-hang flush recovers its thread (see Errors, retry and
-rollback). A revived free entry whose sources are not both ready does not
-request. It holds the entry and counts in its thread's occupancy until a
-wakeup of one of its old tags makes it request and its check fails, or until
-a kill of its thread covers its sequence number.
+rollback). A revived free entry whose sources are not both ready, or whose
+class no port takes, does not request. It holds the entry and counts in its
+thread's occupancy until a wakeup of one of its old tags makes it request
+and its check fails, or until a kill of its thread covers its sequence
+number. In the cycle of the flip, a lane that the registered counts let in
+can find its bank without a free entry, and its micro-op is then lost to the
+head-hang flush in the same way.
 
 The age matrix (``wb_iq_age``) keeps one flop per pair of entries, and the
 two directions of a pair are that flop and its inverse. Of two requests one

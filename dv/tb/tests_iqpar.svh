@@ -55,8 +55,9 @@
         if (u_flip.iq_valid[q][e] || u_flip.iq_ready[q][e] != '1 || int'(sch.tid) >= NUM_THREADS
             || sch.at_head)
           continue;
-        if (m_live[sch.tid].exists(int'(sch.seq)) && m_live[sch.tid][int'(sch.seq)].retired_at < 0
-            && m_live[sch.tid][int'(sch.seq)].killed_at < 0)
+        // an entry not written since reset holds no class that a port takes
+        if (!m_live[sch.tid].exists(int'(sch.seq))) continue;
+        if (m_live[sch.tid][int'(sch.seq)].retired_at < 0 && m_live[sch.tid][int'(sch.seq)].killed_at < 0)
           continue;
         return 1'b1;
       end
@@ -64,13 +65,15 @@
     return 1'b0;
   endfunction
 
-  // the same for the memory queue, whose state check needs no ready sources
-  function automatic bit iqp_mem_stale(output int e);
+  // The same for the memory queue, whose state check needs no ready sources. With no
+  // finished memory micro-op yet, an entry not written since reset is taken.
+  function automatic bit iqp_mem_stale(bit any, output int e);
     tid_t t;
     seq_t sq;
     for (e = 0; e < IQ_MEM_DEPTH; e++) begin
       {t, sq} = u_flip.mem_held_id(e);
       if (u_flip.mem_valid(e) || int'(t) >= NUM_THREADS) continue;
+      if (any) return 1'b1;
       if (!m_live[t].exists(int'(sq))) continue;
       if (m_live[t][int'(sq)].retired_at < 0 && m_live[t][int'(sq)].killed_at < 0) continue;
       return 1'b1;
@@ -185,7 +188,7 @@
       found = 1'b0;
       for (int i = 0; i < 50 && !found; i++) begin
         @(negedge i_clk);
-        found = iqp_mem_stale(e);
+        found = iqp_mem_stale(i == 49, e);
       end
       if (!found) begin
         env.fail($sformatf("%s: no free memory entry held a finished micro-op", tag));
@@ -219,7 +222,7 @@
         u_flip.flip_iq_age(q, e, partner);
       end
     endcase
-    iqf_armed = kind != IQP_AGE_ORDER && kind != IQP_AGE_CYCLE;
+    iqf_armed = kind != IQP_AGE_ORDER;
     iqp_watch = 1'b1;
     if (kind inside {IQP_VALID_SET, IQP_VALID_CLEAR, IQP_MEM_VALID_SET, IQP_MEM_VALID_CLEAR}) begin
       @(negedge i_clk);
