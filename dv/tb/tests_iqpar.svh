@@ -203,8 +203,8 @@
 
     // Design assertions hold the fault-free age order, so they are off while the flipped
     // pair still orders two valid entries. The thread counts registered before a valid flip
-    // disagree with the valid bits for one edge, so they are off for that edge too.
-    // Verilator ignores the scope of $assertoff.
+    // disagree with the valid bits for one edge, so they are off for that edge too. The
+    // scope of $assertoff is ignored by Verilator.
     if (kind inside {IQP_VALID_SET, IQP_VALID_CLEAR, IQP_MEM_VALID_SET, IQP_MEM_VALID_CLEAR})
       $assertoff;
     case (kind)
