@@ -681,10 +681,10 @@ bit set by a flip would hide the entry from select and from the check at
 payload read. The state word is therefore checked in every valid entry in
 every cycle, and at payload read beside the flop word. A valid bit set in a
 free entry and a ready bit flipped either way in a valid entry thus fail in
-the cycle after the flip. A cleared valid bit is not seen, because a free
-entry is not checked, and the head-hang flush recovers the lost micro-op.
-The age matrix is the integer queues' and carries no parity (see Integer
-queues). In the reduced build the ready and valid bits raised the
+the first cycle that holds the flipped bit. A cleared valid bit is not seen,
+because a free entry is not checked, and the head-hang flush recovers the
+lost micro-op. The queue uses the age matrix of the integer queues, which
+carries no parity (see Integer queues). In the reduced build the ready and valid bits raised the
 ``make synth-unit UNIT=wb_iq_mem BUILD=reduced`` count from 16,486 to 17,227
 cells (3,327 to 3,388 um²), and the worst path, +33 ps, ends at the state
 parity.
