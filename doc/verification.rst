@@ -1377,7 +1377,9 @@ dropped micro-op and the recovery kill meet.
        until the head-hang flush. Design assertions are off while the
        flipped pair orders two valid entries. Every segment must end with
        the reference model's state, no source checker violation and no
-       machine check, in each window case.
+       machine check, in each window case. With thread 1 busy, the order
+       flip needs only one such consumer, and the target must not issue
+       after it.
    * - ``flip_mem_state``
      - full, reduced
      - The load of ``flip_iq_mem_entry`` while it waits on the chain, in
