@@ -1225,3 +1225,21 @@ architecture and the plan.
        holds no row and at the latest with the refetch kill. The longest
        hold is derived as 17 cycles in the verification plan.
      - ``err_hold_rollback``
+   * - 107
+     - The free list's queue pointers and counts carried no parity. A flip
+       in the refill head or count hands out a register that already has
+       an owner or loses one, and a flip in a shadow-queue pointer, count
+       or walk pointer pops a stale row, which frees a register a second
+       time, or pops an unhardened row, all without a report.
+     - high
+     - Even parity per pointer and count register (refill head and count,
+       shadow head, tail, count and registered pop count, walk pointer,
+       and with one thread the read pointer and hole count), kept across
+       updates so a mismatch stays until reset, checked in every cycle.
+       The report is ``ES_FREE_LIST`` or ``ES_SHADOW`` with an index past
+       the entries and no thread, a machine check of both threads. In the
+       flip cycle the free list already offers, refills, pops and walks
+       nothing, stops retire, and does not record the tags of that cycle's
+       group, which the machine check kills before it issues.
+     - ``tb_freelist`` ``pointer_parity``, ``flip_fl_ptr`` (full,
+       one-thread, reduced), ``freelist_pool``

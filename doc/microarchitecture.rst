@@ -1138,6 +1138,8 @@ them, and the allocation queue entries while they are among the next four
 to be handed out. The in-flight mask is checked word by word when it is
 released, and a checkpoint mask when it is restored. Shadow rows are
 checked at the head and in the walk (see Shadow queue and walk buffer).
+The queue pointers and counts are checked in every cycle (see Pointer
+parity).
 
 The masks keep even parity per 32-bit word, and the free vector per bank.
 Parity follows the registers that enter and leave rather than the stored
@@ -1242,7 +1244,9 @@ surviving micro-ops.
      - checkpoint id, thread known
    * - Free vector or refill queue
      - ``ES_FREE_LIST``
-     - ``{fp, queue, bank or queue entry}``
+     - ``{fp, queue, bank or queue entry}``, or for a refill pointer
+       ``{fp, 2'b11, 5'd0}`` (head) or ``{fp, 2'b11, 5'd1}`` (count), thread
+       unknown
    * - In-flight or checkpoint mask
      - ``ES_FREE_LIST``
      - ``{fp, 2'b01, mask}``, where mask is 13 *t* + *c* for checkpoint
@@ -1254,7 +1258,9 @@ surviving micro-ops.
    * - Shadow queue or walk buffer
      - ``ES_SHADOW``
      - ``{fp, walk, entry}``, thread known (the thread named by the
-       entry). ``walk`` is set for a row read by the walk.
+       entry). ``walk`` is set for a row read by the walk. A pointer or
+       count is named by entries 48 to 53 with ``walk`` clear and the
+       thread unknown (see Pointer parity).
    * - Reorder-buffer entry
      - ``ES_ROB``
      - ``{row, lane}``, thread known
@@ -1280,6 +1286,88 @@ surviving micro-ops.
    * - Second hang at the same head micro-op
      - ``ES_HANG``, logged by ``wb_commit``
      - ``{row, lane}`` of the head, thread known
+
+Pointer parity
+~~~~~~~~~~~~~~
+
+Each queue pointer and count of the free list carries one even parity bit.
+The bit is written with every update as the parity of the next value XORed
+with the present mismatch, so a flipped pointer or parity bit stays
+reported until reset while the pointer goes on moving. The check is made in
+every cycle from the registers alone, because every pointer is read in
+every cycle. The scan pointer of the walk buffer is the exception. It is
+rebuilt from the head while no row is held, so it is checked, and a
+mismatch kept, only while a row is held.
+
+.. list-table:: Protected pointers and counts
+   :header-rows: 1
+   :widths: 22 28 18 32
+
+   * - Register
+     - Unit
+     - Builds
+     - ``index`` of the report
+   * - ``head_r``, ``count_r``
+     - ``wb_freelist_pool`` (refill queue)
+     - all
+     - ``ES_FREE_LIST``, ``{fp, 2'b11, 5'd0}`` and ``{fp, 2'b11, 5'd1}``
+   * - ``head_r``, ``tail_r``, ``count_r``
+     - ``wb_freelist_shadow``, ``wb_freelist_shadow_ram``
+     - all
+     - ``ES_SHADOW``, ``{fp, 1'b0, 6'd48}`` to ``6'd50``
+   * - ``pop_step_r`` (registered pop count of the room)
+     - both shadow queues
+     - all
+     - ``ES_SHADOW``, entry 51
+   * - ``walk_r`` (scan pointer)
+     - ``wb_freelist_shadow``
+     - two threads
+     - ``ES_SHADOW``, entry 52
+   * - ``base_r`` (read pointer of the banks)
+     - ``wb_freelist_shadow_ram``
+     - one thread
+     - ``ES_SHADOW``, entry 52
+   * - ``holes_r``
+     - ``wb_freelist_shadow_ram``
+     - one thread
+     - ``ES_SHADOW``, entry 53
+
+A pointer report names no thread, and like every free-list and
+shadow-queue error it is a machine check of both threads. Entries 48 to 53
+lie past the last shadow row, and the refill pointers past the queue
+entries, so the index tells a pointer from a row. A pointer report comes
+after every other report of its domain, which keeps it off the late report
+paths. It stays until reset, so it is logged in a later cycle if another
+report wins, and every report that can win it is a machine check of both
+threads except a committed-map error.
+
+A flipped pointer is read in the cycle of the flip, so the free list acts
+on its own check in that cycle, and the sticky mismatch holds it there
+until the check-stop:
+
+* The refill queue offers no register (``o_avail`` is 0), takes nothing
+  from the free vector and keeps its head and count. The tags that the D1
+  group of the flip cycle receives are not written into the in-flight mask,
+  because a flipped head can read an entry whose register already has an
+  owner. That group is younger than the hardening point, which the report
+  holds from the same cycle, and the machine check kills it two cycles
+  after the report, so it is never selected.
+* The shadow queue pops nothing, walks nothing and clears
+  ``o_shadow_held_ok``, which stops retire and with it every push.
+  ``o_shadow_room`` is not gated, because it must leave the unit early.
+  The in-place walk keeps ``o_rb_busy`` set until the check-stop.
+
+The next-value parity of a pointer that depends on a held hardening point
+or on the push count is formed for every case and picked by those late
+inputs, as the pointer itself is, so the parity adds no logic after
+``i_harden_hold``. For the hole count this uses the fact that holes never
+outnumber the rows and that a cycle with a push retracts nothing, which
+assertions check.
+
+The row flags of the shadow queue (``live_r``, ``hole_r``, ``held_r``,
+``stale_r``), the registered room flags (``ahead_ready_r``), the walk
+state of the in-place walk (``busy_r``, ``target_r``, ``young_r``), the
+live-checkpoint mask and the walk flags of ``wb_freelist`` carry no parity.
 
 
 Shadow queue and walk buffer
@@ -1320,7 +1408,10 @@ queue in place from its tail.
        rows, because a check-stop turns every row of the only thread into
        one.
    * - ``head_r``, ``tail_r``, ``count_r``
-     - Shadow queue pointers and its number of rows, holes included.
+     - Shadow queue pointers and its number of rows, holes included. Each
+       has a parity bit (see Pointer parity), as do ``walk_r``,
+       ``holes_r``, the read pointer of the one-thread banks and the
+       registered pop count of the room.
    * - ``held_r``
      - Two-thread builds. The row is in the walk buffer and has not been
        walked.

@@ -709,7 +709,13 @@ Unit testbenches
        map (also during a walk), shadow queue, in-flight mask and a
        checkpoint mask, each first where nothing reads it, which must stay
        silent, and then where it is read (refill, allocation, copy, head or
-       walk, release, restore). The model keeps one owner per register and compares the free
+       walk, release, restore). A flip of each queue pointer and count, with the
+       allocation queue full and shadow rows present (``pointer_parity``),
+       must be reported in its cycle and the next with its index and no
+       thread. No register may be offered, the held-room flag must be clear,
+       and across the clock edge between the two no register may be taken,
+       recorded as allocated or popped. The walk pointer must stay silent
+       while no row is held. The model keeps one owner per register and compares the free
        and in-flight registers with the design every cycle. Outside a walk
        it also requires the shadow room to equal the room with no point
        held, and the held-room flag to match the room with this cycle's
@@ -1404,6 +1410,26 @@ dropped micro-op and the recovery kill meet.
        cycles after reset under dense four-wide traffic on both threads.
        Each thread must take exactly one machine check, with the PC that
        the monitor expects, and ``SYND`` must name ``ES_FREE_LIST``.
+   * - ``flip_fl_ptr``
+     - full, one-thread, reduced
+     - One segment per bit of every protected pointer and count of the
+       integer domain (see Pointer parity in the microarchitecture), under
+       dense four-wide traffic on every thread. The refill pointers are
+       flipped in a cycle in which a group allocates and the queue holds
+       fewer than eight registers, the walk pointer (read pointer with one
+       thread) while a rollback of thread 0 walks, and the others while the
+       shadow queue holds at least eight rows. From the flip to the first
+       machine-check kill the test follows the registers the pool holds:
+       every register recorded as allocated must come from them, none that
+       is returned may be among them, and a rename lane handed a register
+       outside them must never issue. In two-threaded builds
+       ``a_one_owner`` must also hold until that kill after a shadow flip.
+       The kill must come within three cycles of the flip, each thread
+       must take exactly one machine check, and ``SYND`` must hold a
+       machine check of ``ES_FREE_LIST`` or ``ES_SHADOW`` with the
+       pointer's index and no thread. Design assertions before the flip
+       fail the test, and those after it are listed only, because they
+       describe fault-free state.
    * - ``err_mcheck_window``
      - full
      - A report inside its window rolls thread 0 back, and a report naming

@@ -85,6 +85,8 @@ module wb_freelist_domain
   word_vec_t [NUM_THREADS-1:0]                walk_flip;
 
   logic                                       pool_perr;
+  logic                                       pool_ptr_err;
+  logic      [     RENAME_W-1:0]              alloc_kept;
   logic                                       masks_perr;
   logic      [            4:0]                masks_perr_mask;
   logic      [            5:0]                pool_perr_index;
@@ -96,6 +98,8 @@ module wb_freelist_domain
   logic                                       shadow_perr_walk;
   tid_t                                       shadow_perr_tid;
   logic      [   SHADOW_W-1:0]                shadow_perr_index;
+  logic                                       shadow_ptr_err;
+  logic      [            2:0]                shadow_ptr_code;
 
 `ifndef SYNTHESIS
   vec_t undo_view;
@@ -141,13 +145,18 @@ module wb_freelist_domain
     $error("wb_freelist_domain: four lanes per port are assumed");
   end
 
+  // a group renamed while the pool reports a bad pointer may hold tags that
+  // another owner has, so its tags are not recorded as in flight; the
+  // machine check kills it before it issues
+  assign alloc_kept = pool_ptr_err ? '0 : i_alloc;
+
   // lane tags, each decoded once per vector
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
       walk_tag[l]   = i_walk_lane[l].new_tag[PREG_W-1:0];
       retire_tag[l] = i_retire[l].new_tag[PREG_W-1:0];
     end
-    alloc_vec = lane_vec(o_tag, i_alloc);
+    alloc_vec = lane_vec(o_tag, alloc_kept);
     walk_vec  = lane_vec(walk_tag, i_walk);
     for (int t = 0; t < NUM_THREADS; t++) begin
       logic [LANES-1:0] retire_own;
@@ -197,7 +206,7 @@ module wb_freelist_domain
   always_comb begin
     alloc_flip = '0;
     for (int l = 0; l < RENAME_W; l++) begin
-      if (i_alloc[l]) begin
+      if (alloc_kept[l]) begin
         alloc_flip ^= word_of(o_tag[l]);
       end
     end
@@ -229,7 +238,8 @@ module wb_freelist_domain
       .i_release   (release_vec),
       .o_perr      (pool_perr),
       .o_perr_index(pool_perr_index),
-      .o_perr_queue(pool_perr_queue)
+      .o_perr_queue(pool_perr_queue),
+      .o_ptr_err   (pool_ptr_err)
   );
 
   wb_freelist_masks #(
@@ -303,7 +313,9 @@ module wb_freelist_domain
         .o_perr        (shadow_perr),
         .o_perr_walk   (shadow_perr_walk),
         .o_perr_tid    (shadow_perr_tid),
-        .o_perr_index  (shadow_perr_index)
+        .o_perr_index  (shadow_perr_index),
+        .o_ptr_err     (shadow_ptr_err),
+        .o_ptr_code    (shadow_ptr_code)
     );
 `ifndef SYNTHESIS
     assign row_view  = u_shadow.data_r;
@@ -342,7 +354,9 @@ module wb_freelist_domain
         .o_perr        (shadow_perr),
         .o_perr_walk   (shadow_perr_walk),
         .o_perr_tid    (shadow_perr_tid),
-        .o_perr_index  (shadow_perr_index)
+        .o_perr_index  (shadow_perr_index),
+        .o_ptr_err     (shadow_ptr_err),
+        .o_ptr_code    (shadow_ptr_code)
     );
 `ifndef SYNTHESIS
     assign row_view  = u_shadow.data_r;
@@ -377,8 +391,11 @@ module wb_freelist_domain
     end
   end
 
-  // error report, free list ahead of committed map ahead of shadow queue;
-  // a mask index sets bit 5 above the free-vector banks
+  // error report, free list ahead of committed map ahead of shadow rows ahead
+  // of shadow pointers; a mask index sets bit 5 above the free-vector banks,
+  // and a shadow pointer is named by an entry number past the rows. a
+  // pointer error stays until reset, so it is reported in a later cycle if
+  // it loses here, and it comes last to keep it off the late paths
   always_comb begin
     o_err = '0;
     if (pool_perr) begin
@@ -401,6 +418,10 @@ module wb_freelist_domain
       o_err.index     = {DOM == DOM_FP, shadow_perr_walk, shadow_perr_index};
       o_err.tid_known = 1'b1;
       o_err.tid       = shadow_perr_tid;
+    end else if (shadow_ptr_err) begin
+      o_err.valid = 1'b1;
+      o_err.src   = ES_SHADOW;
+      o_err.index = {DOM == DOM_FP, 1'b0, 6'(SHADOW_DEPTH + int'(shadow_ptr_code))};
     end
   end
 

@@ -17,7 +17,8 @@ module wb_freelist_pool
 
     output logic       o_perr,
     output logic [5:0] o_perr_index,
-    output logic       o_perr_queue
+    output logic       o_perr_queue,
+    output logic       o_ptr_err
 );
 
   localparam int NUM_BANKS = 4;
@@ -63,8 +64,12 @@ module wb_freelist_pool
   logic    [QUEUE_DEPTH-1:0]      queue_par_nxt;
   qptr_t                          head_r;
   qptr_t                          head_nxt;
+  logic                           head_par_r;
   qcount_t                        count_r;
   qcount_t                        count_nxt;
+  logic                           count_par_r;
+  logic                           head_err;
+  logic                           count_err;
 
   logic    [      PREGS-1:0]      source;
   logic    [      PREGS-1:0]      picked;
@@ -77,6 +82,7 @@ module wb_freelist_pool
   qcount_t                        room;
   qcount_t                        push_count;
   qcount_t                        alloc_count;
+  qcount_t                        alloc_taken;
   qcount_t                        next_count;
   logic    [   RENAME_W-1:0][2:0] lane_rank;
   logic    [  NUM_BANKS-1:0]      free_par_now;
@@ -144,7 +150,7 @@ module wb_freelist_pool
     push_count = '0;
     for (int b = 0; b < NUM_BANKS; b++) begin
       cand_rank[b] = push_count[2:0];
-      accept[b]    = cand_valid[b] && (push_count < room);
+      accept[b]    = cand_valid[b] && (push_count < room) && !o_ptr_err;
       push_count   = push_count + qcount_t'(accept[b]);
     end
   end
@@ -165,10 +171,20 @@ module wb_freelist_pool
     end
   end
 
-  assign head_nxt     = head_r + qptr_t'(alloc_count);
-  assign next_count   = count_r - alloc_count + push_count;
+  // pointer parity, checked in every cycle. an update carries a mismatch
+  // over, so a flipped pointer stays reported until reset
+  assign head_err     = head_par_r ^ (^head_r);
+  assign count_err    = count_par_r ^ (^count_r);
+  assign o_ptr_err    = head_err || count_err;
+
+  // with a bad pointer nothing more is taken in or handed out, and the tags
+  // of this cycle's group are not recorded as allocated
+  assign alloc_taken  = o_ptr_err ? '0 : alloc_count;
+  assign head_nxt     = head_r + qptr_t'(alloc_taken);
+  assign next_count   = count_r - alloc_taken + push_count;
   assign count_nxt    = next_count;
-  assign o_avail      = (next_count > qcount_t'(RENAME_W)) ? 3'(RENAME_W) : next_count[2:0];
+  assign o_avail      = o_ptr_err ? '0 :
+      (next_count > qcount_t'(RENAME_W)) ? 3'(RENAME_W) : next_count[2:0];
 
   // bank parity follows the bits that change, through the tree that also checks the banks
   assign free_par_now = bank_parity(free_r);
@@ -196,11 +212,12 @@ module wb_freelist_pool
     assign entry_err[e] = offered && par_err;
   end
 
-  // first failing word, free vector banks ahead of queue entries
+  // first failing word, free vector banks ahead of queue entries ahead of
+  // the pointers, which are named past the queue entries
   always_comb begin
-    o_perr       = 1'b0;
-    o_perr_index = '0;
-    o_perr_queue = 1'b0;
+    o_perr       = o_ptr_err;
+    o_perr_index = !o_ptr_err ? '0 : head_err ? 6'h20 : 6'h21;
+    o_perr_queue = o_ptr_err;
     for (int e = QUEUE_DEPTH - 1; e >= 0; e--) begin
       if (entry_err[e]) begin
         o_perr       = 1'b1;
@@ -219,10 +236,12 @@ module wb_freelist_pool
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      free_r     <= FREE_RESET;
-      free_par_r <= FREE_PAR_RESET;
-      head_r     <= '0;
-      count_r    <= qcount_t'(QUEUE_DEPTH);
+      free_r      <= FREE_RESET;
+      free_par_r  <= FREE_PAR_RESET;
+      head_r      <= '0;
+      head_par_r  <= 1'b0;
+      count_r     <= qcount_t'(QUEUE_DEPTH);
+      count_par_r <= ^qcount_t'(QUEUE_DEPTH);
       for (int e = 0; e < QUEUE_DEPTH; e++) begin
         queue_r[e]     <= preg_t'(FREE_BASE + e);
         queue_par_r[e] <= ^(PREG_W'(FREE_BASE + e));
@@ -231,7 +250,9 @@ module wb_freelist_pool
       free_r      <= free_nxt;
       free_par_r  <= free_par_nxt;
       head_r      <= head_nxt;
+      head_par_r  <= head_err ^ (^head_nxt);
       count_r     <= count_nxt;
+      count_par_r <= count_err ^ (^count_nxt);
       queue_r     <= queue_nxt;
       queue_par_r <= queue_par_nxt;
     end

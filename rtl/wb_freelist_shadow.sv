@@ -35,7 +35,9 @@ module wb_freelist_shadow
     output logic                o_perr,
     output logic                o_perr_walk,
     output tid_t                o_perr_tid,
-    output logic [SHADOW_W-1:0] o_perr_index
+    output logic [SHADOW_W-1:0] o_perr_index,
+    output logic                o_ptr_err,
+    output logic [         2:0] o_ptr_code
 );
 
   localparam int DEPTH = SHADOW_DEPTH;
@@ -89,6 +91,14 @@ module wb_freelist_shadow
   sptr_t                                    tail_nxt;
   scount_t                                  count_r;
   scount_t                                  count_nxt;
+  logic                                     head_par_r;
+  logic                                     tail_par_r;
+  logic                                     count_par_r;
+  logic                                     step_par_r;
+  logic         [          4:0]             ptr_err;
+  sptr_t        [NUM_CASES-1:0]             head_case;
+  logic         [NUM_CASES-1:0][       3:0] par_case;
+  logic         [          3:0]             par_nxt;
 
   row_vec_t                                 head_hot;
   row_vec_t                                 tail_hot;
@@ -296,7 +306,7 @@ module wb_freelist_shadow
     for (int h = 0; h < NUM_CASES; h++) begin
       logic run;
       logic free_run;
-      run           = 1'b1;
+      run           = !o_ptr_err;
       free_run      = (lag == '0);
       case_freed[h] = '0;
       case_count[h] = '0;
@@ -346,9 +356,11 @@ module wb_freelist_shadow
     if (!i_rst_n) begin
       ahead_ready_r <= '0;
       pop_step_r    <= '0;
+      step_par_r    <= 1'b0;
     end else begin
       ahead_ready_r <= ahead_ready;
       pop_step_r    <= AHEAD_W'(pop_count);
+      step_par_r    <= ptr_err[3] ^ par_nxt[3];
     end
   end
 
@@ -375,7 +387,7 @@ module wb_freelist_shadow
   // retires only if the held room still takes a whole group, so the hold
   // stays off the lane limit
   assign o_room    = scount_t'(DEPTH) - count_r - lag + freed_early;
-  assign o_held_ok = (i_room_hold == '0) || case_fits[i_room_hold];
+  assign o_held_ok = !o_ptr_err && ((i_room_hold == '0) || case_fits[i_room_hold]);
 
   always_comb begin
     pop_clear = '0;
@@ -396,6 +408,8 @@ module wb_freelist_shadow
     row_vec_t              held_nxt;
     sptr_t                 walk_r;
     sptr_t                 walk_nxt;
+    logic                  walk_par_r;
+    logic  [NUM_CASES-1:0] walk_par_case;
     row_vec_t              walk_hot;
     row_vec_t [WALK_W-1:0] scan_hot;
     scount_t               freed;
@@ -414,6 +428,10 @@ module wb_freelist_shadow
     assign freed       = case_freed[i_harden_hold];
     assign walk_clear  = '0;
     assign retract     = '0;
+
+    // the scan pointer is rebuilt from the head while no row is held, so it
+    // is checked, and a mismatch kept, only while the walk uses it
+    assign ptr_err[4]  = any_held && (walk_par_r ^ (^walk_r));
 
     // rollback extraction, one compare per row against its thread's target
     for (genvar e = 0; e < DEPTH; e++) begin : g_extract
@@ -444,7 +462,7 @@ module wb_freelist_shadow
     // an extraction cycle never scans a row at or after the head, so a row
     // extracted in this cycle cannot be passed over
     always_comb begin
-      if (!any_held) begin
+      if (!any_held || o_ptr_err) begin
         scan_len = '0;
       end else if (!start_any) begin
         scan_len = scount_t'(WALK_W);
@@ -468,6 +486,23 @@ module wb_freelist_shadow
         walk_nxt = shadow_ptr_add(walk_r, scan_len);
       end else begin
         walk_nxt = shadow_ptr_add(head_r, past_free);
+      end
+    end
+
+    // the same choice for every hold case, for the parity of the next pointer
+    always_comb begin
+      scount_t ahead;
+      ahead = ptr_sub(walk_r, head_r) + scan_len;
+      for (int h = 0; h < NUM_CASES; h++) begin
+        sptr_t walk_case;
+        if (restart) begin
+          walk_case = head_case[h];
+        end else if (walk_behind) begin
+          walk_case = shadow_ptr_add(walk_r, scan_len);
+        end else begin
+          walk_case = shadow_ptr_add(head_r, (ahead > case_freed[h]) ? ahead : case_freed[h]);
+        end
+        walk_par_case[h] = ^walk_case;
       end
     end
 
@@ -520,11 +555,13 @@ module wb_freelist_shadow
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
-        held_r <= '0;
-        walk_r <= '0;
+        held_r     <= '0;
+        walk_r     <= '0;
+        walk_par_r <= 1'b0;
       end else begin
-        held_r <= held_nxt;
-        walk_r <= walk_nxt;
+        held_r     <= held_nxt;
+        walk_r     <= walk_nxt;
+        walk_par_r <= ptr_err[4] ^ walk_par_case[i_harden_hold];
       end
     end
 
@@ -545,6 +582,25 @@ module wb_freelist_shadow
 `endif
   end else begin : g_one_thread
     $error("wb_freelist_shadow: one-thread builds use wb_freelist_shadow_ram");
+  end
+
+  // pointer and count parity, checked in every cycle. an update carries a
+  // mismatch over, so a flip stays reported until reset. with a bad pointer
+  // nothing pops or is walked, and the held room flag stops retire, which
+  // would push. the room itself is left alone, because it leaves early
+  assign ptr_err[0] = head_par_r ^ (^head_r);
+  assign ptr_err[1] = tail_par_r ^ (^tail_r);
+  assign ptr_err[2] = count_par_r ^ (^count_r);
+  assign ptr_err[3] = step_par_r ^ (^pop_step_r);
+  assign o_ptr_err  = |ptr_err;
+
+  always_comb begin
+    o_ptr_code = '0;
+    for (int k = 4; k >= 0; k--) begin
+      if (ptr_err[k]) begin
+        o_ptr_code = 3'(k);
+      end
+    end
   end
 
   // row state
@@ -572,7 +628,31 @@ module wb_freelist_shadow
     end
   end
 
-  assign head_nxt = shadow_ptr_add(head_r, pop_count);
+  // next-pointer parity for every hold case and push count, so the late
+  // inputs only select
+  always_comb begin
+    logic tail_par;
+    tail_par = ^tail_r;
+    for (int k = 1; k <= RETIRE_W; k++) begin
+      if (push_count == scount_t'(k)) begin
+        tail_par = ^shadow_ptr_add(tail_r, scount_t'(k));
+      end
+    end
+    for (int h = 0; h < NUM_CASES; h++) begin
+      logic count_par;
+      count_par = ^(count_r - case_count[h]);
+      for (int k = 1; k <= RETIRE_W; k++) begin
+        if (push_count == scount_t'(k)) begin
+          count_par = ^(count_r - case_count[h] + scount_t'(k));
+        end
+      end
+      head_case[h] = shadow_ptr_add(head_r, case_count[h]);
+      par_case[h]  = {^AHEAD_W'(case_count[h]), count_par, tail_par, ^head_case[h]};
+    end
+  end
+
+  assign head_nxt = head_case[i_harden_hold];
+  assign par_nxt  = par_case[i_harden_hold];
 
   // rows are checked where they are read, the head rows that may pop and
   // the rows under the walk, and only from registered state
@@ -630,17 +710,23 @@ module wb_freelist_shadow
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      live_r  <= '0;
-      hole_r  <= '0;
-      head_r  <= '0;
-      tail_r  <= '0;
-      count_r <= '0;
+      live_r      <= '0;
+      hole_r      <= '0;
+      head_r      <= '0;
+      tail_r      <= '0;
+      count_r     <= '0;
+      head_par_r  <= 1'b0;
+      tail_par_r  <= 1'b0;
+      count_par_r <= 1'b0;
     end else begin
-      live_r  <= live_nxt;
-      hole_r  <= hole_nxt;
-      head_r  <= head_nxt;
-      tail_r  <= tail_nxt;
-      count_r <= count_nxt;
+      live_r      <= live_nxt;
+      hole_r      <= hole_nxt;
+      head_r      <= head_nxt;
+      tail_r      <= tail_nxt;
+      count_r     <= count_nxt;
+      head_par_r  <= ptr_err[0] ^ par_nxt[0];
+      tail_par_r  <= ptr_err[1] ^ par_nxt[1];
+      count_par_r <= ptr_err[2] ^ par_nxt[2];
     end
   end
 

@@ -36,7 +36,9 @@ module wb_freelist_shadow_ram
     output logic                o_perr,
     output logic                o_perr_walk,
     output tid_t                o_perr_tid,
-    output logic [SHADOW_W-1:0] o_perr_index
+    output logic [SHADOW_W-1:0] o_perr_index,
+    output logic                o_ptr_err,
+    output logic [         2:0] o_ptr_code
 );
 
   localparam int DEPTH = SHADOW_DEPTH;
@@ -122,6 +124,19 @@ module wb_freelist_shadow_ram
   seq_t                                     target_nxt;
   seq_t                                     young_r;
   seq_t                                     young_nxt;
+  logic                                     head_par_r;
+  logic                                     tail_par_r;
+  logic                                     count_par_r;
+  logic                                     step_par_r;
+  logic                                     base_par_r;
+  logic                                     holes_par_r;
+  logic         [          5:0]             ptr_err;
+  sptr_t        [          1:0]             head_case;
+  scount_t      [          1:0]             count_case;
+  scount_t      [          1:0]             holes_case;
+  sptr_t        [          1:0]             base_case;
+  logic         [          1:0][       5:0] par_case;
+  logic         [          5:0]             par_nxt;
 
   shadow_data_t [ RETIRE_W-1:0]             lane_data;
   logic         [ RETIRE_W-1:0]             lane_par;
@@ -214,15 +229,6 @@ module wb_freelist_shadow_ram
     end
   end
 
-  // every cycle reads the eight rows from the next head, or during a walk the
-  // rows below the next tail. a walk cycle pushes nothing, so the walk rows are
-  // taken from the tail before the late push count
-  always_comb begin
-    sptr_t walk_tail;
-    walk_tail = shadow_ptr_add(tail_r, scount_t'(DEPTH) - retract);
-    base_nxt  = busy_nxt ? shadow_ptr_add(walk_tail, scount_t'(DEPTH - WALK_W)) : head_nxt;
-  end
-
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     assign bank_raddr[b] = bank_row(base_nxt, b);
 
@@ -289,12 +295,33 @@ module wb_freelist_shadow_ram
     assign o_free_tag[j] = lane_out[j].prev_tag;
   end
 
+  // pointer and count parity, checked in every cycle. an update carries a
+  // mismatch over, so a flip stays reported until reset. with a bad pointer
+  // nothing pops or is walked, and the held room flag stops retire, which
+  // would push. the room itself is left alone, because it leaves early
+  assign ptr_err[0] = head_par_r ^ (^head_r);
+  assign ptr_err[1] = tail_par_r ^ (^tail_r);
+  assign ptr_err[2] = count_par_r ^ (^count_r);
+  assign ptr_err[3] = step_par_r ^ (^pop_step_r);
+  assign ptr_err[4] = base_par_r ^ (^base_r);
+  assign ptr_err[5] = holes_par_r ^ (^holes_r);
+  assign o_ptr_err  = |ptr_err;
+
+  always_comb begin
+    o_ptr_code = '0;
+    for (int k = 5; k >= 0; k--) begin
+      if (ptr_err[k]) begin
+        o_ptr_code = 3'(k);
+      end
+    end
+  end
+
   // pop run with the point moving and held. rows wait while the thread walks,
   // because the walk takes the read ports of its domain's banks
   always_comb begin
     for (int h = 0; h < 2; h++) begin
       logic run;
-      run           = 1'b1;
+      run           = !o_ptr_err;
       case_count[h] = '0;
       for (int j = 0; j < LANES; j++) begin
         run = run && (scount_t'(j) < count_r) &&
@@ -324,9 +351,11 @@ module wb_freelist_shadow_ram
     if (!i_rst_n) begin
       ahead_ready_r <= '0;
       pop_step_r    <= '0;
+      step_par_r    <= 1'b0;
     end else begin
       ahead_ready_r <= ahead_ready;
       pop_step_r    <= BANK_W'(pop_count);
+      step_par_r    <= ptr_err[3] ^ par_nxt[3];
     end
   end
 
@@ -346,13 +375,13 @@ module wb_freelist_shadow_ram
 
   // retire takes the room with no point held, and under a hold only a whole group
   assign o_room    = scount_t'(DEPTH) - count_r + freed_early;
-  assign o_held_ok = !i_room_hold[0] || (case_room[1] >= scount_t'(RETIRE_W));
+  assign o_held_ok = !o_ptr_err && (!i_room_hold[0] || (case_room[1] >= scount_t'(RETIRE_W)));
 
   // in-place walk, youngest row in the last lane; a lane is walked while it
   // and every younger lane are at or after X
   always_comb begin
     logic run;
-    run       = busy_r && !i_ckstop[0];
+    run       = busy_r && !i_ckstop[0] && !o_ptr_err;
     retract   = '0;
     walk_left = young_r;
     for (int j = WALK_W - 1; j >= 0; j--) begin
@@ -393,38 +422,73 @@ module wb_freelist_shadow_ram
   assign target_nxt = (start && (!busy_r || seq_older(
       i_rb_seq[0], target_r
   ))) ? i_rb_seq[0] : target_r;
-  assign busy_nxt = !i_ckstop[0] &&
-      ((start && (busy_r || found)) || (take[0] && (count_r > scount_t'(WALK_W))));
+  // a bad pointer holds the walk where it is until the check-stop
+  assign busy_nxt = !i_ckstop[0] && ((start && (busy_r || found)) || (busy_r && o_ptr_err) ||
+      (take[0] && (count_r > scount_t'(WALK_W))));
   assign o_held_nxt = busy_nxt;
 
-  // the push count is the late input, so every outcome is formed first
+  // the push count and the hold are the late inputs, so every outcome is
+  // formed first for both hold cases, each with the parity of its pointers.
+  // every cycle reads the eight rows from the next head, or during a walk the
+  // rows below the next tail. a walk cycle pushes nothing, so the walk rows are
+  // taken from the tail before the late push count. holes are always the
+  // oldest rows, since a check-stop turns every row of the only thread into one
   always_comb begin
-    scount_t popped;
-    popped    = count_r - pop_count - retract;
-    tail_nxt  = shadow_ptr_add(tail_r, scount_t'(DEPTH) - retract);
-    count_nxt = popped;
+    sptr_t walk_tail;
+    sptr_t walk_base;
+    logic  tail_par;
+    walk_tail = shadow_ptr_add(tail_r, scount_t'(DEPTH) - retract);
+    walk_base = shadow_ptr_add(walk_tail, scount_t'(DEPTH - WALK_W));
+    tail_nxt  = walk_tail;
+    tail_par  = ^walk_tail;
     for (int k = 1; k <= RETIRE_W; k++) begin
       if (push_count == scount_t'(k)) begin
-        tail_nxt  = shadow_ptr_add(tail_r, scount_t'(k));
-        count_nxt = popped + scount_t'(k);
+        tail_nxt = shadow_ptr_add(tail_r, scount_t'(k));
+        tail_par = ^shadow_ptr_add(tail_r, scount_t'(k));
       end
+    end
+    for (int h = 0; h < 2; h++) begin
+      scount_t popped;
+      scount_t holes_left;
+      scount_t holes_low;
+      logic    count_par;
+      popped        = count_r - case_count[h] - retract;
+      count_case[h] = popped;
+      count_par     = ^popped;
+      for (int k = 1; k <= RETIRE_W; k++) begin
+        if (push_count == scount_t'(k)) begin
+          count_case[h] = popped + scount_t'(k);
+          count_par     = ^(popped + scount_t'(k));
+        end
+      end
+      head_case[h] = shadow_ptr_add(head_r, case_count[h]);
+      holes_left   = (holes_r > case_count[h]) ? holes_r - case_count[h] : '0;
+      holes_low    = (holes_left > popped) ? popped : holes_left;
+      if (i_ckstop[0]) begin
+        holes_case[h] = count_case[h];
+      end else begin
+        holes_case[h] = (holes_left > count_case[h]) ? count_case[h] : holes_left;
+      end
+      base_case[h] = busy_nxt ? walk_base : head_case[h];
+
+      // holes never exceed the rows, and a cycle with a push retracts nothing,
+      // so the push count only picks between two early parities
+      par_case[h] = {
+        i_ckstop[0] ? count_par : (push_count == '0) ? ^holes_low : ^holes_left,
+        ^base_case[h],
+        ^BANK_W'(case_count[h]),
+        count_par,
+        tail_par,
+        ^head_case[h]
+      };
     end
   end
 
-  assign head_nxt = shadow_ptr_add(head_r, pop_count);
-
-  // holes are always the oldest rows, since a check-stop turns every row of
-  // the only thread into one
-  always_comb begin
-    if (i_ckstop[0]) begin
-      holes_nxt = count_nxt;
-    end else begin
-      holes_nxt = (holes_r > pop_count) ? holes_r - pop_count : '0;
-      if (holes_nxt > count_nxt) begin
-        holes_nxt = count_nxt;
-      end
-    end
-  end
+  assign head_nxt  = head_case[i_harden_hold[0]];
+  assign count_nxt = count_case[i_harden_hold[0]];
+  assign holes_nxt = holes_case[i_harden_hold[0]];
+  assign base_nxt  = base_case[i_harden_hold[0]];
+  assign par_nxt   = par_case[i_harden_hold[0]];
 
   // rows are checked where they are read, head rows that may pop and walk rows
   always_comb begin
@@ -448,23 +512,33 @@ module wb_freelist_shadow_ram
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      head_r   <= '0;
-      tail_r   <= '0;
-      count_r  <= '0;
-      holes_r  <= '0;
-      base_r   <= '0;
-      busy_r   <= 1'b0;
-      target_r <= '0;
-      young_r  <= '0;
+      head_r      <= '0;
+      tail_r      <= '0;
+      count_r     <= '0;
+      holes_r     <= '0;
+      base_r      <= '0;
+      busy_r      <= 1'b0;
+      target_r    <= '0;
+      young_r     <= '0;
+      head_par_r  <= 1'b0;
+      tail_par_r  <= 1'b0;
+      count_par_r <= 1'b0;
+      holes_par_r <= 1'b0;
+      base_par_r  <= 1'b0;
     end else begin
-      head_r   <= head_nxt;
-      tail_r   <= tail_nxt;
-      count_r  <= count_nxt;
-      holes_r  <= holes_nxt;
-      base_r   <= base_nxt;
-      busy_r   <= busy_nxt;
-      target_r <= target_nxt;
-      young_r  <= young_nxt;
+      head_r      <= head_nxt;
+      tail_r      <= tail_nxt;
+      count_r     <= count_nxt;
+      holes_r     <= holes_nxt;
+      base_r      <= base_nxt;
+      busy_r      <= busy_nxt;
+      target_r    <= target_nxt;
+      young_r     <= young_nxt;
+      head_par_r  <= ptr_err[0] ^ par_nxt[0];
+      tail_par_r  <= ptr_err[1] ^ par_nxt[1];
+      count_par_r <= ptr_err[2] ^ par_nxt[2];
+      holes_par_r <= ptr_err[5] ^ par_nxt[5];
+      base_par_r  <= ptr_err[4] ^ par_nxt[4];
     end
   end
 
@@ -597,6 +671,13 @@ module wb_freelist_shadow_ram
 
   a_youngest_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) young_ok);
+
+  // the parity of the next hole count relies on both
+  a_holes_within_rows :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) holes_r <= count_r);
+
+  a_push_without_retract :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !((push_count != '0) && (retract != '0)));
 `endif
 
 endmodule

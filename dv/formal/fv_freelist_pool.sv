@@ -23,6 +23,7 @@ module fv_freelist_pool
   logic                 perr;
   logic  [         5:0] perr_index;
   logic                 perr_queue;
+  logic                 ptr_err;
 
   wb_freelist_pool #(
       .PREGS(PREGS)
@@ -36,7 +37,8 @@ module fv_freelist_pool
       .i_release   (i_release),
       .o_perr      (perr),
       .o_perr_index(perr_index),
-      .o_perr_queue(perr_queue)
+      .o_perr_queue(perr_queue),
+      .o_ptr_err   (ptr_err)
   );
 
   // one register is followed, chosen freely at reset
@@ -111,6 +113,7 @@ module fv_freelist_pool
       p_alloc_owned : assert (alloc_hits == '0 || (!outside_r && alloc_hits == 4'd1));
       p_one_owner : assert (pool_hits == count_t'(!outside_r));
       p_count_bound : assert (u_pool.count_r <= 4'(QUEUE_DEPTH));
+      p_ptr_parity : assert (!ptr_err);
       p_refill_bound :
       assert (!(pool_ready && ready_r == count_t'(REFILL_BOUND - 1)) || avail == 3'(RENAME_W));
       p_refill_step : assert (u_pool.count_r >= ready_r);

@@ -525,6 +525,115 @@ module tb_flip
     end
   end
 
+  // Free-list queue pointers and counts of domain d, numbered as their syndrome index
+  // counts them: refill head and count, then shadow head, tail, count and pop step, the
+  // walk pointer (the read base with one thread) and, with one thread, the hole count.
+  // The caller picks the cycle, so the flip is not moved to a clock edge.
+  int   ptr_dom;
+  int   ptr_sel;
+  int   ptr_bit;
+  event ptr_ev;
+
+  localparam int NUM_FL_PTRS = (NUM_THREADS > 1) ? 7 : 8;
+
+  function automatic int fl_num_ptrs();
+    return NUM_FL_PTRS;
+  endfunction
+
+  function automatic string fl_ptr_name(int k);
+    case (k)
+      0: return "refill head";
+      1: return "refill count";
+      2: return "shadow head";
+      3: return "shadow tail";
+      4: return "shadow count";
+      5: return "shadow pop step";
+      6: return (NUM_THREADS > 1) ? "walk pointer" : "read base";
+      default: return "shadow holes";
+    endcase
+  endfunction
+
+  // rows in each shadow queue, and whether its walk is reading rows
+  logic [NUM_DOMAINS-1:0][SHADOW_W:0] fl_shadow_count;
+  logic [NUM_DOMAINS-1:0]             fl_walk_used;
+
+  task automatic flip_fl_ptr(int d, int k, int b);
+    if (d >= NUM_DOMAINS || k >= NUM_FL_PTRS)
+      env.fail($sformatf("no free-list pointer %0d in domain %0d of this build", k, d));
+    ptr_dom = d;
+    ptr_sel = k;
+    ptr_bit = b;
+    ->ptr_ev;
+    #0;
+  endtask
+
+  function automatic int fl_ptr_bits(int k);
+    case (k)
+      0: return $clog2(FREE_QUEUE_DEPTH);
+      1: return $clog2(FREE_QUEUE_DEPTH) + 1;
+      2, 3, 6: return SHADOW_W;
+      5: return 3;
+      default: return SHADOW_W + 1;
+    endcase
+  endfunction
+
+  for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_fl_ptr
+    always @(ptr_ev) begin
+      if (ptr_dom == d && ptr_sel == 0)
+        tb_top.u_dut.u_freelist.g_domain[d].u_domain.u_pool.head_r[ptr_bit] =
+            ~tb_top.u_dut.u_freelist.g_domain[d].u_domain.u_pool.head_r[ptr_bit];
+      if (ptr_dom == d && ptr_sel == 1)
+        tb_top.u_dut.u_freelist.g_domain[d].u_domain.u_pool.count_r[ptr_bit] =
+            ~tb_top.u_dut.u_freelist.g_domain[d].u_domain.u_pool.count_r[ptr_bit];
+    end
+
+    if (NUM_THREADS > 1) begin : g_shadow
+      assign fl_shadow_count[d] = tb_top.u_dut.u_freelist.g_domain[d].u_domain.g_buffer.u_shadow.count_r;
+      assign fl_walk_used[d] = tb_top.u_dut.u_freelist.g_domain[d].u_domain.g_buffer.u_shadow.held_r != '0;
+
+      always @(ptr_ev) begin
+        if (ptr_dom == d) begin
+          case (ptr_sel)
+            2: tb_top.u_dut.u_freelist.g_domain[d].u_domain.g_buffer.u_shadow.head_r[ptr_bit] =
+                ~tb_top.u_dut.u_freelist.g_domain[d].u_domain.g_buffer.u_shadow.head_r[ptr_bit];
+            3: tb_top.u_dut.u_freelist.g_domain[d].u_domain.g_buffer.u_shadow.tail_r[ptr_bit] =
+                ~tb_top.u_dut.u_freelist.g_domain[d].u_domain.g_buffer.u_shadow.tail_r[ptr_bit];
+            4: tb_top.u_dut.u_freelist.g_domain[d].u_domain.g_buffer.u_shadow.count_r[ptr_bit] =
+                ~tb_top.u_dut.u_freelist.g_domain[d].u_domain.g_buffer.u_shadow.count_r[ptr_bit];
+            5: tb_top.u_dut.u_freelist.g_domain[d].u_domain.g_buffer.u_shadow.pop_step_r[ptr_bit] =
+                ~tb_top.u_dut.u_freelist.g_domain[d].u_domain.g_buffer.u_shadow.pop_step_r[ptr_bit];
+            6: tb_top.u_dut.u_freelist.g_domain[d].u_domain.g_buffer.u_shadow.g_buffer.walk_r[ptr_bit] =
+                ~tb_top.u_dut.u_freelist.g_domain[d].u_domain.g_buffer.u_shadow.g_buffer.walk_r[ptr_bit];
+            default: ;
+          endcase
+        end
+      end
+    end else begin : g_shadow
+      assign fl_shadow_count[d] = tb_top.u_dut.u_freelist.g_domain[d].u_domain.g_tail.u_shadow.count_r;
+      assign fl_walk_used[d] = tb_top.u_dut.u_freelist.g_domain[d].u_domain.g_tail.u_shadow.busy_r;
+
+      always @(ptr_ev) begin
+        if (ptr_dom == d) begin
+          case (ptr_sel)
+            2: tb_top.u_dut.u_freelist.g_domain[d].u_domain.g_tail.u_shadow.head_r[ptr_bit] =
+                ~tb_top.u_dut.u_freelist.g_domain[d].u_domain.g_tail.u_shadow.head_r[ptr_bit];
+            3: tb_top.u_dut.u_freelist.g_domain[d].u_domain.g_tail.u_shadow.tail_r[ptr_bit] =
+                ~tb_top.u_dut.u_freelist.g_domain[d].u_domain.g_tail.u_shadow.tail_r[ptr_bit];
+            4: tb_top.u_dut.u_freelist.g_domain[d].u_domain.g_tail.u_shadow.count_r[ptr_bit] =
+                ~tb_top.u_dut.u_freelist.g_domain[d].u_domain.g_tail.u_shadow.count_r[ptr_bit];
+            5: tb_top.u_dut.u_freelist.g_domain[d].u_domain.g_tail.u_shadow.pop_step_r[ptr_bit] =
+                ~tb_top.u_dut.u_freelist.g_domain[d].u_domain.g_tail.u_shadow.pop_step_r[ptr_bit];
+            6: tb_top.u_dut.u_freelist.g_domain[d].u_domain.g_tail.u_shadow.base_r[ptr_bit] =
+                ~tb_top.u_dut.u_freelist.g_domain[d].u_domain.g_tail.u_shadow.base_r[ptr_bit];
+            7: tb_top.u_dut.u_freelist.g_domain[d].u_domain.g_tail.u_shadow.holes_r[ptr_bit] =
+                ~tb_top.u_dut.u_freelist.g_domain[d].u_domain.g_tail.u_shadow.holes_r[ptr_bit];
+            default: ;
+          endcase
+        end
+      end
+    end
+  end
+
   // parity of the first live head entry of every thread, all in one cycle
   task automatic flip_rob_heads(int max_cycles, output int flipped);
     flipped = 0;

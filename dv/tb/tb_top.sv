@@ -1664,6 +1664,7 @@ module tb_top;
   `include "tests_nrhold.svh"
   `include "tests_corner.svh"
   `include "tests_starve.svh"
+  `include "tests_flpar.svh"
 
   // every group of four holds a branch, so its ALU lanes must start on the other
   // integer queue (ALU1 and ALU/MD ports), which then takes two of every three
@@ -2083,6 +2084,7 @@ module tb_top;
       "flip_rob_ctl": test_flip_rob_ctl();
       "flip_iq_fields": test_flip_iq_fields();
       "flip_free_mcheck": test_flip_free_mcheck();
+      "flip_fl_ptr": test_flip_fl_ptr();
       "flip_iq_int_entry": test_flip_iq_entry(IQF_INT);
       "flip_iq_mem_entry": test_flip_iq_entry(IQF_MEM);
       "flip_iq_fp_entry": test_flip_iq_entry(IQF_FP);

@@ -1681,6 +1681,97 @@ module tb_freelist;
     finish_test("parity_rollback", e);
   endtask
 
+
+  // queue pointers and counts: a flip is reported in the cycle it is made and
+  // in the next one, and nothing is taken in, handed out, popped or pushed
+  localparam int NUM_PTRS = 8;
+
+  function automatic string ptr_name(int k);
+    case (k)
+      0: return "refill head";
+      1: return "refill count";
+      2: return "shadow head";
+      3: return "shadow tail";
+      4: return "shadow count";
+      5: return "shadow pop step";
+      6: return (NUM_THREADS > 1) ? "walk pointer" : "read base";
+      default: return "shadow holes";
+    endcase
+  endfunction
+
+  function automatic logic [7:0] ptr_index(int k);
+    if (k < 2) return 8'h60 | 8'(k);
+    return 8'(SHADOW_DEPTH + k - 2);
+  endfunction
+
+  task automatic test_ptr_parity();
+    int e;
+    e = errors;
+    for (int k = 0; k < NUM_PTRS; k++) begin
+      if (k == 7 && NUM_THREADS > 1) continue;
+      parity_setup();
+
+      // the scan pointer is only read while a row is held
+      if (k == 6 && NUM_THREADS > 1) begin
+        force_ptr(k, 0);
+        #1;
+        expect_quiet("walk pointer with no row held");
+        force_ptr(k, 0);
+        fill_window(0, 8, 1'b0);
+        p_rb[0]     = 1'b1;
+        p_rb_seq[0] = oldest_unhardened(0, DOM_INT);
+        p_hold[0]   = 1'b1;
+        step();
+        idle_inputs();
+        if (shadow_held == '0) fail("no row held for the walk pointer flip");
+      end
+
+      force_ptr(k, 0);
+      expect_err_now((k < 2) ? ES_FREE_LIST : ES_SHADOW, ptr_index(k), ptr_name(k));
+      if (err.tid_known) fail($sformatf("%s: error names a thread", ptr_name(k)));
+      if (k < 2 && avail[0] != '0) fail($sformatf("%s: %0d registers offered", ptr_name(k), avail[0]));
+      if (k >= 2 && shadow_held_ok[0]) fail($sformatf("%s: held room flag set", ptr_name(k)));
+
+      // the design's own checks describe fault-free state, so they are off
+      // until the reset that follows
+      $assertoff;
+      ptr_hold_state(k < 2);
+      @(posedge clk);
+      #1;
+      expect_err_now((k < 2) ? ES_FREE_LIST : ES_SHADOW, ptr_index(k), {ptr_name(k), ", next cycle"});
+      ptr_same_state(ptr_name(k));
+      if (k == 6 && NUM_THREADS > 1 && !rb_busy[0]) fail("walk ended under a bad walk pointer");
+      do_reset();
+      $asserton;
+    end
+    finish_test("pointer_parity", e);
+  endtask
+
+  // state that must not move while a pointer is bad
+  logic [MAX_PREGS-1:0] held_free;
+  logic [MAX_PREGS-1:0] held_inflight;
+  logic [SHADOW_W-1:0]  held_shadow_head;
+  logic [SHADOW_W:0]    held_shadow_count;
+
+  task automatic ptr_hold_state(bit alloc);
+    idle_inputs();
+    alloc_valid = alloc;
+    alloc_tid   = '0;
+    alloc_lane  = alloc ? '1 : '0;
+    alloc_fp    = '0;
+    held_free         = design_free[0];
+    held_inflight     = design_inflight[0];
+    held_shadow_head  = shadow_head;
+    held_shadow_count = shadow_count;
+  endtask
+
+  function automatic void ptr_same_state(string what);
+    if (design_free[0] != held_free) fail($sformatf("%s: free registers changed", what));
+    if (design_inflight[0] != held_inflight) fail($sformatf("%s: allocation recorded", what));
+    if (shadow_head != held_shadow_head || shadow_count != held_shadow_count)
+      fail($sformatf("%s: shadow rows popped", what));
+  endfunction
+
   // a generate index must be constant, so each row has its own flipper
   event                                  flip_event;
   int                                    flip_row_sel;
@@ -1705,6 +1796,22 @@ module tb_freelist;
         end
       end
     end
+
+    always @(ptr_event) begin
+      case (ptr_sel)
+        2: dut.g_domain[0].u_domain.g_buffer.u_shadow.head_r[ptr_bit] =
+               ~dut.g_domain[0].u_domain.g_buffer.u_shadow.head_r[ptr_bit];
+        3: dut.g_domain[0].u_domain.g_buffer.u_shadow.tail_r[ptr_bit] =
+               ~dut.g_domain[0].u_domain.g_buffer.u_shadow.tail_r[ptr_bit];
+        4: dut.g_domain[0].u_domain.g_buffer.u_shadow.count_r[ptr_bit] =
+               ~dut.g_domain[0].u_domain.g_buffer.u_shadow.count_r[ptr_bit];
+        5: dut.g_domain[0].u_domain.g_buffer.u_shadow.pop_step_r[ptr_bit] =
+               ~dut.g_domain[0].u_domain.g_buffer.u_shadow.pop_step_r[ptr_bit];
+        6: dut.g_domain[0].u_domain.g_buffer.u_shadow.g_buffer.walk_r[ptr_bit] =
+               ~dut.g_domain[0].u_domain.g_buffer.u_shadow.g_buffer.walk_r[ptr_bit];
+        default: ;
+      endcase
+    end
   end else begin : g_flip_banks
     // rows sit in eight banks, row r in bank r % 8; a row held in the read
     // register is flipped there too, so the check sees it in the same cycle
@@ -1716,6 +1823,24 @@ module tb_freelist;
     assign shadow_walk_held = dut.g_domain[0].u_domain.g_tail.u_shadow.walk_held;
     assign shadow_walk_row  = dut.g_domain[0].u_domain.g_tail.u_shadow.walk_row;
     assign shadow_held      = '0;
+
+    always @(ptr_event) begin
+      case (ptr_sel)
+        2: dut.g_domain[0].u_domain.g_tail.u_shadow.head_r[ptr_bit] =
+               ~dut.g_domain[0].u_domain.g_tail.u_shadow.head_r[ptr_bit];
+        3: dut.g_domain[0].u_domain.g_tail.u_shadow.tail_r[ptr_bit] =
+               ~dut.g_domain[0].u_domain.g_tail.u_shadow.tail_r[ptr_bit];
+        4: dut.g_domain[0].u_domain.g_tail.u_shadow.count_r[ptr_bit] =
+               ~dut.g_domain[0].u_domain.g_tail.u_shadow.count_r[ptr_bit];
+        5: dut.g_domain[0].u_domain.g_tail.u_shadow.pop_step_r[ptr_bit] =
+               ~dut.g_domain[0].u_domain.g_tail.u_shadow.pop_step_r[ptr_bit];
+        6: dut.g_domain[0].u_domain.g_tail.u_shadow.base_r[ptr_bit] =
+               ~dut.g_domain[0].u_domain.g_tail.u_shadow.base_r[ptr_bit];
+        7: dut.g_domain[0].u_domain.g_tail.u_shadow.holes_r[ptr_bit] =
+               ~dut.g_domain[0].u_domain.g_tail.u_shadow.holes_r[ptr_bit];
+        default: ;
+      endcase
+    end
 
     for (genvar b = 0; b < FLIP_BANKS; b++) begin : g_flip
       always @(flip_event) begin
@@ -1758,6 +1883,25 @@ module tb_freelist;
     map_tid_sel  = tid;
     map_arch_sel = arch;
     ->map_event;
+    #0;
+  endtask
+
+  // pointer k of ptr_name, bit b
+  event ptr_event;
+  int   ptr_sel;
+  int   ptr_bit;
+
+  always @(ptr_event) begin
+    if (ptr_sel == 0)
+      dut.g_domain[0].u_domain.u_pool.head_r[ptr_bit] = ~dut.g_domain[0].u_domain.u_pool.head_r[ptr_bit];
+    else if (ptr_sel == 1)
+      dut.g_domain[0].u_domain.u_pool.count_r[ptr_bit] = ~dut.g_domain[0].u_domain.u_pool.count_r[ptr_bit];
+  end
+
+  task automatic force_ptr(int k, int b);
+    ptr_sel = k;
+    ptr_bit = b;
+    ->ptr_event;
     #0;
   endtask
 
@@ -2183,6 +2327,7 @@ module tb_freelist;
     test_random_rollback(3, 3, "random_rollback_seed3");
     test_random_rollback(4, 8, "random_rollback_seed4");
     test_parity_rollback();
+    test_ptr_parity();
     test_reset_mid_traffic();
 
     $display("tb_freelist: %0d passed, %0d failed", passed, failed);
