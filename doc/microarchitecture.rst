@@ -1351,16 +1351,17 @@ until the check-stop:
   because a flipped head can read an entry whose register already has an
   owner. That group is younger than the hardening point, which the report
   holds from the same cycle, and the machine check kills it two cycles
-  after the report, so it is never selected.
+  after the report, before it can issue.
 * The shadow queue pops nothing, walks nothing and clears
   ``o_shadow_held_ok``, which stops retire and with it every push.
   ``o_shadow_room`` is not gated, because it must leave the unit early.
-  The in-place walk keeps ``o_rb_busy`` set until the check-stop.
+  A running walk stops where it is and keeps ``o_rb_busy`` set until the
+  check-stop.
 
 The next-value parity of a pointer that depends on a held hardening point
 or on the push count is formed for every case and picked by those late
-inputs, as the pointer itself is, so the parity adds no logic after
-``i_harden_hold``. For the hole count this uses the fact that holes never
+inputs, as the pointer itself is, so those inputs only select among
+parities formed beside the pointer values. For the hole count this uses the fact that holes never
 outnumber the rows and that a cycle with a push retracts nothing, which
 assertions check.
 

@@ -1531,15 +1531,17 @@ requests meet.
      - A register chosen at reset, any of the 48, is handed out only while
        the pool holds it and by at most one lane. The pool holds exactly one
        copy of it (its free bit or a live queue entry) whenever the caller
-       does not hold it, and none otherwise.
-     - pass, 22 s
+       does not hold it, and none otherwise. The head and count keep good
+       parity, which the induction needs because a pointer error stops the
+       queue.
+     - pass, 4 s
    * - ``freelist_refill``
      - as ``freelist_pool``
      - In the fourth consecutive cycle without allocation in which the pool
        holds at least four registers, ``o_avail`` is 4. The bound is exact,
        because each bank refills one register a cycle. With the bound set
        to three cycles, a bounded run finds a counterexample at step 7.
-     - pass, 4 s
+     - pass, 1 s
    * - ``freelist_masks``
      - ``wb_freelist_masks``, ``PREGS`` = 48, package of the full build
        (two threads, 12 checkpoints each)

@@ -103,7 +103,7 @@
         for (int t = 0; t < NUM_THREADS; t++) begin
           errs.mcheck_ok[t] = 1'b1;
           env.fe_enable[t] = 1'b1;
-          dense_program(t, 800);
+          dense_program(t, 4000);
         end
         fl_stale_tid.delete();
         fl_stale_seq.delete();
