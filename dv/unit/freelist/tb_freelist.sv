@@ -1681,7 +1681,6 @@ module tb_freelist;
     finish_test("parity_rollback", e);
   endtask
 
-
   // queue pointers and counts: a flip is reported in the cycle it is made and
   // in the next one, and nothing is taken in, handed out, popped or pushed
   localparam int NUM_PTRS = 8;
