@@ -241,21 +241,37 @@ module wb_recover_err
   assign o_iss_hold = hold_r;
 
 `ifndef SYNTHESIS
-  // a hold lasts through one classification, a rollback and its kill
-  localparam int HOLD_BOUND = 256;
+  // From a check failing in cycle c the hold runs from c + 1, the last rollback start comes in
+  // c + 3, a full walk ends 12 cycles after it and o_rb_done and the refetch kill take two more,
+  // so the hold is released by the end of c + 17.
+  localparam int HOLD_MAX = 3 + SHADOW_DEPTH / WALK_W + 2;
 
+  // A head flush may wait for an issued non-retryable head micro-op to complete and retire,
+  // which the LSU times, so the cycles from the flush request to its kill are not counted.
+  logic [NUM_THREADS-1:0] flush_wait_r;
   int unsigned hold_cycles;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flush_wait_r <= '0;
+    end else begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        flush_wait_r[t] <= o_act[t].head_flush || (flush_wait_r[t] && (iss_err || hold_r) &&
+            !i_kill[t].valid && !i_ckstop[t] && (i_thread_rows[t] != '0));
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !hold_r) begin
       hold_cycles <= 0;
-    end else begin
+    end else if (flush_wait_r == '0) begin
       hold_cycles <= hold_cycles + 1;
     end
   end
 
   a_hold_bounded :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) hold_cycles < HOLD_BOUND);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_iss_hold |-> hold_cycles < HOLD_MAX);
 
   a_hold_after_error :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) iss_err |=> o_iss_hold);
