@@ -2,8 +2,8 @@
 
   // Longest issue hold behind a running rollback, from the failing check in cycle c. The
   // hold runs from c + 1. A rollback already running from H + 1 sends no new kill, so the
-  // hold lasts at most until its refetch kill. That rollback starts no later than c + 2, and the
-  // payload error's own rollback of the other thread starts in c + 3, which is the last
+  // hold lasts at most until its refetch kill. That rollback starts no later than c + 2, and
+  // the payload error's own rollback of the other thread starts in c + 3, which is the last
   // start. The walk ends within 12 cycles of its last start, o_rb_done follows one cycle
   // later and the refetch kill one more, so the hold ends by c + 17.
   localparam int HOLD_BOUND = 17;
@@ -18,6 +18,7 @@
   longint hold_report[NUM_THREADS];
   longint hold_start[NUM_THREADS];
   longint hold_refetch[NUM_THREADS];
+  longint hold_kills[NUM_THREADS][$];
   seq_t hold_report_seq;
 
   always @(posedge i_clk) begin
@@ -30,6 +31,7 @@
           hold_report[int'(i_cmpl[p].tid)] = corner_cyc;
       for (int t = 0; t < NUM_THREADS; t++) begin
         if (o_rt_rollback[t] && hold_start[t] < 0) hold_start[t] = corner_cyc;
+        if (o_kill[t].valid) hold_kills[t].push_back(corner_cyc);
         if (o_kill[t].valid && o_kill[t].reason == KR_ROLLBACK && o_kill[t].refetch &&
             hold_refetch[t] < 0)
           hold_refetch[t] = corner_cyc;
@@ -226,6 +228,7 @@
     longint fail_cycle;
     longint hold_first;
     longint hold_last;
+    longint own_kill;
     retired_uop_t named;
     hold = -1;
     window = 0;
@@ -263,6 +266,7 @@
       hold_report[t] = -1;
       hold_start[t] = -1;
       hold_refetch[t] = -1;
+      hold_kills[t].delete();
     end
     hold_report_seq = named.seq;
     hold_armed = 1'b1;
@@ -311,18 +315,33 @@
 
     // The hold signal gives the length. A thread rolled back from H + 1 holds no row once the
     // rollback has freed them, so the release may come before that rollback's refetch kill,
-    // but never after it.
+    // but never after it. Thread 0 still holds rows, so with two threads the hold must last
+    // until its first kill after the classification of the failure in c + 2.
     hold = int'(hold_last - hold_first + 1);
     first_issue = -1;
     foreach (hold_issue[i])
       if (hold_issue[i] > fail_cycle + 1 && first_issue < 0) first_issue = hold_issue[i];
-    if (check_offset >= 0)
+    own_kill = -1;
+    foreach (hold_kills[0][i])
+      if (hold_kills[0][i] > fail_cycle + 2 && own_kill < 0) own_kill = hold_kills[0][i];
+    if (check_offset >= 0) begin
       env.check(hold_last <= hold_refetch[RT],
                 $sformatf("hold ended in cycle %0d, after the refetch kill in %0d", hold_last,
                           hold_refetch[RT]));
-    $display("hold attempt: window %0d, report %0d, check failed %0d, rollback start %0d, refetch %0d, hold %0d to %0d (%0d cycles), first packet after it %0d",
-             window, present, fail_cycle, hold_start[RT], hold_refetch[RT], hold_first,
-             hold_last, hold, first_issue);
+      if (NUM_THREADS > 1)
+        env.check(own_kill > 0 && hold_last >= own_kill,
+                  $sformatf("hold ended in cycle %0d, thread 0 killed in %0d", hold_last,
+                            own_kill));
+
+      // packets selected under the hold load invalid, and the first select after it leaves
+      // two cycles later
+      env.check(first_issue < 0 || first_issue >= hold_last + 3,
+                $sformatf("packet in cycle %0d, hold released at the end of %0d", first_issue,
+                          hold_last));
+    end
+    $display("hold attempt: window %0d, report %0d, check failed %0d, rollback start %0d, refetch %0d, thread 0 kill %0d, hold %0d to %0d (%0d cycles), first packet after it %0d",
+             window, present, fail_cycle, hold_start[RT], hold_refetch[RT], own_kill,
+             hold_first, hold_last, hold, first_issue);
     if (check_offset >= 0)
       env.check(hold <= HOLD_BOUND, $sformatf("hold of %0d cycles, derived bound %0d", hold,
                                               HOLD_BOUND));
