@@ -1225,3 +1225,20 @@ architecture and the plan.
        holds no row and at the latest with the refetch kill. The longest
        hold is derived as 17 cycles in the verification plan.
      - ``err_hold_rollback``
+   * - 105
+     - ``a_hold_bounded`` allowed holds of 255 cycles. Bounded at the 17
+       cycles of the verification plan, it fired in ``nrhold`` on holds of
+       31 to 45 cycles behind an MMIO load that issued at the head of an
+       empty window before the hold, because the head flush of its thread
+       waits for the load to complete and retire, which the derivation left
+       out. After the change to the release rule, ``err_hold_rollback``
+       checked only that the hold ended by the refetch kill, so a release
+       before the failing thread's kill would have passed.
+     - low
+     - No change to the hold logic. The assertion counts only cycles of the
+       hold outside a pending head flush and allows ``HOLD_MAX`` (17)
+       cycles, and the verification plan names the head-flush wait.
+       ``err_hold_rollback`` also checks that the hold lasts until thread
+       0's kill and that no packet leaves under it.
+     - ``err_hold_rollback``, ``nrhold``, the ``err_`` and ``flip_`` runs
+       of the full and one-thread builds

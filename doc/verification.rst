@@ -1428,22 +1428,22 @@ dropped micro-op and the recovery kill meet.
        The payload parity bit of every integer entry of thread 0 is
        inverted in the cycle before the report, or in the first later
        cycle in which thread 0 has such entries, so the first check fails
-       in the report cycle or soon after, before that rollback starts. With
-       two threads, thread 0 starts four to eight cycles before the report
-       on micro-ops without a destination, which take no shadow entry, so
-       its refetched path waits in the queues for the release. The hold is
-       counted on the engine's hold signal. It must not end before the
-       refetch kill of the running rollback, with two threads no packet may
-       leave earlier than two cycles after that kill, and the hold must last
-       at most 17 cycles. Up to six attempts, each with another start of
-       thread 0, run until one fails its check in the report cycle with a
+       (cycle *c*) in the report cycle or soon after, before that rollback
+       starts. With two threads, thread 0 starts four to eight cycles before
+       the report on micro-ops without a destination, which take no shadow
+       entry. The hold is counted on the engine's hold signal, from *c* + 1 to its last
+       cycle *L*. It must last at most 17 cycles and must not end after the
+       refetch kill of the running rollback. With two threads it must not
+       end before thread 0's first kill after *c* + 2. No packet may leave
+       from *c* + 2 to *L* + 2. Up to six attempts, each with another start
+       of thread 0, run until one fails its check in the report cycle with a
        full window, and the test prints ``MEASURE HOLD``.
 
 The longest issue hold is derived from the microarchitecture document
 (Errors, retry and rollback, and Walk timing). For a check that fails in
 cycle *c* the hold starts in *c* + 1. A rollback of the other thread that
-already runs from H + 1 sends no new kill, so the hold waits for that
-rollback's refetch kill. That rollback starts no later than *c* + 2,
+already runs from H + 1 sends no new kill, so the hold waits at most for
+that rollback's refetch kill. That rollback starts no later than *c* + 2,
 because a start after the classification of the error would be the
 error's own rollback, whose kill releases the hold. The payload error's
 rollback of the failing thread starts in *c* + 3, two cycles after its
@@ -1452,11 +1452,22 @@ within 12 cycles of its last start, ``o_rb_done`` follows in the next cycle
 and the refetch kill one cycle later, in *c* + 17 at the latest. A second
 failing check in *c* + 1 is classified in *c* + 3 and starts nothing new,
 because both threads already run from H + 1. The hold therefore lasts at
-most 17 cycles, against the 256 that ``a_hold_bounded`` allows. A thread
-whose rollback runs holds no reorder-buffer row, which the release rule
-also accepts, and the engine releases the hold on that about five cycles
-after the failing check, well before the refetch kill, so
-``err_hold_rollback`` is listed in ``dv/tests/known_failures.txt``.
+most 17 cycles, which is the limit that ``a_hold_bounded`` in
+``wb_recover_err`` asserts (``HOLD_MAX``). The release rule also accepts a
+thread that holds no reorder-buffer row, which a thread reaches once its
+rollback has freed its rows, so the hold usually ends well before the
+refetch kill. On the full build ``err_hold_rollback`` measured a hold of 5
+cycles with a window of 48 entries, released in the cycle of thread 0's
+head flush kill, eleven cycles before the refetch kill.
+
+The derivation does not cover a head flush that waits for an issued
+non-retryable head micro-op to complete and retire (see Errors, retry and
+rollback in the microarchitecture document). Behind an MMIO load that wait
+is as long as the LSU takes, and only the head-hang limit bounds it. In
+``nrhold`` on the full build (seeds 1 and 2), with the failing check in the other thread's
+entry in the MMIO load's select cycle, holds of 31, 40 and 45 cycles were
+measured. ``a_hold_bounded`` therefore does not count the cycles from a
+head flush request of ``wb_recover_err`` to the next kill of that thread.
 
 Protocol models
 ---------------

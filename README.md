@@ -164,7 +164,7 @@ Per-unit figures are in `doc/physical.rst`.
 | Unprotected control state | Free-list pointers, scheduler ready, valid and age bits, and reorder-buffer status, live and walk bits carry no parity. A flip there can end in silent corruption or a hang, so the block is not yet released. |
 | Non-retryable bit of a deferred MMIO load | The LSU's MMIO report sets the non-retryable bit although the load has not executed, so a payload error that rolls both threads back over it ends in a machine check rather than a retry (design review row 97). |
 | Third source without FP | Builds without FP still carry the third source field, map read and ready read that only FMA uses. Removing them needs a separate three-source width for the decode and issue ports, which was not done. |
-| Issue hold behind a running rollback | The longest issue hold is derived as 17 cycles in the verification plan (Error tests), and `err_hold_rollback` measured 5, but `a_hold_bounded` still allows 256 cycles. |
-| Failing tests | `dv/tests/known_failures.txt` lists the runs that may fail, each with its reason: `err_mcheck_window` (see Window read port), `err_hold_rollback` (changed to the release rule and not yet run in that form when it was listed) and `flip_mem_issued` on the one-thread build (passes on the full build since the released load keeps no report slot, not yet rerun on the one-thread build when it was listed). |
+| Issue hold behind a running rollback | `a_hold_bounded` allows the 17 cycles derived in the verification plan (Error tests), and `err_hold_rollback` measured 5, because the hold ends once the rolled-back thread holds no row. A hold that includes a head flush waits for an issued non-retryable head micro-op to complete and retire, for an MMIO load as long as the LSU takes (31 to 45 cycles in `nrhold` on the full build). The assertion therefore does not count the cycles from a head flush request to its kill, and only the head-hang limit (`HANG`) bounds that wait. |
+| Failing tests | `dv/tests/known_failures.txt` lists the runs that may fail, each with its reason: `err_mcheck_window` (see Window read port). |
 | Interrupt behind a non-retryable micro-op | The interrupt waits for that micro-op to issue and retire, about two window drains. |
 | A group of no-issue lanes only | It still takes a reorder-buffer row, and a no-issue branch still takes a checkpoint. |
