@@ -1431,9 +1431,9 @@ dropped micro-op and the recovery kill meet.
        (cycle *c*) in the report cycle or soon after, before that rollback
        starts. With two threads, thread 0 starts four to eight cycles before
        the report on micro-ops without a destination, which take no shadow
-       entry. The hold is counted on the engine's hold signal, from *c* + 1 to its last
-       cycle *L*. It must last at most 17 cycles and must not end after the
-       refetch kill of the running rollback. With two threads it must not
+       entry. The hold is counted on the engine's hold signal, from *c* + 1
+       to its last cycle *L*. It must last at most 17 cycles and must not
+       end after the refetch kill of the running rollback. With two threads it must not
        end before thread 0's first kill after *c* + 2. No packet may leave
        from *c* + 2 to *L* + 2. Up to six attempts, each with another start
        of thread 0, run until one fails its check in the report cycle with a
@@ -1458,15 +1458,15 @@ thread that holds no reorder-buffer row, which a thread reaches once its
 rollback has freed its rows, so the hold usually ends well before the
 refetch kill. On the full build ``err_hold_rollback`` measured a hold of 5
 cycles with a window of 48 entries, released in the cycle of thread 0's
-head flush kill, eleven cycles before the refetch kill.
+kill, eleven cycles before the refetch kill.
 
 The derivation does not cover a head flush that waits for an issued
 non-retryable head micro-op to complete and retire (see Errors, retry and
 rollback in the microarchitecture document). Behind an MMIO load that wait
 is as long as the LSU takes, and only the head-hang limit bounds it. In
-``nrhold`` on the full build (seeds 1 and 2), with the failing check in the other thread's
-entry in the MMIO load's select cycle, holds of 31, 40 and 45 cycles were
-measured. ``a_hold_bounded`` therefore does not count the cycles from a
+``nrhold`` on the full build (seeds 1 and 2), with the failing check in
+the other thread's entry in the MMIO load's select cycle, holds of 31, 40
+and 45 cycles were measured. ``a_hold_bounded`` therefore does not count the cycles from a
 head flush request of ``wb_recover_err`` to the next kill of that thread.
 
 Protocol models
