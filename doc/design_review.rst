@@ -1243,6 +1243,23 @@ architecture and the plan.
        array fits one 32x46 macro, so the FP builds keep two macros per
        thread and the builds without FP have one.
      - ``err_mcheck_window``
+   * - 105
+     - ``a_hold_bounded`` allowed holds of 255 cycles. Bounded at the 17
+       cycles of the verification plan, it fired in ``nrhold`` on holds of
+       31 to 45 cycles behind an MMIO load that issued at the head of an
+       empty window before the hold, because the head flush of its thread
+       waits for the load to complete and retire, which the derivation left
+       out. After the change to the release rule, ``err_hold_rollback``
+       checked only that the hold ended by the refetch kill, so a release
+       before the failing thread's kill would have passed.
+     - low
+     - No change to the hold logic. The assertion counts only cycles of the
+       hold outside a pending head flush and allows ``HOLD_MAX`` (17)
+       cycles, and the verification plan names the head-flush wait.
+       ``err_hold_rollback`` also checks that the hold lasts until thread
+       0's kill and that no packet leaves under it.
+     - ``err_hold_rollback``, ``nrhold``, the ``err_`` and ``flip_`` runs
+       of the full and one-thread builds
    * - 106
      - The reorder buffer's status flops carried no parity. A flipped half
        of a store whose other half was done made the entry done before it
