@@ -65,7 +65,8 @@ synth:
 	done
 
 # one unit alone, e.g. make synth-unit UNIT=wb_iq_mem BUILD=full, with the port
-# budgets of its instance in wb_top
+# budgets of its instance in wb_top (syn/budgets.tcl in the reduced build, half
+# the period between units in another build)
 UNIT  ?= wb_iq_mem
 BUILD ?= full
 UNIT_OUT = $(SYN_OUT)/$(UNIT)_$(BUILD)
@@ -77,8 +78,9 @@ synth-unit:
 	@$(ORFS) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WB_BUILD=$(BUILD) WB_TOP=$(UNIT) \
 	  WORK_HOME=$(CURDIR)/$(UNIT_OUT) synth > $(UNIT_OUT)/synth.log 2>&1
 	@syn/cells.sh $(UNIT_OUT)/reports/asap7/$(UNIT)_$(BUILD)/base/synth_stat.txt
-	@WB_TOP=$(UNIT) WB_NETLIST=$(UNIT_OUT)/results/asap7/$(UNIT)_$(BUILD)/base/1_2_yosys.v \
+	@WB_TOP=$(UNIT) WB_BUILD=$(BUILD) WB_NETLIST=$(UNIT_OUT)/results/asap7/$(UNIT)_$(BUILD)/base/1_2_yosys.v \
 	  WB_SDC=syn/constraints.sdc sta -no_init -no_splash -exit syn/sta.tcl > $(UNIT_OUT)/sta.rpt 2>&1
+	@grep "^constraints.sdc:" $(UNIT_OUT)/sta.rpt || true
 	@grep "^worst slack" $(UNIT_OUT)/sta.rpt
 	@echo "ten worst paths: $(UNIT_OUT)/sta.rpt"
 

@@ -62,6 +62,15 @@ set design wb_top
 if {[info exists ::env(DESIGN_NAME)]} {
   set design $::env(DESIGN_NAME)
 }
+set build reduced
+if {[info exists ::env(WB_BUILD)] && $::env(WB_BUILD) ne ""} {
+  set build $::env(WB_BUILD)
+}
+
+# make budgets times the reduced build only, and the instances of another build
+# have other port widths and units, so there every port between units keeps
+# half the period on each side
+set budget_build reduced
 
 proc port_budget {port direction} {
   global io_max input_budget output_budget
@@ -172,9 +181,13 @@ if {$design eq "wb_top"} {
     }
     incr budgeted
   }
-  source [file join $::env(WB_RTL) .. syn budgets.tcl]
-  if {$budgeted == 0} {
-    error "constraints.sdc: no budgets of $design in syn/budgets.tcl"
+  if {$build eq $budget_build} {
+    source [file join $::env(WB_RTL) .. syn budgets.tcl]
+    if {$budgeted == 0} {
+      error "constraints.sdc: no budgets of $design in syn/budgets.tcl"
+    }
+  } else {
+    puts "constraints.sdc: $design of the $build build, ports between units at half the period (syn/budgets.tcl is of the $budget_build build)"
   }
 }
 
