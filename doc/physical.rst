@@ -20,8 +20,8 @@ Builds
      - Taken to
    * - full
      - ``rtl/wb_full.f``
-     - ``make synth``
-     - Yosys synthesis and OpenSTA at the slow corner
+     - ``make synth``, ``make synth-unit BUILD=full``
+     - Yosys synthesis and OpenSTA at the slow corner, whole or one unit
    * - reduced
      - ``rtl/wb_reduced.f``
      - ``make synth``, ``make pnr``
@@ -156,96 +156,119 @@ flattened.
 Area
 ----
 
-The reduced build counts 86,273 cells by ``make synth`` (flattened), with
-7,940 flops, 118 clock gates and 55 ``fakeregfile_32x46`` macros, and
-15,483 um² of cell area. It counted 94,318 before the structural changes
-of the area plan, 158,940 with the units kept as modules after the first
-area rework, and 265,931 before it. That is over the specification's limit
+The reduced build counts 89,195 cells by ``make synth
+SYNTH_BUILDS=reduced`` (flattened), with 8,116 flops, 118 clock gates and
+54 ``fakeregfile_32x46`` macros, and 15,782 um² of cell area. This tree
+adds parity on the reorder buffer's status, the free-list pointers and the
+state of the integer and memory schedulers, and splits the records of the
+commit window. The tree before these changes counted 87,540 cells, and the
+tree of the structural changes of the area plan 86,273, with 7,940 flops,
+55 macros and 15,483 um². The build counted 94,318 before the structural
+changes, 158,940 with the units kept as modules after the first area
+rework, and 265,931 before it. That is over the specification's limit
 of 40,000 and over the 60,000 at which ``make pnr`` lays the build out
 whole, so the build is laid out unit by unit (see Layout).
 
 The table gives each unit's cells with ``make synth WB_HIER=1`` (units kept
-as modules). A unit's figure is the sum of its instances in
-``synth_stat.txt``, and ``wb_top`` glue is the rest of the total, which
-includes ``wb_replay_retry`` and the module bodies of ``wb_iq_int`` and
-``wb_freelist``, since these are flattened into ``wb_top``. The figures of
-``make synth-unit`` differ by a few percent, because the unit's ports are
-then constrained alone.
+as modules), before the structural changes of the area plan, after them,
+and on this tree (``make synth SYNTH_BUILDS=reduced WB_HIER=1``). A unit's
+figure is the sum of its instances in ``synth_stat.txt``, and ``wb_top``
+glue is the rest of the total. In the first two columns the platform's size
+threshold flattened ``wb_replay_retry`` and the module bodies of
+``wb_iq_int`` and ``wb_freelist`` into ``wb_top``, so the glue includes
+them. On this tree ``syn/config.mk`` keeps every unit instance as a module,
+so the glue holds ``wb_replay_retry`` (850) and the 679 cells of ``wb_top``
+itself. The figures of ``make synth-unit`` differ by a few percent, because
+the unit's ports are then constrained alone. The largest parts were
+measured after the structural changes and not again on this tree.
 
 .. list-table:: ASAP7 cells by unit, reduced build, ``make synth WB_HIER=1``
    :header-rows: 1
-   :widths: 30 14 14 14 28
+   :widths: 26 11 11 11 11 30
 
    * - Unit
      - Before
-     - Now
+     - After
+     - This tree
      - Budget
-     - Largest remaining parts
+     - Largest parts after the changes
    * - ``wb_dispatch``
      - 4,616
      - 5,070
+     - 5,139
      - 2,500
      - D1 and D2 lane registers, lane counts, the D2 merge of the D1
        ready bit with the table read
    * - ``wb_rat`` with the ready table and checkpoints
      - 18,196
      - 17,929
+     - 17,504
      - 6,500
      - ready table (8,068) with its held stages and D2 reads, twelve map
        reads with the group bypass
    * - ``wb_freelist``, integer domain
      - 16,684
      - 16,380
+     - 15,637
      - 5,000
      - one-thread shadow queue (5,549), masks (2,931), pool, committed
        map
    * - ``wb_rob``
      - 15,530
      - 14,528
+     - 15,179
      - 4,000
      - entry status and report checks (6,931), exception record, PC
        arrays
    * - ``wb_iq_int``, both queues
      - 27,208
      - 22,865
+     - 19,763
      - 7,000
      - entry wakeup compares and poison select (3,601 per queue), issue
        stages, bank steering
    * - ``wb_iq_mem``
      - 19,125
      - 17,322
+     - 17,274
      - 4,500
      - entry wakeup compares (2 x 2,693), parity of entries and report
        slots, age matrix, bank write
    * - ``wb_replay``
      - 1,734
      - 1,749
+     - 1,638
      - 1,200
      - load records and their kill compares
    * - ``wb_commit``
      - 9,906
      - 9,058
+     - 8,351
      - 3,000
      - window records and their compares with H and the rollback target
        (4,385)
    * - ``wb_recover``, ``wb_recover_err``
      - 5,656
      - 5,572
+     - 5,723
      - 2,800
      - kill bundle, walk sequencing, classifier, issue hold
    * - ``wb_ras``
      - 2,023
      - 2,011
+     - 2,015
      - 1,500
      - APB registers and counters
    * - ``wb_top`` glue
      - 1,588
      - 1,857
+     - 1,529
      - 1,000
      -
    * - total
      - 122,266
      - 114,341
+     - 109,752
      - 39,000
      -
 
@@ -276,20 +299,26 @@ Timing
 
 The glue of ``wb_top`` and every path that crosses a unit boundary are
 checked by the flattened synthesis of the whole reduced build, timed with
-``syn/sta.tcl`` at the slow corner before placement. On the 87,540-cell
-netlist of ``make synth`` of this tree the worst setup slack is +298 ps,
-with no failing endpoint, from the hardening sequence of ``wb_commit`` to
-the trap port (``o_trap``) and its 780 ps output budget. The path from a
-completion report into the walk state of ``wb_recover``, which
-failed by 31 ps before, now meets timing with the recovery event picked
-ahead of the branch valid.
+``syn/sta.tcl`` at the slow corner before placement. On the 89,195-cell
+netlist of ``make synth SYNTH_BUILDS=reduced`` of this tree the worst setup
+slack is +173 ps, with no failing endpoint. The path starts at the
+hardening cursor of ``wb_commit`` (``o_harden_cur``) and ends in the walk
+sequence of ``wb_recover`` (``walk_seq_r``). On the 87,540-cell netlist of
+the tree before the parity of the reorder-buffer status, the free-list
+pointers and the scheduler state, the worst slack was +298 ps, from the
+hardening sequence of ``wb_commit`` to the trap port (``o_trap``) and its
+780 ps output budget. The path from a completion report into the walk
+state of ``wb_recover`` failed by 31 ps on an earlier tree and has met
+timing since the recovery event is picked ahead of the branch valid.
 
 The path that writes a source's ready and poison into a scheduler entry in
 D2 crosses from the schedulers' select through the wakeup bus into the
 ready table's read in ``wb_rat`` and back through ``wb_dispatch``. Its
 worst case into the integer schedulers' ready flops starts at an LSU
 report and has +621 ps, and from the schedulers' own ready flops +1,070 ps
-(OpenSTA on the same netlist).
+(OpenSTA on the 87,540-cell netlist of the tree before the parity). These
+two paths were not timed apart on this tree, where they are covered by the
+worst slack above.
 
 With the decode queue's port budgets (see Constraints) the path from
 ``i_dec_uop`` to ``o_dec_ready`` meets timing. Against the former two
@@ -356,6 +385,13 @@ input counts 105,845 cells with a worst slack of -110 ps. The worst path
 runs from the kill register of ``wb_recover`` into the hole flags of the
 shadow queue (``holes_r``), through logic that the threshold had merged
 into ``wb_top`` before.
+
+On this tree the same synthesis (``make synth SYNTH_BUILDS=reduced
+WB_HIER=1``) counts 109,752 cells, with a worst slack of -103 ps and a total
+of -390 ps over four endpoints. The failing paths run from the kill register
+of ``wb_recover`` (``o_kill``) into the parity of the free vector of
+``wb_freelist_pool`` (``free_par_r``), and the hole flags of the shadow
+queue have +39 ps. ``syn/budgets.tcl`` was not made again on this tree.
 
 The earlier worst path, from the kill register of ``wb_recover`` through
 the reorder-buffer head, the retire and trap decision and the shadow room
@@ -430,6 +466,58 @@ The free list is a third of the full build. Its committed maps, shadow
 queues and walk buffers are built per thread and per domain, and the
 full build has two threads and two domains against one of each in the
 reduced build.
+
+The largest units of the full build were also synthesized alone on this
+tree, each with ``make synth-unit UNIT=<unit> BUILD=full`` and so flattened
+within the unit. Every port between units then has half the period on each
+side (see Constraints), which leaves a path that enters and leaves the unit
+in the same cycle no time at all, so the worst slack is given apart for the
+paths that start or end at the unit's own flops.
+
+.. list-table:: Full-build units alone (``make synth-unit BUILD=full``, this tree)
+   :header-rows: 1
+   :widths: 16 11 11 11 11 11 29
+
+   * - Unit
+     - Cells
+     - Worst slack, ps
+     - Total, ps
+     - Flop to flop
+     - Flop to port
+     - Worst path
+   * - ``wb_freelist``
+     - 165,647
+     - −1,511
+     - −58,703
+     - +872
+     - −310
+     - ``i_ckpt_restore_id`` to the error report ``o_err``
+   * - ``wb_iq_int``
+     - 63,643
+     - −1,229
+     - −83,091
+     - +471
+     - +149
+     - ``i_kill`` to the wakeup bus ``o_wake``
+   * - ``wb_iq_fp``
+     - 57,227
+     - −885
+     - −6,077
+     - +890
+     - +370
+     - ``i_kill`` to the wakeup bus ``o_wake``
+   * - ``wb_iq_mem``
+     - 56,241
+     - −270
+     - −16,020
+     - +739
+     - +355
+     - ``i_wr_valid`` to the room count of its bank write (``o_room``)
+
+Only the path from the free list's own flops to its error report ``o_err``
+fails without an input budget in it, by 310 ps. The other failures start
+at a port, so they depend on the even split of the cycle. No budget table
+of the full build was made.
 
 Constraints
 -----------
@@ -527,6 +615,18 @@ wins over the rule above, because its point lies inside the top's budget
 and agrees with the other side. The table must be made again after a change
 of timing, and a unit laid out with an older table is named as such.
 
+The table holds the instances of the reduced build only. Another build
+has other port widths, and the full build has a unit of its own
+(``wb_iq_fp``). A unit synthesized alone in another build (``make synth-unit
+BUILD=full``) therefore gives every port between units half the period on
+each side, as for a bit without a timed path, and keeps the rule above for
+the ports that connect to ports of ``wb_top``. The constraint file prints a
+line that says so, and ``make synth-unit`` repeats it. The slack of such a
+unit checks its own logic against an even split of the cycle, not against
+the timing of its neighbors. A unit of the reduced build still takes its
+budgets from the table, and on this tree ``make synth-unit UNIT=wb_ras
+BUILD=reduced`` counts 2,013 cells with a worst slack of +259 ps.
+
 The glue logic of ``wb_top`` is not in any unit's layout. It and the joined
 paths are timed whole by the synthesis of ``make synth`` (see Timing).
 
@@ -568,7 +668,7 @@ regfile but 128x64. A macro counts as one cell in the flow but takes about
 82 um² (6.08 x 16.8 um outline) whatever the rows it holds, so a macro
 holding a few short rows is larger than the flops it replaces.
 
-.. list-table:: Register-file macros of the reduced build
+.. list-table:: Register-file macros of the reduced build (``make synth SYNTH_BUILDS=reduced``, this tree)
    :header-rows: 1
    :widths: 46 18 36
 
@@ -585,9 +685,10 @@ holding a few short rows is larger than the flops it replaces.
    * - checkpoint rows (``u_rat.u_ckpt_ram``)
      - 4 x 288
      - 7 x ``fakeregfile_32x46``
-   * - rollback window records (``u_commit.g_window[0].u_window``)
+   * - pc records of the rollback window
+       (``u_commit.g_window[0].u_window.u_pc_ram``)
      - 16 rows
-     - 2 x ``fakeregfile_32x46``
+     - 1 x ``fakeregfile_32x46``
    * - shadow queue, eight banks of six rows
        (``u_freelist.g_domain[0].u_domain.g_tail.u_shadow``)
      - 8 x (6 x 46 or less)
@@ -596,9 +697,13 @@ holding a few short rows is larger than the flops it replaces.
        (``u_iq_mem.g_payload``)
      - 8 x (3 rows)
      - 16 x ``fakeregfile_32x46``
+   * - integer-queue payload, one copy per write lane and issue port in
+       each queue (``u_iq_int.g_queue[*].u_queue.g_payload``)
+     - 16 x 8 rows
+     - 16 x ``fakeregfile_32x46``
    * - total
      -
-     - 39
+     - 54
 
 The macro libraries define no function, so the old-data read of a row
 written in the same cycle is the RTL model's behaviour only. They also have
@@ -634,7 +739,7 @@ routed, DRC count, and the setup and hold slack of both corners) from each
 ``pnr_check.log``, and fails if any unit failed, left no result or was not
 run.
 
-.. list-table:: Layout of the reduced build by unit (``make pnr-route`` per unit, this tree, ``syn/pnr_report.sh``)
+.. list-table:: Layout of the reduced build by unit (``make pnr-route`` per unit, tree before the parity of the reorder-buffer status, free-list pointers and scheduler state, ``syn/pnr_report.sh``)
    :header-rows: 1
    :widths: 18 9 9 8 7 10 9 10 9 11
 
@@ -705,7 +810,7 @@ Against half the period on each side the same unit failed by -135.6 ps.
 more positions (1,752) than the edge of a die at 45% utilization offers
 (a perimeter of about 245 um instead of 174 um). Such a unit needs its die
 area set from its port count rather than from its cells. No other unit of
-this tree finished its layout, and ``wb_recover`` was running when the
+that tree finished its layout, and ``wb_recover`` was running when the
 figures were taken. ``wb_iq_int`` and ``wb_rat`` of the
 tree at the start of the same work, with the first budget table, ran for
 about two and a half hours on three cores each of a loaded machine and
@@ -733,20 +838,27 @@ the top-level ``smoke`` test on the netlist rewritten from the cells'
 Liberty functions. The procedure is in the verification plan under
 Gate-level check.
 
-On the 87,540-cell netlist of ``make synth`` of this tree the start from X
-passes (no unknown control output and no wrong value in 36 cycles after a
-one-cycle reset), and the ``smoke`` test passes with 87,695 checks and none
-failed. Before, the report ring of the memory queue took its slot index from
+On the 87,540-cell netlist of ``make synth`` of the tree before the parity
+of the reorder-buffer status, free-list pointers and scheduler state, the
+start from X passes (no unknown control output and no wrong value in 36
+cycles after a one-cycle reset), and the ``smoke`` test passes with 87,695
+checks and none failed. Before, the report ring of the memory queue took its slot index from
 a grant flop without reset even when the slot was empty, and the parity
 check of the empty slot then carried X into the error report and from there
 into the hardening and rollback outputs. The joined netlist of the laid-out
-units was not checked, because only four units of this tree were laid out.
+units was not checked, because only four units of that tree were laid out.
+The netlist of this tree was not simulated.
 
 Not run
 -------
 
-Of the units of this tree only ``wb_ras``, ``wb_recover_err``, ``wb_replay``
-and ``wb_replay_retry`` finished their layout, so routing, DRC and two-corner
-setup and hold have been checked on those four alone. The gate-level checks ran on a synthesis
-netlist, not on a routed one. The full build's netlist was not simulated,
-and the flattened full build was not synthesized.
+No unit of this tree was laid out. Of the units of the tree before the
+parity of the reorder-buffer status, free-list pointers and scheduler state,
+only ``wb_ras``, ``wb_recover_err``, ``wb_replay`` and ``wb_replay_retry``
+finished their layout, so routing, DRC and two-corner setup and hold have
+been checked on those four alone. The gate-level checks ran on a synthesis
+netlist of the tree before the parity, not on a routed one. The full
+build's netlist was not simulated, and the flattened full build was not
+synthesized. On this tree the full build was not synthesized whole, and of
+its units only ``wb_freelist``, ``wb_iq_int``, ``wb_iq_fp`` and
+``wb_iq_mem`` were synthesized alone.
