@@ -126,10 +126,10 @@ mode, the nearest served substitute, was not needed.
 | T3, error report to refetch, 48-entry shadow queue, other thread retiring | 20 cycles | 16 cycles, with a window of exactly 48 entries at the report, thread 1 retiring 52 micro-ops meanwhile | `make test` (`err_t3`) |
 | T4, single-bit flips under traffic ending correct or in a logged machine check | 99% of 2,000 | 2,000 of 2,000 (100%), seeds 1 to 10 of 200 flips each from the `make t4` image of this tree (seeds 7 to 10 run with the target's command line after the target was stopped); every second memory-entry flip goes to the payload copy; the source checker saw no packet on a source without a value | `make t4` |
 | Top-level and unit tests | every run passes, except those listed | 218 of 223 runs pass (201 top-level runs over five builds and 22 unit-testbench runs) on the tree before the flush of an unissued non-retryable head; the five failing runs are new flip tests listed in `dv/tests/known_failures.txt`. The three `nrhold` runs were added after that run and passed on their own image | `make test` |
-| Reduced build cells | under 40,000 | 87,540 (86,273 before the retire-chain and memory-queue changes, 94,318 before the structural changes, 265,931 before the first area rework); 105,845 with every unit kept as a module | `make synth`, `make budgets` |
+| Reduced build cells | under 40,000 | 89,195 on this tree (87,540 before the parity of the reorder buffer's status, the free-list pointers and the scheduler state, 94,318 before the last structural changes, 265,931 before the first area rework); 109,752 with every unit kept as a module | `make synth`, `make synth WB_HIER=1` |
 | Full build cells | none (the full engine exceeds 40,000 cells) | 498,817 (68,169 um²) with the units kept as modules, on the tree before the retire-chain changes; the flattened full build was not synthesized | `make synth SYNTH_BUILDS=full WB_HIER=1` |
-| Worst setup slack at 2.6 ns, slow corner, before placement | 0 or more | reduced build +298 ps flattened, -110 ps with every unit kept as a module (kill register of `wb_recover` into the shadow queue's hole flags); full build -1,145 ps with the units kept as modules, on the tree before the retire-chain changes | `make synth`, `make budgets` |
-| Layout of the reduced build, unit by unit | every net routed, no router DRC violation, no negative slack at WC and BC | `wb_ras` clean (WC setup +215.2 ps, hold +20.3 ps; BC setup +273.2 ps, hold +25.5 ps); `wb_recover_err` clean (WC +37.4 / +19.0 ps, BC +402.4 / +28.5 ps); `wb_replay` clean (WC +451.9 / +10.6 ps, BC +546.2 / +21.3 ps); `wb_replay_retry` routed with no DRC violation but setup -50.5 ps at WC and -4.5 ps at BC on paths joined through it; `wb_dispatch` stopped at pin placement (2,548 port bits for 1,752 positions on the die edge); the other seven units of this tree not laid out | `make pnr-route UNIT=<unit>`, `syn/pnr_report.sh` |
+| Worst setup slack at 2.6 ns, slow corner, before placement | 0 or more | reduced build +173 ps flattened and -103 ps with every unit kept as a module (kill output of `wb_recover` into the refill parity of the free list), on this tree; full build -1,145 ps with the units kept as modules, on the tree before the retire-chain changes | `make synth`, `make synth WB_HIER=1` |
+| Layout of the reduced build, unit by unit | every net routed, no router DRC violation, no negative slack at WC and BC | on the tree before the control-state parity: `wb_ras` clean (WC setup +215.2 ps, hold +20.3 ps; BC setup +273.2 ps, hold +25.5 ps); `wb_recover_err` clean (WC +37.4 / +19.0 ps, BC +402.4 / +28.5 ps); `wb_replay` clean (WC +451.9 / +10.6 ps, BC +546.2 / +21.3 ps); `wb_replay_retry` routed with no DRC violation but setup -50.5 ps at WC and -4.5 ps at BC on paths joined through it; `wb_dispatch` stopped at pin placement (2,548 port bits for 1,752 positions on the die edge); the other seven units not laid out; no unit of this tree laid out | `make pnr-route UNIT=<unit>`, `syn/pnr_report.sh` |
 | Netlist smoke test and start from X (reduced build) | pass | both pass on the 87,540-cell synthesis netlist of this tree: no unknown control output in 36 cycles after a one-cycle reset, and `smoke` with 87,695 checks and none failed; the units' own netlists of `make pnr` were not joined and checked, because only four units were laid out | `make gate` |
 | RTL line and branch coverage over the test list | 90% each | 99.6% of lines (1,360 of 1,365) and 97.9% of branches (946 of 966) over the 223 runs of `make test` on the tree before the flush of an unissued non-retryable head | `make coverage` |
 | Test-plan cover points | every point reached | 20 of 20 | `make coverage` |
@@ -143,9 +143,9 @@ Per-unit figures are in `doc/physical.rst`.
 
 | Item | Reason |
 | --- | --- |
-| Reduced build over 40,000 and 60,000 cells | 87,540 cells by `make synth` (flattened) after three rounds of area work and the parity of the memory queue's issue state, against 94,318 before the last round. Every unit is over its budget in `doc/physical.rst`. The entry wakeup compares and poison select of the schedulers, the ready table, the map reads, the masks and shadow queue of the free list, the report checks of the reorder buffer and the window compares of commit are the largest parts. The estimates of the area plan for the ready table and the free list did not follow from their changes (design review row 95). |
-| Layout incomplete | `make pnr` lays the reduced build out unit by unit. Of this tree, `wb_ras`, `wb_recover_err` and `wb_replay` passed every check, `wb_replay_retry` routed cleanly but fails setup by 50.5 ps at WC on paths that pass through it between two other units, and `wb_dispatch` stopped at pin placement because its ports need a larger die edge than its cells give. The other seven units were not laid out, because a unit-by-unit run takes most of a working day on this machine. The gate-level checks ran on a synthesis netlist, not a routed one. |
-| Unit port budgets | A unit laid out alone takes the point of the cycle of each port bit from `syn/budgets.tcl`, which `make budgets` derives from the timing of the reduced build with its units kept as modules, with cell delays derated by 15% for placement. The budgets follow the whole build's synthesis timing, not its layout, and a unit whose own synthesis differs from its module in the whole build can still fail at its boundary. |
+| Reduced build over 40,000 and 60,000 cells | 89,195 cells by `make synth` (flattened) after three rounds of area work and the parity of the control state, against 94,318 before the last round of area work. Every unit is over its budget in `doc/physical.rst`. The entry wakeup compares and poison select of the schedulers, the ready table, the map reads, the masks and shadow queue of the free list, the report checks and status parity of the reorder buffer and the window compares of commit are the largest parts. The estimates of the area plan for the ready table and the free list did not follow from their changes (design review row 95). |
+| Layout incomplete | `make pnr` lays the reduced build out unit by unit. Of the tree before the control-state parity, `wb_ras`, `wb_recover_err` and `wb_replay` passed every check, `wb_replay_retry` routed cleanly but fails setup by 50.5 ps at WC on paths that pass through it between two other units, and `wb_dispatch` stopped at pin placement because its ports need a larger die edge than its cells give. The other seven units were not laid out, because a unit-by-unit run takes most of a working day on this machine, and no unit of this tree was laid out. The gate-level checks ran on a synthesis netlist, not a routed one. |
+| Unit port budgets | A unit laid out alone takes the point of the cycle of each port bit from `syn/budgets.tcl`, which `make budgets` derives from the timing of the reduced build with its units kept as modules, with cell delays derated by 15% for placement. The table was made on the tree before the control-state parity and was not made again, so it is out of date for this tree. The budgets follow the whole build's synthesis timing, not its layout, and a unit whose own synthesis differs from its module in the whole build can still fail at its boundary. Units of the other builds are timed with half the period on each side of every port between units. |
 | Full build timing and cells | With its units kept as modules the full build counts 498,817 cells (68,169 um²), and its worst setup slack is -1,145 ps before placement, on the retire chain from the FP shadow queue's walk buffer to the row pool, which the changes of design review row 98 cut in the reduced build. It was synthesized on the tree before those changes, and the flattened full build was not synthesized. |
 | Memory-queue payload in macros | The memory queue's payload sits in 16 register-file macros of 32 rows, of which each bank uses three. That saves about 5,000 cells but adds about 550 um² of cell area. |
 | One-thread shadow queue | No shadow row pops while the thread walks, and the room in the cycle after a walk counts no pops, because the head rows are read again. Hardening must stay at least one cycle behind retire, because a row read in the cycle after its push is stale, and the ownership proof `freelist_domain_one` assumes it. |
@@ -160,7 +160,7 @@ Per-unit figures are in `doc/physical.rst`.
 | Planted faults | `m35` is waived in `dv/mutants/waivers.txt` by argument, because eqy did not finish, and `m47` is waived there too. Rows whose lines are gone are in `dv/mutants/removed.tsv` (`m14`, whose line now appears twice, and `m43` left with the D2 ready-table read), and later draws added rows in their place (`m51`, `m52`). `m51` is killed by `starve_tie` and `dv/mutants/open.txt` is empty. The full table has not been run on the present tree. |
 | Refill-queue entries without a register | Every refill-queue entry is checked, also one that holds no free register, so a flip in such an entry ends in a machine check of both threads rather than being ignored. |
 | Free-register refill | Each of the four banks refills one register a cycle. If the free registers gather in fewer than four banks, fewer than four can be allocated in a cycle. |
-| Unprotected control state | Free-list pointers and scheduler ready, valid and age bits carry no parity. The reorder buffer's entry status and exception records carry parity (microarchitecture, Status parity), but its instruction ends, FP flags, trap values, row pool and row lists do not, and a cleared last live bit of a row that a kill keeping rows then drops is not seen. A flip there can end in silent corruption or a hang, so the block is not yet released. |
+| Unprotected control state | Parity now covers the reorder buffer's entry status and exception records, the free list's queue pointers and counts, and the valid and ready bits of the integer and memory scheduler entries (design review rows 106 to 108). Without parity are still: the scheduler age bits (a flip changes the order, or forms a cycle of three entries that the head-hang flush clears), the FP queue's valid, ready and issued bits, the shadow queue's row flags and one-thread walk state, the retire-room flag and the live-checkpoint mask of the free list, and the reorder buffer's instruction ends, FP flags, trap values, row pool and row lists. A cleared last live bit of a row that a kill keeping rows then drops is not seen. A flip in these can end in silent corruption or a hang, so the block is not yet released. |
 | Non-retryable bit of a deferred MMIO load | The LSU's MMIO report sets the non-retryable bit although the load has not executed, so a payload error that rolls both threads back over it ends in a machine check rather than a retry (design review row 97). |
 | Third source without FP | Builds without FP still carry the third source field, map read and ready read that only FMA uses. Removing them needs a separate three-source width for the decode and issue ports, which was not done. |
 | Issue hold behind a running rollback | `a_hold_bounded` allows the 17 cycles derived in the verification plan (Error tests), and `err_hold_rollback` measured 5, because the hold ends once the rolled-back thread holds no row. A hold that includes a head flush waits for an issued non-retryable head micro-op to complete and retire, for an MMIO load as long as the LSU takes (31 to 45 cycles in `nrhold` on the full build). The assertion therefore does not count the cycles from a head flush request to its kill, and only the head-hang limit (`HANG`) bounds that wait. |
