@@ -1419,9 +1419,19 @@ dropped micro-op and the recovery kill meet.
        until the head-hang flush. Design assertions are off while the
        flipped pair orders two valid entries. Every segment must end with
        the reference model's state, no source checker violation and no
-       machine check, in each window case. With thread 1 busy, the order
-       flip needs only one such consumer, and the target must not issue
-       after it.
+       machine check, in each window case. With thread 1 busy, ``STARVE``
+       is written to 1 so that the threads take turns at rename, because
+       thread 1's independent micro-ops hold fewer scheduler entries than
+       thread 0's waiting chain, and thread select would otherwise rename
+       thread 0 only when forced, after the chain had resolved. The order
+       flip then needs only one such consumer, and the target must not
+       issue after it. A segment whose program leaves too few consumers
+       beside the target tries the next pad count, and a case in which no
+       pad count places the flip fails. On the full build, seeds 1 and 2
+       placed the order flip beside the busy thread at two pad consumers,
+       where the target and its partner issued in the same cycle, and the
+       cycle at five, which ended in a head-hang flush of each thread
+       (``CNT_CE`` 2). The reduced build has one thread.
    * - ``flip_mem_state``
      - full, reduced
      - The load of ``flip_iq_mem_entry`` while it waits on the chain, in

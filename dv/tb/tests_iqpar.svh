@@ -1,5 +1,7 @@
   // valid, ready and age bits of integer scheduler entries
 
+  localparam logic [11:0] REG_STARVE = 12'h020;
+
   localparam int IQP_READY_SET = 0;
   localparam int IQP_READY_CLEAR = 1;
   localparam int IQP_STATE_PAR = 2;
@@ -133,6 +135,14 @@
     iqf_program(mem ? IQF_MEM : IQF_INT, scen, pad, pc);
     reset_dut(8);
     u_apb.write(REG_HANG, 32'd400, 4'b0011, err);
+
+    // Thread 1's independent micro-ops hold fewer scheduler entries than thread 0's waiting
+    // chain, so thread select would rename thread 0 only when the starvation guard forces it,
+    // and the chain would resolve before its consumers are written. A guard of one cycle
+    // makes the threads take turns.
+    if (NUM_THREADS > 1 && scen == IQF_BOTH && kind inside {IQP_AGE_ORDER, IQP_AGE_CYCLE})
+      u_apb.write(REG_STARVE, 32'd1, 4'b0001, err);
+
     iqf_find(mem ? IQF_MEM : IQF_INT, pc, 400, seq, where);
     if (where < 0) begin
       env.fail($sformatf("%s: the target never reached its queue", tag));
@@ -152,9 +162,12 @@
     // competes for the ports when it is busy, and then any number is taken.
     if (kind == IQP_AGE_ORDER || kind == IQP_AGE_CYCLE) begin
       iqp_waiters(q, e, waiters);
-      if (kind == IQP_AGE_CYCLE && waiters.size() < 2) return;
-      if (kind == IQP_AGE_ORDER && (waiters.size() < 1 ||
-          (scen != IQF_BOTH && (waiters.size() < 2 || waiters.size() % 2 != 0)))) return;
+      if ((kind == IQP_AGE_CYCLE && waiters.size() < 2) ||
+          (kind == IQP_AGE_ORDER && (waiters.size() < 1 ||
+           (scen != IQF_BOTH && (waiters.size() < 2 || waiters.size() % 2 != 0))))) begin
+        $display("%s: queue %0d, target entry %0d, waiters %p, not placed", tag, q, e, waiters);
+        return;
+      end
       partner = (kind == IQP_AGE_CYCLE) ? waiters[0] : waiters[$];
     end
     placed = 1'b1;

@@ -164,6 +164,6 @@ Per-unit figures are in `doc/physical.rst`.
 | Non-retryable bit of a deferred MMIO load | The LSU's MMIO report sets the non-retryable bit although the load has not executed, so a payload error that rolls both threads back over it ends in a machine check rather than a retry (design review row 97). |
 | Third source without FP | Builds without FP still carry the third source field, map read and ready read that only FMA uses. Removing them needs a separate three-source width for the decode and issue ports, which was not done. |
 | Issue hold behind a running rollback | `a_hold_bounded` allows the 17 cycles derived in the verification plan (Error tests), and `err_hold_rollback` measured 5, because the hold ends once the rolled-back thread holds no row. A hold that includes a head flush waits for an issued non-retryable head micro-op to complete and retire, for an MMIO load as long as the LSU takes (31 to 45 cycles in `nrhold` on the full build). The assertion therefore does not count the cycles from a head flush request to its kill, and only the head-hang limit (`HANG`) bounds that wait. |
-| Failing tests | `dv/tests/known_failures.txt` lists the runs that may fail, each with its reason: `flip_iq_age` on the full build, whose segments with thread 1 busy find no waiting consumer beside the target and so place no flip. |
+| Failing tests | `dv/tests/known_failures.txt` lists no run at present. |
 | Interrupt behind a non-retryable micro-op | The interrupt waits for that micro-op to issue and retire, about two window drains. |
 | A group of no-issue lanes only | It still takes a reorder-buffer row, and a no-issue branch still takes a checkpoint. |
