@@ -1315,7 +1315,6 @@ architecture and the plan.
        the head-hang flush. The age bits stay without parity, because one
        flop per pair keeps every port's grant one-hot. The FP queue is
        unchanged.
-     - ``flip_iq_ready``, ``flip_iq_valid``, ``flip_iq_age`` (a known
-       failure on the full build, where its segments with thread 1 busy are
-       not placed), ``flip_mem_state``, ``tb_iq_int`` state cases,
-       ``tb_iq_mem`` ready and valid cases
+     - ``flip_iq_ready``, ``flip_iq_valid``, ``flip_iq_age``,
+       ``flip_mem_state``, ``tb_iq_int`` state cases, ``tb_iq_mem`` ready
+       and valid cases
