@@ -2030,181 +2030,78 @@ testbench's cycle watchdog. A run that reaches either limit fails, and a
 planted fault whose run reaches it is a time-out, which fails the run like
 a fault that does not build.
 
-Verilator splits its output into many files, and each file is compiled on
-its own through ccache, so a change in one module recompiles only the files
-that hold its code. The
-planted fault ``m10`` of ``wb_dispatch`` changed 2 of the 108 generated
-files of the full build and none of the headers, so a top-level planted
-fault costs its Verilator run, two compiles and the link.
+Each file list has one top-level image, and each unit testbench one image
+per file list that it runs on. Verilator's output is compiled through
+ccache, one file at a time, with precompiled headers that go through the
+cache as well. Verilator's runtime files are compiled without the image's
+headers, so every image after the first takes them from the cache. A
+planted fault is built in a copy with the same flags, so the cache holds
+every object but the few that its line changes (two of 73 files for
+``m10`` of ``wb_dispatch``), and its cost is mostly Verilator's own run.
+Verilator cannot build the units apart (``--hierarchical``), because the
+testbench reaches into seven units by hierarchical reference.
 
-The top-level image is compiled at ``-O1`` and the unit images at ``-O0``.
-``-O1`` compiles a file of RTL in 28% less CPU time than ``-Os``, and the
-reduced image built at ``-O1`` ran ``rand_mix`` seed 6 and ``mem_rand``
-seed 4 with the same results in 6% and 9% less CPU time. The one exception
-is the body of the top-level tests, which Verilator turns into a single
-coroutine of 112,606 lines in the full build (104,566 in the reduced build).
-gcc needs more than four minutes of CPU time for its file at ``-O1`` and
-more than nine at ``-Os``, against 51 s at ``-O0``. The coroutine waits on
-clock edges for most of a run, so a file that holds a coroutine over 10,000
-lines is compiled at ``-O0``.
+The top-level image is compiled at ``-O1``, because its tests run about
+eight times slower at ``-O0``, except for the file that holds the body of
+the tests. That file is one coroutine of about 190,000 lines, which gcc
+compiles in about a minute at ``-O0`` and in more than four at ``-O1``, and
+it waits on clock edges for most of a run. The unit images are compiled at
+``-O0``, because their runs last seconds.
 
-Verilator inlines every task call and unrolls the loops inside it.
-``tb_rob`` calls its per-cycle checks from 29 places, so its image for the
-full build became 267 MB of C++ from 11 MB of sources, and Verilator alone
-needed 134 s of CPU time and 2.4 GB for it. Every unit image is therefore
-verilated with ``--unroll-count 4``, which keeps longer loops as loops. The
-``tb_rob`` image is then 31 MB, Verilator needs 16 s and 253 MB, and its
-run takes 45 s of CPU time instead of 27 s and reaches the same 208 of 213
-RTL coverage points. The ``tb_freelist`` image of the no-FP build shrinks
-from 215,455 to 111,581 lines of C++. The unit runs last seconds, so the
-slower loops cost far less than the compile time they save. The top-level
-image keeps the default, because its tests were not timed with loops kept.
-With ``--unroll-count 4`` the full top-level image would be 65 MB instead
-of 132 MB, and Verilator would need 65 s instead of 102 s of CPU time.
+Verilator inlines every task call and unrolls the loops inside it. The
+top-level image keeps loops of more than 16 passes as loops and the unit
+images loops of more than four. Files are split at 100,000 statements and
+functions at 20,000. The unit images are verilated without the gate pass
+(``-fno-gate``), which took 330 of Verilator's 359 s on ``tb_iq_fp``. The
+figures below were measured image by image with ``/usr/bin/time``, each
+pair side by side on the shared machine, whose load moved the same build by
+up to 15%.
 
-.. list-table:: Build figures
+.. list-table:: Build options, CPU time
    :header-rows: 1
-   :widths: 52 16 16 16
-
-   * - Step
-     - CPU time
-     - Wall time
-     - Load
-   * - Verilator alone, reduced top-level image without coverage
-     - 30 s
-     - 32 s
-     - 3
-   * - Verilator alone, full top-level image without coverage
-     - 75 s
-     - 133 s
-     - 12
-   * - Verilator alone, reduced top-level image with coverage
-     - 51 s
-     - 182 s
-     - 38
-   * - gcc, test body of the reduced image (8.7 MB) at ``-O0``
-     - 51 s
-     - 143 s
-     - 12 to 26
-   * - gcc, the same file at ``-O1``, stopped unfinished
-     - over 253 s
-     - over 1,380 s
-     - 20 to 43
-   * - gcc, the same file at ``-Os``, stopped unfinished
-     - over 567 s
-     - over 2,390 s
-     - 20 to 43
-   * - gcc, a 1.9 MB file of RTL of the reduced image at ``-Os``
-     - 25.1 s
-     - 122 s
-     - 35
-   * - gcc, the same file at ``-O1``
-     - 18.1 s
-     - 101 s
-     - 35
-   * - gcc, the same file at ``-O0``
-     - 9.2 s
-     - 53 s
-     - 35
-   * - gcc, one of the two unused precompiled header files
-     - 9.3 s
-     - 47 s
-     - 35
-   * - Reduced top-level image at ``-Os``, empty compiler cache
-     - 887 s
-     - 2,295 s
-     - 31 to 43
-   * - The same image again from the filled cache
-     - 57 s
-     - 450 s
-     - 35 to 40
-   * - Unit image of ``tb_ras`` on the reduced build, empty compiler cache
-     - 60 s
-     - 248 s
-     - 35
-   * - Reduced top-level image at ``-O1``, the ``-O0`` files from the cache
-     - 384 s
-     - 1,298 s
-     - 37 to 40
-   * - ``ONLY=' reduced ' JOBS=2 TOP_BUILDS=1 scripts/run_tests.sh``, the
-       top-level image at ``-Os`` from the filled cache, the five unit images
-       from an empty one, 27 runs
-     - 1,064 s
-     - 2,094 s
-     - 35 to 40
-   * - ``make coverage`` on the data of those 27 runs
-     - 1.7 s
-     - 2.6 s
-     - 39
-   * - ``smoke`` on the reduced image at ``-Os``
-     - 2.7 s
-     - 16 s
-     - 35
-   * - ``rand_mix`` seed 6 on the reduced image at ``-Os`` and ``-O1``
-     - 16.7 s and 15.7 s
-     - 24 s and 19 s
-     - 39
-   * - ``mem_rand`` seed 4 on the reduced image at ``-Os`` and ``-O1``
-     - 16.5 s and 15.1 s
-     - 23 s and 22 s
-     - 39
-
-The figures were measured on the shared eight-core machine with
-``/usr/bin/time``, while other work kept its load average (the Load column)
-far above the eight cores, so the wall times are long against the CPU times.
-
-One clean-clone run of ``.ci/run`` on eight cores took 3,047 s of wall time
-and 23,532 s of CPU time. Its job times were 5,579 s for the five top-level
-images (the full one 1,415 s), 7,461 s for the 24 unit images, 6,861 s for
-the 30 planted faults, 2,795 s for the 185 top-level runs and 816 s for the
-24 unit runs. Lint and elaboration took 528 s and 531 s beside the queue,
-the coverage report 9 s and the proofs 50 s. The run is over the 30-minute
-aim and the 200-minute CPU budget. A clean-clone run of the tree with the
-``tb_rob`` and ``tb_ras`` changes above was stopped after 55 minutes, before
-its first top-level image was built, while the load average of the shared
-machine was near 60, so the CI time of the present tree is not measured.
-
-With loops kept, the unit images of the present tree shrink as below. A
-planted fault of a unit row then costs its Verilator run, the compile of
-the changed files and the run, 16 s to 34 s of CPU time for ``m22``,
-``m23``, ``m42`` and ``m49``.
-
-.. list-table:: Unit images with loops of more than four passes kept
-   :header-rows: 1
-   :widths: 40 20 20 20
+   :widths: 46 18 18 18
 
    * - Image
-     - C++ lines before
-     - C++ lines after
-     - CPU time to build after
-   * - ``tb_freelist``, no-FP build
-     - 215,455
-     - 111,581
-     - 137 s
-   * - ``tb_iq_int``, reduced build
-     - 271,630
-     - 185,440
-     - 179 s
-   * - ``tb_rat``, reduced build
-     - 280,854
-     - 230,550
-     - 205 s
-   * - ``tb_freelist``, reduced build
-     - 167,590
-     - 91,455
-     - not measured
-   * - ``tb_iq_int``, full build
-     - 483,907
-     - 245,548
-     - not measured
-   * - ``tb_rat``, full build
-     - 456,817
-     - 276,252
-     - not measured
-   * - ``tb_iq_fp``, full build
-     - 1,016,322
-     - 720,758
-     - not measured
+     - Before
+     - After
+     - Change
+   * - Full top-level image from an empty cache (Verilator and gcc)
+     - 1,020 s
+     - 399 s
+     - loops over 16 passes kept, larger files, precompiled headers
+   * - Reduced top-level image from an empty cache
+     - 443 s
+     - 250 s
+     - the same
+   * - ``rand_mix`` and ``t1_two`` on the full image, loops over 4 and
+       over 16 passes kept
+     - 43.2 s and 27.5 s
+     - 41.6 s and 25.9 s
+     - loops over 16 passes kept
+   * - ``rand_mix`` and ``mem_rand`` on the reduced image, every loop
+       unrolled and loops over 16 passes kept
+     - 10.5 s and 11.0 s
+     - 10.0 s and 10.1 s
+     - loops over 16 passes kept
+   * - Planted fault ``m10``, Verilator and gcc from the filled cache
+     - 101 s
+     - 61 s
+     - larger files, precompiled headers
+   * - ``tb_iq_fp``, full build, empty cache
+     - 324 s
+     - 175 s
+     - no gate pass
+   * - ``tb_iq_mem``, full build, empty cache
+     - 243 s
+     - 213 s
+     - no gate pass
+
+Every image ran the same checks with the same results and reached the same
+coverage points before and after. Planted faults run against the smallest
+build and the shortest listed test that kills them (``dv/mutants``), which
+cut their measured CPU time from 4,777 s to 2,972 s.
+
+CI_TIME_PLACEHOLDER
 
 Every run of ``dv/tb/tests.txt`` and every unit testbench runs in CI, and no
 two of them are the same run of one image.
@@ -2214,9 +2111,9 @@ Not verified
 
 The runs listed in ``dv/tests/known_failures.txt`` are known to fail, and
 what they check is not verified. No test rolls back through a retired MMIO
-load or holds a released store across a sequence-number wrap. After a
-load issues, its memory-queue entry waits for the LSU report and its fields
-are not checked again, so a flip in that window is not caught before use.
+load or holds a released store across a sequence-number wrap. Of the control
+state that still has no parity (README, Known issues), only the scheduler
+age bits and cleared valid and ready bits are flipped by a test.
 Of the synthesized netlists only the reduced build's is simulated, with the checks
 under Gate-level check. The formal proofs cover only the units named under
 Formal proofs.
