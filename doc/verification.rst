@@ -1031,10 +1031,12 @@ hierarchical reference at a falling clock edge. The site table in
 entries and bits. A flip picks a row, then a domain, entry and bit of it,
 each uniformly, so every array gets flips although their sizes differ.
 The campaign runs one flip per run segment. Each segment resets the engine,
-runs a new straight-line random program on every thread, flips one bit 20 to
-250 cycles after reset and runs until every thread has finished or
-check-stopped. A flip is corrected when every check passes and every thread
-finishes, machine-checked when a machine check is taken with the site's
+sets ``HANG`` to 400, runs a new straight-line random program on every
+thread, flips one bit 20 to 250 cycles after reset and runs until every
+thread has finished or check-stopped. The reset limit of ``HANG`` is longer
+than a segment, and a cleared valid or ready bit of a scheduler entry is
+recovered only by the head-hang flush. A flip is corrected when every check
+passes and every thread finishes, machine-checked when a machine check is taken with the site's
 syndrome source and every running thread finishes, and missed otherwise.
 Design assertions describe fault-free state and can fire on the way to a
 correct machine check, so they are counted and listed per flip but do not
@@ -1085,6 +1087,40 @@ be flushed and to finish, ``CNT_CE`` to count one report per thread, and
    * - Memory and FP scheduler entries, every field and the parity bit
      - ``ES_IQ_PAYLOAD``
      - rollback of both threads, correct state
+   * - Reorder-buffer status flops and their two parity bits
+     - ``ES_ROB``
+     - flush at the head, correct state, or a machine check of the thread
+       for a presence fault
+   * - Exception record of thread 0 (valid bit and cause)
+     - ``ES_ROB``
+     - flush at the head, correct state
+   * - Refill queue head and count
+     - ``ES_FREE_LIST``
+     - machine check of both threads
+   * - Shadow queue head, tail, count, pop step and walk pointer
+     - ``ES_SHADOW``
+     - machine check of both threads
+   * - Integer scheduler valid and ready bits, their state parity
+     - ``ES_IQ_PAYLOAD``
+     - rollback of both threads, or the head-hang flush for a cleared bit,
+       correct state
+   * - Memory scheduler done, MMIO, valid and ready bits, their state
+       parity
+     - ``ES_IQ_PAYLOAD``
+     - rollback of both threads, or the head-hang flush for a cleared bit,
+       correct state
+
+Every row has the same weight. In the full build the state rows added
+with status, pointer and state parity hold 7 bits (exception record), 14
+(refill pointers), 56 (shadow pointers), 192 (integer scheduler state),
+224 (memory scheduler state) and 1,536 (reorder-buffer status), against 8
+bits of free-vector parity and 576 reorder-buffer check bits, so they lie
+within the range of the other rows. The status, pointer and state rows are
+flipped through the hooks of ``flip_rob_status``, ``flip_fl_ptr``,
+``flip_iq_ready`` and ``flip_mem_state``. An entry of a pointer row is one
+bit of its registers, so a narrow register gets fewer flips. The parity
+bits of the pointers and the exception record's sequence number and
+parity are not flipped by the campaign.
 
 The walk buffer is made of shadow-queue rows, so the shadow-queue site
 covers it. The integer-queue site takes the payload bits of an entry first
@@ -1093,7 +1129,8 @@ their valid bits, destination and the two flags), so every field of the
 entry can be flipped.
 The straight-line programs of the campaign have no memory or
 FP micro-ops, so a random flip in a memory or FP scheduler entry lands in
-a free entry and changes nothing. ``flip_iq_fields`` flips every field of
+a free entry and changes nothing, unless it sets the valid bit of a
+memory entry. ``flip_iq_fields`` flips every field of
 a waiting entry of both queues instead. A micro-op that never wakes after
 a flipped source tag is flushed at the head by the head-hang limit, which
 ``hang_head`` and ``hang_collide`` check with a lost wakeup. The

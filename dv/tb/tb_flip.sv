@@ -24,8 +24,41 @@ module tb_flip
       tb_top.u_dut.u_rat.map_par_r[t][dom][a] = ~tb_top.u_dut.u_rat.map_par_r[t][dom][a];
       SITE_CKPT: flip_ckpt(e, b);
       SITE_IQ: flip_iq(d, e, b);
+      SITE_ROB_STATUS: flip_rob_field(rob_status_name(b), e / RENAME_W, e % RENAME_W);
+      SITE_ROB_EXC:
+      if (b == 0) flip_rob_field("exc_hold", 0, 0);
+      else flip_rob_field("exc_cause", 0, b - 1);
+      SITE_REFILL_PTR, SITE_SHADOW_PTR: flip_fl_ptr_bit(d, (s == SITE_REFILL_PTR) ? 0 : 2, e);
+      SITE_IQ_STATE:
+      if (b < INT_SRC_MAX) flip_iq_state(d, e, IQ_READY, b);
+      else flip_iq_state(d, e, (b == INT_SRC_MAX) ? IQ_VALID : IQ_STATE_PAR, 0);
+      SITE_IQ_MEM_STATE: flip_mem_state(e, b);
       default: flip_row(s, d, e, b);
     endcase
+  endtask
+
+  function automatic string rob_status_name(int b);
+    case (b)
+      0: return "live";
+      1: return "walk";
+      2: return "mmio";
+      3: return "pres_par";
+      4: return "sta";
+      5: return "std";
+      6: return "res_err";
+      default: return "prog_par";
+    endcase
+  endfunction
+
+  // bit n of the pointers of domain d from pointer first on, counted through their widths
+  task automatic flip_fl_ptr_bit(int d, int first, int n);
+    int k;
+    k = first;
+    while (n >= fl_ptr_width(k)) begin
+      n -= fl_ptr_width(k);
+      k++;
+    end
+    flip_fl_ptr(d, k, n);
   endtask
 
   task automatic flip_ckpt(int e, int b);
@@ -159,7 +192,7 @@ module tb_flip
   end
 
   // state of a memory entry: done of the address part, done of the data part, the MMIO mark,
-  // the ready bits of sources 0 and 1, or the valid bit
+  // the ready bits of sources 0 and 1, the valid bit or the state parity
   task automatic flip_mem_state(int e, int field);
     case (field)
       0: tb_top.u_dut.u_iq_mem.done_r[0][e] = ~tb_top.u_dut.u_iq_mem.done_r[0][e];
@@ -167,6 +200,7 @@ module tb_flip
       3: tb_top.u_dut.u_iq_mem.ready_r[e][0] = ~tb_top.u_dut.u_iq_mem.ready_r[e][0];
       4: tb_top.u_dut.u_iq_mem.ready_r[e][1] = ~tb_top.u_dut.u_iq_mem.ready_r[e][1];
       5: tb_top.u_dut.u_iq_mem.valid_r[e] = ~tb_top.u_dut.u_iq_mem.valid_r[e];
+      6: tb_top.u_dut.u_iq_mem.state_par_r[e] = ~tb_top.u_dut.u_iq_mem.state_par_r[e];
       default: tb_top.u_dut.u_iq_mem.mmio_r[e] = ~tb_top.u_dut.u_iq_mem.mmio_r[e];
     endcase
   endtask

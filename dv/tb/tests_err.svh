@@ -1348,6 +1348,10 @@
       first = env.first_fail;
       env.n_printed = 25;
       reset_dut(4);
+      // A cleared valid or ready bit of a scheduler entry is left to the head-hang flush,
+      // whose reset limit is longer than a segment, so the limit is set as in the directed
+      // flip tests.
+      u_apb.write(12'h028, 32'd400, 4'b0011, err);
       run($urandom_range(20, 250));
       u_flip.flip_random(site_id, dom, entry, bit_idx);
       run_until_done(4000);

@@ -1076,7 +1076,13 @@ package wb_tb_pkg;
   localparam int SITE_MASK_PAR = 15;
   localparam int SITE_IQ_MEM = 16;
   localparam int SITE_IQ_FP = 17;
-  localparam int NUM_FLIP_SITES = 18;
+  localparam int SITE_ROB_STATUS = 18;
+  localparam int SITE_ROB_EXC = 19;
+  localparam int SITE_REFILL_PTR = 20;
+  localparam int SITE_SHADOW_PTR = 21;
+  localparam int SITE_IQ_STATE = 22;
+  localparam int SITE_IQ_MEM_STATE = 23;
+  localparam int NUM_FLIP_SITES = 24;
 
   // the checkpoint array sits in a RAM macro except in the reduced build
 `ifdef WB_REDUCED
@@ -1090,6 +1096,35 @@ package wb_tb_pkg;
   localparam int MASK_WORD = 32;
   localparam int IQ_ENTRY_W = $bits(iq_int_payload_t) + $bits(iq_int_sched_t);
   localparam int IQ_MEM_ENTRY_W = $bits(iq_mem_body_t) + 1;
+
+  // status flops of a reorder-buffer entry, in the order flip_rob_field names them
+  localparam int ROB_STATUS_W = 8;
+
+  // Free-list pointers and counts in the numbering of the pointer syndrome index. The
+  // refill head and count come first, then the shadow pointers, and a site entry is one
+  // bit of them.
+  localparam int FLIP_FL_PTRS = (NUM_THREADS > 1) ? 7 : 8;
+
+  function automatic int fl_ptr_width(int k);
+    case (k)
+      0: return $clog2(FREE_QUEUE_DEPTH);
+      1: return $clog2(FREE_QUEUE_DEPTH) + 1;
+      2, 3, 6: return SHADOW_W;
+      5: return 3;
+      default: return SHADOW_W + 1;
+    endcase
+  endfunction
+
+  function automatic int fl_ptr_span(int first, int last);
+    int n;
+    n = 0;
+    for (int k = first; k <= last; k++) n += fl_ptr_width(k);
+    return n;
+  endfunction
+
+  // valid, ready and state parity of an entry: ready bits first, then valid and parity
+  localparam int IQ_STATE_W = INT_SRC_MAX + 2;
+  localparam int IQ_MEM_STATE_W = 7;
 
   function automatic flip_site_t flip_site(int s);
     flip_site_t st;
@@ -1111,6 +1146,12 @@ package wb_tb_pkg;
       SITE_MASK_PAR: st = '{"allocation mask parity", ES_FREE_LIST, NUM_DOMAINS, NUM_THREADS * (NUM_CKPT + 1), INT_PREGS / MASK_WORD};
       SITE_IQ_MEM: st = '{"memory scheduler entry", ES_IQ_PAYLOAD, 1, IQ_MEM_DEPTH, IQ_MEM_ENTRY_W};
       SITE_IQ_FP: st = '{"FP scheduler entry", ES_IQ_PAYLOAD, 1, FP_EN ? IQ_FP_DEPTH : 0, $bits(iq_fp_entry_t)};
+      SITE_ROB_STATUS: st = '{"reorder-buffer status", ES_ROB, 1, ROB_ENTRIES, ROB_STATUS_W};
+      SITE_ROB_EXC: st = '{"exception record", ES_ROB, 1, 1, 1 + $bits(cause_t)};
+      SITE_REFILL_PTR: st = '{"refill queue pointers", ES_FREE_LIST, NUM_DOMAINS, fl_ptr_span(0, 1), 1};
+      SITE_SHADOW_PTR: st = '{"shadow queue pointers", ES_SHADOW, NUM_DOMAINS, fl_ptr_span(2, FLIP_FL_PTRS - 1), 1};
+      SITE_IQ_STATE: st = '{"scheduler state", ES_IQ_PAYLOAD, 2, IQ_INT_DEPTH, IQ_STATE_W};
+      SITE_IQ_MEM_STATE: st = '{"memory scheduler state", ES_IQ_PAYLOAD, 1, IQ_MEM_DEPTH, IQ_MEM_STATE_W};
       default: st = '{"scheduler entry", ES_IQ_PAYLOAD, 2, IQ_INT_DEPTH, IQ_ENTRY_W};
     endcase
     return st;
