@@ -1036,8 +1036,9 @@ thread, flips one bit 20 to 250 cycles after reset and runs until every
 thread has finished or check-stopped. The reset limit of ``HANG`` is longer
 than a segment, and a cleared valid or ready bit of a scheduler entry is
 recovered only by the head-hang flush. A flip is corrected when every check
-passes and every thread finishes, machine-checked when a machine check is taken with the site's
-syndrome source and every running thread finishes, and missed otherwise.
+passes and every thread finishes, machine-checked when a machine check is
+taken with the site's syndrome source and every running thread finishes,
+and missed otherwise.
 Design assertions describe fault-free state and can fire on the way to a
 correct machine check, so they are counted and listed per flip but do not
 decide the outcome.
@@ -1097,7 +1098,8 @@ be flushed and to finish, ``CNT_CE`` to count one report per thread, and
    * - Refill queue head and count
      - ``ES_FREE_LIST``
      - machine check of both threads
-   * - Shadow queue head, tail, count, pop step and walk pointer
+   * - Shadow queue head, tail, count, pop step and walk pointer (read
+       base and hole count with one thread)
      - ``ES_SHADOW``
      - machine check of both threads
    * - Integer scheduler valid and ready bits, their state parity
@@ -1110,17 +1112,18 @@ be flushed and to finish, ``CNT_CE`` to count one report per thread, and
      - rollback of both threads, or the head-hang flush for a cleared bit,
        correct state
 
-Every row has the same weight. In the full build the state rows added
-with status, pointer and state parity hold 7 bits (exception record), 14
-(refill pointers), 56 (shadow pointers), 192 (integer scheduler state),
-224 (memory scheduler state) and 1,536 (reorder-buffer status), against 8
-bits of free-vector parity and 576 reorder-buffer check bits, so they lie
-within the range of the other rows. The status, pointer and state rows are
-flipped through the hooks of ``flip_rob_status``, ``flip_fl_ptr``,
-``flip_iq_ready`` and ``flip_mem_state``. An entry of a pointer row is one
-bit of its registers, so a narrow register gets fewer flips. The parity
-bits of the pointers and the exception record's sequence number and
-parity are not flipped by the campaign.
+Every row has the same weight. In the full build the status, pointer and
+state rows hold 7 bits (exception record), 14 (refill pointers), 56
+(shadow pointers), 192 (integer scheduler state), 224 (memory scheduler
+state) and 1,536 (reorder-buffer status), against 8 bits of free-vector
+parity and 576 reorder-buffer check bits, which is within the range of the
+other rows. They are flipped through the hooks of ``flip_rob_status``,
+``flip_fl_ptr``, ``flip_iq_ready`` and ``flip_mem_state``. An entry of a
+pointer row is one bit of its registers, so a narrow register gets fewer
+flips. A walk pointer flipped while no row is held is rebuilt from the head
+and changes nothing. The parity bits of the pointers and the sequence
+number and parity of the exception record are not flipped by the
+campaign.
 
 The walk buffer is made of shadow-queue rows, so the shadow-queue site
 covers it. The integer-queue site takes the payload bits of an entry first
