@@ -81,7 +81,7 @@ if ! TMPDIR=/tmp yosys -q -l "$out/flatten.log" -p "
   echo "gate smoke: FAIL, yosys could not rewrite the netlist, see $out/flatten.log"
   status=1
 elif ! verilator --binary --timing --assert -Wno-fatal --x-initial unique -j 2 \
-    --output-groups 0 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 OBJCACHE=" $defines \
+    --output-groups 0 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 OBJCACHE=" $defines +define+WB_GATE \
     rtl/wb_pkg.sv dv/gate/wb_top.sv "$out/wb_top_flat.v" \
     -f "$out/tb_gate.f" --top-module tb_top -Mdir "$out/tb" >>"$out/smoke.build.log" 2>&1; then
   echo "gate smoke: FAIL, the image did not build, see $out/smoke.build.log"

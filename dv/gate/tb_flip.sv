@@ -108,7 +108,8 @@ module tb_flip
     return -1;
   endfunction
 
-  task automatic flip_random(output int s, output int d, output int e, output int b);
+  task automatic flip_random(output int s, output int d, output int e, output int b,
+                             input int sites = NUM_FLIP_SITES);
     s = 0;
     d = 0;
     e = 0;

@@ -929,8 +929,9 @@ module tb_flip
   endfunction
 
   // a site row, then a domain, entry and bit of it, each uniformly
-  task automatic flip_random(output int s, output int d, output int e, output int b);
-    do s = $urandom_range(0, NUM_FLIP_SITES - 1); while (flip_site(s).entries == 0);
+  task automatic flip_random(output int s, output int d, output int e, output int b,
+                             input int sites = NUM_FLIP_SITES);
+    do s = $urandom_range(0, sites - 1); while (flip_site(s).entries == 0);
     d = $urandom_range(0, flip_site(s).domains - 1);
     e = $urandom_range(0, flip_site(s).entries - 1);
     b = $urandom_range(0, flip_site_bits(s, d) - 1);

@@ -1665,8 +1665,11 @@ module tb_top;
   `include "tests_nrhold.svh"
   `include "tests_corner.svh"
   `include "tests_starve.svh"
+  // these tests reach into engine state that a netlist does not keep
+`ifndef WB_GATE
   `include "tests_robpar.svh"
   `include "tests_flpar.svh"
+`endif
 
   // every group of four holds a branch, so its ALU lanes must start on the other
   // integer queue (ALU1 and ALU/MD ports), which then takes two of every three
@@ -2084,17 +2087,21 @@ module tb_top;
       "flip_campaign": test_flip_campaign();
       "flip_rob_heads": test_flip_rob_heads();
       "flip_rob_ctl": test_flip_rob_ctl();
+`ifndef WB_GATE
       "flip_rob_done": test_flip_rob_done();
       "flip_rob_status": test_flip_rob_status();
+`endif
       "flip_iq_fields": test_flip_iq_fields();
       "flip_free_mcheck": test_flip_free_mcheck();
+`ifndef WB_GATE
       "flip_fl_ptr": test_flip_fl_ptr();
+`endif
       "flip_iq_int_entry": test_flip_iq_entry(IQF_INT);
       "flip_iq_mem_entry": test_flip_iq_entry(IQF_MEM);
       "flip_iq_fp_entry": test_flip_iq_entry(IQF_FP);
       "flip_iq_at_head": test_flip_iq_at_head();
       "flip_iq_int_dst": test_flip_iq_int_dst();
-      "flip_campaign_seed2": test_flip_campaign(10);
+      "flip_campaign_seed2": test_flip_campaign(10, SITE_ROB_STATUS);
       "flip_mem_issued": test_flip_mem_issued();
       "flip_mem_done": test_flip_mem_done();
       "flip_mem_mmio": test_flip_mem_mmio();

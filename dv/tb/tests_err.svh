@@ -1305,8 +1305,10 @@
   endtask
 
   // single-bit flips, one per run segment with a reset before each. A replay runs the
-  // campaign's stream up to flip number replay and judges that flip alone.
-  task automatic test_flip_campaign(int replay = -1);
+  // campaign's stream up to flip number replay and judges that flip alone. A replay of a
+  // stream drawn before the control-state sites existed passes their first index as sites,
+  // which also leaves out the hang limit that those sites brought.
+  task automatic test_flip_campaign(int replay = -1, int sites = NUM_FLIP_SITES);
     int flips;
     int site_id;
     int dom;
@@ -1351,9 +1353,9 @@
       // A cleared valid or ready bit of a scheduler entry is left to the head-hang flush,
       // whose reset limit is longer than a segment, so the limit is set as in the directed
       // flip tests.
-      u_apb.write(12'h028, 32'd400, 4'b0011, err);
+      if (sites > SITE_ROB_STATUS) u_apb.write(12'h028, 32'd400, 4'b0011, err);
       run($urandom_range(20, 250));
-      u_flip.flip_random(site_id, dom, entry, bit_idx);
+      u_flip.flip_random(site_id, dom, entry, bit_idx, sites);
       run_until_done(4000);
       any_mcheck = 1'b0;
       done = 1'b1;
