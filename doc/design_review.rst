@@ -1319,3 +1319,19 @@ architecture and the plan.
        failure on the full build, where its segments with thread 1 busy are
        not placed), ``flip_mem_state``, ``tb_iq_int`` state cases,
        ``tb_iq_mem`` ready and valid cases
+   * - 109
+     - The valid, ready and issued bits of the FP queue had no parity. A
+       valid bit set in a free entry issued a micro-op that had already
+       left, a ready bit set while its producer ran issued the micro-op
+       before its source was written, and an issued bit cleared while the
+       entry waited for its poison issued the micro-op a second time, all
+       with good entry parity.
+     - high
+     - Each FP entry has a state parity bit over its valid, ready and
+       issued bits, inverted with every change of them and checked at
+       payload read, where a granted entry must read 1. A failure takes the
+       payload error's reaction. A cleared valid or ready bit and an issued
+       bit set in a waiting entry leave the micro-op unissued and are left
+       to the head-hang flush. The age bits stay without parity, as in the
+       integer queues.
+     - ``tb_iq_fp`` state cases, ``flip_fp_state`` (full, one-thread)

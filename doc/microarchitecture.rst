@@ -772,10 +772,37 @@ payload read is not issued and its entry is freed. ``ES_IQ_PAYLOAD`` is
 reported in the cycle the packet would have left, with index
 ``{2'd3, port, entry}``.
 
-The valid, ready and issued bits and the age matrix of the FP queue carry
-no parity. A set valid or ready bit, or a cleared issued bit, can issue a
-micro-op that has left or whose source is not written, and such a fault is
-not detected.
+A set valid bit would issue a micro-op that has already left, a set ready
+bit one whose source is not written, and a cleared issued bit one that has
+already issued, each with good entry parity. Each FP entry therefore keeps a
+state parity bit over its valid bit, its three ready bits and its issued
+bit, as the integer queues do. The write sets it to the parity of the
+bank's ready bits, and in every later cycle it is inverted once for each
+covered bit that changes, so a flipped bit keeps its mismatch until the
+entry is written again. Because the ready flops have no reset, reset sets
+the bit from their parity with the valid and issued bits clear.
+A granted entry is valid, not issued and has all three sources ready, so
+its state parity must be 1. The bit is read through the grant in the select
+cycle and checked at payload read beside the entry parity. A failure is
+handled as a payload error, so the word is not issued, its entry is freed
+and ``ES_IQ_PAYLOAD`` is reported with the entry's index. With
+``LOAD_SPEC_EN`` = 0 there are no issued bits and the parity covers the
+valid and ready bits.
+
+A cleared valid or ready bit leaves a micro-op that never issues. An issued
+bit set in a waiting entry frees the entry in the next cycle as if it had
+issued clean. Both are left to the head-hang flush. A revived free entry
+whose sources are not all ready holds the entry until a wakeup of one of
+its old tags makes it request, or until a kill of its thread covers it. The
+age matrix carries no parity. As in the integer queues, a flipped pair only
+reorders ready entries or forms a cycle that the head-hang flush recovers.
+
+The state parity adds 34 flops to the full build, one per entry and one
+per port for the registered check. The Yosys report of
+``make synth-unit UNIT=wb_iq_fp BUILD=full`` counted 58,181 cells
+(7,410 um²) against 57,227 (7,316 um²) without it. That run stops after the
+report, because ``syn/budgets.tcl`` holds no port budgets for
+``wb_iq_fp``, so the timing of the new paths has not been measured.
 
 The issue hold works as in the memory queue. ``o_iss_err`` is high in the
 cycle of a failing check at payload read, and while ``i_iss_hold`` is high

@@ -78,6 +78,10 @@ module wb_iq_fp
   poison_t      [      DEPTH-1:0][NUM_SRC-1:0] poison_r;
   poison_t      [      DEPTH-1:0]              entry_poison;
   logic         [      DEPTH-1:0]              issued_r;
+  logic         [      DEPTH-1:0]              issued_nxt;
+  logic         [      DEPTH-1:0]              state_par_r;
+  logic         [      DEPTH-1:0]              state_par_nxt;
+  logic         [      BANKS-1:0]              bank_par;
   logic         [      DEPTH-1:0]              killed;
   logic         [      DEPTH-1:0]              poisoned;
   logic         [      DEPTH-1:0]              done;
@@ -105,12 +109,14 @@ module wb_iq_fp
   logic         [    NUM_SEL-1:0][  DEPTH-1:0] grant;
   logic         [    NUM_SEL-1:0][  DEPTH-1:0] sel_live;
   logic         [    NUM_SEL-1:0]              sel_valid;
+  logic         [    NUM_SEL-1:0]              sel_state_bad;
   poison_t      [    NUM_SEL-1:0]              sel_poison;
   logic         [      DEPTH-1:0]              sel_any;
   logic         [      DEPTH-1:0]              sel_drop;
 
   // payload read
   logic         [    NUM_SEL-1:0]              rd_valid_r;
+  logic         [    NUM_SEL-1:0]              rd_state_bad_r;
   logic         [    NUM_SEL-1:0][  DEPTH-1:0] rd_grant_r;
   poison_t      [    NUM_SEL-1:0]              rd_poison_r;
   iq_fp_entry_t [    NUM_SEL-1:0]              rd_entry;
@@ -262,6 +268,8 @@ module wb_iq_fp
       sel_valid[p] = |sel_live[p];
       sel_any |= sel_live[p];
       sel_drop |= grant[p] & ~killed & poisoned;
+      // valid, not issued and with every source ready, so its state parity must read 1
+      sel_state_bad[p] = |(grant[p] & ~state_par_r);
     end
   end
 
@@ -290,8 +298,9 @@ module wb_iq_fp
   end
 
   always_ff @(posedge i_clk) begin
-    rd_grant_r  <= sel_live;
-    rd_poison_r <= sel_poison;
+    rd_grant_r     <= sel_live;
+    rd_poison_r    <= sel_poison;
+    rd_state_bad_r <= sel_state_bad;
   end
 
   for (genvar p = 0; p < NUM_SEL; p++) begin : g_rd
@@ -315,7 +324,7 @@ module wb_iq_fp
     );
 
     // a bad word is reported and dropped even under a kill, since its tid and seq are suspect
-    assign rd_par_err[p] = rd_valid_r[p] && par_bad;
+    assign rd_par_err[p] = rd_valid_r[p] && (par_bad || rd_state_bad_r[p]);
     assign rd_killed[p] = kill_hit(i_kill, rd_entry[p].body.tid, rd_entry[p].body.seq);
     assign rd_poisoned[p] = LOAD_SPEC_EN && |(rd_poison_r[p] & i_poison_kill);
     // a packet read under an issue hold is dropped like a killed one
@@ -478,7 +487,7 @@ module wb_iq_fp
   // sources, poison, issue state and backoff
   if (LOAD_SPEC_EN) begin : g_spec
     logic        [DEPTH-1:0]              issued_q;
-    logic        [DEPTH-1:0]              issued_nxt;
+    logic        [DEPTH-1:0]              issued_set;
     logic        [DEPTH-1:0]              cancelled;
     poison_t     [DEPTH-1:0][NUM_SRC-1:0] poison_q;
     poison_t     [DEPTH-1:0][NUM_SRC-1:0] poison_nxt;
@@ -530,10 +539,10 @@ module wb_iq_fp
         cancelled |= pkt_grant_r[p] & {DEPTH{pkt_poisoned[p]}};
       end
       for (int e = 0; e < DEPTH; e++) begin
-        issued_nxt[e] = (issued_q[e] || sel_any[e]) && !cancelled[e];
+        issued_set[e] = (issued_q[e] || sel_any[e]) && !cancelled[e];
         // a written entry is valid whatever done says, so done reads the held poison and the
         // write-cycle wakeup stays off the thread counts
-        done[e] = issued_nxt[e] && (poison_held[e] == '0);
+        done[e] = issued_set[e] && (poison_held[e] == '0);
       end
     end
 
@@ -545,7 +554,7 @@ module wb_iq_fp
       if (!i_rst_n) begin
         issued_q <= '0;
       end else begin
-        issued_q <= issued_nxt & valid_nxt & ~wr_any;
+        issued_q <= issued_nxt;
       end
     end
 
@@ -563,6 +572,7 @@ module wb_iq_fp
       end
     end
 
+    assign issued_nxt = issued_set & valid_nxt & ~wr_any;
     assign issued_r = issued_q;
     assign poison_r = poison_q;
   end else begin : g_no_spec
@@ -581,6 +591,7 @@ module wb_iq_fp
 
     assign done = sel_any;
     assign issued_r = '0;
+    assign issued_nxt = '0;
     assign poison_r = '0;
 
     logic unused;
@@ -609,6 +620,34 @@ module wb_iq_fp
       valid_r <= '0;
     end else begin
       valid_r <= valid_nxt;
+    end
+  end
+
+  // State parity over the valid, ready and issued bits, inverted by every change so that a
+  // flipped bit keeps failing until the entry is written again. The write is muxed in last,
+  // because the bank's ready bits arrive late.
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      bank_par[b] = ^bank_ready[b];
+    end
+    for (int e = 0; e < DEPTH; e++) begin
+      if (wr_any[e]) begin
+        state_par_nxt[e] = bank_par[e/BANK_DEPTH];
+      end else begin
+        state_par_nxt[e] = state_par_r[e] ^ (valid_r[e] ^ valid_nxt[e])
+                           ^ (^(ready_r[e] ^ ready_nxt[e])) ^ (issued_r[e] ^ issued_nxt[e]);
+      end
+    end
+  end
+
+  // the ready bits have no reset, so reset takes their parity with valid and issued low
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int e = 0; e < DEPTH; e++) begin
+        state_par_r[e] <= ~^ready_nxt[e];
+      end
+    end else begin
+      state_par_r <= state_par_nxt;
     end
   end
 

@@ -511,6 +511,69 @@ module tb_flip
     return -1;
   endfunction
 
+  // Valid, ready, issued and state parity bits of the FP queue. The issued bits exist only
+  // with load-hit speculation.
+  localparam int FP_VALID = 0;
+  localparam int FP_READY = 1;
+  localparam int FP_ISSUED = 2;
+  localparam int FP_STATE_PAR = 3;
+
+  logic [IQ_FP_DEPTH-1:0][NUM_SRC-1:0] fp_ready;
+  logic [IQ_FP_DEPTH-1:0]              fp_issued;
+  logic [IQ_FP_DEPTH-1:0]              fp_at_head;
+  logic [IQ_FP_DEPTH-1:0][NUM_SRC-1:0] fp_src_valid;
+  int                                  fp_state_entry;
+  int                                  fp_state_kind;
+  int                                  fp_state_src;
+  event                                fp_state_ev;
+
+  if (FP_EN) begin : g_fp_state
+    assign fp_ready  = tb_top.u_dut.g_fp.u_iq_fp.ready_r;
+    assign fp_issued = tb_top.u_dut.g_fp.u_iq_fp.issued_r;
+    for (genvar e = 0; e < IQ_FP_DEPTH; e++) begin : g_head
+      assign fp_at_head[e] = tb_top.u_dut.g_fp.u_iq_fp.entry_r[e].at_head;
+      assign fp_src_valid[e] = tb_top.u_dut.g_fp.u_iq_fp.entry_r[e].body.src_valid;
+    end
+
+    always @(fp_state_ev) begin
+      automatic int e = fp_state_entry;
+      case (fp_state_kind)
+        FP_VALID:
+        tb_top.u_dut.g_fp.u_iq_fp.valid_r[e] = ~tb_top.u_dut.g_fp.u_iq_fp.valid_r[e];
+        FP_READY:
+        tb_top.u_dut.g_fp.u_iq_fp.ready_r[e][fp_state_src] =
+            ~tb_top.u_dut.g_fp.u_iq_fp.ready_r[e][fp_state_src];
+        FP_STATE_PAR:
+        tb_top.u_dut.g_fp.u_iq_fp.state_par_r[e] = ~tb_top.u_dut.g_fp.u_iq_fp.state_par_r[e];
+        default: ;
+      endcase
+    end
+
+    if (LOAD_SPEC_EN) begin : g_issued
+      always @(fp_state_ev) begin
+        if (fp_state_kind == FP_ISSUED)
+          tb_top.u_dut.g_fp.u_iq_fp.g_spec.issued_q[fp_state_entry] =
+              ~tb_top.u_dut.g_fp.u_iq_fp.g_spec.issued_q[fp_state_entry];
+      end
+    end
+  end else begin : g_no_fp_state
+    assign fp_ready   = '0;
+    assign fp_issued  = '0;
+    assign fp_at_head = '0;
+    assign fp_src_valid = '0;
+  end
+
+  // made at the falling edge that the caller waits for; kind FP_READY takes the source in b
+  task automatic flip_fp_state(int e, int kind, int b);
+    if (!FP_EN || (kind == FP_ISSUED && !LOAD_SPEC_EN))
+      env.fail($sformatf("no FP state bit of kind %0d in this build, entry %0d", kind, e));
+    fp_state_entry = e;
+    fp_state_kind  = kind;
+    fp_state_src   = b;
+    ->fp_state_ev;
+    #0;
+  endtask
+
   // free-list arrays of each domain, the committed map indexed by thread and register,
   // the masks by thread and checkpoint with the in-flight mask last
   for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_domain

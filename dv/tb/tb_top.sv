@@ -1662,6 +1662,7 @@ module tb_top;
   `include "tests_commit.svh"
   `include "tests_iq_flip.svh"
   `include "tests_iqpar.svh"
+  `include "tests_fpq.svh"
   `include "tests_nrhold.svh"
   `include "tests_corner.svh"
   `include "tests_starve.svh"
@@ -2103,6 +2104,7 @@ module tb_top;
       "flip_iq_ready": test_flip_iq_ready();
       "flip_iq_age": test_flip_iq_age();
       "flip_mem_state": test_flip_mem_state();
+      "flip_fp_state": test_flip_fp_state();
       "nrhold": test_nrhold();
       "err_mcheck_window": test_err_mcheck_window();
       "err_hold_rollback": test_err_hold_rollback();

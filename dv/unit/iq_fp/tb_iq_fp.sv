@@ -1177,6 +1177,126 @@ module tb_iq_fp;
     end_test("parity");
   endtask
 
+  // valid, ready, issued and state parity bits of one entry
+  typedef enum int {
+    STATE_READY_SET,
+    STATE_READY_CLEAR,
+    STATE_VALID_SET,
+    STATE_VALID_CLEAR,
+    STATE_ISSUED_SET,
+    STATE_ISSUED_CLEAR,
+    STATE_PAR
+  } state_flip_e;
+
+  int          state_entry;
+  state_flip_e state_kind;
+  event        state_ev;
+
+  always @(state_ev) begin
+    case (state_kind)
+      STATE_READY_SET: dut.ready_r[state_entry][0] = ~dut.ready_r[state_entry][0];
+      STATE_READY_CLEAR: dut.ready_r[state_entry][1] = ~dut.ready_r[state_entry][1];
+      STATE_VALID_SET, STATE_VALID_CLEAR: dut.valid_r[state_entry] = ~dut.valid_r[state_entry];
+      STATE_PAR: dut.state_par_r[state_entry] = ~dut.state_par_r[state_entry];
+      default: ;
+    endcase
+  end
+
+  if (LOAD_SPEC_EN) begin : g_issued_flip
+    always @(state_ev) begin
+      if (state_kind inside {STATE_ISSUED_SET, STATE_ISSUED_CLEAR})
+        dut.g_spec.issued_q[state_entry] = ~dut.g_spec.issued_q[state_entry];
+    end
+  end
+
+  task automatic state_cycle();
+    @(posedge clk);
+    #1;
+    clear_inputs();
+  endtask
+
+  // A set ready bit of a source that was never woken, a set valid bit of an entry whose
+  // micro-op has issued, a cleared issued bit of an issued entry held for its poison and a
+  // flipped parity bit must each stop the micro-op at its payload read and report its entry.
+  // A cleared ready or valid bit and an issued bit set in a waiting entry leave the micro-op
+  // unissued and unreported, for the head-hang flush of the core.
+  task automatic test_state(state_flip_e kind);
+    bit want_error;
+    bit issued;
+    bit err_seen;
+    bit report_seen;
+    int entry;
+    start_test();
+    do_reset();
+    checking = 1'b0;
+    $assertoff(0, dut);
+    want_error = kind inside {STATE_READY_SET, STATE_VALID_SET, STATE_ISSUED_CLEAR, STATE_PAR};
+
+    // source 0 waits unless the micro-op must issue before the flip, source 1 is ready
+    wr_valid[0] = 1'b1;
+    wr_uop[0] = '0;
+    wr_uop[0].cls = CL_FMA;
+    wr_uop[0].seq = seq_t'(23);
+    wr_uop[0].rob = rob_idx_t'(5);
+    wr_uop[0].src_valid = 3'b011;
+    wr_uop[0].src[0] = ptag_t'(NUM_TAGS / 2 + 9);
+    wr_uop[0].src_ready[0] = kind inside {STATE_VALID_SET, STATE_ISSUED_CLEAR};
+    wr_uop[0].src[1] = ptag_t'(NUM_TAGS / 2 + 3);
+    wr_uop[0].src_ready[1] = 1'b1;
+    // the poison of a load that never reports keeps the issued entry
+    if (kind == STATE_ISSUED_CLEAR) wr_uop[0].src_poison[0] = poison_t'(1);
+    wr_uop[0].dst_valid = 1'b1;
+    wr_uop[0].dst = ptag_t'(NUM_TAGS / 2 + 12);
+    state_cycle();
+    entry = -1;
+    for (int e = 0; e < IQ_FP_DEPTH; e++)
+      if (dut.valid_r[e] && dut.entry_r[e].body.seq == seq_t'(23)) entry = e;
+    if (entry < 0) fail("written entry not found");
+
+    issued = 1'b0;
+    for (int c = 0; c < 6; c++) begin
+      issued |= (iss_valid != '0);
+      state_cycle();
+    end
+    if ((kind inside {STATE_VALID_SET, STATE_ISSUED_CLEAR}) != issued)
+      fail($sformatf("micro-op before the %s flip %s", kind.name(), issued ? "issued" : "did not issue"));
+    if (kind == STATE_ISSUED_CLEAR && !(dut.valid_r[entry] && dut.issued_r[entry]))
+      fail("issued micro-op not held for its poison");
+
+    state_entry = (entry < 0) ? 0 : entry;
+    state_kind  = kind;
+    ->state_ev;
+    #0;
+    if (kind inside {STATE_READY_CLEAR, STATE_VALID_CLEAR, STATE_ISSUED_SET, STATE_PAR}) begin
+      ext_wake[W_FILL].valid = 1'b1;
+      ext_wake[W_FILL].tag = ptag_t'(NUM_TAGS / 2 + 9);
+    end
+    err_seen = 1'b0;
+    report_seen = 1'b0;
+    for (int c = 0; c < 8; c++) begin
+      err_seen |= iss_err;
+      state_cycle();
+      if (iss_valid != '0) fail($sformatf("micro-op issued after the %s flip", kind.name()));
+      if (err.valid) begin
+        report_seen = 1'b1;
+        if (err.src != ES_IQ_PAYLOAD || err.index[7:6] != 2'(Q_FP) || int'(err.index[4:0]) != entry)
+          fail($sformatf("state parity report src %0d index %h", err.src, err.index));
+      end
+    end
+    if (want_error && !report_seen) fail($sformatf("no report for the %s flip", kind.name()));
+    if (want_error && !err_seen) fail($sformatf("no issue-time error for the %s flip", kind.name()));
+    if (!want_error && (report_seen || err_seen))
+      fail($sformatf("the %s flip was reported", kind.name()));
+    // a caught entry is freed, and an issued bit set in a waiting entry frees it as done
+    if ((want_error || kind inside {STATE_VALID_CLEAR, STATE_ISSUED_SET}) && dut.valid_r[state_entry])
+      fail($sformatf("entry still valid after the %s flip", kind.name()));
+    if (kind == STATE_READY_CLEAR && !dut.valid_r[state_entry])
+      fail("entry left after its ready bit was cleared");
+    do_reset();
+    $asserton(0, dut);
+    end_test($sformatf("state_%s", kind.name()));
+  endtask
+
   // Ready micro-ops in every stage meet an issue hold. Nothing is selected or issued from a
   // cycle of hold, and a micro-op read under it is dropped, a divide releasing FP1.
   task automatic test_iss_hold();
@@ -1406,6 +1526,7 @@ module tb_iq_fp;
       "no_wake": force dut.wake_valid_r = '0;
       "no_kill_read": force dut.rd_killed = '0;
       "no_parity": force dut.rd_par_err = '0;
+      "no_state_parity": force dut.sel_state_bad = '0;
       default: $fatal(1, "unknown fault %s", fault);
     endcase
   end
@@ -1437,6 +1558,10 @@ module tb_iq_fp;
     test_at_head();
     do_reset();
     test_iss_hold();
+    for (int k = 0; k <= STATE_PAR; k++) begin
+      if (LOAD_SPEC_EN || !(k inside {STATE_ISSUED_SET, STATE_ISSUED_CLEAR}))
+        test_state(state_flip_e'(k));
+    end
     do_reset();
     test_div_after_reset();
     do_reset();
