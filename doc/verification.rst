@@ -1483,12 +1483,25 @@ dropped micro-op and the recovery kill meet.
        load's valid bit must end in the head-hang flush. Every segment must
        have no source checker violation and no machine check, and every
        program must finish with the reference model's state.
+   * - ``flip_fp_state``
+     - full, one-thread
+     - An FP micro-op waiting on a long producer, in an empty window, a
+       full one and, on the full build, with both threads busy. Its ready
+       or valid bit set, or the issued bit of an issued entry cleared, must
+       be logged as ``ES_IQ_PAYLOAD`` without a thread, with no issue of
+       the flipped entry before its thread's first kill. A cleared ready or
+       valid bit, or an issued bit set on a waiting entry, must end in the
+       head-hang flush. Every program must finish with the reference
+       model's state and no source checker violation.
    * - ``flip_campaign_seed2``
      - full
      - The stream of ``make t4`` with seed 2 up to flip 10, which is judged
        alone as in the campaign and must end correct or in a logged
-       machine check. The flip it lands on is printed, because any change
-       to the design or the testbench moves the stream.
+       machine check. It draws from the sites that existed when it was
+       written, before the control-state rows, and without their hang limit
+       write, so that its stream stays the one it was written for. The flip
+       it lands on is printed, because a change to the design or the
+       testbench can still move the stream.
    * - ``flip_mem_issued``
      - full, one-thread
      - One segment per field of a memory scheduler entry, flipped in the

@@ -160,7 +160,7 @@ Per-unit figures are in `doc/physical.rst`.
 | Planted faults | `m35` is waived in `dv/mutants/waivers.txt` by argument, because eqy did not finish, and `m47` is waived there too. Rows whose lines are gone are in `dv/mutants/removed.tsv` (`m14`, whose line now appears twice, and `m43` left with the D2 ready-table read), and later draws added rows in their place (`m51`, `m52`). `m51` is killed by `starve_tie` and `dv/mutants/open.txt` is empty. The full table has not been run on the present tree. |
 | Refill-queue entries without a register | Every refill-queue entry is checked, also one that holds no free register, so a flip in such an entry ends in a machine check of both threads rather than being ignored. |
 | Free-register refill | Each of the four banks refills one register a cycle. If the free registers gather in fewer than four banks, fewer than four can be allocated in a cycle. |
-| Unprotected control state | Parity now covers the reorder buffer's entry status and exception records, the free list's queue pointers and counts, and the valid and ready bits of the integer and memory scheduler entries (design review rows 106 to 108). Without parity are still: the scheduler age bits (a flip changes the order, or forms a cycle of three entries that the head-hang flush clears), the FP queue's valid, ready and issued bits, the shadow queue's row flags and one-thread walk state, the retire-room flag and the live-checkpoint mask of the free list, and the reorder buffer's instruction ends, FP flags, trap values, row pool and row lists. A cleared last live bit of a row that a kill keeping rows then drops is not seen. A flip in these can end in silent corruption or a hang, so the block is not yet released. |
+| Unprotected control state | Parity now covers the reorder buffer's entry status and exception records, the free list's queue pointers and counts, and the valid and ready bits of the integer, memory and FP scheduler entries with the FP queue's issued bits (design review rows 106 to 109). A cleared valid or ready bit leaves its micro-op unissued, and the head-hang flush recovers it. Without parity are still: the scheduler age bits (a flip changes the order, or forms a cycle of three entries that the head-hang flush clears), the shadow queue's row flags and one-thread walk state, the retire-room flag and the live-checkpoint mask of the free list, and the reorder buffer's instruction ends, FP flags, trap values, row pool and row lists. A cleared last live bit of a row that a kill keeping rows then drops is not seen. A flip in these can end in silent corruption or a hang, so the block is not yet released. |
 | Non-retryable bit of a deferred MMIO load | The LSU's MMIO report sets the non-retryable bit although the load has not executed, so a payload error that rolls both threads back over it ends in a machine check rather than a retry (design review row 97). |
 | Third source without FP | Builds without FP still carry the third source field, map read and ready read that only FMA uses. Removing them needs a separate three-source width for the decode and issue ports, which was not done. |
 | Issue hold behind a running rollback | `a_hold_bounded` allows the 17 cycles derived in the verification plan (Error tests), and `err_hold_rollback` measured 5, because the hold ends once the rolled-back thread holds no row. A hold that includes a head flush waits for an issued non-retryable head micro-op to complete and retire, for an MMIO load as long as the LSU takes (31 to 45 cycles in `nrhold` on the full build). The assertion therefore does not count the cycles from a head flush request to its kill, and only the head-hang limit (`HANG`) bounds that wait. |
