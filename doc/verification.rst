@@ -1487,12 +1487,12 @@ dropped micro-op and the recovery kill meet.
      - full, one-thread
      - An FP micro-op waiting on a long producer, in an empty window, a
        full one and, on the full build, with both threads busy. Its ready
-       or valid bit set, or the issued bit of an issued entry cleared, must
-       be logged as ``ES_IQ_PAYLOAD`` without a thread, with no issue of
-       the flipped entry before its thread's first kill. A cleared ready or
-       valid bit, or an issued bit set on a waiting entry, must end in the
-       head-hang flush. Every program must finish with the reference
-       model's state and no source checker violation.
+       or valid bit set must be logged as ``ES_IQ_PAYLOAD`` without a
+       thread, with no issue of the flipped entry before its thread's first
+       kill. A cleared ready or valid bit, or an issued bit set on a
+       waiting entry, must end in the head-hang flush. Every program must
+       finish with the reference model's state and no source checker
+       violation. A cleared issued bit is flipped in ``tb_iq_fp`` only.
    * - ``flip_campaign_seed2``
      - full
      - The stream of ``make t4`` with seed 2 up to flip 10, which is judged
