@@ -847,7 +847,10 @@ a grant flop without reset even when the slot was empty, and the parity
 check of the empty slot then carried X into the error report and from there
 into the hardening and rollback outputs. The joined netlist of the laid-out
 units was not checked, because only four units of that tree were laid out.
-The netlist of this tree was not simulated.
+On the 89,195-cell netlist of ``make synth`` of this tree both checks pass
+again, with the tests that reach into engine state left out of the image
+(``make gate``: no unknown control output in 36 cycles, and ``smoke`` with
+87,695 checks and none failed).
 
 Not run
 -------
@@ -857,7 +860,7 @@ parity of the reorder-buffer status, free-list pointers and scheduler state,
 only ``wb_ras``, ``wb_recover_err``, ``wb_replay`` and ``wb_replay_retry``
 finished their layout, so routing, DRC and two-corner setup and hold have
 been checked on those four alone. The gate-level checks ran on a synthesis
-netlist of the tree before the parity, not on a routed one. The full
+netlist, not on a routed one. The full
 build's netlist was not simulated, and the flattened full build was not
 synthesized. On this tree the full build was not synthesized whole, and of
 its units only ``wb_freelist``, ``wb_iq_int``, ``wb_iq_fp`` and

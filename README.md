@@ -130,7 +130,7 @@ mode, the nearest served substitute, was not needed.
 | Full build cells | none (the full engine exceeds 40,000 cells) | 498,817 (68,169 um²) with the units kept as modules, on the tree before the retire-chain changes; the flattened full build was not synthesized | `make synth SYNTH_BUILDS=full WB_HIER=1` |
 | Worst setup slack at 2.6 ns, slow corner, before placement | 0 or more | reduced build +173 ps flattened and -103 ps with every unit kept as a module (kill output of `wb_recover` into the refill parity of the free list), on this tree; full build -1,145 ps with the units kept as modules, on the tree before the retire-chain changes | `make synth`, `make synth WB_HIER=1` |
 | Layout of the reduced build, unit by unit | every net routed, no router DRC violation, no negative slack at WC and BC | on the tree before the control-state parity: `wb_ras` clean (WC setup +215.2 ps, hold +20.3 ps; BC setup +273.2 ps, hold +25.5 ps); `wb_recover_err` clean (WC +37.4 / +19.0 ps, BC +402.4 / +28.5 ps); `wb_replay` clean (WC +451.9 / +10.6 ps, BC +546.2 / +21.3 ps); `wb_replay_retry` routed with no DRC violation but setup -50.5 ps at WC and -4.5 ps at BC on paths joined through it; `wb_dispatch` stopped at pin placement (2,548 port bits for 1,752 positions on the die edge); the other seven units not laid out; no unit of this tree laid out | `make pnr-route UNIT=<unit>`, `syn/pnr_report.sh` |
-| Netlist smoke test and start from X (reduced build) | pass | both pass on the 87,540-cell synthesis netlist of this tree: no unknown control output in 36 cycles after a one-cycle reset, and `smoke` with 87,695 checks and none failed; the units' own netlists of `make pnr` were not joined and checked, because only four units were laid out | `make gate` |
+| Netlist smoke test and start from X (reduced build) | pass | both pass on the 89,195-cell synthesis netlist of this tree: no unknown control output in 36 cycles after a one-cycle reset, and `smoke` with 87,695 checks and none failed; the units' own netlists of `make pnr` were not joined and checked, because no unit of this tree was laid out | `make gate` |
 | RTL line and branch coverage over the test list | 90% each | 99.6% of lines (1,360 of 1,365) and 97.9% of branches (946 of 966) over the 223 runs of `make test` on the tree before the flush of an unissued non-retryable head | `make coverage` |
 | Test-plan cover points | every point reached | 20 of 20 | `make coverage` |
 | Formal proofs | every proof passes | all nine pass on this tree; `freelist_domain` and `freelist_domain_one` are bounded at depth 5, the others unbounded | `make formal` |
