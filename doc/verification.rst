@@ -2039,7 +2039,8 @@ lookups find no entry, and every task, function or variable of
      - not run to its end, the image build had not finished
      - not measured
 
-Both checks pass on the 87,540-cell netlist of this tree (``make gate``).
+Both checks pass on the 89,195-cell netlist of this tree (``make gate``), whose
+image leaves out the tests that reach into engine state (``WB_GATE``).
 An earlier smoke run on the PDK flop models failed from the first issue
 (packets on the integer ports with sequence number 0 and class 0). It was
 traced to the simulation race of those models described above, not to the

@@ -69,7 +69,7 @@ requirements leave the reduced build's scheduler depths and checkpoint count
 free. They are set to two integer queues of eight entries, a memory queue of
 twelve and four checkpoints. The shadow queue stays 48 entries. The flow fits
 about 60,000 cells in the memory of the project machines, and the reduced
-build counts 87,540 cells, so `make pnr` lays it out unit by unit: every unit
+build counts 89,195 cells, so `make pnr` lays it out unit by unit: every unit
 instance of `wb_top` alone, from one config (`syn/config.mk`) and one SDC
 (`syn/constraints.sdc`). The SDC gives each port bit between two units its
 point of the cycle from `syn/budgets.tcl`, which `make budgets` derives from
