@@ -366,9 +366,9 @@ module wb_commit
     end
   end
 
-  assign o_retire_tid = retire_tid;
+  assign o_retire_tid  = retire_tid;
   assign o_retire_mask = retire_mask;
-  assign o_pc_rd_row = (|trap_cand) ? i_head_row[trap_cand_tid] : i_head_row[retire_tid];
+  assign o_pc_rd_row   = (|trap_cand) ? i_head_row[trap_cand_tid] : i_head_row[retire_tid];
 
   // committed map writes and shadow pushes
   always_comb begin

@@ -67,54 +67,54 @@ module wb_commit_window
   localparam int RECORD_MACRO_BITS = 256;
 
   // lookup state in flops
-  logic        [WIN_GROUPS-1:0]               live_r;
-  logic        [WIN_GROUPS-1:0]               live_nxt;
-  seq_t        [WIN_GROUPS-1:0]               seq_r;
-  logic        [WIN_GROUPS-1:0][RETIRE_W-1:0] valid_r;
-  logic        [WIN_GROUPS-1:0][RETIRE_W-2:0] inst_end_r;
-  logic        [WIN_GROUPS-1:0]               nonretry_r;
-  logic        [WIN_GROUPS-1:0]               group_we;
-  logic        [     WIN_W-1:0]               head_r;
-  logic        [     WIN_W-1:0]               tail_r;
-  logic        [     WIN_W-1:0]               head_nxt;
-  logic        [     WIN_W-1:0]               tail_nxt;
-  logic        [     CNT_W-1:0]               count_r;
-  logic        [     CNT_W-1:0]               count_nxt;
-  logic        [WIN_GROUPS-1:0]               hardened;
-  logic        [WIN_GROUPS-1:0][RETIRE_W-1:0] lane_kept;
-  logic        [WIN_GROUPS-1:0]               group_dropped;
-  logic        [     CNT_W-1:0]               hardened_cnt;
-  logic        [     CNT_W-1:0]               dropped_cnt;
-  logic                                       push_we;
+  logic         [WIN_GROUPS-1:0]               live_r;
+  logic         [WIN_GROUPS-1:0]               live_nxt;
+  seq_t         [WIN_GROUPS-1:0]               seq_r;
+  logic         [WIN_GROUPS-1:0][RETIRE_W-1:0] valid_r;
+  logic         [WIN_GROUPS-1:0][RETIRE_W-2:0] inst_end_r;
+  logic         [WIN_GROUPS-1:0]               nonretry_r;
+  logic         [WIN_GROUPS-1:0]               group_we;
+  logic         [     WIN_W-1:0]               head_r;
+  logic         [     WIN_W-1:0]               tail_r;
+  logic         [     WIN_W-1:0]               head_nxt;
+  logic         [     WIN_W-1:0]               tail_nxt;
+  logic         [     CNT_W-1:0]               count_r;
+  logic         [     CNT_W-1:0]               count_nxt;
+  logic         [WIN_GROUPS-1:0]               hardened;
+  logic         [WIN_GROUPS-1:0][RETIRE_W-1:0] lane_kept;
+  logic         [WIN_GROUPS-1:0]               group_dropped;
+  logic         [     CNT_W-1:0]               hardened_cnt;
+  logic         [     CNT_W-1:0]               dropped_cnt;
+  logic                                        push_we;
 
   // lookup
-  logic        [WIN_GROUPS-1:0]               cut;
-  logic        [WIN_GROUPS-1:0][  LANE_W-1:0] cut_lane;
-  logic        [WIN_GROUPS-1:0]               first_cut;
-  logic        [WIN_GROUPS-1:0]               pick;
-  logic        [     WIN_W-1:0]               found_idx;
-  logic        [    LANE_W-1:0]               found_lane;
-  logic        [  RETIRE_W-1:0]               found_kept;
-  logic                                       found;
+  logic         [WIN_GROUPS-1:0]               cut;
+  logic         [WIN_GROUPS-1:0][  LANE_W-1:0] cut_lane;
+  logic         [WIN_GROUPS-1:0]               first_cut;
+  logic         [WIN_GROUPS-1:0]               pick;
+  logic         [     WIN_W-1:0]               found_idx;
+  logic         [    LANE_W-1:0]               found_lane;
+  logic         [  RETIRE_W-1:0]               found_kept;
+  logic                                        found;
 
   // record read
-  pc_record_t                                 push_pc_record;
-  pc_record_t                                 pc_record_rd;
-  flag_record_t                               flag_record_rd;
-  logic                                       read_en;
-  logic        [     WIN_W-1:0]               read_idx;
-  logic                                       found_r;
-  logic        [    LANE_W-1:0]               read_lane_r;
-  logic        [  OFFSET_W-1:0]               read_off;
-  vaddr_t                                     read_pc;
-  logic        [  RETIRE_W-1:0]               found_kept_r;
+  pc_record_t                                  push_pc_record;
+  pc_record_t                                  pc_record_rd;
+  flag_record_t                                flag_record_rd;
+  logic                                        read_en;
+  logic         [     WIN_W-1:0]               read_idx;
+  logic                                        found_r;
+  logic         [    LANE_W-1:0]               read_lane_r;
+  logic         [  OFFSET_W-1:0]               read_off;
+  vaddr_t                                      read_pc;
+  logic         [  RETIRE_W-1:0]               found_kept_r;
 
   // oldest pc
-  logic        [     WIN_W-1:0]               oldest_idx;
-  seq_t                                       oldest_ahead;
-  logic        [    LANE_W-1:0]               oldest_lane;
-  oldest_src_e                                oldest_src_r;
-  vaddr_t                                     bypass_pc_r;
+  logic         [     WIN_W-1:0]               oldest_idx;
+  seq_t                                        oldest_ahead;
+  logic         [    LANE_W-1:0]               oldest_lane;
+  oldest_src_e                                 oldest_src_r;
+  vaddr_t                                      bypass_pc_r;
 
   // a group never spans two rows, so its last lane needs no carry into the row
   function automatic seq_t last_seq(seq_t first, logic [RETIRE_W-1:0] valid);

@@ -86,7 +86,7 @@ module wb_freelist_domain
 
   logic                                       pool_perr;
   logic                                       pool_ptr_err;
-  logic      [     RENAME_W-1:0]              alloc_kept;
+  logic      [   RENAME_W-1:0]                alloc_kept;
   logic                                       masks_perr;
   logic      [            4:0]                masks_perr_mask;
   logic      [            5:0]                pool_perr_index;

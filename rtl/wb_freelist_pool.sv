@@ -173,16 +173,16 @@ module wb_freelist_pool
 
   // pointer parity, checked in every cycle. an update carries a mismatch
   // over, so a flipped pointer stays reported until reset
-  assign head_err     = head_par_r ^ (^head_r);
-  assign count_err    = count_par_r ^ (^count_r);
-  assign o_ptr_err    = head_err || count_err;
+  assign head_err = head_par_r ^ (^head_r);
+  assign count_err = count_par_r ^ (^count_r);
+  assign o_ptr_err = head_err || count_err;
 
   // with a bad pointer nothing more is taken in or handed out, and the tags
   // of this cycle's group are not recorded as allocated
-  assign alloc_taken  = o_ptr_err ? '0 : alloc_count;
-  assign head_nxt     = head_r + qptr_t'(alloc_taken);
-  assign next_count   = count_r - alloc_taken + push_count;
-  assign count_nxt    = next_count;
+  assign alloc_taken = o_ptr_err ? '0 : alloc_count;
+  assign head_nxt = head_r + qptr_t'(alloc_taken);
+  assign next_count = count_r - alloc_taken + push_count;
+  assign count_nxt = next_count;
   assign o_avail      = o_ptr_err ? '0 :
       (next_count > qcount_t'(RENAME_W)) ? 3'(RENAME_W) : next_count[2:0];
 
@@ -192,7 +192,7 @@ module wb_freelist_pool
 
   // banks are checked when the refill reads them, and queue entries when
   // they are among the next ones handed out
-  assign bank_err     = (count_r != qcount_t'(QUEUE_DEPTH)) ? free_par_now ^ free_par_r : '0;
+  assign bank_err = (count_r != qcount_t'(QUEUE_DEPTH)) ? free_par_now ^ free_par_r : '0;
 
   for (genvar e = 0; e < QUEUE_DEPTH; e++) begin : g_entry_chk
     logic offered;

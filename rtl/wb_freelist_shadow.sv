@@ -398,21 +398,21 @@ module wb_freelist_shadow
 
   // walk buffer
   if (NUM_THREADS > 1) begin : g_buffer
-    logic                  any_held;
-    logic                  walk_behind;
-    logic                  start_any;
-    row_vec_t              in_front;
-    logic                  restart;
-    scount_t               scan_len;
-    row_vec_t              scan_clear;
-    row_vec_t              held_nxt;
-    sptr_t                 walk_r;
-    sptr_t                 walk_nxt;
-    logic                  walk_par_r;
-    logic  [NUM_CASES-1:0] walk_par_case;
-    row_vec_t              walk_hot;
-    row_vec_t [WALK_W-1:0] scan_hot;
-    scount_t               freed;
+    logic                     any_held;
+    logic                     walk_behind;
+    logic                     start_any;
+    row_vec_t                 in_front;
+    logic                     restart;
+    scount_t                  scan_len;
+    row_vec_t                 scan_clear;
+    row_vec_t                 held_nxt;
+    sptr_t                    walk_r;
+    sptr_t                    walk_nxt;
+    logic                     walk_par_r;
+    logic     [NUM_CASES-1:0] walk_par_case;
+    row_vec_t                 walk_hot;
+    row_vec_t [   WALK_W-1:0] scan_hot;
+    scount_t                  freed;
 
     assign walk_hot = shadow_decode(walk_r);
 

@@ -573,8 +573,8 @@ module wb_iq_fp
     end
 
     assign issued_nxt = issued_set & valid_nxt & ~wr_any;
-    assign issued_r = issued_q;
-    assign poison_r = poison_q;
+    assign issued_r   = issued_q;
+    assign poison_r   = poison_q;
   end else begin : g_no_spec
     always_comb begin
       for (int e = 0; e < DEPTH; e++) begin

@@ -856,8 +856,7 @@ module wb_iq_mem
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int e = 0; e < DEPTH; e++) begin
-        state_par_r[e] <= done_nxt[PART_A][e] ^ done_nxt[PART_D][e] ^ mmio_nxt[e]
-                          ^ (^ready_nxt[e]);
+        state_par_r[e] <= done_nxt[PART_A][e] ^ done_nxt[PART_D][e] ^ mmio_nxt[e] ^ (^ready_nxt[e]);
       end
     end else begin
       state_par_r <= state_par_nxt;

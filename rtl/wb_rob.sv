@@ -639,7 +639,7 @@ module wb_rob
     for (int t = 0; t < NUM_THREADS; t++) begin
       rob_row_t row;
       logic     owned;
-      row = head_row[t];
+      row   = head_row[t];
       owned = busy_r[row] && (row_cnt_r[row][ROB_ROW_W-1:0] == head_cnt[t][ROB_ROW_W-1:0]);
       if (NUM_THREADS > 1) begin
         owned &= row_tid_r[row] == tid_t'(t);
@@ -678,7 +678,7 @@ module wb_rob
       for (int t = 0; t < NUM_THREADS; t++) begin
         logic covered;
         covered = i_kill[t].valid && ((live_r[head_row[t]] & ~head_kill[t]) == '0);
-        exc_lost_r[t] <= exc_lost[t] && list_valid[t] && !covered;
+        exc_lost_r[t]  <= exc_lost[t] && list_valid[t] && !covered;
         head_lost_r[t] <= (head_pres_bad[t] || head_lost_r[t]) && list_valid[t] && !covered;
       end
     end
@@ -819,8 +819,8 @@ module wb_rob
       for (int l = 0; l < RETIRE_W; l++) begin
         err_cand[WALK_W+t*RETIRE_W+l] = o_head[t][l].par_err && !seen_r[t][l] &&
             (head_lane_bad[t][l] || head_first[t][l]);
-        err_idx[WALK_W+t*RETIRE_W+l]  = {head_row[t], LANE_W'(l)};
-        err_tid[WALK_W+t*RETIRE_W+l]  = tid_t'(t);
+        err_idx[WALK_W+t*RETIRE_W+l] = {head_row[t], LANE_W'(l)};
+        err_tid[WALK_W+t*RETIRE_W+l] = tid_t'(t);
       end
     end
 

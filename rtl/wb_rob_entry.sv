@@ -53,8 +53,8 @@ module wb_rob_entry
     output logic    [RENAME_W-1:0] o_fflags_wr [FLAG_ROWS],
 
     // status parity of each entry, presence and progress
-    output logic    [RENAME_W-1:0] o_pres_par  [ ROB_ROWS],
-    output logic    [RENAME_W-1:0] o_prog_par  [ ROB_ROWS]
+    output logic [RENAME_W-1:0] o_pres_par[ROB_ROWS],
+    output logic [RENAME_W-1:0] o_prog_par[ROB_ROWS]
 );
 
   localparam int RPT_FILL = NUM_PORTS;
@@ -77,28 +77,28 @@ module wb_rob_entry
       '1 : ~((NUM_RPT'(1) << P_FP0) | (NUM_RPT'(1) << P_FP1));
 
   // status, done is both halves seen
-  logic     [RENAME_W-1:0]               live_r     [ ROB_ROWS];
-  logic     [RENAME_W-1:0]               live_early [ ROB_ROWS];
-  logic     [RENAME_W-1:0]               live_nxt   [ ROB_ROWS];
-  logic     [RENAME_W-1:0]               walk_r     [ ROB_ROWS];
-  logic     [RENAME_W-1:0]               walk_nxt   [ ROB_ROWS];
-  logic     [RENAME_W-1:0]               sta_r      [ ROB_ROWS];
-  logic     [RENAME_W-1:0]               sta_nxt    [ ROB_ROWS];
-  logic     [RENAME_W-1:0]               std_r      [ ROB_ROWS];
-  logic     [RENAME_W-1:0]               std_nxt    [ ROB_ROWS];
-  logic     [RENAME_W-1:0]               res_err_r  [ ROB_ROWS];
-  logic     [RENAME_W-1:0]               res_err_nxt[ ROB_ROWS];
-  logic     [RENAME_W-1:0]               mmio_r     [ ROB_ROWS];
-  logic     [RENAME_W-1:0]               mmio_nxt   [ ROB_ROWS];
-  logic     [RENAME_W-1:0]               end_r      [ ROB_ROWS];
-  logic     [RENAME_W-1:0]               fflags_wr_r[FLAG_ROWS];
-  fflags_t  [RENAME_W-1:0]               fflags_r   [FLAG_ROWS];
+  logic     [RENAME_W-1:0]               live_r      [ ROB_ROWS];
+  logic     [RENAME_W-1:0]               live_early  [ ROB_ROWS];
+  logic     [RENAME_W-1:0]               live_nxt    [ ROB_ROWS];
+  logic     [RENAME_W-1:0]               walk_r      [ ROB_ROWS];
+  logic     [RENAME_W-1:0]               walk_nxt    [ ROB_ROWS];
+  logic     [RENAME_W-1:0]               sta_r       [ ROB_ROWS];
+  logic     [RENAME_W-1:0]               sta_nxt     [ ROB_ROWS];
+  logic     [RENAME_W-1:0]               std_r       [ ROB_ROWS];
+  logic     [RENAME_W-1:0]               std_nxt     [ ROB_ROWS];
+  logic     [RENAME_W-1:0]               res_err_r   [ ROB_ROWS];
+  logic     [RENAME_W-1:0]               res_err_nxt [ ROB_ROWS];
+  logic     [RENAME_W-1:0]               mmio_r      [ ROB_ROWS];
+  logic     [RENAME_W-1:0]               mmio_nxt    [ ROB_ROWS];
+  logic     [RENAME_W-1:0]               end_r       [ ROB_ROWS];
+  logic     [RENAME_W-1:0]               fflags_wr_r [FLAG_ROWS];
+  fflags_t  [RENAME_W-1:0]               fflags_r    [FLAG_ROWS];
 
   // status parity per entry
-  logic     [RENAME_W-1:0]               pres_par_r [ ROB_ROWS];
-  logic     [RENAME_W-1:0]               pres_par_nxt[ROB_ROWS];
-  logic     [RENAME_W-1:0]               prog_par_r [ ROB_ROWS];
-  logic     [RENAME_W-1:0]               prog_par_nxt[ROB_ROWS];
+  logic     [RENAME_W-1:0]               pres_par_r  [ ROB_ROWS];
+  logic     [RENAME_W-1:0]               pres_par_nxt[ ROB_ROWS];
+  logic     [RENAME_W-1:0]               prog_par_r  [ ROB_ROWS];
+  logic     [RENAME_W-1:0]               prog_par_nxt[ ROB_ROWS];
 
   // reports
   cmpl_t    [ NUM_RPT-1:0]               rpt;

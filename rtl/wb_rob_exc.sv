@@ -26,7 +26,7 @@ module wb_rob_exc
     output logic   [NUM_THREADS-1:0][XLEN-1:0] o_tval,
 
     // the record failed its parity check and is dropped
-    output logic   [NUM_THREADS-1:0]           o_bad
+    output logic [NUM_THREADS-1:0] o_bad
 );
 
   logic   [NUM_THREADS-1:0]              hold_r;
