@@ -2155,7 +2155,18 @@ coverage points before and after. Planted faults run against the smallest
 build and the shortest listed test that kills them (``dv/mutants``), which
 cut their measured CPU time from 4,777 s to 2,972 s.
 
-CI_TIME_PLACEHOLDER
+A clean-clone run of ``.ci/run`` of this tree on six cores (``taskset -c
+2-7``, beside a run of the same tree on the other two cores) passed in 1,639 s
+of wall time and 9,463 s of CPU time. Its jobs took 1,783 s for the five
+top-level images (the full one 404 s), 1,352 s for the 22 unit images,
+2,322 s for the 30 planted faults, 2,630 s for the 236 top-level runs and
+887 s for the 22 unit runs. Lint and elaboration took 110 s and 129 s beside
+the queue, the coverage report 6 s and the proofs 70 s. A clean-clone run of
+an earlier tree had taken 11,978 s of CPU time on eight cores.
+The run of the same tree restricted to two cores (``taskset -c 0,1``) had
+built every image and run every planted fault after 48 minutes, using
+6,655 s of CPU time, with the 258 runs, the coverage report and the proofs
+left.
 
 Every run of ``dv/tb/tests.txt`` and every unit testbench runs in CI, and no
 two of them are the same run of one image.

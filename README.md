@@ -125,17 +125,17 @@ mode, the nearest served substitute, was not needed.
 | T2, mispredict with a checkpoint | 2 cycles | 2 cycles for all 69 mispredicts of `t2_latency` (full build) | `make test` (`t2_latency`) |
 | T3, error report to refetch, 48-entry shadow queue, other thread retiring | 20 cycles | 16 cycles, with a window of exactly 48 entries at the report, thread 1 retiring 52 micro-ops meanwhile | `make test` (`err_t3`) |
 | T4, single-bit flips under traffic ending correct or in a logged machine check | 99% of 2,000 | 2,000 of 2,000 (100%) on this tree, seeds 1 to 10 of 200 flips each, no miss; the sites include the reorder buffer's entry status and exception record, the refill and shadow queue pointers and the integer and memory scheduler state; every second memory-entry flip goes to the payload copy; the source checker saw 0 violations in 952,240 packets | `make t4` |
-| Top-level and unit tests | every run passes, except those listed | 218 of 223 runs pass (201 top-level runs over five builds and 22 unit-testbench runs) on the tree before the flush of an unissued non-retryable head; the five failing runs are new flip tests listed in `dv/tests/known_failures.txt`. The three `nrhold` runs were added after that run and passed on their own image | `make test` |
+| Top-level and unit tests | every run passes, except those listed | 258 of 258 runs pass (236 top-level runs over five builds and 22 unit-testbench runs) on this tree, and `dv/tests/known_failures.txt` lists none | `make test-mutants` in `.ci/run` |
 | Reduced build cells | under 40,000 | 89,195 on this tree (87,540 before the parity of the reorder buffer's status, the free-list pointers and the scheduler state, 94,318 before the last structural changes, 265,931 before the first area rework); 109,752 with every unit kept as a module | `make synth`, `make synth WB_HIER=1` |
 | Full build cells | none (the full engine exceeds 40,000 cells) | 498,817 (68,169 um²) with the units kept as modules, on the tree before the retire-chain changes; the flattened full build was not synthesized | `make synth SYNTH_BUILDS=full WB_HIER=1` |
 | Worst setup slack at 2.6 ns, slow corner, before placement | 0 or more | reduced build +173 ps flattened and -103 ps with every unit kept as a module (kill output of `wb_recover` into the refill parity of the free list), on this tree; full build -1,145 ps with the units kept as modules, on the tree before the retire-chain changes | `make synth`, `make synth WB_HIER=1` |
 | Layout of the reduced build, unit by unit | every net routed, no router DRC violation, no negative slack at WC and BC | on the tree before the control-state parity: `wb_ras` clean (WC setup +215.2 ps, hold +20.3 ps; BC setup +273.2 ps, hold +25.5 ps); `wb_recover_err` clean (WC +37.4 / +19.0 ps, BC +402.4 / +28.5 ps); `wb_replay` clean (WC +451.9 / +10.6 ps, BC +546.2 / +21.3 ps); `wb_replay_retry` routed with no DRC violation but setup -50.5 ps at WC and -4.5 ps at BC on paths joined through it; `wb_dispatch` stopped at pin placement (2,548 port bits for 1,752 positions on the die edge); the other seven units not laid out; no unit of this tree laid out | `make pnr-route UNIT=<unit>`, `syn/pnr_report.sh` |
 | Netlist smoke test and start from X (reduced build) | pass | both pass on the 89,195-cell synthesis netlist of this tree: no unknown control output in 36 cycles after a one-cycle reset, and `smoke` with 87,695 checks and none failed; the units' own netlists of `make pnr` were not joined and checked, because no unit of this tree was laid out | `make gate` |
-| RTL line and branch coverage over the test list | 90% each | 99.6% of lines (1,360 of 1,365) and 97.9% of branches (946 of 966) over the 223 runs of `make test` on the tree before the flush of an unissued non-retryable head | `make coverage` |
+| RTL line and branch coverage over the test list | 90% each | 99.6% of lines (1,301 of 1,306) and 98.0% of branches (951 of 970) over the 258 runs on this tree | `make coverage` |
 | Test-plan cover points | every point reached | 20 of 20 | `make coverage` |
 | Formal proofs | every proof passes | all nine pass on this tree; `freelist_domain` and `freelist_domain_one` are bounded at depth 5, the others unbounded | `make formal` |
-| Planted faults | every row killed, at most two waived | the table holds 30 rows; on this tree `m51` is killed by `starve_tie`, and ten unit-testbench rows were run and killed (`m03`, `m12`, `m18`, `m22`, `m23`, `m28`, `m36`, `m42`, `m49`, `m50`); the full table was not run on this tree | `make test-mutants` |
-| CI time from a clean clone | 30 minutes, CPU time under 200 minutes | not measured on this tree: a clean-clone run had not finished building its top-level images after 75 minutes on a machine that also ran layouts; the last clean-clone run, of an earlier tree, took 1,552 s of wall time and 11,978 s of CPU time on eight cores | `.ci/run` |
+| Planted faults | every row killed, at most two waived | 28 of the 30 rows killed on this tree and `m35` and `m47` surviving as waived; none timed out, failed to build or was left without a result | `make test-mutants` in `.ci/run` |
+| CI time from a clean clone | 30 minutes, CPU time under 200 minutes | 1,639 s of wall time and 9,463 s (158 minutes) of CPU time on six cores of this machine (`taskset -c 2-7`), beside a run of the same tree on the other two; the two-core run (`taskset -c 0,1`) had used 6,655 s of CPU time in its first 48 minutes, with every image and planted fault done and the runs left | `.ci/run` |
 
 Per-unit figures are in `doc/physical.rst`.
 
@@ -150,14 +150,14 @@ Per-unit figures are in `doc/physical.rst`.
 | Memory-queue payload in macros | The memory queue's payload sits in 16 register-file macros of 32 rows, of which each bank uses three. That saves about 5,000 cells but adds about 550 um² of cell area. |
 | One-thread shadow queue | No shadow row pops while the thread walks, and the room in the cycle after a walk counts no pops, because the head rows are read again. Hardening must stay at least one cycle behind retire, because a row read in the cycle after its push is stale, and the ownership proof `freelist_domain_one` assumes it. |
 | Retire room hold | Any result error or non-retryable bad entry at the head counts as a hold for the room check, so near a full shadow queue a retire that the exact hold would allow can wait a cycle. Two rollbacks close together can hold H back for up to 12 cycles, because the delay line keeps one trim limit. |
-| CI time | The last clean-clone `.ci/run`, of an earlier tree, took 11,978 s of CPU time on eight cores, at the 200-minute aim, so a two-core machine would need close to CI's 120-minute limit. Unit images are now verilated with `--unroll-count 4` (30 to 50% less C++), while this tree adds tests. No clean-clone run of the present tree and no run restricted to two cores has been timed. |
+| CI time | A clean-clone `.ci/run` of this tree took 9,463 s of CPU time, below the 200-minute aim but not far below it, so a two-core machine needs over an hour. Planted faults whose line changes the model header that every generated file includes rebuild nearly the whole image (`m15`, `m24` and `m41` take 350 to 410 s each), and the 258 runs take 3,517 s. |
 | Exception record | Each thread keeps one oldest-exception record. A younger exception reported in the cycle in which an older micro-op retires with a report is lost, which needs an exception report on a micro-op that is already done. |
 | Walk and retire share a read port | While a thread has reorder-buffer rows marked for a walk, its row RAM serves the walk, and the thread retires nothing until the walk ends. |
 | Scheduler free counts | The integer queues write through four banks. A group with two or more micro-ops for one queue can be cut while that queue's free entries sit unevenly in its banks. |
 | Speculative-map parity | Every speculative-map entry is still checked in every cycle, not only where it is read as the architecture states, because the rebuild of an idle thread depends on it. |
 | Bounded ownership proof | `freelist_domain` and `freelist_domain_one` prove one owner per register to depth 5 only, which does not reach a walk step. The same property runs as `a_one_owner` in every top-level test. |
 | Divide lost in the cluster | A lost divide holds the shared ALU/MUL/DIV port until its thread's head-hang flush, so the other thread's multiplies and divides wait behind it. |
-| Planted faults | `m35` is waived in `dv/mutants/waivers.txt` by argument, because eqy did not finish, and `m47` is waived there too. Rows whose lines are gone are in `dv/mutants/removed.tsv` (`m14`, whose line now appears twice, and `m43` left with the D2 ready-table read), and later draws added rows in their place (`m51`, `m52`). `m51` is killed by `starve_tie` and `dv/mutants/open.txt` is empty. The full table has not been run on the present tree. |
+| Planted faults | `m35` is waived in `dv/mutants/waivers.txt` by argument, because eqy did not finish, and `m47` is waived there too. Rows whose lines are gone are in `dv/mutants/removed.tsv` (among them `m14`, whose line now appears twice, `m43`, left with the D2 ready-table read, and `m22`, changed by the refill-pointer parity), and later draws added rows in their place (`m51`, `m52`, `m53`). `dv/mutants/open.txt` is empty. |
 | Refill-queue entries without a register | Every refill-queue entry is checked, also one that holds no free register, so a flip in such an entry ends in a machine check of both threads rather than being ignored. |
 | Free-register refill | Each of the four banks refills one register a cycle. If the free registers gather in fewer than four banks, fewer than four can be allocated in a cycle. |
 | Unprotected control state | Parity now covers the reorder buffer's entry status and exception records, the free list's queue pointers and counts, and the valid and ready bits of the integer, memory and FP scheduler entries with the FP queue's issued bits (design review rows 106 to 109). A cleared valid or ready bit leaves its micro-op unissued, and the head-hang flush recovers it. Without parity are still: the scheduler age bits (a flip changes the order, or forms a cycle of three entries that the head-hang flush clears), the shadow queue's row flags and one-thread walk state, the retire-room flag and the live-checkpoint mask of the free list, and the reorder buffer's instruction ends, FP flags, trap values, row pool and row lists. A cleared last live bit of a row that a kill keeping rows then drops is not seen. A flip in these can end in silent corruption or a hang, so the block is not yet released. |
