@@ -2165,7 +2165,7 @@ the queue, the coverage report 6 s and the proofs 70 s. A clean-clone run of
 an earlier tree had taken 11,978 s of CPU time on eight cores.
 The run of the same tree restricted to two cores (``taskset -c 0,1``) had
 built every image and run every planted fault after 48 minutes, using
-6,655 s of CPU time, with the 258 runs, the coverage report and the proofs
+5,562 s of CPU time, with the 258 runs, the coverage report and the proofs
 left.
 
 Every run of ``dv/tb/tests.txt`` and every unit testbench runs in CI, and no
