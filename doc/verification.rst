@@ -2163,10 +2163,8 @@ top-level images (the full one 404 s), 1,352 s for the 22 unit images,
 887 s for the 22 unit runs. Lint and elaboration took 110 s and 129 s beside
 the queue, the coverage report 6 s and the proofs 70 s. A clean-clone run of
 an earlier tree had taken 11,978 s of CPU time on eight cores.
-The run of the same tree restricted to two cores (``taskset -c 0,1``) had
-built every image and run every planted fault after 48 minutes, using
-5,562 s of CPU time, with the 258 runs, the coverage report and the proofs
-left.
+The run of the same tree restricted to two cores (``taskset -c 0,1``)
+passed in 4835 s (80 minutes) of wall time and 9610 s of CPU time.
 
 Every run of ``dv/tb/tests.txt`` and every unit testbench runs in CI, and no
 two of them are the same run of one image.
