@@ -2164,7 +2164,7 @@ top-level images (the full one 404 s), 1,352 s for the 22 unit images,
 the queue, the coverage report 6 s and the proofs 70 s. A clean-clone run of
 an earlier tree had taken 11,978 s of CPU time on eight cores.
 The run of the same tree restricted to two cores (``taskset -c 0,1``)
-passed in 4835 s (80 minutes) of wall time and 9610 s of CPU time.
+passed in 4,835 s (80 minutes) of wall time and 9,610 s of CPU time.
 
 Every run of ``dv/tb/tests.txt`` and every unit testbench runs in CI, and no
 two of them are the same run of one image.

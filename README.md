@@ -135,7 +135,7 @@ mode, the nearest served substitute, was not needed.
 | Test-plan cover points | every point reached | 20 of 20 | `make coverage` |
 | Formal proofs | every proof passes | all nine pass on this tree; `freelist_domain` and `freelist_domain_one` are bounded at depth 5, the others unbounded | `make formal` |
 | Planted faults | every row killed, at most two waived | 28 of the 30 rows killed on this tree and `m35` and `m47` surviving as waived; none timed out, failed to build or was left without a result | `make test-mutants` in `.ci/run` |
-| CI time from a clean clone | 30 minutes, CPU time under 200 minutes | 1,639 s of wall time and 9,463 s (158 minutes) of CPU time on six cores of this machine (`taskset -c 2-7`), beside a run of the same tree on the other two; the same tree restricted to two cores (`taskset -c 0,1`) passed in 4835 s (80 minutes) of wall time and 9610 s (160 minutes) of CPU time | `.ci/run` |
+| CI time from a clean clone | 30 minutes, CPU time under 200 minutes | 1,639 s of wall time and 9,463 s (158 minutes) of CPU time on six cores of this machine (`taskset -c 2-7`), beside a run of the same tree on the other two; the same tree restricted to two cores (`taskset -c 0,1`) passed in 4,835 s (80 minutes) of wall time and 9,610 s (160 minutes) of CPU time | `.ci/run` |
 
 Per-unit figures are in `doc/physical.rst`.
 
