@@ -429,7 +429,8 @@ ports, and a dependent of such a micro-op issued in cycle *c* may issue in
 
    * - Event for an FDIV issued on FP1 in cycle *c*
      - First cycle in which FP1 issues again
-   * - ``i_vwake_valid[1]`` report in cycle *r*
+   * - ``i_vwake_valid[1]`` report in cycle *r*, also in the cycle of
+       the kill that covers the divide
      - *r* + 2
    * - Kill covering the divide in cycle *k* (``o_kill``, *k* > *c*)
      - *k* + 3
@@ -512,9 +513,11 @@ both threads back to their hardening points.
      - Outcome
    * - First failure of the head instruction
      - Kill with reason retry at the instruction, then a refetch at its PC.
-       The thread then renames that instruction alone and nothing more
-       until it retires (single step).
-   * - Second failure of the same instruction, before it retires
+       The thread then renames that instruction alone, and once it has
+       been taken nothing more until the thread's next retire or kill
+       (single step).
+   * - Second failure, before the thread's next retire (also after a
+       kill that ended the single step)
      - Rollback to H + 1, the oldest micro-op of the window, which
        ``o_rt_rollback_seq`` names (a flush at the head with reason rollback
        when the window is empty).
@@ -642,7 +645,8 @@ executed. The report names the oldest such load and comes no later than the
 completion of that store half, so the load has not retired. The engine
 kills the thread from the first micro-op of the load's instruction with
 reason ordering violation and refetches at that instruction's PC, while the
-other thread keeps renaming.
+other thread keeps renaming. A violation reported in cycle *t* kills in
+*t* + 2.
 
 Store release
 -------------
@@ -717,9 +721,17 @@ Some recoveries send two kills of the same ``seq``. The first has
        and is then killed with the rest.
    * - Rollback to X
      - Reason rollback at X, with ``o_rt_rollback[t]``, two cycles after
-       the report. An older X within the walk sends another such kill. When the walk has ended, reason
-       rollback at X with the refetch at X's PC. At most 20 cycles pass
-       from the report to the refetch with a full shadow queue.
+       the report. An older X within the walk sends another such kill.
+       When the walk has ended, reason rollback at X with the refetch at
+       X's PC. For a rollback of retired micro-ops at most 20 cycles pass
+       from the report to the refetch, also with a full shadow queue.
+   * - Rollback of an empty window (a second result failure, a cluster
+       error or a scheduler payload error on a thread whose window is
+       empty)
+     - A flush at the head with the two kills of a rebuild and reason
+       rollback. No ``o_rt_rollback``, and ``CNT_ROLLBACK`` does not count
+       it. The flush waits for a running reorder-buffer walk of its
+       thread.
    * - Machine check
      - Reason machine check at H + 1, together with the trap. No refetch.
 
@@ -755,7 +767,9 @@ than the cycle after the interrupt's trap.
 
 A machine check trap has kind machine check, cause 63 and trap value 0. Its
 PC is that of the oldest micro-op in the thread's window, or of the last
-retired micro-op when the window is empty. The thread then stays in
+retired micro-op when the window is empty. After a rollback that leaves
+the window empty, that is the last micro-op that retired before the
+rollback. The thread then stays in
 check-stop until reset (``o_rt_ckstop[t]``): it takes no decode lane,
 retires nothing and sends no further kill or trap. The other thread is not
 affected unless the error was in a shared structure (free list, shadow
@@ -874,14 +888,18 @@ cap from the following cycle.
      - ``CNT_CE``
      - RO
      - 0
-     - Error reports, one for each report of a unit in a cycle, whatever
-       its outcome, and head hangs that flush a thread. A report that ends
-       in a machine check is counted here once and in ``CNT_MCHECK``.
+     - Error reports, at most one for each unit and cycle whatever their
+       outcome, so two result errors in one cycle count once, and head
+       hangs. A hang is counted when it is decided, also when a machine
+       check overtakes its flush. A report that ends in a machine check is
+       counted here once and in ``CNT_MCHECK``.
    * - 0x054
      - ``CNT_ROLLBACK``
      - RO
      - 0
-     - Post-retire rollbacks.
+     - Post-retire rollbacks, one for each thread whose rollback starts.
+       An extension is not counted, and a cluster error that rolls back
+       both threads counts two.
    * - 0x058
      - ``CNT_REPLAY``
      - RO
@@ -904,12 +922,16 @@ entries in a two-thread build, and the whole structure in a one-thread
 build. A cap is compared in rows of four, so a thread may hold a new row
 only while its rows times four plus four stay within its cap. The reset
 values are 0x60A0 in a two-thread build, 0x70C0 in the one-thread build and
-0x1C40 in the reduced build. The counters are 32 bits wide and saturate at
+0x1C40 in the reduced build. A reorder-buffer cap below 4, or a scheduler
+cap below the entries of the thread's next instruction, stops the thread's
+rename until it is raised, and the hang check does not see it. The
+counters are 32 bits wide and saturate at
 all ones. Reports and events are registered on entry to ``wb_ras``, so
 ``SYND`` and the counters are written one cycle after they reach it.
 
 ``SYND`` logs the first error report after reset or a clear, and every
-later report sets overflow, with one exception. A report whose outcome is a
+later report sets overflow, with one exception. Reports in the cycle of the
+logged one do not set overflow. A report whose outcome is a
 machine check replaces a logged corrected error, so that after a check-stop
 ``SYND`` names its cause. Of several reports in one cycle a machine check is
 logged ahead of a corrected error, and then the lowest-numbered unit. Every
@@ -923,6 +945,69 @@ report, so ``CNT_CE`` does not count it twice. A head hang that flushes
 its thread is counted in ``CNT_CE`` but is not a report and is not logged.
 Only the second hang at the same micro-op is logged, as ``ES_HANG``.
 
+The index field of ``SYND`` names the failing entry as follows.
+
+.. list-table:: Error report index
+   :header-rows: 1
+   :widths: 22 20 58
+
+   * - Source
+     - ``err_src_e``
+     - ``index``
+   * - Speculative map
+     - ``ES_SPEC_MAP``
+     - ``{2'b00, fp, arch}``, thread known
+   * - Checkpoint
+     - ``ES_CKPT``
+     - checkpoint id, thread known
+   * - Free vector or refill queue
+     - ``ES_FREE_LIST``
+     - ``{fp, queue, bank or queue entry}``, or for a refill pointer
+       ``{fp, 2'b11, 5'd0}`` (head) or ``{fp, 2'b11, 5'd1}`` (count), thread
+       unknown
+   * - In-flight or checkpoint mask
+     - ``ES_FREE_LIST``
+     - ``{fp, 2'b01, mask}``, where mask is 13 *t* + *c* for checkpoint
+       *c* of thread *t* and 13 *t* + 12 for its in-flight mask (5 *t* +
+       *c* and 5 *t* + 4 in the reduced build)
+   * - Committed map
+     - ``ES_COMMIT_MAP``
+     - ``{fp, 2'b00, arch}``, thread known
+   * - Shadow queue or walk buffer
+     - ``ES_SHADOW``
+     - ``{fp, walk, entry}``, thread known (the thread named by the
+       entry). ``walk`` is set for a row read by the walk. A pointer or
+       count is named by entries 48 to 53 with ``walk`` clear and the
+       thread unknown.
+   * - Reorder-buffer entry, entry status or exception record
+     - ``ES_ROB``
+     - ``{row, lane}``, thread known. A fault of a whole head row or of
+       the exception record names the first lane shown, a walk row
+       lane 0, and dropped walk marks the head row and lane 0.
+   * - Scheduler payload
+     - ``ES_IQ_PAYLOAD``
+     - ``{queue, port, entry}``, thread unknown. A memory-queue failure
+       found outside payload read carries port 0.
+   * - Result error, in flight or late
+     - ``ES_RESULT``
+     - completion port, thread known. Of several result errors in one
+       cycle the lowest port is logged, a hardened or unknown tag first.
+   * - Result error that ends in a machine check at the head
+     - ``ES_RESULT``, logged by ``wb_commit``
+     - ``{row, lane}`` of the head, thread known
+   * - Report naming a hardened or unknown micro-op
+     - ``ES_UNKNOWN_TAG``
+     - completion port, thread known
+   * - ``i_cluster_err``
+     - ``ES_CLUSTER``
+     - 0, thread unknown
+   * - Rollback reaching a retired non-retryable micro-op
+     - ``ES_ROLLBACK_NR``
+     - low eight bits of the rollback target, thread known
+   * - Second hang at the same head micro-op
+     - ``ES_HANG``, logged by ``wb_commit``
+     - ``{row, lane}`` of the head, thread known
+
 A replay is a cycle in which a speculative load reports a miss or a bank
 conflict or has its own packet cancelled, however many micro-ops it
 cancels. Replays are counted in fixed intervals of 256 cycles from reset.
@@ -931,7 +1016,10 @@ speculation is turned off from the next cycle for ``REPLAY[15:8]`` x 16
 cycles, and the count restarts. Replays of speculative loads that report
 after speculation is off are counted too. A count that reaches the limit
 while speculation is off starts the off time again. Loads issued while it
-is off wake their dependents on the hit report.
+is off wake their dependents on the hit report. A load killed in the cycle
+of its own cancel makes no replay. A write of ``REPLAY`` applies to the
+count's compare from the next cycle. An off time already running keeps its
+length, also after a write of 0.
 
 Requests that meet
 ------------------

@@ -1006,7 +1006,9 @@ Recovery
 --------
 
 ``wb_recover`` holds one recovery per thread. Its kill bundle is
-registered, so a report in cycle *t* kills in *t* + 1.
+registered, so a branch resolution in cycle *t* kills in *t* + 1. Error
+reports and ordering violations are registered once more on the way in and
+kill in *t* + 2.
 
 .. list-table::
    :header-rows: 1
@@ -1143,12 +1145,15 @@ report for a micro-op that retires in the report cycle finds it in the
 window. A report that names a micro-op at or after the running rollback's
 target, or one that is not retired, starts no rollback.
 
-A report holds the hardening point of the threads it names from the report
-cycle until the rollback start has trimmed the delay line, so a report in
-the last cycle of a window still catches its micro-op. H of a thread in
-check-stop is never held, because such a thread has no store left to
-release and its shadow entries are holes. An error that persists after its
-thread stopped therefore does not hold the other thread's hardening.
+A result error (``res_err``) or ``i_cluster_err`` holds H of both threads
+in its report cycle and in the next, while it is classified, and so does a
+scheduler payload error in the cycle after its report. Any other unit error
+holds H of the thread it names, or of both threads when it names none. The
+rollback start then trims the delay line, so a report in the last cycle of
+a window still catches its micro-op. A unit error never holds H of a thread
+in check-stop, because such a thread has no store left to release and its
+shadow entries are holes, so an error that persists after its thread
+stopped does not hold the other thread's hardening.
 
 A result error in the head instruction is handled by ``wb_replay_retry``.
 The first failure flushes the instruction at the head and refetches it, and
@@ -1157,8 +1162,8 @@ offers only the lanes up to the first instruction end of the thread's
 decode queue. Once that instruction has been taken, the thread is blocked
 at rename until its next retire or a kill, so the retried instruction is
 issued alone. The retry state ends at the thread's next retire, because the
-retried instruction is the oldest. A second failure before that rolls the thread
-back to H + 1, and the state then lasts until the failing instruction's PC
+retried instruction is the oldest. A second failure before that retire, also
+after a kill that ended the rename block, rolls the thread back to H + 1, and the state then lasts until the failing instruction's PC
 retires again, since the rolled-back window retires first. Any result error
 at the head of that thread before then is a machine check. A result error on
 a non-retryable micro-op is a machine check.
@@ -1322,66 +1327,6 @@ The window keeps each retired micro-op's own FP flags beside the flags
 saved before its retire group. A rollback into the middle of a group
 restores the saved value ORed with the flags of the group's older,
 surviving micro-ops.
-
-.. list-table:: Error report index
-   :header-rows: 1
-   :widths: 22 20 58
-
-   * - Source
-     - ``err_src_e``
-     - ``index``
-   * - Speculative map
-     - ``ES_SPEC_MAP``
-     - ``{2'b00, fp, arch}``, thread known
-   * - Checkpoint
-     - ``ES_CKPT``
-     - checkpoint id, thread known
-   * - Free vector or refill queue
-     - ``ES_FREE_LIST``
-     - ``{fp, queue, bank or queue entry}``, or for a refill pointer
-       ``{fp, 2'b11, 5'd0}`` (head) or ``{fp, 2'b11, 5'd1}`` (count), thread
-       unknown
-   * - In-flight or checkpoint mask
-     - ``ES_FREE_LIST``
-     - ``{fp, 2'b01, mask}``, where mask is 13 *t* + *c* for checkpoint
-       *c* of thread *t* and 13 *t* + 12 for its in-flight mask (5 *t* +
-       *c* and 5 *t* + 4 in the reduced build)
-   * - Committed map
-     - ``ES_COMMIT_MAP``
-     - ``{fp, 2'b00, arch}``, thread known
-   * - Shadow queue or walk buffer
-     - ``ES_SHADOW``
-     - ``{fp, walk, entry}``, thread known (the thread named by the
-       entry). ``walk`` is set for a row read by the walk. A pointer or
-       count is named by entries 48 to 53 with ``walk`` clear and the
-       thread unknown (see Pointer parity).
-   * - Reorder-buffer entry, entry status or exception record
-     - ``ES_ROB``
-     - ``{row, lane}``, thread known. A fault of a whole head row or of
-       the exception record names the first lane shown, a walk row
-       lane 0, and dropped walk marks the head row and lane 0.
-   * - Scheduler payload
-     - ``ES_IQ_PAYLOAD``
-     - ``{queue, port, entry}``, thread unknown. A memory-queue failure
-       found outside payload read carries port 0 (see Memory scheduler).
-   * - Result error, in flight or late
-     - ``ES_RESULT``
-     - completion port, thread known
-   * - Result error that ends in a machine check at the head
-     - ``ES_RESULT``, logged by ``wb_commit``
-     - ``{row, lane}`` of the head, thread known
-   * - Report naming a hardened or unknown micro-op
-     - ``ES_UNKNOWN_TAG``
-     - completion port, thread known
-   * - ``i_cluster_err``
-     - ``ES_CLUSTER``
-     - 0, thread unknown
-   * - Rollback reaching a retired non-retryable micro-op
-     - ``ES_ROLLBACK_NR``
-     - low eight bits of the rollback target, thread known
-   * - Second hang at the same head micro-op
-     - ``ES_HANG``, logged by ``wb_commit``
-     - ``{row, lane}`` of the head, thread known
 
 Pointer parity
 ~~~~~~~~~~~~~~
