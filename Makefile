@@ -51,18 +51,22 @@ PNR_ORFS   = $(ORFS) DESIGN_CONFIG=$(CURDIR)/$(PNR_OUT)/src/syn/config.mk WB_BUI
              WB_TOP=$(UNIT) WORK_HOME=$(CURDIR)/$(PNR_OUT)/$(UNIT)
 
 .PHONY: pnr pnr-unit pnr-route gate
+# Every build is synthesized and timed even after another has failed. A build fails on a
+# failed step, a missing report or a negative worst setup slack.
 synth:
-	@set -e; for b in $(SYNTH_BUILDS); do \
+	@status=0; for b in $(SYNTH_BUILDS); do \
 	  mkdir -p $(SYN_OUT)/$$b; \
 	  echo "synth $$b: $(SYN_OUT)/$$b/synth.log"; \
 	  $(ORFS) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WB_BUILD=$$b \
-	    WORK_HOME=$(CURDIR)/$(SYN_OUT)/$$b synth > $(SYN_OUT)/$$b/synth.log 2>&1; \
-	  syn/cells.sh $(SYN_OUT)/$$b/reports/asap7/wb_top_$$b/base/synth_stat.txt; \
+	    WORK_HOME=$(CURDIR)/$(SYN_OUT)/$$b synth > $(SYN_OUT)/$$b/synth.log 2>&1 || \
+	    { echo "synth $$b: failed"; status=1; continue; }; \
+	  syn/cells.sh $(SYN_OUT)/$$b/reports/asap7/wb_top_$$b/base/synth_stat.txt || status=1; \
 	  WB_NETLIST=$(SYN_OUT)/$$b/results/asap7/wb_top_$$b/base/1_2_yosys.v WB_SDC=syn/constraints.sdc \
-	    sta -no_init -no_splash -exit syn/sta.tcl > $(SYN_OUT)/$$b/sta.rpt 2>&1; \
-	  grep "^worst slack" $(SYN_OUT)/$$b/sta.rpt; \
+	    sta -no_init -no_splash -exit syn/sta.tcl > $(SYN_OUT)/$$b/sta.rpt 2>&1 || \
+	    { echo "sta $$b: failed"; status=1; }; \
+	  syn/slack.sh $(SYN_OUT)/$$b/sta.rpt || status=1; \
 	  echo "ten worst paths: $(SYN_OUT)/$$b/sta.rpt"; \
-	done
+	done; exit $$status
 
 # one unit alone, e.g. make synth-unit UNIT=wb_iq_mem BUILD=full, with the port
 # budgets of its instance in wb_top (syn/budgets.tcl in the reduced build, half
@@ -76,19 +80,28 @@ synth-unit:
 	@mkdir -p $(UNIT_OUT)
 	@echo "synth $(UNIT) $(BUILD): $(UNIT_OUT)/synth.log"
 	@$(ORFS) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WB_BUILD=$(BUILD) WB_TOP=$(UNIT) \
-	  WORK_HOME=$(CURDIR)/$(UNIT_OUT) synth > $(UNIT_OUT)/synth.log 2>&1
+	  WORK_HOME=$(CURDIR)/$(UNIT_OUT) synth > $(UNIT_OUT)/synth.log 2>&1 || \
+	  { echo "synth $(UNIT): failed"; exit 1; }
 	@syn/cells.sh $(UNIT_OUT)/reports/asap7/$(UNIT)_$(BUILD)/base/synth_stat.txt
 	@WB_TOP=$(UNIT) WB_BUILD=$(BUILD) WB_NETLIST=$(UNIT_OUT)/results/asap7/$(UNIT)_$(BUILD)/base/1_2_yosys.v \
-	  WB_SDC=syn/constraints.sdc sta -no_init -no_splash -exit syn/sta.tcl > $(UNIT_OUT)/sta.rpt 2>&1
+	  WB_SDC=syn/constraints.sdc sta -no_init -no_splash -exit syn/sta.tcl > $(UNIT_OUT)/sta.rpt 2>&1 || \
+	  { echo "sta $(UNIT): failed, $(UNIT_OUT)/sta.rpt"; exit 1; }
 	@grep "^constraints.sdc:" $(UNIT_OUT)/sta.rpt || true
-	@grep "^worst slack" $(UNIT_OUT)/sta.rpt
 	@echo "ten worst paths: $(UNIT_OUT)/sta.rpt"
+	@syn/slack.sh $(UNIT_OUT)/sta.rpt
 
 # Port budgets of the units laid out alone (syn/budgets.tcl), from the reduced build
-# synthesized with its units kept as modules. Run again after a change of timing.
+# synthesized with its units kept as modules. Run again after a change of timing. The
+# budgets share the slack of each path, also a negative one, so this synthesis is not
+# held to the slack check of make synth.
 .PHONY: budgets
 budgets:
-	@$(MAKE) --no-print-directory synth SYNTH_BUILDS=reduced WB_HIER=1 SYN_OUT=$(OUT)/budgets
+	@mkdir -p $(OUT)/budgets/reduced
+	@echo "synth reduced, units kept as modules: $(OUT)/budgets/reduced/synth.log"
+	@$(ORFS) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WB_BUILD=reduced WB_HIER=1 \
+	  WORK_HOME=$(CURDIR)/$(OUT)/budgets/reduced synth > $(OUT)/budgets/reduced/synth.log 2>&1 || \
+	  { echo "synth reduced: failed"; exit 1; }
+	@syn/cells.sh $(OUT)/budgets/reduced/reports/asap7/wb_top_reduced/base/synth_stat.txt
 	@WB_NETLIST=$(OUT)/budgets/reduced/results/asap7/wb_top_reduced/base/1_2_yosys.v \
 	  WB_SDC=syn/constraints.sdc WB_RTL=$(CURDIR)/rtl WB_BUDGETS=syn/budgets.tcl \
 	  sta -no_init -no_splash -exit syn/budget.tcl > $(OUT)/budgets/budget.log 2>&1 || \
@@ -157,25 +170,36 @@ gate:
 	fi; \
 	dv/gate/run.sh $$netlist $(GATE_OUT)
 
-# T4 bit-flip campaign on the full build, 200 flips per seed, T4_JOBS seeds at a time
-T4_SEEDS := 1 2 3 4 5 6 7 8 9 10
+# T4 bit-flip campaign on the full build, T4_FLIPS flips per seed, T4_JOBS seeds at a time
+T4_SEEDS ?= 1 2 3 4 5 6 7 8 9 10
+T4_FLIPS ?= 200
 T4_OUT   := $(OUT)/t4
 T4_JOBS  ?= 4
 
-# built like the test image, so after make test the compiler cache holds every object
+# Built like the test image, so after make test the compiler cache holds every object. A
+# seed fails on its exit status or a missing T4 line, and the campaign below 99% of all flips.
+# The percentage has one decimal, which gives back the exact count of a seed below 1,000 flips.
 t4:
-	@mkdir -p $(T4_OUT)
-	root=$(CURDIR); source scripts/verilator_env.sh; \
+	@rm -rf $(T4_OUT)/seed* && mkdir -p $(T4_OUT)
+	@root=$(CURDIR); source scripts/verilator_env.sh; \
 	  verilate tb -f rtl/wb_full.f -f dv/tb/tb.f --top-module tb_top -Mdir $(T4_OUT)/full \
-	  > $(T4_OUT)/build.log 2>&1
+	  > $(T4_OUT)/build.log 2>&1 || { echo "t4: build failed, $(T4_OUT)/build.log"; exit 1; }
 	@printf '%s\n' $(T4_SEEDS) | xargs -P $(T4_JOBS) -I{} sh -c '$(T4_OUT)/full/Vtb_top +TEST=flip_campaign \
-	  +FLIPS=200 +verilator+rand+reset+2 +verilator+seed+{} +verilator+coverage+file+$(T4_OUT)/seed{}.dat \
-	  > $(T4_OUT)/seed{}.log 2>&1' || true
+	  +FLIPS=$(T4_FLIPS) +verilator+rand+reset+2 +verilator+seed+{} +verilator+coverage+file+$(T4_OUT)/seed{}.dat \
+	  > $(T4_OUT)/seed{}.log 2>&1; echo $$? > $(T4_OUT)/seed{}.status'
 	@for s in $(T4_SEEDS); do \
-	  grep -a -h "^MEASURE T4" $(T4_OUT)/seed$$s.log || echo "seed $$s: no T4 line"; \
-	done | awk '/^MEASURE T4/ { ok += $$3 * $$5 / 100; n += $$5; print } !/^MEASURE/ { bad = 1; print } \
-	  END { if (n > 0) printf "T4: %.0f of %d flips correct or machine-checked (%.1f%%)\n", ok, n, 100 * ok / n; \
-	        exit (bad || n == 0) }'
+	  echo "seed $$s status $$(cat $(T4_OUT)/seed$$s.status 2>/dev/null || echo none)"; \
+	  grep -a -h -m 1 "^MEASURE T4" $(T4_OUT)/seed$$s.log; \
+	done | awk -v flips=$(T4_FLIPS) -v out=$(T4_OUT) ' \
+	  /^seed/ { seed = $$2; seeds[seed] = 1; if ($$4 != "0") { print "seed " seed ": exit " $$4 ", " out "/seed" seed ".log"; bad = 1 } } \
+	  /^MEASURE T4/ { print "seed " seed ": " $$0; measured[seed] = 1; \
+	    if ($$5 != flips) { print "seed " seed ": " $$5 " flips, not " flips; bad = 1 } \
+	    good += int($$3 * $$5 / 100 + 0.5); n += $$5 } \
+	  END { for (s in seeds) if (!(s in measured)) { print "seed " s ": no T4 line"; bad = 1 } \
+	    if (n > 0) printf "T4: %d of %d flips correct or machine-checked (%.1f%%)\n", good, n, 100 * good / n; \
+	    if (n == 0) { print "T4: no flips measured"; bad = 1 } \
+	    else if (good * 100 < n * 99) { print "T4: below 99% of the flips"; bad = 1 } \
+	    exit bad }'
 
 # every proof of dv/formal, side by side, fifteen minutes each at most
 FORMAL_OUT    := $(OUT)/formal

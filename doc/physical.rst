@@ -35,9 +35,13 @@ Builds
 
 ``make synth`` writes into ``build/syn/<build>/`` and prints the cell count
 and the worst setup slack of each build (``SYNTH_BUILDS`` picks the builds).
-The ten worst paths are in ``build/syn/<build>/sta.rpt``. ``make pnr``
-copies ``rtl/`` and ``syn/`` into ``build/pnr/src/`` and runs the flow there,
-so edits made while it runs do not reach it. At 60,000 cells or more, the
+The ten worst paths are in ``build/syn/<build>/sta.rpt``. Every build is
+synthesized and timed even after another has failed, and the target fails
+if a build's synthesis or timing fails, its report or worst slack is
+missing, or its worst setup slack is negative. ``make synth-unit`` applies
+the same checks to one unit. ``make pnr`` copies ``rtl/`` and ``syn/`` into
+``build/pnr/src/`` and runs the flow there, so edits made while it runs do
+not reach it. At 60,000 cells or more, the
 most that the flow fits in the memory of the project machines, it lays the
 reduced build out unit by unit (see Layout).
 
@@ -298,11 +302,12 @@ Timing
 ------
 
 The glue of ``wb_top`` and every path that crosses a unit boundary are
-checked by the flattened synthesis of the whole reduced build, timed with
-``syn/sta.tcl`` at the slow corner before placement. On the 89,195-cell
-netlist of ``make synth SYNTH_BUILDS=reduced`` of this tree the worst setup
-slack is +173 ps, with no failing endpoint. The path starts at the
-hardening cursor of ``wb_commit`` (``o_harden_cur``) and ends in the walk
+checked for setup by the flattened synthesis of the whole reduced build,
+timed with ``syn/sta.tcl`` at the slow corner before placement, with an
+ideal clock. On the 89,195-cell netlist of ``make synth
+SYNTH_BUILDS=reduced`` of this tree the worst setup slack is +173 ps, with
+no failing endpoint. The path starts at the hardening cursor of
+``wb_commit`` (``o_harden_cur``) and ends in the walk
 sequence of ``wb_recover`` (``walk_seq_r``). On the 87,540-cell netlist of
 the tree before the parity of the reorder-buffer status, the free-list
 pointers and the scheduler state, the worst slack was +298 ps, from the
@@ -406,8 +411,9 @@ changes above. It counts 498,817 cells and 68,169 um², and its worst setup
 slack is -1,145 ps at the slow corner before placement, from the walk
 state of the FP shadow queue's walk buffer through the retire decision to
 the drop counts of the row pool, the chain that the changes above cut in
-the reduced build. The flattened full build was not synthesized, because
-its ABC mapping did not finish in two hours on an earlier tree.
+the reduced build. This misses the clock, and ``make synth`` fails on it.
+The flattened full build was not synthesized, because its ABC mapping did
+not finish in two hours on an earlier tree.
 
 .. list-table:: Full build by unit, units kept as modules (``make synth SYNTH_BUILDS=full WB_HIER=1``)
    :header-rows: 1
@@ -558,6 +564,18 @@ every output carries a separate minimum and maximum delay.
      - −10
      - the hold time of a neighbor's capture flop at the fast corner, with no
        logic in front of it
+   * - skew between two units (``unit_skew``)
+     - 70
+     - the fast-corner insertion delay of the clock tree of ``wb_ras``,
+       taken as the most by which the trees of two units built alone
+       differ
+   * - input delay, minimum, unit laid out alone
+     - −40
+     - the driving unit's 30 less the skew between the two units
+   * - output delay, minimum, unit laid out alone
+     - −30
+     - the unit holds its output for a bare clock-to-Q, which covers the
+       receiving unit's −40 by the skew
    * - input drive, output load
      - BUFx2, 4 fF
      - a small buffer drives each input and each output sees a few gate
@@ -627,8 +645,17 @@ the timing of its neighbors. A unit of the reduced build still takes its
 budgets from the table, and on this tree ``make synth-unit UNIT=wb_ras
 BUILD=reduced`` counts 2,013 cells with a worst slack of +259 ps.
 
+A unit laid out alone takes the minimum delays of the last two rows of the
+constraint table on every port, also on one tied to a port of ``wb_top``,
+where they are stricter than the top's own. The receiving unit's hold repair
+then covers the skew between the two trees, and the driving unit's output
+needs no more than a flop's own clock-to-Q.
+
 The glue logic of ``wb_top`` is not in any unit's layout. It and the joined
-paths are timed whole by the synthesis of ``make synth`` (see Timing).
+paths are timed for setup by the synthesis of ``make synth``, before
+placement and with an ideal clock (see Timing). No layout of the joined
+units is made, so the joined block is not timed after routing. Hold across
+unit boundaries, including the skew margin above, is not signed off.
 
 A unit synthesized alone takes the parameters that ``wb_top`` gives its
 instance. Only ``wb_ras`` has instance values that differ from its
@@ -636,7 +663,11 @@ defaults, and ``syn/config.mk`` passes them (``NUM_ERR``, ``OUTCOME_ERR``).
 
 The reset ``i_rst_n`` is synchronous and is timed as a data input with the
 same delays. Its net is not buffered before placement, so the OpenSTA run of
-``make synth`` sets a false path from it. ``make pnr`` times it in full.
+``make synth`` sets a false path from it. A build laid out whole has its
+reset timed at both corners by ``syn/pnr_check.tcl``. Laid out unit by
+unit, each unit times the reset from its own port with the top's input
+budget, and the distribution of the reset from the port of ``wb_top`` to
+the units is not timed.
 
 The corners are WC (SS, 0.63 V, 100 °C) and BC (FF, 0.77 V, 25 °C). Both are
 checked for setup and hold after routing. Synthesis maps against WC.
@@ -724,8 +755,9 @@ laid out alone, one after the other and smallest first, from
 unit: ``wb_ras``, ``wb_replay_retry``, ``wb_replay``, ``wb_recover_err``,
 ``wb_dispatch``, ``wb_recover``, ``wb_commit``, ``wb_rob``,
 ``wb_freelist``, ``wb_rat``, ``wb_iq_mem`` and ``wb_iq_int``. The glue of
-``wb_top`` is in no unit, and it is timed by the flattened synthesis (see
-Timing). ``make pnr-unit UNIT=<unit>`` runs one unit the same way.
+``wb_top`` is in no unit, and it is timed for setup by the flattened
+synthesis (see Timing). ``make pnr-unit UNIT=<unit>`` runs one unit the
+same way.
 
 Each unit runs the flow to detailed routing in ``build/pnr/<unit>/`` on
 ``CORES`` cores (four unless set), and then ``syn/pnr_check.tcl`` on the
@@ -796,7 +828,8 @@ run.
 
 Slack is in picoseconds, and cells and area leave out fill and tap cells.
 The units ran one after the other on two cores each, with the port
-budgets of ``syn/budgets.tcl`` as committed. ``wb_ras``, ``wb_recover_err``
+budgets of ``syn/budgets.tcl`` as committed and the minimum delays of the
+top's ports (30 and −10) on every port. ``wb_ras``, ``wb_recover_err``
 and ``wb_replay`` met every check, and the clock tree of ``wb_ras`` again
 needed no hold buffer. The worst setup paths of
 ``wb_replay_retry`` run from ``i_head_err`` to ``o_mcheck`` and
@@ -859,9 +892,10 @@ No unit of this tree was laid out. Of the units of the tree before the
 parity of the reorder-buffer status, free-list pointers and scheduler state,
 only ``wb_ras``, ``wb_recover_err``, ``wb_replay`` and ``wb_replay_retry``
 finished their layout, so routing, DRC and two-corner setup and hold have
-been checked on those four alone. The gate-level checks ran on a synthesis
-netlist, not on a routed one. The full
-build's netlist was not simulated, and the flattened full build was not
+been checked on those four alone. No layout of the joined units exists, so
+hold across unit boundaries and the distribution of the reset to the units
+are not timed. The gate-level checks ran on a synthesis netlist, not on a
+routed one. The full build's netlist was not simulated, and the flattened full build was not
 synthesized. On this tree the full build was not synthesized whole, and of
 its units only ``wb_freelist``, ``wb_iq_int``, ``wb_iq_fp`` and
 ``wb_iq_mem`` were synthesized alone.

@@ -44,6 +44,9 @@ set input_min 30
 # a capture flop of a neighbor needs up to 10 of hold at the fast corner
 set output_min -10
 
+# trees of two units built alone may differ by the fast-corner insertion of the wb_ras tree
+set unit_skew 70
+
 # Units laid out alone (DESIGN_NAME other than wb_top) take their port budgets
 # from their instance in wb_top. A port tied to a top input keeps that input's
 # delay and a port driving a top output keeps that output's delay. A port that
@@ -189,6 +192,15 @@ if {$design eq "wb_top"} {
   } else {
     puts "constraints.sdc: $design of the $build build, ports between units at half the period (syn/budgets.tcl is of the $budget_build build)"
   }
+}
+
+# Between two units laid out alone, the driver holds its output for a bare clock-to-q and
+# the receiver takes its input as changing unit_skew earlier, so that the driver's hold
+# exceeds the receiver's assumption by the skew of their trees. A port tied to a port of
+# wb_top takes the same values, which are stricter than the top's.
+if {$design ne "wb_top"} {
+  set output_min [expr {-$input_min}]
+  set input_min [expr {$input_min - $unit_skew}]
 }
 
 # i_rst_n is synchronous and is timed like every other data input

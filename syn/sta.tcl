@@ -20,8 +20,7 @@ read_verilog $::env(WB_NETLIST)
 link_design $::env(DESIGN_NAME)
 read_sdc $::env(WB_SDC)
 
-# the reset net is not buffered until placement, so its paths are timed in
-# make pnr only
+# the reset net is not buffered until placement, so its paths are not timed here
 set_false_path -from [get_ports i_rst_n]
 
 report_worst_slack -max -digits 0

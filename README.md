@@ -73,9 +73,11 @@ build counts 89,195 cells, so `make pnr` lays it out unit by unit: every unit
 instance of `wb_top` alone, from one config (`syn/config.mk`) and one SDC
 (`syn/constraints.sdc`). The SDC gives each port bit between two units its
 point of the cycle from `syn/budgets.tcl`, which `make budgets` derives from
-the timing of the whole reduced build with its units kept as modules, and
-the glue of `wb_top` and the joined paths are timed by the flattened
-synthesis of the whole build. Under 60,000 cells it lays the build out
+the timing of the whole reduced build with its units kept as modules. The
+flattened synthesis of the whole build times the glue of `wb_top` and the
+joined paths for setup before placement. No layout of the joined units is
+made, so hold across unit boundaries and the distribution of the reset are
+not timed (see Known issues). Under 60,000 cells it lays the build out
 whole. Only four units of this tree have finished their layout (see Measured
 results and Known issues), so the block is not released.
 
@@ -97,9 +99,9 @@ step failed.
 | `make test-mutants` | `make test` and `make mutants` from one job queue, each planted fault after the test image it modifies |
 | `make formal` | SymbiYosys proofs of `dv/formal`: free-list ownership and refill, checkpoint masks and their word parity, committed-map walk order, whole-domain register ownership (bounded), age-matrix order and reorder-buffer list order |
 | `make coverage` | line and branch coverage of the RTL per module and in total against 90%, from the data of the last `make test`, with the exclusions of `dv/tests/coverage_exclusions.txt`, and the count of every cover point of `dv/tb/tb_cover.sv`; fails below 90%, when a cover point has no count or when the report cannot be made |
-| `make t4` | the bit-flip campaign on the full build, 200 flips per seed (outside CI) |
+| `make t4` | the bit-flip campaign on the full build, ten seeds of 200 flips (`T4_FLIPS`), failing on a seed that exits with an error or prints no T4 line and below 99% of all flips (outside CI) |
 | `make model` | rumur models of the retire, hardening and rollback protocol (outside CI) |
-| `make synth` | Yosys synthesis of the full and reduced builds on ASAP7 and OpenSTA at the slow corner (outside CI) |
+| `make synth` | Yosys synthesis of the full and reduced builds on ASAP7 and OpenSTA at the slow corner, failing on a failed step, a missing report or a negative worst setup slack once every build has run (outside CI) |
 | `make gate` | start from X in Icarus and the `smoke` test in Verilator on the reduced build's synthesis netlist, rewritten in plain logic from the cells' Liberty functions, after `make synth` (outside CI) |
 | `make pnr` | the OpenROAD flow on the reduced build, whole under 60,000 cells and unit by unit at or over it, with `syn/pnr_check.tcl` on each routed design and the table of `syn/pnr_report.sh` (outside CI) |
 | `make pnr-unit UNIT=<module>` | the same flow, checks and table for one unit of the reduced build, with the port budgets of its instance in `wb_top` (outside CI) |
@@ -124,7 +126,7 @@ mode, the nearest served substitute, was not needed.
 | T1, one thread, full build | 3.4 retired per cycle | 3.997 | `make test` (`t1_one`) |
 | T2, mispredict with a checkpoint | 2 cycles | 2 cycles for all 69 mispredicts of `t2_latency` (full build) | `make test` (`t2_latency`) |
 | T3, error report to refetch, 48-entry shadow queue, other thread retiring | 20 cycles | 16 cycles, with a window of exactly 48 entries at the report, thread 1 retiring 52 micro-ops meanwhile | `make test` (`err_t3`) |
-| T4, single-bit flips under traffic ending correct or in a logged machine check | 99% of 2,000 | 2,000 of 2,000 (100%) on this tree, seeds 1 to 10 of 200 flips each, no miss; the sites include the reorder buffer's entry status and exception record, the refill and shadow queue pointers and the integer and memory scheduler state; every second memory-entry flip goes to the payload copy; the source checker saw 0 violations in 952,240 packets | `make t4` |
+| T4, single-bit flips under traffic ending correct or in a logged machine check | 99% of 2,000 | 2,000 of 2,000 (100%) on this tree, seeds 1 to 10 of 200 flips each, no miss; the sites include the reorder buffer's entry status and exception record, the refill and shadow queue pointers and the integer and memory scheduler state; every second memory-entry flip goes to the payload copy; the source checker saw 0 violations in 952,240 packets; that run did not check the seeds' exit status | `make t4` |
 | Top-level and unit tests | every run passes, except those listed | 258 of 258 runs pass (236 top-level runs over five builds and 22 unit-testbench runs) on this tree, and `dv/tests/known_failures.txt` lists none | `make test-mutants` in `.ci/run` |
 | Reduced build cells | under 40,000 | 89,195 on this tree (87,540 before the parity of the reorder buffer's status, the free-list pointers and the scheduler state, 94,318 before the last structural changes, 265,931 before the first area rework); 109,752 with every unit kept as a module | `make synth`, `make synth WB_HIER=1` |
 | Full build cells | none (the full engine exceeds 40,000 cells) | 498,817 (68,169 um²) with the units kept as modules, on the tree before the retire-chain changes; the flattened full build was not synthesized | `make synth SYNTH_BUILDS=full WB_HIER=1` |
@@ -145,8 +147,9 @@ Per-unit figures are in `doc/physical.rst`.
 | --- | --- |
 | Reduced build over 40,000 and 60,000 cells | 89,195 cells by `make synth` (flattened) after three rounds of area work and the parity of the control state, against 94,318 before the last round of area work. Every unit is over its budget in `doc/physical.rst`. The entry wakeup compares and poison select of the schedulers, the ready table, the map reads, the masks and shadow queue of the free list, the report checks and status parity of the reorder buffer and the window compares of commit are the largest parts. The estimates of the area plan for the ready table and the free list did not follow from their changes (design review row 95). |
 | Layout incomplete | `make pnr` lays the reduced build out unit by unit. Of the tree before the control-state parity, `wb_ras`, `wb_recover_err` and `wb_replay` passed every check, `wb_replay_retry` routed cleanly but fails setup by 50.5 ps at WC on paths that pass through it between two other units, and `wb_dispatch` stopped at pin placement because its ports need a larger die edge than its cells give. The other seven units were not laid out, because a unit-by-unit run takes most of a working day on this machine, and no unit of this tree was laid out. The gate-level checks ran on a synthesis netlist, not a routed one. |
-| Unit port budgets | A unit laid out alone takes the point of the cycle of each port bit from `syn/budgets.tcl`, which `make budgets` derives from the timing of the reduced build with its units kept as modules, with cell delays derated by 15% for placement. The table was made on the tree before the control-state parity and was not made again, so it is out of date for this tree. The budgets follow the whole build's synthesis timing, not its layout, and a unit whose own synthesis differs from its module in the whole build can still fail at its boundary. Units of the other builds are timed with half the period on each side of every port between units. |
-| Full build timing and cells | With its units kept as modules the full build counts 498,817 cells (68,169 um²), and its worst setup slack is -1,145 ps before placement, on the retire chain from the FP shadow queue's walk buffer to the row pool, which the changes of design review row 98 cut in the reduced build. It was synthesized on the tree before those changes, and the flattened full build was not synthesized. |
+| Unit port budgets | A unit laid out alone takes the point of the cycle of each port bit from `syn/budgets.tcl`, which `make budgets` derives from the timing of the reduced build with its units kept as modules, with cell delays derated by 15% for placement. The table was made on the tree before the control-state parity and was not made again, so it is out of date for this tree. The budgets follow the whole build's synthesis timing, not its layout, and a unit whose own synthesis differs from its module in the whole build can still fail at its boundary. With its units kept as modules, as they are laid out, the reduced build has a worst setup slack of -103 ps, on which `make synth SYNTH_BUILDS=reduced WB_HIER=1` fails. Units of the other builds are timed with half the period on each side of every port between units. |
+| Full build timing and cells | The full build misses the 2.6 ns clock. With its units kept as modules it counts 498,817 cells (68,169 um²), and its worst setup slack is -1,145 ps before placement, on the retire chain from the FP shadow queue's walk buffer to the row pool, which the changes of design review row 98 cut in the reduced build. `make synth` fails on it. It was synthesized on the tree before those changes, and the flattened full build was not synthesized. |
+| Joined block not timed after layout | No layout of the joined units is made, so the block is not timed for hold across unit boundaries, nor for the distribution of `i_rst_n` from the port of `wb_top` to the units. The minimum port delays of a unit laid out alone assume that the clock trees of two units differ by at most 70 ps, which no layout has checked. `make synth` times the joined paths for setup only, before placement with an ideal clock and with a false path from the reset. The joined block is therefore a miss against the requirement of no negative setup or hold slack at both corners. |
 | Memory-queue payload in macros | The memory queue's payload sits in 16 register-file macros of 32 rows, of which each bank uses three. That saves about 5,000 cells but adds about 550 um² of cell area. |
 | One-thread shadow queue | No shadow row pops while the thread walks, and the room in the cycle after a walk counts no pops, because the head rows are read again. Hardening must stay at least one cycle behind retire, because a row read in the cycle after its push is stale, and the ownership proof `freelist_domain_one` assumes it. |
 | Retire room hold | Any result error or non-retryable bad entry at the head counts as a hold for the room check, so near a full shadow queue a retire that the exact hold would allow can wait a cycle. Two rollbacks close together can hold H back for up to 12 cycles, because the delay line keeps one trim limit. |
