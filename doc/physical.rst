@@ -765,7 +765,9 @@ routed design. The check fails when a net is unrouted, when the router's
 own violation count after its last iteration is not zero, when the DRC
 report is missing or lists a different number of markers, when the routing
 log or a report cannot be read, and on negative or missing setup or hold
-slack at WC or BC, with the wires extracted. ``syn/pnr_report.sh`` then
+slack at WC or BC, with the wires extracted. A corner passes at 0 ps, and the
+checks carry no clock uncertainty, derate or hold margin, so a unit listed
+as clean below has met its constraints with nothing in reserve. ``syn/pnr_report.sh`` then
 prints one line per unit (cells and area without fill and tap cells,
 routed, DRC count, and the setup and hold slack of both corners) from each
 ``pnr_check.log``, and fails if any unit failed, left no result or was not
