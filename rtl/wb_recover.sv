@@ -300,7 +300,7 @@ module wb_recover
 
   // first micro-op of the load's instruction, which never spans rows
   always_comb begin
-    ordv_first = ordv_r.seq[LANE_W-1:0];
+    ordv_first = '0;
     for (int l = 0; l < RENAME_W - 1; l++) begin
       if ((LANE_W'(l) < ordv_r.seq[LANE_W-1:0]) && i_ordv_end[l]) begin
         ordv_first = LANE_W'(l + 1);
