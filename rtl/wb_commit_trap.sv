@@ -385,7 +385,7 @@ module wb_commit_trap
     for (int t = 0; t < NUM_THREADS; t++) begin
       logic pend_hit;
       pend_hit = i_rst_n && trap_pend_r && (trap_tid_r == tid_t'(t)) && i_kill[t].valid &&
-          !i_kill[t].keep_rows && (i_kill[t].seq == trap_seq_r);
+          !i_kill[t].keep_rows && (i_kill[t].seq == trap_seq_r) && !i_mcheck_kill[t];
       o_refetch[t] = pend_hit && pend_refetch_r;
       o_trap_valid[t] = (pend_hit && !pend_refetch_r) || (i_rst_n && i_mcheck_kill[t]);
       if (i_mcheck_kill[t]) begin
@@ -449,6 +449,12 @@ module wb_commit_trap
     a_trap_window_empty :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         o_trap_valid[t] && !i_mcheck_kill[t] |-> i_window_empty[t]);
+
+    a_ckstop_no_refetch :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ckstop[t] |-> !o_refetch[t]);
+
+    a_ckstop_no_trap :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ckstop[t] |=> !o_trap_valid[t]);
 
     a_flush_taken_requested :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush_taken[t] |-> o_flush_req[t]);

@@ -237,7 +237,7 @@ module wb_recover
       mc_accept[t] = mc_req[t] && !ckstop_r[t];
       rb_accept[t] = case_ok[i_esc_req[t]] && !mc_req[t];
       rb_finish[t] = rb_act_r[t] && i_rb_done[t] && !rb_start_r[t] && !rb_accept[t] && !mc_req[t];
-      refetch_take[t] = i_refetch[t] && !rb_accept[t] && !mc_req[t] && !rb_act_r[t];
+      refetch_take[t] = i_refetch[t] && !rb_accept[t] && !mc_req[t] && !rb_act_r[t] && !ckstop_r[t];
     end
   end
 
@@ -710,6 +710,9 @@ module wb_recover
     a_fallback_walks :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         fallback[t] && !ev_accept[t] |=> walk_act_r[t]);
+
+    a_ckstop_quiet :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) ckstop_r[t] |=> !kill_r[t].valid);
 
     a_kill_older :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
