@@ -712,9 +712,10 @@ Some recoveries send two kills of the same ``seq``. The first has
        later the same ``seq`` with the refetch at the head PC. A rebuild
        of a thread with no micro-op in flight sends no kill until its next
        micro-op reaches the head. A non-retryable head micro-op that has
-       left on an issue port retires first and the kills fall on the next
-       head. One that has not issued is held from issue for four cycles
-       and is then killed with the rest.
+       left on an issue port retires first, together with the rest of its
+       instruction, and the kills fall on the next instruction. One that
+       has not issued is held from issue for four cycles and is then killed
+       with the rest.
    * - Rollback to X
      - Reason rollback at X, with ``o_rt_rollback[t]``, two cycles after
        the report. An older X within the walk sends another such kill. When the walk has ended, reason

@@ -889,16 +889,18 @@ Retire and hardening
 
 ``wb_commit`` retires from one thread a cycle, alternating when both can
 retire, up to four lanes from the head row of that thread. It retires whole
-instructions only and stops at a lane that is not done, has an exception,
-a result error or an entry parity error. It also stops when a shadow queue
-lacks room after the same cycle's pops, and retires nothing of a thread with
-a pending interrupt. A thread retires nothing in a cycle in which it has a
-kill, whether or not the kill covers the head. The retire select then takes
-the head lanes without the kill compare (``o_head_live`` and ``o_head_bad``
-of ``wb_rob``), which keeps that compare off the retire path. The head
-sequence number that the schedulers compare for execute-at-head is taken
-from the same lanes, because a scheduler drops a killed entry in the kill
-cycle anyway.
+instructions only and stops at a lane that is not done, has an exception, a
+result error or an entry parity error. It also stops when a shadow queue
+lacks room after the same cycle's pops. A thread with a pending interrupt or
+head flush retires nothing, unless its head instruction starts with a
+non-retryable micro-op, which may have issued. That instruction retires
+whole, once all its lanes are done. A thread retires nothing in a cycle in
+which it has a kill, whether or not the kill covers the head. The retire
+select then takes the head lanes without the kill compare (``o_head_live``
+and ``o_head_bad`` of ``wb_rob``), which keeps that compare off the retire
+path. The head sequence number that the schedulers compare for
+execute-at-head is taken from the same lanes, because a scheduler drops a
+killed entry in the kill cycle anyway.
 
 Each thread keeps a retire point R and a hardening point H. R is the
 sequence number of the youngest retired micro-op. A 12-stage delay line
@@ -1188,11 +1190,14 @@ therefore flushed like any other micro-op once the stop has been up for
 four cycles and its flag is still clear. The request is checked again in
 the cycle it is taken, and its kill follows one cycle later, so no packet of
 the head can leave between the decision and the kill. A micro-op whose flag
-is set retires alone despite the pending flush, and the flush falls on the
-next head micro-op. One that raised an exception had no side effect and is
-flushed. An entry parity error on a non-retryable micro-op is a machine
-check. A checkpoint parity error needs no rebuild, because the walk
-replaces the checkpoint (see Recovery).
+is set retires despite the pending flush, together with the rest of its
+instruction, and the flush falls on the first micro-op of the next
+instruction. One that raised an exception had no side effect and is
+flushed. An MMIO load can start an instruction of several micro-ops, so
+retire and the flush then wait until the whole instruction is done. An
+entry parity error on a non-retryable micro-op is a machine check. A
+checkpoint parity error needs no rebuild, because the walk replaces the
+checkpoint (see Recovery).
 
 A flipped source tag in a scheduler entry, a cleared valid or ready bit, a
 cycle in an age matrix, or a neighbor that loses a wakeup or a completion,
@@ -1301,8 +1306,8 @@ A non-retryable micro-op at the head of a thread with an empty window
 whose packet was dropped by the hold, or whose own entry failed its check,
 has not issued. The head flush of its thread kills it after the four
 cycles of the stop, and that kill releases the hold. If its packet left
-before the hold, it completes and retires, and the flush falls on the next
-head micro-op.
+before the hold, it completes and retires with the rest of its instruction,
+and the flush falls on the next instruction.
 
 A late report can name a micro-op inside a multi-micro-op instruction, but
 fetch restarts only at an instruction's PC. The window therefore also names

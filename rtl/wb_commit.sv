@@ -243,6 +243,8 @@ module wb_commit
       logic room_ok;
       logic nonretry_ok;
       logic end_seen;
+      logic [RETIRE_W-1:0] head_inst;
+      logic in_inst;
 
       int_cnt = '0;
       fp_cnt = '0;
@@ -271,15 +273,18 @@ module wb_commit
         lane_mask[t][l] = take[l] && end_seen;
       end
 
-      // a pending interrupt or head flush stops retire, except for a
-      // non-retryable micro-op at the head, which may already have issued and
-      // so must not be killed
+      // lanes of the head instruction
+      in_inst = 1'b1;
+      for (int l = 0; l < RETIRE_W; l++) begin
+        head_inst[l] = in_inst && (LANE_W'(l) >= ret_first[t]);
+        in_inst = in_inst && !(head_inst[l] && head[t][l].inst_end);
+      end
+
+      // A pending interrupt or head flush stops retire. A non-retryable head micro-op may
+      // already have issued, and an MMIO load can start a longer instruction, so the head
+      // instruction still retires whole, in a later cycle if its other lanes are not done.
       if (i_irq[t] || flush_pend[t]) begin
-        if (ret_first_uop[t].nonretry) begin
-          lane_mask[t] &= RETIRE_W'(1) << ret_first[t];
-        end else begin
-          lane_mask[t] = '0;
-        end
+        lane_mask[t] &= ret_first_uop[t].nonretry ? head_inst : '0;
       end
     end
   end
