@@ -367,10 +367,10 @@ interface specification.
        while it was off and the speculative wakeup of a load issued three
        cycles later on the same port fall in one cycle on one wakeup slot.
      - medium
-     - A load issued three cycles after a non-speculative load of its port
-       is non-speculative too.
-     - ``tb_iq_mem`` ``rate_backoff`` and random runs; assertion
-       ``a_one_wake``
+     - A port selects no load in the cycle after a load that it issued in
+       one of the last three cycles of the off time (``load_gap``).
+     - ``tb_iq_mem`` ``rate_backoff``, ``spec_back`` and random runs;
+       assertions ``a_one_wake`` and ``a_gap_kept``
    * - 35
      - An entry is freed by a payload parity error while the other part of
        its store is in the packet stage. A new micro-op written into the

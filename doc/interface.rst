@@ -931,7 +931,10 @@ speculation is turned off from the next cycle for ``REPLAY[15:8]`` x 16
 cycles, and the count restarts. Replays of speculative loads that report
 after speculation is off are counted too. A count that reaches the limit
 while speculation is off starts the off time again. Loads issued while it
-is off wake their dependents on the hit report.
+is off wake their dependents on the hit report. When speculation is back
+on, a memory port issues no load three cycles after a load with a
+destination that it issued in one of the last three cycles of the off
+time.
 
 Requests that meet
 ------------------
@@ -995,4 +998,5 @@ Requests that meet
      - They issue in either order, each on either port, never both in one
        cycle.
    * - Two memory micro-ops ready in one cycle
-     - The older one goes on MEM0, the younger on MEM1.
+     - The older one goes on MEM0, the younger on MEM1. A port that cannot
+       issue a load in that cycle (see APB4 slave) passes over loads.

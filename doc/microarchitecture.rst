@@ -559,9 +559,10 @@ Memory scheduler
 ``wb_iq_mem`` holds ``IQ_MEM_DEPTH`` entries (32, or 12 in the reduced
 build) and feeds ports MEM0 and MEM1. Both ports take every memory class.
 MEM0 selects the oldest ready entry and MEM1 the oldest of the rest, so an
-entry issues at most one packet per cycle. The issue pipeline is the same as
-in the integer queues: select in *s*, payload read and parity check in
-*s* + 1, packet register in *s* + 2. The execute-at-head match is
+entry issues at most one packet per cycle. A port whose ``load_gap`` is
+set passes over loads (see Load-hit speculation). The issue pipeline is
+the same as in the integer queues: select in *s*, payload read and parity
+check in *s* + 1, packet register in *s* + 2. The execute-at-head match is
 registered per entry in ``wb_iq_head``, and an entry marked MMIO by its
 report uses the same match.
 
@@ -872,11 +873,20 @@ which is the record of the previous slot, so the wakeup keeps no copy of the
 thread and sequence number.
 
 Speculation is decided per load at issue. A load issued while speculation
-is off, or three cycles after a non-speculative load of the same port,
-is non-speculative. It owns no poison bit and wakes its dependents on its
-hit report, so a dependent issues in *c* + 7. The second rule keeps a
-non-speculative hit wakeup and a speculative wakeup from meeting on one
-slot when speculation comes back on.
+is on is speculative, and a load issued while it is off is
+non-speculative. A non-speculative load owns no poison bit and wakes its
+dependents on its hit report, so a dependent issues in *c* + 7.
+
+The hit wakeup of a non-speculative load issued on port *m* in *c* goes out
+on ``wake[W_MEM0+m]`` in *c* + 4, where a speculative load issued on the
+same port in *c* + 3 would broadcast. A load with a destination issued in
+one of the last three cycles of the off time therefore sets
+``load_gap[m]`` in *c* + 1, the select cycle of *c* + 3, and port *m*
+selects no load in that cycle, while the other port can still take one.
+Each such load leaves one cycle without a load on its port, so a port
+loses at most three load cycles when speculation comes back on. When speculation goes off the two wakeups cannot meet,
+because the last speculative load broadcasts in the first cycle of the off
+time and the first non-speculative hit report comes four cycles later.
 
 In the build without load-hit speculation (``LOAD_SPEC_EN`` = 0) every load
 is non-speculative, and the poison registers, cancel counts, cancels and
@@ -2042,6 +2052,10 @@ of the cycle in which they are seen.
    * - ``poison_slot`` (``poison_slot_t``)
      - replay, iq_mem
      - The report slot of this cycle, *c* mod 4.
+   * - ``load_gap[m]``
+     - replay, iq_mem
+     - Memory port *m* selects no load in this cycle (see Load-hit
+       speculation).
    * - ``mem_iss_poison[m]``
      - iq_mem, replay
      - Poison of the sources of the packet on memory port *m*.

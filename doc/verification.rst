@@ -735,7 +735,10 @@ Unit testbenches
        (``age_order``), poison kill at issue, in payload, in select and in
        the queue (``poison_stages``), backoff after two cancels
        (``backoff``), the replay rate switching speculation off and on
-       (``rate_backoff``), the MMIO at-head rule (``mmio``), bank-conflict
+       (``rate_backoff``), speculation coming back under a load in nearly
+       every cycle on both ports, where every load from three cycles after
+       the off time must be woken speculatively (``spec_back``), the MMIO
+       at-head rule (``mmio``), bank-conflict
        self-replay (``bank``), a payload bit flip on MEM0 (``parity``)
        and on MEM1 beside an older load on MEM0 (``parity_port1``), both
        checking the port and entry of the report, a kill in

@@ -41,6 +41,9 @@ module wb_iq_mem
     output logic o_iss_err,
     input  logic i_iss_hold,
 
+    // ports that select no load this cycle
+    input logic [NUM_MEM_PORTS-1:0] i_load_gap,
+
     output err_rpt_t o_err
 );
 
@@ -193,6 +196,7 @@ module wb_iq_mem
   logic          [     RENAME_W-1:0][      DEPTH-1:0]               lane_wr;
 
   // select stage
+  logic          [        DEPTH-1:0]                                is_load;
   logic          [      NUM_SEL-1:0][      DEPTH-1:0]               request;
   logic          [      NUM_SEL-1:0][      DEPTH-1:0]               grant;
   logic          [      NUM_SEL-1:0]                                sel_any;
@@ -505,10 +509,15 @@ module wb_iq_mem
     assign unused_poison = ^{poison_nxt, cancelled, sel_poison, i_poison_clear, src_woken};
   end
 
-  // select, every port takes every class, and nothing under an issue hold
+  // select, every port takes every class, no load in its load gap and nothing under an issue
+  // hold
   always_comb begin
+    for (int e = 0; e < DEPTH; e++) begin
+      is_load[e] = entry_r[e].core.cls == CL_LOAD;
+    end
     for (int p = 0; p < NUM_SEL; p++) begin
-      request[p] = i_iss_hold ? '0 : part_req[PART_A] | part_req[PART_D];
+      request[p] = i_iss_hold ? '0 : (part_req[PART_A] | part_req[PART_D])
+                                     & ~(i_load_gap[p] ? is_load : '0);
     end
   end
 
@@ -990,6 +999,13 @@ module wb_iq_mem
        && i_lsu_rpt_valid[m])
       |-> (i_lsu_rpt[m].seq == entry_r[g_ring[m].now.index].core.seq))
     else $error("report on port %0d names another load", m);
+  end
+
+  for (genvar p = 0; p < NUM_SEL; p++) begin : g_gap_chk
+    a_gap_selects_no_load :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_load_gap[p] |-> ((grant[p] & is_load) == '0))
+    else $error("port %0d selected a load in its load gap", p);
   end
 
   // issue hold

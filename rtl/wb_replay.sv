@@ -24,6 +24,7 @@ module wb_replay
     output wake_t        [NUM_MEM_PORTS-1:0] o_wake,
     output poison_t                          o_poison_kill,
     output poison_t                          o_poison_clear,
+    output logic         [NUM_MEM_PORTS-1:0] o_load_gap,
     output logic                             o_spec_en,
     output logic                             o_evt_replay
 );
@@ -46,12 +47,10 @@ module wb_replay
 
   poison_slot_t                                      slot_r;
   poison_slot_t                                      slot_prev;
-  poison_slot_t                                      slot_next;
   logic         [NUM_MEM_PORTS-1:0][LSU_RPT_LAT-1:0] rec_valid_r;
   load_rec_t    [NUM_MEM_PORTS-1:0][LSU_RPT_LAT-1:0] rec_r;
   logic         [NUM_MEM_PORTS-1:0][LSU_RPT_LAT-1:0] rec_killed;
   logic         [NUM_MEM_PORTS-1:0]                  load_iss;
-  logic         [NUM_MEM_PORTS-1:0]                  spec_now;
   logic                                              spec_en_r;
   wake_t        [NUM_MEM_PORTS-1:0]                  spec_wake;
   wake_t        [NUM_MEM_PORTS-1:0]                  hit_wake;
@@ -68,15 +67,11 @@ module wb_replay
   end
 
   assign slot_prev = slot_r - POISON_SLOT_W'(1);
-  assign slot_next = slot_r + POISON_SLOT_W'(1);
   assign o_poison_slot = slot_r;
 
-  // a load goes speculative unless a non-speculative hit wakeup of this port would meet its
-  // wakeup, which is the load issued LSU_RPT_LAT - 1 cycles earlier
   always_comb begin
     for (int m = 0; m < NUM_MEM_PORTS; m++) begin
       load_iss[m] = i_iss_valid[m] && (i_iss_pkt[m].cls == CL_LOAD);
-      spec_now[m] = spec_en_r && !(rec_valid_r[m][slot_next] && !rec_r[m][slot_next].spec);
       for (int k = 0; k < LSU_RPT_LAT; k++) begin
         rec_killed[m][k] = rec_valid_r[m][k] && kill_hit(i_kill, rec_r[m][k].tid, rec_r[m][k].seq);
       end
@@ -114,7 +109,7 @@ module wb_replay
 
       // a one-thread build keeps no thread, and a build without FP no tag domain bit
       always_ff @(posedge rec_clk) begin
-        rec_q.spec <= spec_now[m];
+        rec_q.spec <= spec_en_r;
         rec_q.tid <= (NUM_THREADS > 1) ? i_iss_pkt[m].tid : '0;
         rec_q.seq <= i_iss_pkt[m].seq;
         rec_q.dst_valid <= i_iss_pkt[m].dst_valid;
@@ -166,6 +161,7 @@ module wb_replay
     logic    [              7:0] replay_cnt_nxt;
     logic    [        OFF_W-1:0] off_cnt_r;
     logic                        trip;
+    logic    [NUM_MEM_PORTS-1:0] load_gap_r;
 
     // speculative wakeup one cycle after the packet, dropped with a cancel or a kill
     always_ff @(posedge i_clk) begin
@@ -173,7 +169,7 @@ module wb_replay
         wake_valid_r <= '0;
       end else begin
         for (int m = 0; m < NUM_MEM_PORTS; m++) begin
-          wake_valid_r[m] <= load_iss[m] && spec_now[m] && i_iss_pkt[m].dst_valid;
+          wake_valid_r[m] <= load_iss[m] && spec_en_r && i_iss_pkt[m].dst_valid;
         end
       end
     end
@@ -229,6 +225,21 @@ module wb_replay
       end
     end
 
+    // The speculative wakeup of a load issued three cycles after a non-speculative load of its
+    // port would fall on that load's hit wakeup. Each load issued in the last three cycles of
+    // the off time therefore keeps its port from selecting a load in the next cycle.
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        load_gap_r <= '0;
+      end else begin
+        for (int m = 0; m < NUM_MEM_PORTS; m++) begin
+          load_gap_r[m] <= load_iss[m] && !spec_en_r && i_iss_pkt[m].dst_valid
+                           && (off_cnt_r < OFF_W'(LSU_RPT_LAT));
+        end
+      end
+    end
+
+    assign o_load_gap     = load_gap_r;
     assign o_poison_kill  = poison_kill;
     assign o_poison_clear = poison_clear;
     assign o_evt_replay   = |poison_kill;
@@ -239,6 +250,15 @@ module wb_replay
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
         !(spec_wake[m].valid && hit_wake[m].valid))
       else $error("speculative and hit wakeups meet on memory port %0d", m);
+
+      a_gap_kept :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !(load_iss[m] && spec_en_r && i_iss_pkt[m].dst_valid
+          && rec_valid_r[m][slot_r+POISON_SLOT_W'(1)]
+          && !rec_r[m][slot_r+POISON_SLOT_W'(1)].spec
+          && rec_r[m][slot_r+POISON_SLOT_W'(1)].dst_valid))
+      else
+        $error("speculative load on memory port %0d three cycles after a non-speculative one", m);
     end
 
     a_kill_clear_apart :
@@ -247,6 +267,7 @@ module wb_replay
 `endif
   end else begin : g_no_spec
     assign spec_en_r = 1'b0;
+    assign o_load_gap = '0;
     assign spec_wake = '0;
     assign o_poison_kill = '0;
     assign o_poison_clear = '0;

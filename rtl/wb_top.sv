@@ -557,6 +557,7 @@ module wb_top
   // memory scheduler
   poison_t [NUM_MEM_PORTS-1:0] mem_iss_poison;
   wake_t   [NUM_MEM_PORTS-1:0] mem_wake;
+  logic    [NUM_MEM_PORTS-1:0] load_gap;
   logic                        load_spec_on;
   logic                        evt_replay;
 
@@ -583,6 +584,7 @@ module wb_top
       .o_iss_cancel   (o_iss_cancel[P_MEM1:P_MEM0]),
       .o_iss_err      (iss_err_mem),
       .i_iss_hold     (iss_hold),
+      .i_load_gap     (load_gap),
       .o_err          (err[4])
   );
 
@@ -603,6 +605,7 @@ module wb_top
       .o_wake          (mem_wake),
       .o_poison_kill   (poison_kill),
       .o_poison_clear  (poison_clear),
+      .o_load_gap      (load_gap),
       .o_spec_en       (load_spec_on),
       .o_evt_replay    (evt_replay)
   );

@@ -97,6 +97,7 @@ module tb_iq_mem;
   poison_t                                      poison_clear;
   logic                                         spec_en;
   logic                                         evt_replay;
+  logic     [NUM_MEM_PORTS-1:0]                 load_gap;
 
   always_comb begin
     wake = tb_wake;
@@ -127,6 +128,7 @@ module tb_iq_mem;
       .o_iss_cancel   (iss_cancel),
       .o_iss_err      (iss_err),
       .i_iss_hold     (iss_hold),
+      .i_load_gap     (load_gap),
       .o_err          (err)
   );
 
@@ -146,6 +148,7 @@ module tb_iq_mem;
       .o_wake          (mem_wake),
       .o_poison_kill   (poison_kill),
       .o_poison_clear  (poison_clear),
+      .o_load_gap      (load_gap),
       .o_spec_en       (spec_en),
       .o_evt_replay    (evt_replay)
   );
@@ -866,6 +869,33 @@ module tb_iq_mem;
     return tag;
   endfunction
 
+  // loads issued from spec_from on and those of them woken in the next cycle, sampled at the
+  // clock edge
+  bit                        spec_watch;
+  int                        spec_from;
+  int                        spec_loads;
+  int                        spec_woken;
+  logic  [NUM_MEM_PORTS-1:0] load_prev;
+  ptag_t [NUM_MEM_PORTS-1:0] load_tag_prev;
+
+  always @(posedge clk) begin
+    if (rst_n && spec_watch) begin
+      for (int p = 0; p < NUM_MEM_PORTS; p++) begin
+        if (load_prev[p] && (cycle > spec_from)) begin
+          spec_loads++;
+          if (mem_wake[p].valid && (mem_wake[p].tag == load_tag_prev[p])
+              && (mem_wake[p].poison != '0)) begin
+            spec_woken++;
+          end
+        end
+        load_prev[p] = iss_valid[p] && (iss_pkt[p].cls == CL_LOAD) && iss_pkt[p].dst_valid;
+        load_tag_prev[p] = iss_pkt[p].dst;
+      end
+    end else begin
+      load_prev = '0;
+    end
+  end
+
   // directed tests
   task automatic test_store_split();
     int s0;
@@ -1099,6 +1129,71 @@ module tb_iq_mem;
     drain("rate_backoff", 200);
     replay_limit = '0;
     end_test("rate_backoff");
+  endtask
+
+  // A dense stream of independent loads keeps both ports issuing a load in nearly every cycle.
+  // Two misses turn speculation off for 16 cycles, and from three cycles after it is back every
+  // load must be woken speculatively in the cycle after its packet.
+  task automatic test_spec_back();
+    int load;
+    int written;
+    int on_cycle;
+    bit was_off;
+    start_test();
+    replay_limit = 8'd2;
+    replay_backoff = 8'd1;
+    window_pct = 100;
+    room_seen = '{0, 0};
+    lanes_sent = '{0, 0};
+    spec_from = NEVER;
+    spec_loads = 0;
+    spec_woken = 0;
+    spec_watch = 1'b1;
+    written = 0;
+    on_cycle = -1;
+    was_off = 1'b0;
+    for (int c = 0; c < 200; c++) begin
+      int n;
+      n = 0;
+      if ((c < 160) && (room_seen[0] >= lanes_sent[0] + lanes_sent[1] + 2)) begin
+        n = 2;
+        for (int l = 0; l < n; l++) begin
+          load = add_load(l, 0, ready_tag());
+          if ((written == 0) || (written == 4)) begin
+            forced[load] = '{OUT_MISS};
+          end
+          written++;
+        end
+      end
+      room_seen[0]  = room_seen[1];
+      lanes_sent[0] = lanes_sent[1];
+      room_seen[1]  = int'(free_cnt);
+      lanes_sent[1] = n;
+      step();
+      was_off |= !spec_en;
+      if (was_off && spec_en && (on_cycle < 0)) begin
+        on_cycle = cycle;
+        spec_from = cycle + LSU_RPT_LAT - 1;
+      end
+    end
+    spec_watch = 1'b0;
+    if (!was_off) begin
+      fail("speculation never went off");
+    end else if (on_cycle < 0) begin
+      fail("speculation did not come back");
+    end
+    if (spec_loads < 64) begin
+      fail($sformatf("only %0d loads issued after speculation came back", spec_loads));
+    end
+    if (spec_woken != spec_loads) begin
+      fail($sformatf("%0d of %0d loads after speculation came back were not woken speculatively",
+                     spec_loads - spec_woken, spec_loads));
+    end
+    $display("spec_back: speculation back in cycle %0d, %0d loads after it, %0d woken speculatively",
+             on_cycle, spec_loads, spec_woken);
+    drain("spec_back", 200);
+    replay_limit = '0;
+    end_test("spec_back");
   endtask
 
   // the first mmio report holds the load until it is at the head with an empty window
@@ -1743,6 +1838,7 @@ module tb_iq_mem;
     pct_mmio = 0;
     pct_kill = 0;
     writes_on = 1'b0;
+    spec_watch = 1'b0;
     flip_entry = 0;
     do_reset();
 
@@ -1790,6 +1886,8 @@ module tb_iq_mem;
     test_valid_set();
     do_reset();
     test_kill_stages();
+    do_reset();
+    test_spec_back();
     do_reset();
     test_random(1, 4000, 2);
     do_reset();
