@@ -832,9 +832,9 @@ interface specification.
      - high
      - The rebuild waits only while the window is empty and the micro-op
        has no exception, because only then can it have issued. In that case
-       it retires alone under the pending rebuild, as under a pending
-       interrupt, and the flush falls on the next head. Otherwise it is
-       flushed.
+       it retires with the rest of its instruction under the pending
+       rebuild, as under a pending interrupt, and the flush falls on the
+       next instruction. Otherwise it is flushed.
      - ``err_map_nonretry``
 
 Review of the area revision
