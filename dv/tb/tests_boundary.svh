@@ -173,6 +173,11 @@
     reset_dut(8);
     hang_reported = 1'b0;
     run(4000);
+
+    // the refetch after the last kill retires within the watchdog limit
+    for (int i = 0; i < env.hang_limit && !hang_reported && (ord_pending || ord_await_pc.size() > 0);
+         i++)
+      run(1);
     ord_watch = 1'b0;
     $display("%s: ordering violations by lane of the first micro-op %0d %0d %0d %0d, kills %0d, %0d to %0d cycles after the report, thread 0 retired %0d",
              tag, ord_cases[0], ord_cases[1], ord_cases[2], ord_cases[3], ord_kills,
