@@ -750,9 +750,10 @@ module wb_dispatch
         && !(o_rob_alloc && (o_rob_alloc_tid == tid_t'(t)))
         && !((o_iq_wr_valid != '0) && (d2_tid_r == tid_t'(t))));
 
+    // a group without a scheduler lane takes no entry, so it may pass a thread over its cap
     a_iq_cap :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        pick_valid && (pick_tid == tid_t'(t)) |->
+        pick_valid && (pick_tid == tid_t'(t)) && (taken_issue != '0) |->
         (occupancy[t] + OCC_W'(pipe_thread_r[t]) + OCC_W'(taken_issue))
         <= OCC_W'(i_caps[t].iq_cap));
 
