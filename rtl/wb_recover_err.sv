@@ -31,8 +31,6 @@ module wb_recover_err
     output err_rpt_t                   o_err
 );
 
-  localparam int PORT_W = $clog2(NUM_PORTS);
-
   // reports of the last cycle
   logic     [   NUM_PORTS-1:0]                rpt_valid_r;
   tid_t     [   NUM_PORTS-1:0]                rpt_tid_r;
@@ -179,7 +177,7 @@ module wb_recover_err
         if ((late[t][p] || unknown[t][p] || in_flight[t][p]) && !keep_unknown) begin
           err_nxt.valid = 1'b1;
           err_nxt.src = unknown[t][p] ? ES_UNKNOWN_TAG : ES_RESULT;
-          err_nxt.index = 8'(PORT_W'(p));
+          err_nxt.index = 8'(p);
           err_nxt.tid_known = 1'b1;
           err_nxt.tid = rpt_tid_r[p];
         end
@@ -247,17 +245,28 @@ module wb_recover_err
   localparam int HOLD_MAX = 3 + SHADOW_DEPTH / WALK_W + 2;
 
   // A head flush may wait for an issued non-retryable head micro-op to complete and retire,
-  // which the LSU times, so the cycles from the flush request to its kill are not counted.
+  // which the LSU times, or for a walk of its thread, which takes the thread's reorder-buffer
+  // read port from the head, so the cycles from the flush request to its kill are not counted.
+  // A younger kill leaves the flush pending, so the wait ends only with a kill of every
+  // unretired micro-op of the thread, the flush itself or a rollback or machine check.
   logic [NUM_THREADS-1:0] flush_wait_r;
+  logic [NUM_THREADS-1:0] flush_end;
   int unsigned hold_cycles;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      flush_end[t] = i_ckstop[t] || (i_thread_rows[t] == '0) || (i_kill[t].valid &&
+          (!i_kill[t].keep_rows || !seq_older(i_retire_seq[t] + 1'b1, i_kill[t].seq)));
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       flush_wait_r <= '0;
     end else begin
       for (int t = 0; t < NUM_THREADS; t++) begin
-        flush_wait_r[t] <= o_act[t].head_flush || (flush_wait_r[t] && (iss_err || hold_r) &&
-            !i_kill[t].valid && !i_ckstop[t] && (i_thread_rows[t] != '0));
+        flush_wait_r[t] <= o_act[t].head_flush ||
+            (flush_wait_r[t] && (iss_err || hold_r) && !flush_end[t]);
       end
     end
   end
