@@ -1639,8 +1639,13 @@ rollback in the microarchitecture document). Behind an MMIO load that wait
 is as long as the LSU takes, and only the head-hang limit bounds it. In
 ``nrhold`` on the full build (seeds 1 and 2), with the failing check in
 the other thread's entry in the MMIO load's select cycle, holds of 31, 40
-and 45 cycles were measured. ``a_hold_bounded`` therefore does not count the cycles from a
-head flush request of ``wb_recover_err`` to the next kill of that thread.
+and 45 cycles were measured. Nor does it cover a head flush that waits for
+the walk of a younger kill of its thread, such as an ordering violation,
+because the walk takes the thread's reorder-buffer read port from the head.
+``a_hold_bounded`` therefore does not count the cycles from a head flush
+request of ``wb_recover_err`` to the first kill that leaves that thread
+nothing unretired, which is the flush itself or a rollback or machine check
+that overtakes it. A younger kill leaves the flush pending.
 
 Protocol models
 ---------------
