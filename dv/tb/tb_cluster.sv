@@ -802,7 +802,8 @@ module tb_cluster
       foreach (errs.late[i]) begin
         if (errs.late[i].state == LATE_SCHEDULED && errs.late[i].present <= cyc + 1) begin
           for (int p = NUM_PORTS - 1; p >= 0; p--) begin
-            if (!busy[p] && (FP_EN || p < P_FP0)) begin
+            if (!busy[p] && (FP_EN || p < P_FP0) && (errs.late_port < 0 || p == errs.late_port))
+            begin
               cmpl_t c;
               c = '0;
               c.tid = tid_t'(errs.late[i].tid);

@@ -1666,6 +1666,7 @@ module tb_top;
   `include "tests_nrhold.svh"
   `include "tests_corner.svh"
   `include "tests_starve.svh"
+  `include "tests_limits.svh"
   // these tests reach into engine state that a netlist does not keep
 `ifndef WB_GATE
   `include "tests_robpar.svh"
@@ -2129,6 +2130,11 @@ module tb_top;
       "hang_collide": test_hang_collide();
       "spec_chain": test_spec_chain();
       "ckpt_ends_walk": test_ckpt_ends_walk();
+      "spec_return": test_spec_return();
+      "cap_noentry": test_cap_noentry();
+      "flip_iq_ordv": test_flip_iq_ordv();
+      "ckstop_quiet": test_ckstop_quiet();
+      "err_synd_ports": test_err_synd_ports();
       default:
       if (name.len() > 3 && name.substr(0, 2) == "rv_") test_rv_prog(name.substr(3, name.len() - 1));
       else env.fail($sformatf("unknown test %s", name));

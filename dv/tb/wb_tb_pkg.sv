@@ -955,6 +955,9 @@ package wb_tb_pkg;
     bit sync_mispredict;
     int sync_tid;
 
+    // late reports go only on this completion port when it is not negative
+    int late_port = -1;
+
     // observed history of retired micro-ops, per thread, with retire cycles
     retired_uop_t history[NUM_THREADS][$];
     seq_t harden[NUM_THREADS];
@@ -980,6 +983,7 @@ package wb_tb_pkg;
       late.delete();
       cluster_err_at.delete();
       last_hit.delete();
+      late_port = -1;
       for (int t = 0; t < NUM_THREADS; t++) begin
         history[t].delete();
         harden[t] = '1;
@@ -1570,6 +1574,13 @@ package wb_tb_pkg;
     int fill_max = 40;
     bit ordv_en = 1'b1;
 
+    // Forced outcomes. nth_kind names a load packet by its count from the start of the run
+    // (1 for the first), and addr_fill makes the next load of a doubleword ({tid, address})
+    // miss with that fill delay, once.
+    lsu_kind_e nth_kind[longint];
+    longint nth_issue[longint];
+    int addr_fill[logic [XLEN:0]];
+
     // statistics
     longint loads;
     longint hits;
@@ -1669,6 +1680,11 @@ package wb_tb_pkg;
       end else begin
         roll = $urandom_range(0, 99);
         kind = (roll < bank_pct) ? LSU_BANK : (roll < bank_pct + miss_pct) ? LSU_MISS : LSU_HIT;
+        if (nth_kind.exists(loads)) begin
+          kind = nth_kind[loads];
+          nth_issue[loads] = cyc;
+        end
+        if (addr_fill.exists({pkt.tid, addr})) kind = LSU_MISS;
         if (kind == LSU_BANK) banks++;
         else begin
           value = load_value(pkt.tid, pkt.seq, addr);
@@ -1695,6 +1711,10 @@ package wb_tb_pkg;
 
       if (fills) begin
         fill_due = cyc + LSU_RPT_LAT + $urandom_range(fill_min, fill_max);
+        if (!mmio && addr_fill.exists({pkt.tid, addr})) begin
+          fill_due = cyc + LSU_RPT_LAT + addr_fill[{pkt.tid, addr}];
+          addr_fill.delete({pkt.tid, addr});
+        end
         fill.due = fill_due;
         fill.iss = cyc;
         fill.port = port;
