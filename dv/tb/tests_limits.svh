@@ -254,13 +254,14 @@
   // Behind it thread 0 runs a dependent chain of one-cycle micro-ops, one select a cycle,
   // and thread 1 a store whose address waits on a second miss, a younger load of the same
   // doubleword and enough independent work to fill its reorder-buffer cap, so that the
-  // ordering violation walks about 23 rows. Thread 0 starts later, because its reorder-buffer
-  // cap ends the chain about 85 cycles after its start.
+  // ordering violation walks about 23 rows. Thread 0 starts once thread 1 has filled its
+  // rows. Its chain then fills the integer queues, and from there it renames one link a
+  // row, so its reorder-buffer cap ends the chain about 60 cycles after its start.
   localparam int ORDV_T = NUM_THREADS - 1;
   localparam int ORDV_HEAD_FILL = 300;
   localparam int ORDV_STORE_FILL = 40;
 
-  localparam int ORDV_LEAD = 20;
+  localparam int ORDV_LEAD = 30;
 
   vaddr_t ordv_load_pc;
   longint ordv_start;
@@ -297,7 +298,7 @@
     hang_reported = 1'b0;
     env.n_printed = 0;
     reset_dut(8);
-    u_apb.write(12'h010, {16'd0, 8'd12, 8'd88}, 4'b0011, err);
+    u_apb.write(12'h010, {16'd0, 8'd96, 8'd88}, 4'b0011, err);
     u_apb.write(12'h014, {16'd0, 8'd96, 8'd100}, 4'b0011, err);
     lim_clear();
     lim_armed = 1'b1;
@@ -473,12 +474,19 @@
     end
     env.mem.miss_pct = 0;
     env.mem.bank_pct = 0;
-    // every thread retires before the limit drops, so its machine check has a PC to name
+    // Every thread retires before the limit drops, so that its machine check has a PC to
+    // name. A steady stream retires in every cycle, so the front end pauses while HANG is
+    // written, and the first micro-op after the pause waits at the head.
     reset_dut(8);
     run(100);
-    for (int t = 0; t < NUM_THREADS; t++) expect_retired(t, 20);
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      expect_retired(t, 20);
+      env.fe_enable[t] = 1'b0;
+    end
+    run(40);
     u_apb.write(REG_HANG, 32'd1, 4'b0011, err);
     u_apb.expect_read(REG_HANG, 32'd1, 1'b0, "HANG");
+    for (int t = 0; t < NUM_THREADS; t++) env.fe_enable[t] = 1'b1;
     all = 1'b0;
     for (int i = 0; i < 3000 && !all; i++) begin
       @(negedge i_clk);
@@ -529,15 +537,19 @@
     reset_dut(8);
     run(200);
     for (int p = 0; p < ports; p++) begin
-      // the front end pauses, so the ports are quiet when the report goes out
+      // the front end pauses, and the report waits for a cycle with no issue and no
+      // completion due on its port
       env.fe_enable[0] = 1'b0;
-      run(3);
       pick = -1;
-      foreach (errs.history[0][j]) begin
-        automatic retired_uop_t u = errs.history[0][j];
-        if (env.prog[0].fetch(u.pc).uop[0].cls == CL_LOAD && errs.unhardened(0, u.seq) &&
-            u.retire_cycle + HARDEN_DELAY >= cyc + MARGIN)
-          pick = j;
+      for (int i = 0; i < 40 && pick < 0; i++) begin
+        @(negedge i_clk);
+        if (o_iss_valid != '0 || u_cluster.pending[p].size() > 0) continue;
+        foreach (errs.history[0][j]) begin
+          automatic retired_uop_t u = errs.history[0][j];
+          if (env.prog[0].fetch(u.pc).uop[0].cls == CL_LOAD && errs.unhardened(0, u.seq) &&
+              u.retire_cycle + HARDEN_DELAY >= cyc + MARGIN)
+            pick = j;
+        end
       end
       if (pick < 0) begin
         env.fail($sformatf("port %0d: no retired load with %0d cycles of its window left", p,
