@@ -1667,6 +1667,7 @@ module tb_top;
   `include "tests_corner.svh"
   `include "tests_starve.svh"
   `include "tests_boundary.svh"
+  `include "tests_limits.svh"
   // these tests reach into engine state that a netlist does not keep
 `ifndef WB_GATE
   `include "tests_robpar.svh"
@@ -2133,6 +2134,11 @@ module tb_top;
       "ordv_first": test_ordv_first();
       "mmio_instr_flush": test_mmio_instr(1'b0);
       "mmio_instr_irq": test_mmio_instr(1'b1);
+      "spec_return": test_spec_return();
+      "cap_noentry": test_cap_noentry();
+      "flip_iq_ordv": test_flip_iq_ordv();
+      "ckstop_quiet": test_ckstop_quiet();
+      "err_synd_ports": test_err_synd_ports();
       default:
       if (name.len() > 3 && name.substr(0, 2) == "rv_") test_rv_prog(name.substr(3, name.len() - 1));
       else env.fail($sformatf("unknown test %s", name));
