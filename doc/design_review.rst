@@ -1334,3 +1334,129 @@ architecture and the plan.
        to the head-hang flush. The age bits stay without parity, as in the
        integer queues.
      - ``tb_iq_fp`` state cases, ``flip_fp_state`` (full, one-thread)
+
+Faults found at the ports
+-------------------------
+
+These faults were found by directed cases worked at the ports against the
+specification, each given as stimulus, cycle, expected and seen outcome.
+Rows 117 to 120 were found while the others were mended and are open.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run that covers it
+   * - 110
+     - An ordering violation names micro-op 1, 2 or 3 of an instruction
+       that starts at lane 0 of its row. The kill starts at the load, the
+       older micro-ops of the instruction stay live without their
+       instruction end, and the thread retires nothing more until a head
+       hang flush, or never with ``HANG`` at 0.
+     - high
+     - The first micro-op of the load's instruction starts at lane 0 and
+       moves past every instruction end ahead of the load, since an
+       instruction never spans rows. The refetch PC follows the same lane.
+     - ``ordv_first`` (full, one-thread, reduced), ``mem_ordv``
+   * - 111
+     - An issued MMIO load starts an instruction of two micro-ops, and a
+       head flush or an interrupt is pending. The load retires alone, the
+       flush or the trap falls on the store, and the refetch or the
+       handler's return performs the access a second time.
+     - high
+     - Under a pending flush or interrupt, a head instruction whose first
+       micro-op is non-retryable retires whole, in a later cycle if its
+       other micro-ops are not done, and the flush or the interrupt falls
+       on the next instruction.
+     - ``mmio_instr_flush``, ``mmio_instr_irq`` (full, one-thread,
+       reduced)
+   * - 112
+     - After a replay backoff, a load stayed non-speculative when the load
+       issued three cycles earlier on its port was, so a port that issues
+       a load every third cycle kept speculation off for as long as the
+       stream lasted. No dependent issued at the load-to-use latency again.
+     - high
+     - Every load issued while speculation is on is speculative. A load
+       with a destination issued in the last three cycles of the off time
+       keeps its port from selecting a load in the next cycle, so its hit
+       wakeup never meets a speculative wakeup.
+     - ``spec_return`` (full, reduced), ``tb_iq_mem`` ``spec_back``,
+       ``a_gap_kept``, ``a_one_wake``
+   * - 113
+     - A thread over a newly written scheduler cap renames a NOP (or an FP
+       micro-op of a build without FP), which takes no entry, and
+       ``a_iq_cap`` fires on the legal rename.
+     - low
+     - The cap assertion applies only to groups that take a scheduler
+       entry.
+     - ``cap_noentry`` (full, reduced), ``cap_stress``
+   * - 114
+     - A payload error gives both threads with empty windows a head flush,
+       and thread 1's ordering-violation kill, younger than the pending
+       flush, ended the flush's exemption from ``a_hold_bounded`` while the
+       flush waited for the walk. The assertion fired at 17 cycles.
+     - medium
+     - The exemption ends only at a kill that leaves the thread nothing
+       unretired, at check-stop, or when the thread holds no row. The
+       bound stays at 17 cycles.
+     - ``flip_iq_ordv``, ``err_hold_rollback``
+   * - 115
+     - With ``HANG`` at 1, a hang flush and the machine check of the
+       second hang name the same micro-op. One cycle after the
+       machine-check kill the check-stopped thread got a second kill, with
+       a refetch at its head PC.
+     - medium
+     - The pending head flush no longer matches a machine-check kill, and
+       ``wb_recover`` takes no refetch of a check-stopped thread.
+       Assertions ``a_ckstop_quiet``, ``a_ckstop_no_refetch`` and
+       ``a_ckstop_no_trap``.
+     - ``ckstop_quiet`` (full, reduced), ``hang_mcheck``
+   * - 116
+     - A late result error on completion ports 4 to 7 logged index 252 to
+       255 in ``SYND``, because the narrowed loop index kept its sign.
+     - low
+     - The index is the port number cast from the loop index directly.
+       Every other narrowing of a signed value in the RTL was checked for
+       a later widening, and none had one.
+     - ``err_synd_ports`` (full, reduced)
+   * - 117
+     - An MMIO load is performed, and a later micro-op of its instruction
+       raises an exception. Without a pending flush the exception trap
+       kills the performed load. With a pending head flush the flush
+       waits for the instruction, which can never retire, until the hang
+       check ends it in a machine check (never with ``HANG`` at 0).
+     - high
+     - Open. An exception after an outside side effect inside one
+       instruction has no outcome that both retries nothing and traps
+       precisely, and the specification does not yet name one.
+     - none
+   * - 118
+     - A result error or an entry parity error on a later micro-op of an
+       instruction whose MMIO load was performed starts a retry or a
+       rebuild that kills the performed load, because the non-retryable
+       checks look only at the failing lane.
+     - high
+     - Open. The checks must cover the whole head instruction, and the
+       room hold of retire must widen with them.
+     - none
+   * - 119
+     - A thread over its scheduler cap that presents only NOPs is not
+       eligible at thread select, because eligibility asks lane 0 to fit
+       the scheduler cap. The starvation guard does not count it, and it
+       can lose every pick to the other thread.
+     - low
+     - Open. Eligibility should test the scheduler cap only when lane 0
+       takes an entry.
+     - none
+   * - 120
+     - A machine check before any micro-op of the thread has retired has
+       no last retired micro-op to name, and the trap PC is then not
+       defined by the specification. The testbench's expected PC is not
+       defined either.
+     - low
+     - Open. The tests of check-stop let every thread retire first.
+     - ``ckstop_quiet``

@@ -451,6 +451,59 @@ its reason.
        cancel against its own readiness record. At least 50 loads and 50
        FP packets must be cancelled, and 10 dependents must be renamed in
        the cycle of their load's miss or bank-conflict report.
+   * - ``ordv_first``
+     - full, one-thread, reduced
+     - A store whose address waits on two multiplies is passed by a load
+       inside the next instruction, which a branch makes start at lane 0
+       of its row. In one segment each the load is micro-op 1, 2 and 3,
+       and in a fourth the instruction starts at lane 1. The first kill
+       after each ordering violation must name micro-op 0 of the
+       instruction with reason ordering violation and the refetch at its
+       PC, nothing of the instruction may retire before it, and the
+       refetched instruction must retire.
+   * - ``mmio_instr_flush``, ``mmio_instr_irq``
+     - full, one-thread, reduced
+     - An instruction of an MMIO load and a store of its value, with
+       ``i_cluster_err`` (flush) or ``i_irq[0]`` (interrupt) raised 2 to 13
+       cycles after the load's issue at the head. The load must retire in
+       one group with its store and exactly once, the device counter must
+       move by one, no kill may cover either micro-op, and the flush or the
+       interrupt must fall on the next instruction.
+   * - ``spec_return``
+     - full, reduced
+     - Thread 0 alone, ``REPLAY`` at 0x0102, both memory ports issuing a
+       load in nearly every cycle, and the fifth and ninth load packets
+       missing. Dependents of loads issued while speculation is off must
+       not issue before the hit report, and at least one dependent of a
+       hit issued in the 300 cycles after the off time must issue four
+       cycles after its load.
+   * - ``cap_noentry``
+     - full, reduced
+     - After a miss and ten dependent loads, ``CAP_T0`` gets a scheduler
+       cap of 2, and the front end presents NOPs (and, in the reduced
+       build, FMAs, which trap). At least one such lane must be renamed
+       over the cap, with no assertion, and the program must end correct.
+   * - ``flip_iq_ordv``
+     - full
+     - Both windows empty, thread 1 takes an ordering violation whose walk
+       covers about 23 rows, and one payload parity bit of a thread 0
+       entry is flipped from two cycles before the LSU report to four
+       after it, one run per offset. No assertion may fire, the issue hold
+       must end by the later flush kill, each thread must get its rollback
+       flush and refetch, ``SYND`` must log ``ES_IQ_PAYLOAD`` as a
+       corrected error, and both threads must end correct.
+   * - ``ckstop_quiet``
+     - full, reduced
+     - ``HANG`` at 1 with every thread running loads that hit, after each
+       thread has retired. After a thread's machine-check kill no kill,
+       refetch or trap of that thread may follow, ``o_rt_ckstop`` must
+       stay high, and ``SYND`` must log ``ES_HANG``.
+   * - ``err_synd_ports``
+     - full (ports 0 to 7), reduced (ports 0 to 5)
+     - One late ``res_err`` per completion port, each naming a retired,
+       unhardened load. Each must roll the thread back to the load and log
+       ``ES_RESULT`` with the port as index, and ``SYND_CLR`` clears it
+       before the next.
    * - ``rv_sort``, ``rv_checksum``, ``rv_muldiv``, ``rv_branchy``,
        ``rv_calls``, ``rv_straight``
      - full, one-thread
@@ -1049,7 +1102,9 @@ The test prints the counts per array and ``MEASURE T4 <percent> of <N>``
 and fails below 99%. ``+FLIPS=<n>`` sets the number of flips (20 by
 default). The testbench's cycle watchdog limits one run to about 250
 segments, so 2,000 flips take several seeds. ``make t4`` runs seeds 1 to
-10 of 200 flips each and prints the total.
+10 of 200 flips each and prints the total. It fails when a seed exits with
+an error, prints no T4 line or ran another number of flips, and when fewer
+than 99% of all flips end correct or machine-checked.
 
 A random flip seldom meets the head of a thread. ``flip_rob_heads``
 therefore inverts the mapping parity bit of the first live head entry of
