@@ -393,5 +393,7 @@
     mmi_watch = 1'b0;
     $display("MMIO accesses %0d, MMIO loads retired %0d, interrupts %0d", env.mem.mmio_ctr[0],
              env.refm[0].mmio_loads, env.irq_count[0]);
-    expect_retired(0, 300);
+    // every case retires its own pass of ten micro-ops, and each pass waits for an empty
+    // window and an MMIO fill, so the count is bounded by the cases, not by the run length
+    expect_retired(0, $size(delays) * 10);
   endtask
