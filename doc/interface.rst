@@ -130,8 +130,9 @@ Every port is synchronous to the rising edge of ``i_clk`` (period 2,600 ps).
 The neighbors launch from flops and capture into flops on the same clock
 tree. The table gives, in picoseconds, the latest arrival of an input and
 the latest time an output is valid, both measured from the clock edge at the
-flops. ``make synth`` and ``make pnr`` check the block against these
-figures.
+flops. ``make synth`` checks the block against these figures for setup
+before placement, and ``make pnr`` checks each unit laid out alone after
+routing. The joined block is not timed after layout.
 
 .. list-table::
    :header-rows: 1
