@@ -160,10 +160,11 @@ flattened.
 Area
 ----
 
-The reduced build counts 89,195 cells by ``make synth
-SYNTH_BUILDS=reduced`` (flattened), with 8,116 flops, 118 clock gates and
-54 ``fakeregfile_32x46`` macros, and 15,782 um² of cell area. This tree
-adds parity on the reorder buffer's status, the free-list pointers and the
+The reduced build counts 89,638 cells by ``make synth
+SYNTH_BUILDS=reduced`` (flattened), with 8,118 flops, 118 clock gates and
+54 ``fakeregfile_32x46`` macros, and 15,866 um² of cell area. The tree
+before the load gap of the memory ports and the whole-instruction retire
+under a pending flush counted 89,195 cells. That tree added parity on the reorder buffer's status, the free-list pointers and the
 state of the integer and memory schedulers, and splits the records of the
 commit window. The tree before these changes counted 87,540 cells, and the
 tree of the structural changes of the area plan 86,273, with 7,940 flops,
@@ -304,11 +305,13 @@ Timing
 The glue of ``wb_top`` and every path that crosses a unit boundary are
 checked for setup by the flattened synthesis of the whole reduced build,
 timed with ``syn/sta.tcl`` at the slow corner before placement, with an
-ideal clock. On the 89,195-cell netlist of ``make synth
-SYNTH_BUILDS=reduced`` of this tree the worst setup slack is +173 ps, with
-no failing endpoint. The path starts at the hardening cursor of
-``wb_commit`` (``o_harden_cur``) and ends in the walk
-sequence of ``wb_recover`` (``walk_seq_r``). On the 87,540-cell netlist of
+ideal clock. On the 89,638-cell netlist of ``make synth
+SYNTH_BUILDS=reduced`` of this tree the worst setup slack is +305 ps, with
+no failing endpoint, on the path from a sequence flop of the commit window
+to the trap output ``o_trap``. On the 89,195-cell netlist of the tree
+before it the worst slack was +173 ps, from the hardening cursor of
+``wb_commit`` (``o_harden_cur``) to the walk sequence of ``wb_recover``
+(``walk_seq_r``). On the 87,540-cell netlist of
 the tree before the parity of the reorder-buffer status, the free-list
 pointers and the scheduler state, the worst slack was +298 ps, from the
 hardening sequence of ``wb_commit`` to the trap port (``o_trap``) and its
@@ -882,8 +885,8 @@ a grant flop without reset even when the slot was empty, and the parity
 check of the empty slot then carried X into the error report and from there
 into the hardening and rollback outputs. The joined netlist of the laid-out
 units was not checked, because only four units of that tree were laid out.
-On the 89,195-cell netlist of ``make synth`` of this tree both checks pass
-again, with the tests that reach into engine state left out of the image
+On the 89,195-cell netlist of ``make synth`` of the tree before the load
+gap both checks pass again (not run on this tree), with the tests that reach into engine state left out of the image
 (``make gate``: no unknown control output in 36 cycles, and ``smoke`` with
 87,695 checks and none failed).
 

@@ -2102,7 +2102,8 @@ lookups find no entry, and every task, function or variable of
      - not run to its end, the image build had not finished
      - not measured
 
-Both checks pass on the 89,195-cell netlist of this tree (``make gate``), whose
+Both checks pass on the 89,195-cell netlist of the tree before the load gap
+of the memory ports (``make gate``, not run on this tree), whose
 image leaves out the tests that reach into engine state (``WB_GATE``).
 An earlier smoke run on the PDK flop models failed from the first issue
 (packets on the integer ports with sequence number 0 and class 0). It was

@@ -69,7 +69,7 @@ requirements leave the reduced build's scheduler depths and checkpoint count
 free. They are set to two integer queues of eight entries, a memory queue of
 twelve and four checkpoints. The shadow queue stays 48 entries. The flow fits
 about 60,000 cells in the memory of the project machines, and the reduced
-build counts 89,195 cells, so `make pnr` lays it out unit by unit: every unit
+build counts 89,638 cells, so `make pnr` lays it out unit by unit: every unit
 instance of `wb_top` alone, from one config (`syn/config.mk`) and one SDC
 (`syn/constraints.sdc`). The SDC gives each port bit between two units its
 point of the cycle from `syn/budgets.tcl`, which `make budgets` derives from
@@ -128,11 +128,11 @@ mode, the nearest served substitute, was not needed.
 | T3, error report to refetch, 48-entry shadow queue, other thread retiring | 20 cycles | 16 cycles, with a window of exactly 48 entries at the report, thread 1 retiring 52 micro-ops meanwhile | `make test` (`err_t3`) |
 | T4, single-bit flips under traffic ending correct or in a logged machine check | 99% of 2,000 | 2,000 of 2,000 (100%) on this tree, seeds 1 to 10 of 200 flips each, no miss; the sites include the reorder buffer's entry status and exception record, the refill and shadow queue pointers and the integer and memory scheduler state; every second memory-entry flip goes to the payload copy; the source checker saw 0 violations in 952,240 packets; that run did not check the seeds' exit status | `make t4` |
 | Top-level and unit tests | every run passes, except those listed | 258 of 258 runs pass (236 top-level runs over five builds and 22 unit-testbench runs) on this tree, and `dv/tests/known_failures.txt` lists none | `make test-mutants` in `.ci/run` |
-| Reduced build cells | under 40,000 | 89,195 on this tree (87,540 before the parity of the reorder buffer's status, the free-list pointers and the scheduler state, 94,318 before the last structural changes, 265,931 before the first area rework); 109,752 with every unit kept as a module | `make synth`, `make synth WB_HIER=1` |
+| Reduced build cells | under 40,000 | 89,638 on this tree (89,195 before the load gap of the memory ports and the whole-instruction retire under a pending flush, 87,540 before the parity of the reorder buffer's status, the free-list pointers and the scheduler state, 94,318 before the last structural changes, 265,931 before the first area rework); 109,752 with every unit kept as a module | `make synth`, `make synth WB_HIER=1` |
 | Full build cells | none (the full engine exceeds 40,000 cells) | 498,817 (68,169 um²) with the units kept as modules, on the tree before the retire-chain changes; the flattened full build was not synthesized | `make synth SYNTH_BUILDS=full WB_HIER=1` |
-| Worst setup slack at 2.6 ns, slow corner, before placement | 0 or more | reduced build +173 ps flattened and -103 ps with every unit kept as a module (kill output of `wb_recover` into the refill parity of the free list), on this tree; full build -1,145 ps with the units kept as modules, on the tree before the retire-chain changes | `make synth`, `make synth WB_HIER=1` |
+| Worst setup slack at 2.6 ns, slow corner, before placement | 0 or more | reduced build +305 ps flattened on this tree, and -103 ps with every unit kept as a module (kill output of `wb_recover` into the refill parity of the free list) on the tree before the load gap; full build -1,145 ps with the units kept as modules, on the tree before the retire-chain changes | `make synth`, `make synth WB_HIER=1` |
 | Layout of the reduced build, unit by unit | every net routed, no router DRC violation, no negative slack at WC and BC | on the tree before the control-state parity: `wb_ras` clean (WC setup +215.2 ps, hold +20.3 ps; BC setup +273.2 ps, hold +25.5 ps); `wb_recover_err` clean (WC +37.4 / +19.0 ps, BC +402.4 / +28.5 ps); `wb_replay` clean (WC +451.9 / +10.6 ps, BC +546.2 / +21.3 ps); `wb_replay_retry` routed with no DRC violation but setup -50.5 ps at WC and -4.5 ps at BC on paths joined through it; `wb_dispatch` stopped at pin placement (2,548 port bits for 1,752 positions on the die edge); the other seven units not laid out; no unit of this tree laid out | `make pnr-route UNIT=<unit>`, `syn/pnr_report.sh` |
-| Netlist smoke test and start from X (reduced build) | pass | both pass on the 89,195-cell synthesis netlist of this tree: no unknown control output in 36 cycles after a one-cycle reset, and `smoke` with 87,695 checks and none failed; the units' own netlists of `make pnr` were not joined and checked, because no unit of this tree was laid out | `make gate` |
+| Netlist smoke test and start from X (reduced build) | pass | both pass on the 89,195-cell synthesis netlist of the tree before the load gap and the whole-instruction retire (not run on this tree): no unknown control output in 36 cycles after a one-cycle reset, and `smoke` with 87,695 checks and none failed; the units' own netlists of `make pnr` were not joined and checked, because no unit of this tree was laid out | `make gate` |
 | RTL line and branch coverage over the test list | 90% each | 99.6% of lines (1,301 of 1,306) and 98.0% of branches (951 of 970) over the 258 runs on this tree | `make coverage` |
 | Test-plan cover points | every point reached | 20 of 20 | `make coverage` |
 | Formal proofs | every proof passes | all nine pass on this tree; `freelist_domain` and `freelist_domain_one` are bounded at depth 5, the others unbounded | `make formal` |
@@ -145,7 +145,7 @@ Per-unit figures are in `doc/physical.rst`.
 
 | Item | Reason |
 | --- | --- |
-| Reduced build over 40,000 and 60,000 cells | 89,195 cells by `make synth` (flattened) after three rounds of area work and the parity of the control state, against 94,318 before the last round of area work. Every unit is over its budget in `doc/physical.rst`. The entry wakeup compares and poison select of the schedulers, the ready table, the map reads, the masks and shadow queue of the free list, the report checks and status parity of the reorder buffer and the window compares of commit are the largest parts. The estimates of the area plan for the ready table and the free list did not follow from their changes (design review row 95). |
+| Reduced build over 40,000 and 60,000 cells | 89,638 cells by `make synth` (flattened) after three rounds of area work and the parity of the control state, against 94,318 before the last round of area work. Every unit is over its budget in `doc/physical.rst`. The entry wakeup compares and poison select of the schedulers, the ready table, the map reads, the masks and shadow queue of the free list, the report checks and status parity of the reorder buffer and the window compares of commit are the largest parts. The estimates of the area plan for the ready table and the free list did not follow from their changes (design review row 95). |
 | Layout incomplete | `make pnr` lays the reduced build out unit by unit. Of the tree before the control-state parity, `wb_ras`, `wb_recover_err` and `wb_replay` passed every check, `wb_replay_retry` routed cleanly but fails setup by 50.5 ps at WC on paths that pass through it between two other units, and `wb_dispatch` stopped at pin placement because its ports need a larger die edge than its cells give. The other seven units were not laid out, because a unit-by-unit run takes most of a working day on this machine, and no unit of this tree was laid out. The gate-level checks ran on a synthesis netlist, not a routed one. |
 | Unit port budgets | A unit laid out alone takes the point of the cycle of each port bit from `syn/budgets.tcl`, which `make budgets` derives from the timing of the reduced build with its units kept as modules, with cell delays derated by 15% for placement. The table was made on the tree before the control-state parity and was not made again, so it is out of date for this tree. The budgets follow the whole build's synthesis timing, not its layout, and a unit whose own synthesis differs from its module in the whole build can still fail at its boundary. With its units kept as modules, as they are laid out, the reduced build has a worst setup slack of -103 ps, on which `make synth SYNTH_BUILDS=reduced WB_HIER=1` fails. Units of the other builds are timed with half the period on each side of every port between units. |
 | Full build timing and cells | The full build misses the 2.6 ns clock. With its units kept as modules it counts 498,817 cells (68,169 um²), and its worst setup slack is -1,145 ps before placement, on the retire chain from the FP shadow queue's walk buffer to the row pool, which the changes of design review row 98 cut in the reduced build. `make synth` fails on it. It was synthesized on the tree before those changes, and the flattened full build was not synthesized. |
