@@ -2219,7 +2219,7 @@ coverage points before and after. Planted faults run against the smallest
 build and the shortest listed test that kills them (``dv/mutants``), which
 cut their measured CPU time from 4,777 s to 2,972 s.
 
-A clean-clone run of ``.ci/run`` of this tree on six cores (``taskset -c
+A clean-clone run of ``.ci/run`` of the tree before the load gap of the memory ports, on six cores (``taskset -c
 2-7``, beside a run of the same tree on the other two cores) passed in 1,639 s
 of wall time and 9,463 s of CPU time. Its jobs took 1,783 s for the five
 top-level images (the full one 404 s), 1,352 s for the 22 unit images,

@@ -153,7 +153,7 @@ Per-unit figures are in `doc/physical.rst`.
 | Memory-queue payload in macros | The memory queue's payload sits in 16 register-file macros of 32 rows, of which each bank uses three. That saves about 5,000 cells but adds about 550 um² of cell area. |
 | One-thread shadow queue | No shadow row pops while the thread walks, and the room in the cycle after a walk counts no pops, because the head rows are read again. Hardening must stay at least one cycle behind retire, because a row read in the cycle after its push is stale, and the ownership proof `freelist_domain_one` assumes it. |
 | Retire room hold | Any result error or non-retryable bad entry at the head counts as a hold for the room check, so near a full shadow queue a retire that the exact hold would allow can wait a cycle. Two rollbacks close together can hold H back for up to 12 cycles, because the delay line keeps one trim limit. |
-| CI time | A clean-clone `.ci/run` of the tree before this one took 9,463 s of CPU time on idle cores, below the 200-minute aim but not far below it, and this tree's run on a shared machine took 19,992 s, above it, so a two-core machine needs over an hour. Planted faults whose line changes the model header that every generated file includes rebuild nearly the whole image (`m15`, `m24` and `m41` take 350 to 410 s each), and the 258 runs take 3,517 s. |
+| CI time | A clean-clone `.ci/run` of the tree before this one took 9,463 s of CPU time on idle cores, below the 200-minute aim but not far below it, and this tree's run on a shared machine took 19,992 s, above it, so a two-core machine needs over an hour. Planted faults whose line changes the model header that every generated file includes rebuild nearly the whole image (`m15`, `m24` and `m41` take 350 to 410 s each), and the 258 runs of the tree before this one took 3,517 s. |
 | Exception record | Each thread keeps one oldest-exception record. A younger exception reported in the cycle in which an older micro-op retires with a report is lost, which needs an exception report on a micro-op that is already done. |
 | Walk and retire share a read port | While a thread has reorder-buffer rows marked for a walk, its row RAM serves the walk, and the thread retires nothing until the walk ends. |
 | Scheduler free counts | The integer queues write through four banks. A group with two or more micro-ops for one queue can be cut while that queue's free entries sit unevenly in its banks. |
