@@ -72,7 +72,7 @@ module wb_commit_window
   seq_t         [WIN_GROUPS-1:0]               seq_r;
   logic         [WIN_GROUPS-1:0][RETIRE_W-1:0] valid_r;
   logic         [WIN_GROUPS-1:0][RETIRE_W-2:0] inst_end_r;
-  logic         [WIN_GROUPS-1:0]               nonretry_r;
+  logic         [WIN_GROUPS-1:0][RETIRE_W-1:0] nonretry_r;
   logic         [WIN_GROUPS-1:0]               group_we;
   logic         [     WIN_W-1:0]               head_r;
   logic         [     WIN_W-1:0]               tail_r;
@@ -150,21 +150,22 @@ module wb_commit_window
     end
   end
 
-  // A non-retryable micro-op retires only as the first lane of its group, so
-  // the group's bit is cut exactly when lane 0 is.
+  // cut lanes and non-retryable lanes among them
   always_comb begin
     o_found_nonretry = 1'b0;
     for (int g = 0; g < WIN_GROUPS; g++) begin
+      logic [RETIRE_W-1:0] cut_lanes;
+      cut_lanes = valid_r[g] & ~lane_kept[g];
       cut[g] = 1'b0;
       cut_lane[g] = '0;
       for (int l = RETIRE_W - 1; l >= 0; l--) begin
-        if (valid_r[g][l] && !lane_kept[g][l]) begin
+        if (cut_lanes[l]) begin
           cut[g] = 1'b1;
           cut_lane[g] = LANE_W'(l);
         end
       end
       cut[g] = cut[g] && live_r[g] && !hardened[g];
-      o_found_nonretry |= cut[g] && (cut_lane[g] == '0) && nonretry_r[g];
+      o_found_nonretry |= live_r[g] && !hardened[g] && ((cut_lanes & nonretry_r[g]) != '0);
     end
   end
 
@@ -263,7 +264,7 @@ module wb_commit_window
     logic                group_clk;
     seq_t                seq_q;
     logic [RETIRE_W-2:0] inst_end_q;
-    logic                nonretry_q;
+    logic [RETIRE_W-1:0] nonretry_q;
 
     wb_clk_gate u_gate (
         .i_clk    (i_clk),
@@ -276,7 +277,7 @@ module wb_commit_window
     always_ff @(posedge group_clk) begin
       seq_q      <= i_push_seq;
       inst_end_q <= i_push_inst_end;
-      nonretry_q <= i_push_nonretry[0];
+      nonretry_q <= i_push_nonretry;
     end
 
     assign seq_r[g]      = seq_q;
@@ -457,9 +458,20 @@ module wb_commit_window
   a_count_matches :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r == CNT_W'($countones(live_r)));
 
+  // non-retryable lanes lie within the first instruction of their group
+  logic [RETIRE_W-1:1] nonretry_late;
+
+  always_comb begin
+    logic ended;
+    ended = 1'b0;
+    for (int l = 1; l < RETIRE_W; l++) begin
+      ended = ended || i_push_inst_end[l-1];
+      nonretry_late[l] = ended && i_push_valid[l] && i_push_nonretry[l];
+    end
+  end
+
   a_nonretry_first :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_push |-> (i_push_nonretry[RETIRE_W-1:1] & i_push_valid[RETIRE_W-1:1]) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> nonretry_late == '0);
 
   logic [RETIRE_W-1:1] pc_gap;
 
