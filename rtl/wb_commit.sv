@@ -118,9 +118,6 @@ module wb_commit
   logic     [NUM_THREADS-1:0][    RETIRE_W-1:0] lane_live;
   logic     [NUM_THREADS-1:0][    RETIRE_W-1:0] lane_clean;
   logic     [NUM_THREADS-1:0]                   head_live;
-  logic     [NUM_THREADS-1:0][      LANE_W-1:0] first_lane;
-  rob_rd_t  [NUM_THREADS-1:0]                   first_uop;
-  logic     [NUM_THREADS-1:0]                   first_killed;
   logic     [NUM_THREADS-1:0][    RETIRE_W-1:0] lane_mask;
 
   // retire lanes, taken without the kill
@@ -128,6 +125,10 @@ module wb_commit
   logic     [NUM_THREADS-1:0][    RETIRE_W-1:0] ret_clean;
   logic     [NUM_THREADS-1:0][      LANE_W-1:0] ret_first;
   rob_rd_t  [NUM_THREADS-1:0]                   ret_first_uop;
+  logic     [NUM_THREADS-1:0]                   first_killed;
+  logic     [NUM_THREADS-1:0][    RETIRE_W-1:0] head_inst;
+  logic     [NUM_THREADS-1:0]                   inst_nonretry;
+  logic     [NUM_THREADS-1:0][      LANE_W-1:0] issue_lane;
   logic     [NUM_THREADS-1:0]                   ret_res_err;
   logic     [NUM_THREADS-1:0]                   ret_par_nr;
   logic     [NUM_THREADS-1:0]                   ret_any;
@@ -195,41 +196,67 @@ module wb_commit
   // head row lanes
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      head_live[t]  = 1'b0;
-      first_lane[t] = '0;
-      for (int l = RETIRE_W - 1; l >= 0; l--) begin
+      head_live[t] = 1'b0;
+      for (int l = 0; l < RETIRE_W; l++) begin
         lane_live[t][l] = i_head_valid[t] && head[t][l].valid;
         lane_clean[t][l] = lane_live[t][l] && head[t][l].done && !head[t][l].exc &&
             !head[t][l].res_err && !head[t][l].par_err &&
             !(i_kill[t].valid && seq_killed(head[t][l].seq, i_kill[t].seq));
-        if (lane_live[t][l]) begin
-          head_live[t]  = 1'b1;
-          first_lane[t] = LANE_W'(l);
-        end
+        head_live[t] |= lane_live[t][l];
       end
-      first_uop[t] = head[t][first_lane[t]];
-      first_killed[t] = i_kill[t].valid && seq_killed(first_uop[t].seq, i_kill[t].seq);
     end
   end
 
-  // the same lanes without the kill; a thread with a kill retires nothing
+  // The same lanes without the kill, and a thread with a kill retires nothing. A kill takes
+  // the row from some lane on, so while any lane survives it the first lane is the same with
+  // or without it, and the trap logic takes this one.
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      ret_first[t]   = '0;
+      logic any_bad;
+      logic any_nonretry;
+      any_bad = 1'b0;
+      any_nonretry = 1'b0;
+      ret_first[t] = '0;
       ret_res_err[t] = 1'b0;
-      ret_par_nr[t]  = 1'b0;
       for (int l = RETIRE_W - 1; l >= 0; l--) begin
         ret_live[t][l] = i_head_live[t][l];
         ret_clean[t][l] = ret_live[t][l] && head[t][l].done && !head[t][l].exc &&
             !head[t][l].res_err && !i_head_bad[t][l];
         ret_res_err[t] |= ret_live[t][l] && head[t][l].done && head[t][l].res_err;
-        ret_par_nr[t] |= ret_live[t][l] && i_head_bad[t][l] && head[t][l].nonretry;
+        any_bad |= ret_live[t][l] && i_head_bad[t][l];
+        any_nonretry |= ret_live[t][l] && head[t][l].nonretry;
         if (ret_live[t][l]) begin
           ret_first[t] = LANE_W'(l);
         end
       end
       ret_first_uop[t] = head[t][ret_first[t]];
+      first_killed[t] = i_kill[t].valid && seq_killed(ret_first_uop[t].seq, i_kill[t].seq);
       ret_any[t] = |ret_live[t];
+
+      // taken over the whole row to stay short, which only widens the room hold
+      ret_par_nr[t] = any_bad && any_nonretry;
+    end
+  end
+
+  // head instruction and its issue point
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      logic in_inst;
+      logic found;
+      in_inst = 1'b1;
+      found = 1'b0;
+      inst_nonretry[t] = 1'b0;
+      issue_lane[t] = ret_first[t];
+      for (int l = 0; l < RETIRE_W; l++) begin
+        head_inst[t][l] = in_inst && ret_live[t][l];
+        in_inst = in_inst && !(head_inst[t][l] && head[t][l].inst_end);
+        inst_nonretry[t] |= head_inst[t][l] && head[t][l].nonretry;
+        if (head_inst[t][l] && !found &&
+            !(head[t][l].done && !head[t][l].exc && !head[t][l].res_err)) begin
+          found = 1'b1;
+          issue_lane[t] = LANE_W'(l);
+        end
+      end
     end
   end
 
@@ -243,8 +270,6 @@ module wb_commit
       logic room_ok;
       logic nonretry_ok;
       logic end_seen;
-      logic [RETIRE_W-1:0] head_inst;
-      logic in_inst;
 
       int_cnt = '0;
       fp_cnt = '0;
@@ -259,7 +284,7 @@ module wb_commit
         end
         room_ok = (ROOM_W'(int_cnt) <= i_shadow_room[DOM_INT]) &&
             ((fp_cnt == '0) || (FP_EN && (ROOM_W'(fp_cnt) <= i_shadow_room[FP_DOM])));
-        nonretry_ok = !head[t][l].nonretry || (window_empty[t] && (ret_first[t] == LANE_W'(l)));
+        nonretry_ok = !head[t][l].nonretry || (window_empty[t] && head_inst[t][l]);
         if (LANE_W'(l) >= ret_first[t]) begin
           run = run && ret_clean[t][l] && room_ok && nonretry_ok;
         end
@@ -273,18 +298,11 @@ module wb_commit
         lane_mask[t][l] = take[l] && end_seen;
       end
 
-      // lanes of the head instruction
-      in_inst = 1'b1;
-      for (int l = 0; l < RETIRE_W; l++) begin
-        head_inst[l] = in_inst && (LANE_W'(l) >= ret_first[t]);
-        in_inst = in_inst && !(head_inst[l] && head[t][l].inst_end);
-      end
-
-      // A pending interrupt or head flush stops retire. A non-retryable head micro-op may
-      // already have issued, and an MMIO load can start a longer instruction, so the head
-      // instruction still retires whole, in a later cycle if its other lanes are not done.
+      // A pending interrupt or head flush stops retire. A non-retryable lane of the head
+      // instruction may already have issued, so that instruction still retires whole, in a
+      // later cycle if its other lanes are not done.
       if (i_irq[t] || flush_pend[t]) begin
-        lane_mask[t] &= ret_first_uop[t].nonretry ? head_inst : '0;
+        lane_mask[t] &= inst_nonretry[t] ? head_inst[t] : '0;
       end
     end
   end
@@ -306,8 +324,10 @@ module wb_commit
       .i_lane_clean       (lane_clean),
       .i_head_live        (head_live),
       .i_head_any         (ret_any),
-      .i_first_lane       (first_lane),
-      .i_first_uop        (first_uop),
+      .i_head_inst        (head_inst),
+      .i_inst_nonretry    (inst_nonretry),
+      .i_first_lane       (ret_first),
+      .i_first_uop        (ret_first_uop),
       .i_first_killed     (first_killed),
       .i_tval             (i_tval),
       .i_retired          (retire_thread),
@@ -514,11 +534,13 @@ module wb_commit
   // release is valid in every cycle out of reset, including the first
   assign o_st_rel_valid = {NUM_THREADS{i_rst_n}};
 
-  // the schedulers drop a killed entry in the kill cycle, so the head
-  // sequence number they compare against is taken without the kill
+  // The execute-at-head match takes the first lane of the head instruction that is not done
+  // without an exception or a result error, so a non-retryable micro-op inside an instruction
+  // issues after the micro-ops before it. The schedulers drop a killed entry in the kill
+  // cycle, so the lanes are taken without the kill.
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      o_head_seq[t] = ret_first_uop[t].seq;
+      o_head_seq[t] = {head[t][0].seq[SEQ_W-1:LANE_W], issue_lane[t]};
     end
   end
 
@@ -696,7 +718,7 @@ module wb_commit
   logic [RETIRE_W-1:0] retire_first;
 
   assign retire_prev  = {o_retire_mask[RETIRE_W-2:0], 1'b0};
-  assign retire_first = RETIRE_W'(1) << first_lane[o_retire_tid];
+  assign retire_first = RETIRE_W'(1) << ret_first[o_retire_tid];
   assign retire_gap   = o_retire_mask & ~retire_prev & ~retire_first;
 
   always_comb begin
@@ -715,7 +737,7 @@ module wb_commit
 
   a_retire_after_point :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_retire_valid |-> seq_older(
-      retire_seq_r[o_retire_tid], first_uop[o_retire_tid].seq
+      retire_seq_r[o_retire_tid], ret_first_uop[o_retire_tid].seq
   ));
 
   a_retire_unblocked :
@@ -731,6 +753,20 @@ module wb_commit
   a_retire_not_killed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_retire_valid |-> !i_kill[o_retire_tid].valid);
+
+  logic [RETIRE_W-1:0] retire_nonretry;
+
+  always_comb begin
+    for (int l = 0; l < RETIRE_W; l++) begin
+      retire_nonretry[l] = o_retire_mask[l] && head[o_retire_tid][l].nonretry;
+    end
+  end
+
+  // a non-retryable lane retires with its own instruction at the head and the window empty
+  a_nonretry_retire_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      retire_nonretry != '0 |-> window_empty[o_retire_tid] &&
+      ((retire_nonretry & ~head_inst[o_retire_tid]) == '0));
 
   a_room_hold_covers :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_harden_hold & ~o_room_hold) == '0);

@@ -18,6 +18,8 @@ module wb_commit_trap
     input logic     [NUM_THREADS-1:0][RETIRE_W-1:0] i_lane_clean,
     input logic     [NUM_THREADS-1:0]               i_head_live,
     input logic     [NUM_THREADS-1:0]               i_head_any,
+    input logic     [NUM_THREADS-1:0][RETIRE_W-1:0] i_head_inst,
+    input logic     [NUM_THREADS-1:0]               i_inst_nonretry,
     input logic     [NUM_THREADS-1:0][  LANE_W-1:0] i_first_lane,
     input rob_rd_t  [NUM_THREADS-1:0]               i_first_uop,
     input logic     [NUM_THREADS-1:0]               i_first_killed,
@@ -94,6 +96,7 @@ module wb_commit_trap
   logic         [NUM_THREADS-1:0]             err_act;
   logic         [NUM_THREADS-1:0]             err_flush;
   logic         [NUM_THREADS-1:0]             nr_wait;
+  logic         [NUM_THREADS-1:0]             nr_exc;
   logic         [NUM_THREADS-1:0]             nr_iss_hit;
   logic         [NUM_THREADS-1:0]             nr_issued_r;
   logic         [NUM_THREADS-1:0]             head_stop;
@@ -122,55 +125,57 @@ module wb_commit_trap
   logic         [       XLEN-1:0]             trap_tval_r;
   logic         [     LANE_W-1:0]             trap_lane_r;
 
-  // exception in the head instruction
+  // Exception and errors in the head instruction. A result error or a bad entry anywhere in
+  // an instruction that holds a non-retryable micro-op is a machine check, because its access
+  // may already be performed.
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      logic in_inst;
       logic prior_clean;
 
-      exc_take[t] = 1'b0;
+      exc_take[t]  = 1'b0;
       exc_cause[t] = i_first_uop[t].cause;
-      head_err[t] = 1'b0;
-      head_err_nr[t] = 1'b0;
-      head_par[t] = 1'b0;
-      head_par_nr[t] = 1'b0;
-      in_inst = 1'b0;
-      prior_clean = 1'b1;
+      head_err[t]  = 1'b0;
+      head_par[t]  = 1'b0;
+      prior_clean  = 1'b1;
       for (int l = 0; l < RETIRE_W; l++) begin
-        if (i_first_lane[t] == LANE_W'(l)) begin
-          in_inst = 1'b1;
-        end
-        if (in_inst && i_lane_live[t][l] && i_head[t][l].done && i_head[t][l].res_err) begin
+        if (i_head_inst[t][l] && i_lane_live[t][l] && i_head[t][l].done &&
+            i_head[t][l].res_err) begin
           head_err[t] = 1'b1;
-          head_err_nr[t] |= i_head[t][l].nonretry;
         end
-        if (in_inst && i_lane_live[t][l] && i_head[t][l].par_err) begin
+        if (i_head_inst[t][l] && i_lane_live[t][l] && i_head[t][l].par_err) begin
           head_par[t] = 1'b1;
-          head_par_nr[t] |= i_head[t][l].nonretry;
         end
-        if (in_inst && prior_clean && !exc_take[t] && i_lane_live[t][l] && i_head[t][l].done &&
-            i_head[t][l].exc) begin
+        if (i_head_inst[t][l] && prior_clean && !exc_take[t] && i_lane_live[t][l] &&
+            i_head[t][l].done && i_head[t][l].exc) begin
           exc_take[t]  = 1'b1;
           exc_cause[t] = i_head[t][l].cause;
         end
-        prior_clean = prior_clean && (!in_inst || i_lane_clean[t][l]);
-        in_inst = in_inst && !i_head[t][l].inst_end;
+        prior_clean = prior_clean && (!i_head_inst[t][l] || i_lane_clean[t][l]);
       end
+      head_err_nr[t] = head_err[t] && i_inst_nonretry[t];
+      head_par_nr[t] = head_par[t] && i_inst_nonretry[t];
+
+      // an instruction whose non-retryable micro-op has issued takes its own exception first
       exc_take[t] = exc_take[t] && i_head_live[t] && !i_first_killed[t];
       irq_take[t] = i_irq[t] && i_head_live[t] && !i_first_killed[t] &&
-          (!i_first_uop[t].nonretry || exc_take[t]);
+          (!i_inst_nonretry[t] || (exc_take[t] && !nr_issued_r[t]));
     end
   end
 
-  // non-retryable head issue
+  // packet of a non-retryable lane of the head instruction
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
+      logic [RETIRE_W-1:0] nr_lane;
+      nr_lane = '0;
+      for (int l = 0; l < RETIRE_W; l++) begin
+        nr_lane[l] = i_head_inst[t][l] && i_head[t][l].nonretry;
+      end
       nr_iss_hit[t] = 1'b0;
       for (int p = 0; p < NUM_HEAD_PORTS; p++) begin
         nr_iss_hit[t] |= i_iss_valid[p] && (i_iss_tid[p] == tid_t'(t)) &&
-            (i_iss_rob[p] == {i_head_row[t], i_first_lane[t]});
+            (i_iss_rob[p][ROB_IDX_W-1:LANE_W] == i_head_row[t]) &&
+            nr_lane[i_iss_rob[p][LANE_W-1:0]];
       end
-      nr_iss_hit[t] = nr_iss_hit[t] && i_head_any[t] && i_first_uop[t].nonretry;
     end
   end
 
@@ -202,11 +207,14 @@ module wb_commit_trap
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      // a non-retryable head can have issued only with the window empty, and
-      // the window cannot fill while it is the head; one that raised an
-      // exception had no side effect
-      nr_wait[t] = i_first_uop[t].nonretry && !head_par[t] && i_window_empty[t] &&
-          !(i_first_uop[t].done && i_first_uop[t].exc) && !nr_quiet[t];
+      // a non-retryable micro-op can have issued only with the window empty, and the window
+      // cannot fill while its instruction is the head
+      nr_wait[t] = i_inst_nonretry[t] && !head_par[t] && i_window_empty[t] && !nr_quiet[t];
+
+      // An exception in an instruction that holds a non-retryable micro-op is taken as a trap
+      // also under a pending head flush, which the trap ends. A rebuild would refetch an
+      // access that may already be performed.
+      nr_exc[t] = i_inst_nonretry[t] && exc_take[t];
 
       // a result error is retried or escalated, a bad entry or a bad map is
       // rebuilt; neither waits for the window, but a rebuild lets a
@@ -215,11 +223,11 @@ module wb_commit_trap
           !flush_hold_r[t] && !i_ckstop[t];
       err_flush[t] = err_act[t] && (i_retry[t] || (i_escalate[t] && i_window_empty[t]));
       rebuild_act[t] = !head_err[t] && (head_par[t] || flush_pend_r[t]) && !head_par_nr[t] &&
-          !nr_wait[t] && i_head_live[t] && !i_first_killed[t] && !i_retire_block[t] &&
-          !flush_hold_r[t] && !i_ckstop[t];
+          !nr_wait[t] && !nr_exc[t] && i_head_live[t] && !i_first_killed[t] &&
+          !i_retire_block[t] && !flush_hold_r[t] && !i_ckstop[t];
       trap_ready[t] = ((exc_take[t] || irq_take[t]) && !head_err[t] && !head_par[t] &&
-          !flush_pend_r[t] && i_window_empty[t] && !i_retire_block[t] && !flush_hold_r[t] &&
-          !i_ckstop[t]) || err_flush[t] || rebuild_act[t];
+          (!flush_pend_r[t] || nr_exc[t]) && i_window_empty[t] && !i_retire_block[t] &&
+          !flush_hold_r[t] && !i_ckstop[t]) || err_flush[t] || rebuild_act[t];
 
       if (err_flush[t]) begin
         flush_reason[t] = i_retry[t] ? KR_RETRY : KR_ROLLBACK;
@@ -432,13 +440,39 @@ module wb_commit_trap
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_assert
     a_rebuild_spares_nonretry :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        o_flush_req[t] && rebuild_act[t] && i_first_uop[t].nonretry && i_window_empty[t] &&
-        !(i_first_uop[t].done && i_first_uop[t].exc) |-> !nr_issued_r[t] && !nr_iss_hit[t]);
+        o_flush_req[t] && rebuild_act[t] && i_inst_nonretry[t] |-> !nr_issued_r[t] &&
+        !nr_iss_hit[t]);
 
+    // only a machine check or the exception trap of the instruction itself
     a_issued_nonretry_not_killed :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         nr_issued_r[t] && i_first_killed[t] |->
-        i_mcheck_kill[t] || (i_first_uop[t].done && i_first_uop[t].exc));
+        i_mcheck_kill[t] || (o_trap_valid[t] && (o_trap[t].kind == TK_EXCEPTION)));
+
+    for (genvar p = 0; p < NUM_HEAD_PORTS; p++) begin : g_port
+      logic [LANE_W-1:0] lane;
+      logic nr_packet;
+      logic older_done;
+
+      always_comb begin
+        lane = i_iss_rob[p][LANE_W-1:0];
+        nr_packet = i_iss_valid[p] && (i_iss_tid[p] == tid_t'(t)) &&
+            (i_iss_rob[p][ROB_IDX_W-1:LANE_W] == i_head_row[t]) && i_head_inst[t][lane] &&
+            i_head[t][lane].nonretry;
+        older_done = 1'b1;
+        for (int l = 0; l < RETIRE_W; l++) begin
+          if (i_head_inst[t][l] && (LANE_W'(l) < lane)) begin
+            older_done &= i_head[t][l].done && !i_head[t][l].exc;
+          end
+        end
+      end
+
+      // A late error report can mark an older lane after the registered head match, so a
+      // result error is left out. Such an instruction ends in a machine check.
+      a_nonretry_issue_order :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          nr_packet |-> older_done && i_window_empty[t]);
+    end
 
     a_head_stop_drains :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) head_stop[t] [* 4] |-> !nr_iss_hit[t]);
