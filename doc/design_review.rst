@@ -1340,7 +1340,8 @@ Faults found at the ports
 
 These faults were found by directed cases worked at the ports against the
 specification, each given as stimulus, cycle, expected and seen outcome.
-Rows 117 to 120 were found while the others were mended and are open.
+Rows 117 to 120 were found while the others were mended. Rows 119 and
+120 are open.
 
 .. list-table::
    :header-rows: 1
@@ -1430,19 +1431,27 @@ Rows 117 to 120 were found while the others were mended and are open.
        waits for the instruction, which can never retire, until the hang
        check ends it in a machine check (never with ``HANG`` at 0).
      - high
-     - Open. An exception after an outside side effect inside one
-       instruction has no outcome that both retries nothing and traps
-       precisely, and the specification does not yet name one.
-     - none
+     - The interface specification names the outcome. The exception trap
+       is taken at the instruction, with its PC and the cause and trap
+       value of its oldest excepting micro-op, and nothing of it retires.
+       The engine does not perform the access again. The trap also goes
+       ahead of a pending head flush, which ends with it, because the
+       trap's kill and committed-map copy leave the flush nothing to
+       repair.
+     - ``mmio_inst_exc_flush`` (full, one-thread, reduced),
+       ``rand_mmio_inst``
    * - 118
      - A result error or an entry parity error on a later micro-op of an
        instruction whose MMIO load was performed starts a retry or a
        rebuild that kills the performed load, because the non-retryable
        checks look only at the failing lane.
      - high
-     - Open. The checks must cover the whole head instruction, and the
-       room hold of retire must widen with them.
-     - none
+     - A result error or an entry parity error on any micro-op of a head
+       instruction that holds a non-retryable micro-op is a machine check
+       (``ES_RESULT`` or ``ES_ROB``). The room hold of retire counts the
+       entry parity error of such an instruction.
+     - ``mmio_inst_err_later`` (full, one-thread, reduced),
+       ``rand_mmio_inst``
    * - 119
      - A thread over its scheduler cap that presents only NOPs is not
        eligible at thread select, because eligibility asks lane 0 to fit
@@ -1460,3 +1469,40 @@ Rows 117 to 120 were found while the others were mended and are open.
      - low
      - Open. The tests of check-stop let every thread retire first.
      - ``ckstop_quiet``
+   * - 121
+     - An instruction of two micro-ops, an ALU operation or a load followed
+       by a load, or of four micro-ops ending in a load. The last load gets
+       an MMIO report on its first issue and never issues again, because
+       the head match names only the first micro-op of the head
+       instruction, which retire cannot pass. The thread retires nothing
+       more. With ``HANG`` set, the hang flush refetches the instruction,
+       the load gets a first MMIO report again, and the second hang is a
+       machine check (``ES_HANG``) of a thread in which nothing failed.
+     - high
+     - The schedulers match the issue point, the first micro-op of the
+       head instruction that is not done without an exception or a result
+       error. An execute-at-head micro-op therefore issues once every older
+       micro-op of its thread has retired or belongs to its instruction and
+       is done clean, with the window empty. Retire, the issued flag, the
+       flush and interrupt gating and the window's non-retryable record
+       take every lane of the head instruction.
+     - ``mmio_inst_later`` (full, one-thread, reduced),
+       ``rand_mmio_inst``
+   * - 122
+     - Four instructions fill a row of thread 0, and lane 3 is a branch
+       predicted taken that resolves not taken. The next row starts with a
+       load that passes an older store, and the LSU reports an ordering
+       violation. Its kill names lane 0 of that row with the refetch at the
+       load's PC, and in the same cycle, or while the walk runs, the branch
+       resolves with ``mispredict`` set. The branch's first killed
+       micro-op equals the current kill point, so the resolution is
+       dropped, no kill with reason mispredict follows, and the thread
+       retires the predicted path.
+     - critical
+     - A mispredict whose first killed micro-op is at or older than the
+       current kill point replaces the recovery, because the branch is
+       older than every micro-op from that point on. Its kill with reason
+       mispredict and the refetch at the branch target follow in the cycle
+       after the resolution. Other events at the current kill point are
+       still dropped.
+     - ``ordv_mispredict`` (full, reduced), ``rand_ordv_br``

@@ -359,7 +359,9 @@ The lanes of a group therefore have consecutive PCs. Decode must give every
 micro-op of an instruction the instruction's PC and make a ``CL_BR``
 micro-op the last micro-op of its instruction. An instruction with a
 ``nonretry`` micro-op must be a single micro-op. An instruction that breaks
-these rules can never be renamed.
+these rules can never be renamed. An MMIO load can be any micro-op of its
+instruction, because it becomes non-retryable only when the LSU reports it
+as MMIO (see Load-store unit).
 
 Issue ports
 -----------
@@ -403,9 +405,13 @@ part's sources. The address sources of a memory micro-op must be integer
 registers, and only ``src[1]`` may be an FP register (the data of an FP
 store). Loads and fences are ``PART_WHOLE``. ``dst_valid`` is set
 only for a load. A load can issue again after a bank
-conflict or a first MMIO report (see Load-store unit). A fence, a
-``nonretry`` micro-op and an MMIO load issue only while they are the oldest
-unretired micro-op of their thread and its window is empty.
+conflict or a first MMIO report (see Load-store unit).
+
+A fence, a ``nonretry`` micro-op and an MMIO load after its first MMIO
+report execute at the head. Such a micro-op issues only when every older
+micro-op of its thread has retired or belongs to its own instruction and is
+done without an exception or a result error, and the thread's window is
+empty (H equals R).
 
 A packet on any port is cancelled in the cycle after its issue when, in its
 issue cycle, a load that it depends on, directly or through speculatively
@@ -525,8 +531,10 @@ both threads back to their hardening points.
    * - A failure after that escalation, before the failing instruction
        retires again
      - Machine check.
-   * - Any failure of a non-retryable micro-op
-     - Machine check.
+   * - Any failure of a micro-op of an instruction that holds a
+       non-retryable micro-op
+     - Machine check. No retry or rollback covers the instruction, so an
+       MMIO access is performed at most once.
    * - A report naming a retired, unhardened micro-op X
      - Rollback to X.
    * - A report naming a hardened or unknown micro-op
@@ -622,10 +630,9 @@ on. Stores and fences get no report. The engine reacts as follows.
      - The load issues again later. Its speculative dependents are
        cancelled.
    * - ``LSU_MISS`` with ``mmio``, first issue
-     - The LSU must not perform this issue. The load issues again when it
-       is the oldest unretired micro-op of its thread and the window is
-       empty.
-   * - ``LSU_MISS`` with ``mmio``, issue at the head
+     - The LSU must not perform this issue. The load now executes at the
+       head and issues again under the rule of Issue ports.
+   * - ``LSU_MISS`` with ``mmio``, second issue
      - The LSU performs the access, and the load completes through
        ``i_lsu_fill``.
 
@@ -716,11 +723,16 @@ Some recoveries send two kills of the same ``seq``. The first has
      - Reason retry or rebuild at the head instruction, then one cycle
        later the same ``seq`` with the refetch at the head PC. A rebuild
        of a thread with no micro-op in flight sends no kill until its next
-       micro-op reaches the head. A non-retryable head micro-op that has
-       left on an issue port retires first, together with the rest of its
-       instruction, and the kills fall on the next instruction. One that
-       has not issued is held from issue for four cycles and is then killed
-       with the rest.
+       micro-op reaches the head. When the head instruction holds a
+       non-retryable micro-op at any position and that micro-op has left
+       on an issue port, the instruction retires first, whole, and the
+       kills fall on the next instruction. If that instruction raises an
+       exception, its exception trap is taken instead (see Trap unit), and
+       the pending flush ends with it. A non-retryable micro-op that has
+       not issued is held from issue for four cycles and is then killed
+       with the rest. A reorder-buffer entry parity error in a head
+       instruction that holds a non-retryable micro-op is a machine check,
+       not a rebuild.
    * - Rollback to X
      - Reason rollback at X, with ``o_rt_rollback[t]``, two cycles after
        the report. An older X within the walk sends another such kill.
@@ -766,6 +778,20 @@ interrupt stops retire at the next instruction boundary and is taken before
 the instruction at the head, whose PC it names. It waits for a micro-op to
 reach the head. The trap unit lowers ``i_irq[t]`` no later
 than the cycle after the interrupt's trap.
+
+A pending interrupt lets a head instruction that holds a non-retryable
+micro-op retire whole first, in a later cycle if its other micro-ops are not
+yet done, and is then taken at the next instruction. When such an
+instruction raises an exception on any of its micro-ops, the exception trap
+is taken at the instruction. The trap names the instruction's PC and the
+cause and trap value of its oldest excepting micro-op, and nothing of the
+instruction retires. An MMIO access that the instruction has already
+performed is not repeated by the engine, because the trap unit redirects
+fetch. The trap is taken in the same way while a head flush is pending (a
+rebuild, a rollback of an empty window, a payload-error flush or a hang
+flush). The pending flush then ends with the trap, and no kill or refetch
+follows for it, because the trap's kill and committed-map copy leave nothing
+for the flush to repair.
 
 A machine check trap has kind machine check, cause 63 and trap value 0. Its
 PC is that of the oldest micro-op in the thread's window, or of the last
@@ -941,8 +967,9 @@ result error is logged, whether it is retried, rolled back or machine
 checked. The kind is machine check for the sources ``ES_COMMIT_MAP``,
 ``ES_FREE_LIST``, ``ES_SHADOW``, ``ES_ROLLBACK_NR``, ``ES_UNKNOWN_TAG`` and
 ``ES_HANG``, and for a result or entry error that a machine check ends at
-the head (a third result failure, or any failure of a non-retryable
-micro-op). Such a head outcome is logged again with kind machine check, but it is the same
+the head (a third result failure, or a result error or entry parity error
+in an instruction that holds a non-retryable micro-op). Such a head
+outcome is logged again with kind machine check, but it is the same
 report, so ``CNT_CE`` does not count it twice. A head hang that flushes
 its thread is counted in ``CNT_CE`` but is not a report and is not logged.
 Only the second hang at the same micro-op is logged, as ``ES_HANG``.
@@ -1056,9 +1083,12 @@ Requests that meet
    * - A mispredict and a flush of the same thread in one cycle
      - The event on the older micro-op wins. The other is dropped.
    * - A second event on a thread while a recovery is in progress
-     - An older event replaces the current one. A checkpoint copy ends a
-       walk, and an older walk continues from where the current one is. A
-       younger event is dropped.
+     - Events are compared by their first killed micro-op. An older event
+       replaces the current one, and so does a mispredict at the same
+       point, because the branch is older than every micro-op from that
+       point on. A checkpoint copy ends a walk, and an older walk, or one
+       at the same point, continues from where the current one is. Any
+       other event at the same point, and a younger event, is dropped.
    * - An interrupt and an exception at the head
      - The interrupt is taken.
    * - An error report in the cycle a micro-op would harden

@@ -230,11 +230,12 @@ selects nothing, and the port is freed early when a kill covers the divide,
 because the cluster never reports killed work.
 
 A micro-op flagged execute-at-head may be selected only in the cycle after
-one in which its sequence number was its thread's head sequence number and
-the thread's window was empty. Each entry registers this match, so the head
-sequence number never reaches the select. The registered match cannot go
-stale, because the head does not move past a micro-op that has not issued,
-and a kill of the head removes the entry in the same cycle.
+one in which its sequence number was its thread's issue point (see Errors,
+retry and rollback) and the thread's window was empty. Each entry registers
+this match, so the issue point never reaches the select. The registered
+match cannot go stale, because the issue point does not move past a
+micro-op that has not issued, and a kill of the head removes the entry in
+the same cycle.
 
 Ready table
 -----------
@@ -750,7 +751,7 @@ poison, since they may hold any tag.
 
 The execute-at-head match is registered per entry by ``wb_iq_head``, the
 module the memory queue uses, so an execute-at-head micro-op is selected
-one cycle after its thread's head and empty window first name it.
+one cycle after its thread's issue point and empty window first name it.
 
 A divide holds FP1 from its select. The hold ends in the cycle of its
 ``W_FDIV`` report, so FP1 can select in that cycle, and it ends early when
@@ -901,16 +902,17 @@ Retire and hardening
 retire, up to four lanes from the head row of that thread. It retires whole
 instructions only and stops at a lane that is not done, has an exception, a
 result error or an entry parity error. It also stops when a shadow queue
-lacks room after the same cycle's pops. A thread with a pending interrupt or
-head flush retires nothing, unless its head instruction starts with a
-non-retryable micro-op, which may have issued. That instruction retires
-whole, once all its lanes are done. A thread retires nothing in a cycle in
-which it has a kill, whether or not the kill covers the head. The retire
-select then takes the head lanes without the kill compare (``o_head_live``
-and ``o_head_bad`` of ``wb_rob``), which keeps that compare off the retire
-path. The head sequence number that the schedulers compare for
-execute-at-head is taken from the same lanes, because a scheduler drops a
-killed entry in the kill cycle anyway.
+lacks room after the same cycle's pops. An instruction that holds a
+non-retryable micro-op retires only as the head instruction with the window
+empty. A thread with a pending interrupt or head flush retires nothing,
+unless its head instruction holds a non-retryable micro-op, which may have
+issued. That instruction retires whole, once all its lanes are done. A
+thread retires nothing in a cycle in which it has a kill, whether or not the
+kill covers the head. The retire select then takes the head lanes without
+the kill compare (``o_head_live`` and ``o_head_bad`` of ``wb_rob``), which
+keeps that compare off the retire path. The issue point that the schedulers
+compare for execute-at-head is taken from the same lanes, because a
+scheduler drops a killed entry in the kill cycle anyway.
 
 Each thread keeps a retire point R and a hardening point H. R is the
 sequence number of the youngest retired micro-op. A 12-stage delay line
@@ -938,28 +940,27 @@ combination of held and advanced hardening points, and the hold only
 selects one of them.
 
 Retire limits its lanes by the room with no point held, which comes from
-registers. In every cycle the eight rows from the head are compared with
-the value that H takes in the next cycle (``o_harden_ahead``, the trimmed
-stage 11 of the delay line), and the next cycle takes the four results
-that follow its own head from a registered pop count. Rows at or past the
-count are never taken, because a push of the same cycle may write them.
-This room never exceeds the exact one, and it is exact unless a row
-pushed in the previous cycle is already a hole. In a cycle with a hold,
-retire goes ahead only if the room with the held points still takes four
-entries. The hold of that check (``o_room_hold``) is a superset of the
-real one that is formed without the kill compare and without the
-machine-check request of ``wb_commit_trap``. Because the error hold reaches
-the check late in the cycle, retire picks its thread and lanes without it,
-and the check only gates the result. It counts any result error at
-the head, which covers an escalation and a retry that ends in a machine
-check, any non-retryable head lane with an entry parity error, a second
-head hang whose count has expired, and the machine checks that
-``wb_recover`` takes from the classifier or from a rollback that reached a
-non-retryable micro-op (``o_mcheck_early``). These come from registers and
-from the head lanes without the kill, so neither the kill nor the request
-through ``wb_recover`` reaches the retire decision. The hang that stops
-retire is formed in the same way, from any live head lane and the kill
-flag.
+registers. In every cycle the eight rows from the head are compared with the
+value that H takes in the next cycle (``o_harden_ahead``, the trimmed stage
+11 of the delay line), and the next cycle takes the four results that follow
+its own head from a registered pop count. Rows at or past the count are
+never taken, because a push of the same cycle may write them. This room
+never exceeds the exact one, and it is exact unless a row pushed in the
+previous cycle is already a hole. In a cycle with a hold, retire goes ahead
+only if the room with the held points still takes four entries. The hold of
+that check (``o_room_hold``) is a superset of the real one that is formed
+without the kill compare and without the machine-check request of
+``wb_commit_trap``. Because the error hold reaches the check late in the
+cycle, retire picks its thread and lanes without it, and the check only
+gates the result. It counts any result error at the head, which covers an
+escalation and a retry that ends in a machine check, any entry parity error
+in a head instruction that holds a non-retryable micro-op, a second head
+hang whose count has expired, and the machine checks that ``wb_recover``
+takes from the classifier or from a rollback that reached a non-retryable
+micro-op (``o_mcheck_early``). These come from registers and from the head
+lanes without the kill, so neither the kill nor the request through
+``wb_recover`` reaches the retire decision. The hang that stops retire is
+formed in the same way, from any live head lane and the kill flag.
 
 Each thread also keeps its window in ``wb_commit_window``, a ring of 16
 retire groups written from the retire trace. A group leaves when its last
@@ -967,28 +968,30 @@ micro-op hardens. Retire of a thread stops while its ring has fewer than
 two free groups, which happens only when errors hold H for a long time.
 
 What the rollback lookup compares stays in flops: the first sequence number
-of each group, its lane valid bits, the instruction ends of lanes 0 to 2
-and a non-retryable bit. The compares of every group with H and with X take
-the low eight bits of the sequence numbers. Sixteen groups span at most
+of each group, its lane valid bits, the instruction ends of lanes 0 to 2 and
+a non-retryable bit per lane. The compares of every group with H and with X
+take the low eight bits of the sequence numbers. Sixteen groups span at most
 sixteen rows, and H jumps by at most that span, so a live group lies within
 72 of both, and assertions check the margin. The groups that X cuts follow
 the kept and hardened ones in ring order, so the oldest of them is the cut
 group whose predecessor is not cut, or the ring head when every group is
 cut. Its fields are taken through that one-hot select, with no rotation of
-the compare results. A non-retryable micro-op retires only as the first
-lane of its group, so one bit per group is enough. The lane valid bits sit
-in plain flops because a trim rewrites them in every group, and the rest of
-these flops sit behind one row clock gate per group. The group's record is
-written at the push into two ``wb_ram_1r1w`` arrays of 16 rows, each with
-its own read port, and read a cycle after the lookup. The PC array holds
-the PC of the first lane and the step in halfwords from each lane to the
-next (45 bits), as the reorder buffer's PC array does, and the PC of the
-lane read is the first PC plus the steps up to it. The steps are exact
-because the lanes of a row have the same PC or one 2 or 4 bytes further on,
-and an assertion checks that at every push. The flag array holds each
-lane's FP flags and write-flag bit and the thread's FP flags before the
-group (29 bits). A build without FP has no flag array and restores no
-flags. Both arrays are mapped to a register-file macro.
+the compare results. An instruction that holds a non-retryable micro-op
+retires only with the window empty, so its lanes lie within the first
+instruction of its group. The lookup reports a rollback that cuts a lane
+with the non-retryable bit set (``o_found_nonretry``). The lane valid bits
+sit in plain flops because a trim rewrites them in every group, and the rest
+of these flops sit behind one row clock gate per group. The group's record
+is written at the push into two ``wb_ram_1r1w`` arrays of 16 rows, each with
+its own read port, and read a cycle after the lookup. The PC array holds the
+PC of the first lane and the step in halfwords from each lane to the next
+(45 bits), as the reorder buffer's PC array does, and the PC of the lane
+read is the first PC plus the steps up to it. The steps are exact because
+the lanes of a row have the same PC or one 2 or 4 bytes further on, and an
+assertion checks that at every push. The flag array holds each lane's FP
+flags and write-flag bit and the thread's FP flags before the group (29
+bits). A build without FP has no flag array and restores no flags. Both
+arrays are mapped to a register-file macro.
 
 A rollback start reads the group found at the cut from both arrays, and the
 refetch PC and the FP flags to restore follow in the next cycle. In the
@@ -1092,11 +1095,19 @@ A walk keeps the killed rows with the thread. The single walk engine reads
 one row a cycle, youngest first, alternating between threads that have rows
 to walk. The thread does not rename until its walk is finished.
 
-Per thread, the older of two events wins, and an event older than the
-running recovery replaces it. A good checkpoint copy or a committed-map
-copy ends a walk, because the copy repairs the whole map and releases every
-register that the unwalked rows hold. An older walk, or a bad checkpoint,
-continues from where the running walk is. A younger event is dropped, because its micro-op is already
+Events of a thread are compared by their first killed micro-op. The older of
+two events wins, and an event older than the running recovery replaces it. A
+mispredict also wins at an equal point, over an event of the same cycle or
+the running recovery, because the branch is older than every micro-op from
+its kill point on and its refetch differs. A branch in lane 3 of its row
+meets this while an ordering violation whose kill starts at lane 0 of the
+next row is being killed or walked. A good checkpoint copy or a
+committed-map copy ends a walk, because the copy repairs the whole map and
+releases every register that the unwalked rows hold. An older walk, or a bad
+checkpoint, continues from where the running walk is. A mispredict without a
+checkpoint at the point of a running walk leaves the walk as it is and sends
+its own kill with the refetch at the branch target. Any other event at or
+after the current kill point is dropped, because its micro-op is already
 killed.
 
 A branch resolution is taken only in a cycle in which the reorder buffer
@@ -1177,8 +1188,7 @@ issued alone. The retry state ends at the thread's next retire, because the
 retried instruction is the oldest. A second failure before that retire, also
 after a kill that ended the rename block, rolls the thread back to H + 1, and the state then lasts until the failing instruction's PC
 retires again, since the rolled-back window retires first. Any result error
-at the head of that thread before then is a machine check. A result error on
-a non-retryable micro-op is a machine check.
+at the head of that thread before then is a machine check.
 
 A speculative-map or reorder-buffer entry parity error sets a rebuild
 request. The thread retires nothing more, and the next micro-op at the
@@ -1188,31 +1198,51 @@ A progress-parity error of a live head entry and a lost exception record
 take the same path, and a presence-parity error at the head is a machine
 check of the thread (see Status parity).
 
-A non-retryable micro-op issues only at the head of its thread with the
-window empty, and nothing enters the window while it stays at the head.
+A fence, a ``nonretry`` micro-op and an MMIO-marked load execute at the
+head. ``wb_commit`` broadcasts the issue point of each thread
+(``o_head_seq``), the first micro-op of the head instruction that is not
+done without an exception or a result error, or the first live head lane
+when every lane of the instruction is. The head instruction runs from the
+first live head lane to the first instruction end, taken without the kill.
+An execute-at-head micro-op issues only at the issue point with the window
+empty, so the older micro-ops of its instruction are done and clean when it
+leaves, and nothing enters the window while its instruction is at the head.
+
 ``wb_commit_trap`` keeps an issued flag per thread. The flag is set by a
 packet on ALU/BR, MEM0 or MEM1, the only ports that carry a CSR write, a
-fence or a load, whose thread and ROB index name the head micro-op while
-its ``nonretry`` bit is set. It is cleared when the thread retires or a kill
+fence or a load, whose thread and ROB index name a non-retryable lane of
+the head instruction. It is cleared when the thread retires or a kill
 covers the head. The first issue of an MMIO load comes before its MMIO
 report and does not set the flag.
 
 A pending head flush (rebuild, payload error, rollback of an empty window
 or hang) clears the window-empty bit that the schedulers' head match reads,
 so the head can no longer be selected. A packet selected before that leaves
-at most two cycles later. An unissued non-retryable head micro-op is
-therefore flushed like any other micro-op once the stop has been up for
-four cycles and its flag is still clear. The request is checked again in
-the cycle it is taken, and its kill follows one cycle later, so no packet of
-the head can leave between the decision and the kill. A micro-op whose flag
-is set retires despite the pending flush, together with the rest of its
-instruction, and the flush falls on the first micro-op of the next
-instruction. One that raised an exception had no side effect and is
-flushed. An MMIO load can start an instruction of several micro-ops, so
-retire and the flush then wait until the whole instruction is done. An
-entry parity error on a non-retryable micro-op is a machine check. A
-checkpoint parity error needs no rebuild, because the walk replaces the
-checkpoint (see Recovery).
+at most two cycles later. An unissued non-retryable micro-op of the head
+instruction is therefore flushed like any other micro-op once the stop has
+been up for four cycles and the flag is still clear. The request is checked
+again in the cycle it is taken, and its kill follows one cycle later, so no
+packet of the head can leave between the decision and the kill. A head
+instruction whose flag is set retires whole despite the pending flush, in a
+later cycle if its other micro-ops are not yet done, and the flush falls on
+the first micro-op of the next instruction.
+
+When a head instruction that holds a non-retryable micro-op raises an
+exception on any of its micro-ops, the exception trap is taken at the
+instruction, with its PC and the cause of its oldest excepting micro-op.
+The trap does not wait for a pending head flush, which would otherwise wait
+for an instruction that can never retire. Its kill and committed-map copy
+leave the thread nothing for the flush to repair, so the flush is cleared
+through the taken request (``o_flush_taken``) and sends no kill of its own.
+A performed MMIO access is not repeated, because the trap unit redirects
+fetch.
+
+A result error or a reorder-buffer entry parity error on any micro-op of a
+head instruction that holds a non-retryable micro-op is a machine check
+(``ES_RESULT`` or ``ES_ROB``), and no retry, rebuild or rollback covers the
+instruction, because its access may already be performed. A checkpoint
+parity error needs no rebuild, because the walk replaces the checkpoint (see
+Recovery).
 
 A flipped source tag in a scheduler entry, a cleared valid or ready bit, a
 cycle in an age matrix, or a neighbor that loses a wakeup or a completion,
@@ -1317,12 +1347,13 @@ rollback of a thread that already runs from H + 1 starts no new kill. That
 thread holds no reorder-buffer row once the rollback has freed its rows,
 so the hold ends then, and at the latest with the rollback's refetch kill.
 
-A non-retryable micro-op at the head of a thread with an empty window
-whose packet was dropped by the hold, or whose own entry failed its check,
-has not issued. The head flush of its thread kills it after the four
+A non-retryable micro-op of the head instruction of a thread with an empty
+window whose packet was dropped by the hold, or whose own entry failed its
+check, has not issued. The head flush of its thread kills it after the four
 cycles of the stop, and that kill releases the hold. If its packet left
-before the hold, it completes and retires with the rest of its instruction,
-and the flush falls on the next instruction.
+before the hold, the instruction retires whole and the flush falls on the
+next instruction, or the instruction takes its exception trap and the
+flush ends with it.
 
 A late report can name a micro-op inside a multi-micro-op instruction, but
 fetch restarts only at an instruction's PC. The window therefore also names
@@ -1741,7 +1772,7 @@ cycle.
      - head
      - The entry is shown bad. Retire stops in front of it, and its
        instruction is flushed with reason rebuild and refetched, or taken
-       as a machine check when it is non-retryable.
+       as a machine check when it holds a non-retryable micro-op.
    * - Presence parity of the row read by the walk, and the row being busy
        and owned by the thread at the walk count
      - walk step
@@ -1838,7 +1869,8 @@ ports' function.
        request first takes the PC read port. Kill and trap leave two cycles
        after the thread became ready. An exception is taken from any micro-op
        of the head instruction once the micro-ops before it are clean. An
-       interrupt waits while a non-retryable micro-op is at the head.
+       interrupt waits while the head instruction holds a non-retryable
+       micro-op.
 
 
 Internal interfaces
@@ -1974,8 +2006,8 @@ of the cycle in which they are seen.
        cycle, the committed map is final).
    * - ``head_seq[t]``, ``window_empty[t]``
      - commit, schedulers
-     - Execute-at-head gating: the oldest unretired sequence number of the
-       thread and H equal to R.
+     - Execute-at-head gating: the issue point of the thread (see Errors,
+       retry and rollback) and H equal to R.
    * - ``flush_req[t]``
      - commit, recover
      - Flush thread *t* from ``flush_seq`` for an exception or interrupt.

@@ -461,6 +461,26 @@ its reason.
        instruction with reason ordering violation and the refetch at its
        PC, nothing of the instruction may retire before it, and the
        refetched instruction must retire.
+   * - ``ordv_mispredict``
+     - full, reduced
+     - Four instructions fill a row of thread 0, the last a branch in lane 3
+       that is predicted taken and resolves not taken. The next row starts
+       with a load that passes an older store whose data waits, so the LSU
+       reports an ordering violation while the branch is unresolved. The
+       branch resolves in each cycle from the one after the report to the
+       end of the violation's walk, one episode per cycle, with a free
+       checkpoint and with the checkpoints taken by older unresolved
+       branches. In the cycle after each resolution a kill with reason
+       mispredict must name the micro-op after the branch with the refetch
+       at its correct target, or the violation's kill is never sent when the
+       branch resolves first. Nothing from the predicted path may retire,
+       and the reference model checks the correct path that follows.
+   * - ``rand_ordv_br``
+     - full (seeds 1 and 2), reduced
+     - Random mix in which rows end in a branch that mispredicts, followed
+       by a load of the doubleword of an older store whose data comes late,
+       so that ordering violations meet unresolved branches in the last
+       lane, with and without a free checkpoint. Full reference checking.
    * - ``mmio_instr_flush``, ``mmio_instr_irq``
      - full, one-thread, reduced
      - An instruction of an MMIO load and a store of its value, with
@@ -469,6 +489,29 @@ its reason.
        one group with its store and exactly once, the device counter must
        move by one, no kill may cover either micro-op, and the flush or the
        interrupt must fall on the next instruction.
+   * - ``mmio_inst_later``
+     - full, one-thread, reduced
+     - An MMIO load as micro-op 2 of 2 behind an ALU operation, as micro-op
+       1 of 2 and as micro-op 4 of 4, each with ``HANG`` at 0 and at a
+       nonzero limit. The access must be performed exactly once, the
+       instruction must retire whole with the window empty and later
+       instructions must retire, with no hang flush and no machine check.
+   * - ``mmio_inst_exc_flush``
+     - full, one-thread, reduced
+     - An instruction of an MMIO load and a store whose address half
+       completes with an exception (cause 7). ``i_cluster_err`` is raised
+       while the access is in flight, so a head flush is pending, and in a
+       second case it is not raised. The exception trap must be taken at the
+       instruction's PC with the store's cause, the device counter must move
+       by one, no hang flush may follow, and the thread must go on after the
+       trap.
+   * - ``rand_mmio_inst``
+     - full (seeds 1 and 2), one-thread, reduced
+     - Random mix with instructions of two to four micro-ops that hold an
+       MMIO load at any position among ALU operations, loads and stores,
+       with residue errors and exceptions from the cluster model. The
+       reference model checks every retire and trap, and the LSU model
+       checks how often each MMIO load is performed.
    * - ``spec_return``
      - full, reduced
      - Thread 0 alone, ``REPLAY`` at 0x0102, both memory ports issuing a
@@ -1279,6 +1322,14 @@ dropped micro-op and the recovery kill meet.
      - full
      - A report naming a retired non-retryable CSR access: machine check,
        source ``ES_ROLLBACK_NR``.
+   * - ``mmio_inst_err_later``
+     - full, one-thread, reduced
+     - An instruction of an MMIO load and a later load. Once the access is
+       performed, the later load completes with ``res_err`` set, and in a
+       second case a reorder-buffer entry bit of the later load is
+       flipped. Each must end in a machine check of the thread with
+       ``ES_RESULT`` or ``ES_ROB`` logged, the access performed once and no
+       kill with reason retry or rebuild over the instruction.
    * - ``err_ckpt_flush``
      - full
      - Result errors on a divide with every checkpoint taken behind it, so
@@ -1691,12 +1742,12 @@ refetch kill. On the full build ``err_hold_rollback`` measured a hold of 5
 cycles with a window of 48 entries, released in the cycle of thread 0's
 kill, eleven cycles before the refetch kill.
 
-The derivation does not cover a head flush that waits for an issued
-non-retryable head micro-op to complete and retire (see Errors, retry and
-rollback in the microarchitecture document). Behind an MMIO load that wait
-is as long as the LSU takes, and only the head-hang limit bounds it. In
-``nrhold`` on the full build (seeds 1 and 2), with the failing check in
-the other thread's entry in the MMIO load's select cycle, holds of 31, 40
+The derivation does not cover a head flush that waits for a head instruction
+with an issued non-retryable micro-op to complete and retire (see Errors,
+retry and rollback in the microarchitecture document). Behind an MMIO load
+that wait is as long as the LSU takes, and only the head-hang limit bounds
+it. In ``nrhold`` on the full build (seeds 1 and 2), with the failing check
+in the other thread's entry in the MMIO load's select cycle, holds of 31, 40
 and 45 cycles were measured. Nor does it cover a head flush that waits for
 the walk of a younger kill of its thread, such as an ordering violation,
 because the walk takes the thread's reorder-buffer read port from the head.
