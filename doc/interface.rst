@@ -1090,7 +1090,9 @@ Requests that meet
        at the same point, continues from where the current one is. Any
        other event at the same point, and a younger event, is dropped.
    * - An interrupt and an exception at the head
-     - The interrupt is taken.
+     - The interrupt is taken, unless the head instruction holds a
+       non-retryable micro-op that has left on an issue port. Then the
+       exception trap is taken, and the interrupt at the next instruction.
    * - An error report in the cycle a micro-op would harden
      - H does not move in that cycle, so the report can still roll the
        micro-op back.
