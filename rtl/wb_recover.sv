@@ -119,6 +119,7 @@ module wb_recover
   rec_event_t [NUM_THREADS-1:0] ev_branch;
   rec_event_t [NUM_THREADS-1:0] ev_win;
   logic       [NUM_THREADS-1:0] ev_accept;
+  logic       [NUM_THREADS-1:0] free_to_take;
   ckpt_mask_t [NUM_THREADS-1:0] ckpt_sweep;
 
   // registered commands
@@ -326,9 +327,11 @@ module wb_recover
     end
   end
 
-  // oldest event per thread, the first on a tie, in the order flush, branch, ordering
-  // violation; it replaces the current recovery only when older. The branch valid comes late
-  // from the completion reports, so every compare is made without it and it selects last.
+  // Oldest event per thread. On a tie of kill points a mispredict wins, because the branch
+  // lies before that point, and a flush wins over an ordering violation. An event replaces
+  // the current recovery when its kill point is older, and a mispredict also when it is the
+  // same, since its refetch differs. The branch valid comes late from the completion reports,
+  // so every compare is made without it and it selects last.
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       logic branch_first;
@@ -336,33 +339,32 @@ module wb_recover
       logic ordv_first_branch;
       logic take_branch;
       logic take_ordv;
-      logic free_to_take;
       logic flush_ok;
       logic branch_ok;
       logic ordv_ok;
 
-      branch_first = !ev_flush[t].valid || seq_older(ev_branch[t].seq, ev_flush[t].seq);
+      branch_first = !ev_flush[t].valid || !seq_older(ev_flush[t].seq, ev_branch[t].seq);
       ordv_first_quiet = ev_ordv[t].valid &&
           (!ev_flush[t].valid || seq_older(ev_ordv[t].seq, ev_flush[t].seq));
       ordv_first_branch = ev_ordv[t].valid && seq_older(ev_ordv[t].seq, ev_branch[t].seq);
       take_branch = ev_branch[t].valid && branch_first && !ordv_first_branch;
       take_ordv = (ev_branch[t].valid && branch_first) ? ordv_first_branch : ordv_first_quiet;
 
-      free_to_take = !rb_accept[t] && !mc_req[t] && !rb_finish[t] && !refetch_take[t] &&
+      free_to_take[t] = !rb_accept[t] && !mc_req[t] && !rb_finish[t] && !refetch_take[t] &&
           !ckstop_r[t];
       flush_ok = ev_flush[t].valid && (!cur_act[t] || seq_older(ev_flush[t].seq, cur_seq[t]));
-      branch_ok = !cur_act[t] || seq_older(ev_branch[t].seq, cur_seq[t]);
+      branch_ok = !cur_act[t] || !seq_older(cur_seq[t], ev_branch[t].seq);
       ordv_ok = !cur_act[t] || seq_older(ev_ordv[t].seq, cur_seq[t]);
 
       if (take_branch) begin
         ev_win[t] = ev_branch[t];
-        ev_accept[t] = free_to_take && branch_ok;
+        ev_accept[t] = free_to_take[t] && branch_ok;
       end else if (take_ordv) begin
         ev_win[t] = ev_ordv[t];
-        ev_accept[t] = free_to_take && ordv_ok;
+        ev_accept[t] = free_to_take[t] && ordv_ok;
       end else begin
         ev_win[t] = ev_flush[t];
-        ev_accept[t] = free_to_take && flush_ok;
+        ev_accept[t] = free_to_take[t] && flush_ok;
       end
     end
   end
@@ -518,7 +520,7 @@ module wb_recover
             ((rb_accept[t] || mc_accept[t]) ? i_ckpt_valid[t] : '0) | br_correct_free[t] |
             ckpt_sweep[t]) & ~ckpt_free_r[t];
 
-        // a copy ends a walk; an older walk moves the kill point and continues
+        // a copy ends a walk, and a walk at the same or an older point continues from there
         if (rb_accept[t] || mc_accept[t]) begin
           walk_act_r[t] <= 1'b0;
         end else if (ev_accept[t]) begin
@@ -682,6 +684,19 @@ module wb_recover
   end
 
 `ifndef SYNTHESIS
+  // events that another event of the same cycle beats
+  logic [NUM_THREADS-1:0] branch_beaten;
+  logic [NUM_THREADS-1:0] ordv_beaten;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      branch_beaten[t] = (ev_flush[t].valid && seq_older(ev_flush[t].seq, ev_branch[t].seq)) ||
+          (ev_ordv[t].valid && seq_older(ev_ordv[t].seq, ev_branch[t].seq));
+      ordv_beaten[t] = (ev_flush[t].valid && !seq_older(ev_ordv[t].seq, ev_flush[t].seq)) ||
+          (ev_branch[t].valid && !seq_older(ev_ordv[t].seq, ev_branch[t].seq));
+    end
+  end
+
   a_one_restore :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(ckpt_copy_r));
 
@@ -718,6 +733,25 @@ module wb_recover
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         cur_act[t] |=> (!o_kill[t].valid || !seq_older(
         $past(cur_seq[t]), o_kill[t].seq
+    )));
+
+    // a live mispredict or violation is the next kill unless another request wins the cycle
+    a_mispredict_taken :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        ev_branch[t].valid && free_to_take[t] && !branch_beaten[t] |=> o_kill[t].valid &&
+        (o_kill_ext[t].reason == KR_MISPREDICT) && o_kill_ext[t].refetch &&
+        (o_kill[t].seq == $past(
+        ev_branch[t].seq
+    )) && (o_kill_ext[t].pc == $past(
+        i_br.target
+    )));
+
+    a_ordv_taken :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        ev_ordv[t].valid && free_to_take[t] && !ordv_beaten[t] |=> o_kill[t].valid &&
+        (o_kill_ext[t].reason == KR_ORDER) && o_kill_ext[t].refetch &&
+        (o_kill[t].seq == $past(
+        ev_ordv[t].seq
     )));
   end
 `endif
