@@ -91,15 +91,6 @@ module wb_recover
     ckpt_mask_t free;
   } rec_event_t;
 
-
-  // the older of two events, the first on a tie
-  function automatic rec_event_t pick_older(rec_event_t a, rec_event_t b);
-    if (b.valid && (!a.valid || seq_older(b.seq, a.seq))) begin
-      return b;
-    end
-    return a;
-  endfunction
-
   // per-thread recovery state
   logic       [NUM_THREADS-1:0] walk_act_r;
   seq_t       [NUM_THREADS-1:0] walk_seq_r;
