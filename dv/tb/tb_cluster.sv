@@ -179,15 +179,21 @@ module tb_cluster
     return 1'b1;
   endfunction
 
-  // at the head with the thread's window empty
+  // In the head instruction with the thread's window empty. An MMIO load can follow older
+  // micro-ops of its own instruction, which must be free of exceptions.
   function automatic void check_at_head(int port, iss_pkt_t pkt, string what);
+    int position;
     if (env.lost_sync[pkt.tid]) return;
     env.check(i_st_rel_seq[pkt.tid] == env.refm[pkt.tid].last_seq,
               $sformatf("%s issued with window open (H %0d, R %0d), %s", what,
                         i_st_rel_seq[pkt.tid], env.refm[pkt.tid].last_seq, pkt_str(port, pkt)));
-    env.check(env.refm[pkt.tid].cur.n > 0 && env.refm[pkt.tid].next_uop().cls == pkt.cls,
-              $sformatf("%s issued while the head is class %0d, %s", what,
-                        env.refm[pkt.tid].next_uop().cls, pkt_str(port, pkt)));
+    position = env.refm[pkt.tid].head_position(pkt);
+    env.check(position >= 0 && (pkt.cls == CL_LOAD || position == 0),
+              $sformatf("%s issued outside the head instruction at pc %h, %s", what,
+                        env.refm[pkt.tid].pc, pkt_str(port, pkt)));
+    env.check(env.refm[pkt.tid].exc_uop < 0 || env.refm[pkt.tid].exc_uop > position,
+              $sformatf("%s issued behind micro-op %0d of its instruction, which has an exception, %s",
+                        what, env.refm[pkt.tid].exc_uop, pkt_str(port, pkt)));
   endfunction
 
   // result error on a completion, targeted by pc or at the random rate
@@ -498,9 +504,16 @@ module tb_cluster
           if (pkt.part == PART_WHOLE)
             env.fail($sformatf("store issued whole, not as address and data, %s",
                                pkt_str(port, pkt)));
-          env.mem.issue_store_half(port, pkt,
-                                   (pkt.part == PART_STD) ? val[1] : val[0] + sext_imm(pkt.imm),
-                                   cyc);
+          // a faulting address half reaches no store queue
+          if (pkt.part == PART_STA && is_fault(addr)) begin
+            res.exc = 1'b1;
+            res.cause = CAUSE_STORE_ACCESS_FAULT;
+            res.tval = addr;
+          end else begin
+            env.mem.issue_store_half(port, pkt,
+                                     (pkt.part == PART_STD) ? val[1] : val[0] + sext_imm(pkt.imm),
+                                     cyc);
+          end
         end
         default: begin
           env.mem.fences++;

@@ -270,6 +270,7 @@ module tb_top;
     logic [XLEN-1:0] got;
     string msg;
     int t;
+    seq_t inst_base;
     env.cycle = cyc;
     if (tb_error_count() > design_errors) begin
       if (design_errors < 3)
@@ -312,14 +313,19 @@ module tb_top;
                   $sformatf("o_rt_valid %b is not a prefix", o_rt_valid));
         if (t >= NUM_THREADS) env.fail($sformatf("retire trace for thread %0d", t));
         else begin
+          // A non-retryable or MMIO micro-op needs an empty window when its instruction
+          // retires. Earlier lanes of the group move R, so R is taken at the first lane of
+          // the instruction.
+          inst_base = env.refm[t].last_seq;
           for (int l = 0; l < RETIRE_W; l++) begin
             if (o_rt_valid[l]) begin
               got = o_rt_lane[l].dst_valid ? env.regfile[o_rt_lane[l].dst_tag] : '0;
+              if (env.refm[t].uidx == 0) inst_base = env.refm[t].last_seq;
               if (env.refm[t].cur.n > 0 &&
                   (env.refm[t].next_uop().nonretry || env.refm[t].next_is_mmio())) begin
-                env.check(harden_prev[t] == env.refm[t].last_seq,
+                env.check(harden_prev[t] == inst_base,
                           $sformatf("thread %0d nonretry seq %0d retired with its window open (H %0d R %0d)",
-                                    t, o_rt_lane[l].seq, harden_prev[t], env.refm[t].last_seq));
+                                    t, o_rt_lane[l].seq, harden_prev[t], inst_base));
                 env.csr_retired++;
               end
               if (env.lost_sync[t]) continue;
@@ -1667,6 +1673,7 @@ module tb_top;
   `include "tests_corner.svh"
   `include "tests_starve.svh"
   `include "tests_boundary.svh"
+  `include "tests_mmio_inst.svh"
   `include "tests_limits.svh"
   // these tests reach into engine state that a netlist does not keep
 `ifndef WB_GATE
@@ -2134,6 +2141,9 @@ module tb_top;
       "ordv_first": test_ordv_first();
       "mmio_instr_flush": test_mmio_instr(1'b0);
       "mmio_instr_irq": test_mmio_instr(1'b1);
+      "mmio_inst_later": test_mmio_inst_later();
+      "mmio_inst_exc_flush": test_mmio_inst_exc_flush();
+      "mmio_inst_err_later": test_mmio_inst_err_later();
       "spec_return": test_spec_return();
       "cap_noentry": test_cap_noentry();
       "flip_iq_ordv": test_flip_iq_ordv();

@@ -57,9 +57,11 @@ package wb_tb_pkg;
   localparam logic [63:0] MMIO_BASE = 64'h0000_0000_4000_0000;
   localparam int MMIO_PAGE_W = 12;
 
-  // loads from this page take a load page fault with the address as trap value
+  // loads from this page take a load page fault and stores a store access fault on their
+  // address half, with the address as trap value
   localparam logic [63:0] FAULT_BASE = 64'h0000_0000_5000_0000;
   localparam cause_t CAUSE_LOAD_PAGE_FAULT = 6'd13;
+  localparam cause_t CAUSE_STORE_ACCESS_FAULT = 6'd7;
 
   // ctrl[9:4] is the cause of OP_EXC, ctrl[11] the front end's taken prediction
   localparam int CTRL_CAUSE_LSB = 4;
@@ -1168,6 +1170,8 @@ package wb_tb_pkg;
     return flip_site(s).bits;
   endfunction
 
+  typedef class wb_mem_model;
+
   // per-thread architectural executor of the micro-op stream
   class wb_ref_model;
     typedef struct {
@@ -1215,6 +1219,7 @@ package wb_tb_pkg;
     longint stores;
     longint mmio_loads;
     longint fp_retired;
+    wb_mem_model device;
 
     function new(int tid, wb_program prog);
       this.tid = tid;
@@ -1298,9 +1303,9 @@ package wb_tb_pkg;
           res_data[k] = merge_bytes(mem_read(res_addr[k]),
                                     rv_store_data(u.ctrl, b, a + sext_imm(u.imm)),
                                     rv_store_mask(u.ctrl, a + sext_imm(u.imm)));
-          if (u.cls == CL_LOAD && is_fault(res_addr[k])) begin
+          if (u.cls inside {CL_LOAD, CL_STORE} && is_fault(res_addr[k])) begin
             res[k].exc = 1'b1;
-            res[k].cause = CAUSE_LOAD_PAGE_FAULT;
+            res[k].cause = (u.cls == CL_LOAD) ? CAUSE_LOAD_PAGE_FAULT : CAUSE_STORE_ACCESS_FAULT;
             res[k].tval = res_addr[k];
           end else if (u.cls == CL_LOAD) begin
             if (is_mmio(res_addr[k])) res[k].value = mmio_value(tid, mmio_next++);
@@ -1401,6 +1406,24 @@ package wb_tb_pkg;
       return cur.uop[uidx].cls == CL_LOAD && exc_uop < 0 && is_mmio(res_addr[uidx]);
     endfunction
 
+    // position of an issued micro-op in the head instruction, -1 when it is not there
+    function int head_position(iss_pkt_t pkt);
+      if (cur.n == 0) return -1;
+      for (int k = uidx; k < cur.n; k++)
+        if (cur.uop[k].cls == pkt.cls && cur.uop[k].ctrl == pkt.ctrl && cur.uop[k].imm == pkt.imm)
+          return k;
+      return -1;
+    endfunction
+
+    // MMIO loads of the head instruction older than its excepting micro-op
+    function int mmio_before_exc();
+      int n;
+      n = 0;
+      for (int k = 0; k < exc_uop; k++)
+        if (cur.uop[k].cls == CL_LOAD && is_mmio(res_addr[k])) n++;
+      return n;
+    endfunction
+
     function fflags_t expected_flags(dec_uop_t u);
       return (FP_EN && uop_on_fp_port(u.cls)) ? res_flags[uidx] : '0;
     endfunction
@@ -1449,6 +1472,7 @@ package wb_tb_pkg;
 
     function string check_trap(trap_t tr, logic irq_pending, cause_t irq_cause);
       string msg;
+      int performed;
       if (tr.kind == TK_MCHECK) begin
         if (!errs.mcheck_ok[tid])
           return $sformatf("machine check at pc %h cause %0d with none expected", tr.pc, tr.cause);
@@ -1470,6 +1494,15 @@ package wb_tb_pkg;
           msg = $sformatf("exception at pc %h cause %0d tval %h, expected cause %0d tval %h", pc,
                           tr.cause, tr.tval, res[exc_uop].cause, res[exc_uop].tval);
       end
+
+      // An MMIO access stays done when its instruction traps on a later micro-op, so the
+      // device count moves on without a retire. Any other access not yet retired was lost.
+      performed = (device == null) ? 0 : device.mmio_ctr[tid] - mmio_count;
+      if (msg == "" && (performed < 0 ||
+                        performed > ((tr.kind == TK_EXCEPTION) ? mmio_before_exc() : 0)))
+        msg = $sformatf("trap kind %0d at pc %h after %0d MMIO accesses that no retire covers",
+                        tr.kind, pc, performed);
+      if (performed > 0) mmio_count += performed;
 
       // follow the design past a wrong cause or value, so one fault reports once
       traps++;
@@ -1925,6 +1958,7 @@ package wb_tb_pkg;
       for (int t = 0; t < NUM_THREADS; t++) begin
         prog[t] = new(PROG_BASE + vaddr_t'(t) * 39'h10_0000);
         refm[t] = new(t, prog[t]);
+        refm[t].device = mem;
         fe_enable[t] = 1'b1;
       end
     endfunction
