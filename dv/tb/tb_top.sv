@@ -1668,6 +1668,7 @@ module tb_top;
   `include "tests_starve.svh"
   `include "tests_boundary.svh"
   `include "tests_limits.svh"
+  `include "tests_rand_inst.svh"
   // these tests reach into engine state that a netlist does not keep
 `ifndef WB_GATE
   `include "tests_robpar.svh"
@@ -2139,6 +2140,8 @@ module tb_top;
       "flip_iq_ordv": test_flip_iq_ordv();
       "ckstop_quiet": test_ckstop_quiet();
       "err_synd_ports": test_err_synd_ports();
+      "rand_mmio_inst": test_rand_mmio_inst();
+      "rand_ordv_br": test_rand_ordv_br();
       default:
       if (name.len() > 3 && name.substr(0, 2) == "rv_") test_rv_prog(name.substr(3, name.len() - 1));
       else env.fail($sformatf("unknown test %s", name));

@@ -867,6 +867,180 @@ package wb_tb_pkg;
       else fsflags($urandom_range(0, 31));
     endfunction
 
+    // shapes of gen_mixed that older tests never draw
+    int mmio_inst_w;
+    int mmio_pos_max = 3;
+    int mmio_fault_pct;
+    int ordv_br_w;
+    int ordv_nockpt_pct;
+
+    // A load from the fault page takes a page fault. The cluster model raises it only on a hit
+    // report, so a test that draws such loads must keep misses and bank conflicts off.
+    function dec_uop_t fault_load();
+      return mk(CL_LOAD, OP_LD, rand_reg(), 0, -1, int'(FAULT_BASE) + 8 * $urandom_range(0, 63));
+    endfunction
+
+    // one instruction of two to four micro-ops, one of them an MMIO load
+    function void gen_mmio_inst();
+      tb_inst_t inst;
+      int mmio_at;
+      int fault_at;
+      int base;
+      int imm;
+      inst.n = $urandom_range(2, 4);
+      inst.hint = HINT_RANDOM;
+      inst.uop = '0;
+      mmio_at = $urandom_range(0, (mmio_pos_max < inst.n - 1) ? mmio_pos_max : inst.n - 1);
+      fault_at = -1;
+      if ($urandom_range(0, 99) < mmio_fault_pct) begin
+        fault_at = $urandom_range(0, inst.n - 2);
+        if (fault_at >= mmio_at) fault_at++;
+      end
+      for (int k = 0; k < inst.n; k++) begin
+        if (k == mmio_at) begin
+          inst.uop[k] = mk(CL_LOAD, OP_LD, rand_reg(), MMIO_REG, -1, 8 * $urandom_range(0, 3));
+        end else if (k == fault_at) begin
+          inst.uop[k] = fault_load();
+        end else begin
+          case ($urandom_range(0, 3))
+            0: begin
+              hot_addr(base, imm);
+              inst.uop[k] = mk(CL_LOAD, OP_LD, rand_reg(), base, -1, imm);
+            end
+            1: begin
+              hot_addr(base, imm);
+              inst.uop[k] = mk(CL_STORE, OP_SD, -1, base, rand_reg(), imm);
+            end
+            default: begin
+              inst.uop[k] = mk(CL_ALU, 4'($urandom_range(0, NUM_ALU_OPS - 1)), rand_reg(),
+                               rand_reg(), rand_reg(), $urandom());
+            end
+          endcase
+        end
+      end
+      p.insts.push_back(inst);
+    endfunction
+
+    // a destination other than the listed registers
+    function int rand_reg_except(int a, int b);
+      int r;
+      do r = rand_reg(); while (r == a || r == b);
+      return r;
+    endfunction
+
+    // The load at the start of the predicted path passes the late store and gets an ordering
+    // violation whose kill starts where the branch's does. The branch waits 1 to 6 hops behind
+    // the store data, so that it resolves around that kill and its walk.
+    function void gen_ordv_branch();
+      int late;
+      int cond;
+      int slot;
+      int hops;
+      int branch;
+      int shape;
+      bit pred_taken;
+      tb_inst_t inst;
+      late = rand_reg();
+      cond = rand_reg_except(late, late);
+      slot = 512 + 8 * $urandom_range(0, 31);
+
+      // late producer
+      case ($urandom_range(0, 2))
+        0: div(late, rand_reg(), rand_reg(), logic'($urandom_range(0, 1)) ? OP_REMU : OP_DIVU);
+        1: ld(late, 0, 512 + 8 * $urandom_range(0, 31));
+        default: begin
+          mul(late, rand_reg(), rand_reg());
+          mul(late, late, rand_reg());
+          mul(late, late, rand_reg());
+        end
+      endcase
+
+      // branch condition
+      hops = $urandom_range(1, 6);
+      alu(OP_ADDI, cond, late, -1, 0);
+      for (int k = 1; k < hops; k++) alu(OP_ADDI, cond, cond, -1, k);
+
+      // group break, or one branch per checkpoint
+      if ($urandom_range(0, 99) < ordv_nockpt_pct)
+        for (int k = 0; k < NUM_CKPT; k++) br(OP_BLT, late, late, 1, HINT_NOT_TAKEN);
+      else br(OP_BNE, 0, 0, 1, HINT_NOT_TAKEN);
+
+      // The row holds a store, two independent micro-ops and the branch. The front end takes
+      // a predicted target from the first micro-op of an instruction, so a branch that shares
+      // its instruction is always predicted not taken.
+      shape = $urandom_range(0, 3);
+      pred_taken = (shape == 0 || shape == 2) && logic'($urandom_range(0, 1));
+      inst.hint = pred_taken ? HINT_TAKEN : HINT_NOT_TAKEN;
+      inst.uop = '0;
+      inst.uop[0] = mk(CL_STORE, OP_SD, -1, 0, late, slot);
+      inst.uop[1] = mk(CL_ALU, OP_ADDI, rand_reg_except(late, cond), 0, -1, $urandom());
+      inst.uop[2] = mk(CL_ALU, OP_XOR, rand_reg_except(late, cond), rand_reg(), rand_reg(), 0);
+      inst.uop[3] = mk(CL_BR, pred_taken ? OP_BNE : OP_BEQ, -1, cond, cond, 0);
+      case (shape)
+        0: begin
+          for (int k = 0; k < 3; k++) add1(inst.uop[k]);
+          branch = here();
+          add1(inst.uop[3], inst.hint);
+        end
+        1: begin
+          add1(inst.uop[0]);
+          add1(inst.uop[1]);
+          inst.n = 2;
+          inst.uop[0] = inst.uop[2];
+          inst.uop[1] = inst.uop[3];
+          branch = here();
+          p.insts.push_back(inst);
+        end
+        2: begin
+          inst.n = 3;
+          p.insts.push_back(inst);
+          branch = here();
+          add1(inst.uop[3], inst.hint);
+        end
+        default: begin
+          inst.n = 4;
+          branch = here();
+          p.insts.push_back(inst);
+        end
+      endcase
+
+      // Predicted taken, the load starts the target and the fall-through reaches it later.
+      // Predicted not taken, the load starts the fall-through, which the taken branch skips.
+      if (pred_taken) begin
+        for (int k = $urandom_range(1, 3); k > 0; k--) rand_alu();
+        patch_last_branch(branch);
+        ordv_victim(slot);
+      end else begin
+        ordv_victim(slot);
+        patch_last_branch(branch);
+      end
+    endfunction
+
+    // the branch micro-op of the instruction at idx jumps to the next instruction to be added
+    function void patch_last_branch(int idx);
+      int n;
+      n = p.insts[idx].n;
+      p.insts[idx].uop[n-1].imm = IMM_W'((here() - idx) * 4);
+    endfunction
+
+    // the violating load, alone or at any micro-op of an instruction, and a few followers
+    function void ordv_victim(int slot);
+      tb_inst_t inst;
+      int at;
+      if ($urandom_range(0, 1) == 0) ld(rand_reg(), 0, slot);
+      else begin
+        inst.n = $urandom_range(2, 4);
+        inst.hint = HINT_RANDOM;
+        inst.uop = '0;
+        at = $urandom_range(0, inst.n - 1);
+        for (int k = 0; k < inst.n; k++)
+          inst.uop[k] = (k == at) ? mk(CL_LOAD, OP_LD, rand_reg(), 0, -1, slot) :
+              mk(CL_ALU, OP_ADD, rand_reg(), rand_reg(), rand_reg(), 0);
+        p.insts.push_back(inst);
+      end
+      for (int k = $urandom_range(1, 3); k > 0; k--) rand_load(1'b0);
+    endfunction
+
     // integer mix of gen_random without loops, interleaved with memory and FP micro-ops
     function void gen_mixed(int n, gen_weights_t w, int ld_w, int st_w, int fence_w, int mmio_w,
                             int fp_w, bit close_loop = 1'b1);
@@ -877,10 +1051,12 @@ package wb_tb_pkg;
       start = here();
       end_idx = start + n;
       total = w.alu + w.mul + w.div + w.br + w.multi + w.nop + w.csr + w.exc + ld_w + st_w +
-          fence_w + mmio_w + fp_w;
+          fence_w + mmio_w + fp_w + mmio_inst_w + ordv_br_w;
       while (here() < end_idx) begin
         pick = $urandom_range(0, total - 1);
-        if ((pick -= ld_w) < 0) rand_load(FP_EN && fp_w > 0);
+        if ((pick -= mmio_inst_w) < 0) gen_mmio_inst();
+        else if ((pick -= ordv_br_w) < 0) gen_ordv_branch();
+        else if ((pick -= ld_w) < 0) rand_load(FP_EN && fp_w > 0);
         else if ((pick -= st_w) < 0) rand_store(FP_EN && fp_w > 0);
         else if ((pick -= fence_w) < 0) fence();
         else if ((pick -= mmio_w) < 0) mmio_load();
