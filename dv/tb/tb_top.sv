@@ -1676,6 +1676,7 @@ module tb_top;
   `include "tests_mmio_inst.svh"
   `include "tests_limits.svh"
   `include "tests_ordv_br.svh"
+  `include "tests_rand_inst.svh"
   // these tests reach into engine state that a netlist does not keep
 `ifndef WB_GATE
   `include "tests_robpar.svh"
@@ -2151,6 +2152,8 @@ module tb_top;
       "ckstop_quiet": test_ckstop_quiet();
       "err_synd_ports": test_err_synd_ports();
       "ordv_mispredict": test_ordv_mispredict();
+      "rand_mmio_inst": test_rand_mmio_inst();
+      "rand_ordv_br": test_rand_ordv_br();
       default:
       if (name.len() > 3 && name.substr(0, 2) == "rv_") test_rv_prog(name.substr(3, name.len() - 1));
       else env.fail($sformatf("unknown test %s", name));
