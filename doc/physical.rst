@@ -160,10 +160,11 @@ flattened.
 Area
 ----
 
-The reduced build counts 89,638 cells by ``make synth
-SYNTH_BUILDS=reduced`` (flattened), with 8,118 flops, 118 clock gates and
-54 ``fakeregfile_32x46`` macros, and 15,866 um² of cell area. The tree
-before the load gap of the memory ports and the whole-instruction retire
+The reduced build counts 90,177 cells by ``make synth
+SYNTH_BUILDS=reduced`` (flattened), with 8,169 flops, 118 clock gates and
+54 ``fakeregfile_32x46`` macros, and 15,871 um² of cell area. The tree
+before the issue point of execute-at-head micro-ops inside longer
+instructions counted 89,638 cells. The tree before the load gap of the memory ports and the whole-instruction retire
 under a pending flush counted 89,195 cells. That tree added parity on the reorder buffer's status, the free-list pointers and the
 state of the integer and memory schedulers, and splits the records of the
 commit window. The tree before these changes counted 87,540 cells, and the
@@ -291,6 +292,13 @@ committed-map entries by entry (about 600), and the recovery event is
 picked with its compares made ahead of the branch valid (about 300). The
 issue hold and the checked wait of issued loads added about 500 cells.
 
+The table was not made again for the issue point of execute-at-head
+micro-ops inside longer instructions. Synthesized alone with ``make
+synth-unit BUILD=reduced``, ``wb_commit`` went from 8,347 to 8,460 cells
+with it (the head instruction mask, the issue point and the
+per-lane non-retryable record of the window), and ``wb_recover`` from
+3,186 to 3,030 cells with the mispredict taken at the current kill point.
+
 Every unit still misses its budget. The largest parts are the compares
 that every feature needs in every entry (the schedulers' entry wakeup and
 poison select), the ready table, the free list's masks and shadow queue,
@@ -305,10 +313,12 @@ Timing
 The glue of ``wb_top`` and every path that crosses a unit boundary are
 checked for setup by the flattened synthesis of the whole reduced build,
 timed with ``syn/sta.tcl`` at the slow corner before placement, with an
-ideal clock. On the 89,638-cell netlist of ``make synth
-SYNTH_BUILDS=reduced`` of this tree the worst setup slack is +305 ps, with
-no failing endpoint, on the path from a sequence flop of the commit window
-to the trap output ``o_trap``. On the 89,195-cell netlist of the tree
+ideal clock. On the 90,177-cell netlist of ``make synth
+SYNTH_BUILDS=reduced`` of this tree the worst setup slack is +312 ps, with
+no failing endpoint, on the path from the PC macro of the commit window to
+the trap output ``o_trap``. On the 89,638-cell netlist of the tree before
+it the worst slack was +305 ps, on the path from a sequence flop of the
+commit window to ``o_trap``. On the 89,195-cell netlist of the tree
 before it the worst slack was +173 ps, from the hardening cursor of
 ``wb_commit`` (``o_harden_cur``) to the walk sequence of ``wb_recover``
 (``walk_seq_r``). On the 87,540-cell netlist of

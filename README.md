@@ -69,7 +69,7 @@ requirements leave the reduced build's scheduler depths and checkpoint count
 free. They are set to two integer queues of eight entries, a memory queue of
 twelve and four checkpoints. The shadow queue stays 48 entries. The flow fits
 about 60,000 cells in the memory of the project machines, and the reduced
-build counts 89,638 cells, so `make pnr` lays it out unit by unit: every unit
+build counts 90,177 cells, so `make pnr` lays it out unit by unit: every unit
 instance of `wb_top` alone, from one config (`syn/config.mk`) and one SDC
 (`syn/constraints.sdc`). The SDC gives each port bit between two units its
 point of the cycle from `syn/budgets.tcl`, which `make budgets` derives from
@@ -128,9 +128,9 @@ mode, the nearest served substitute, was not needed.
 | T3, error report to refetch, 48-entry shadow queue, other thread retiring | 20 cycles | 16 cycles, with a window of exactly 48 entries at the report, thread 1 retiring 52 micro-ops meanwhile | `make test` (`err_t3`) |
 | T4, single-bit flips under traffic ending correct or in a logged machine check | 99% of 2,000 | on this tree 800 of 800 (100%), seeds 1 to 4 of `make t4` with exit status 0 and 0 source-checker violations in 383,725 packets; seeds 5 to 10 were stopped unfinished, so the 2,000 flips of the target were not run on this tree. On the tree before the load gap and the whole-instruction retire 2,000 of 2,000 (100%), seeds 1 to 10, 0 violations in 952,240 packets, by the earlier target that did not check exit status; the sites include the reorder buffer's entry status and exception record, the refill and shadow queue pointers and the integer and memory scheduler state, and every second memory-entry flip goes to the payload copy | `make t4` |
 | Top-level and unit tests | every run passes, except those listed | 276 of 276 runs pass (254 top-level runs over five builds and 22 unit-testbench runs) on this tree, and `dv/tests/known_failures.txt` lists none | `make test-mutants` in `.ci/run` |
-| Reduced build cells | under 40,000 | 89,638 on this tree (89,195 before the load gap of the memory ports and the whole-instruction retire under a pending flush, 87,540 before the parity of the reorder buffer's status, the free-list pointers and the scheduler state, 94,318 before the last structural changes, 265,931 before the first area rework); 109,752 with every unit kept as a module | `make synth`, `make synth WB_HIER=1` |
+| Reduced build cells | under 40,000 | 90,177 on this tree (89,638 before the issue point of execute-at-head micro-ops inside longer instructions, 89,195 before the load gap of the memory ports and the whole-instruction retire under a pending flush, 87,540 before the parity of the reorder buffer's status, the free-list pointers and the scheduler state, 94,318 before the last structural changes, 265,931 before the first area rework); 109,752 with every unit kept as a module | `make synth`, `make synth WB_HIER=1` |
 | Full build cells | none (the full engine exceeds 40,000 cells) | 498,817 (68,169 um²) with the units kept as modules, on the tree before the retire-chain changes; the flattened full build was not synthesized | `make synth SYNTH_BUILDS=full WB_HIER=1` |
-| Worst setup slack at 2.6 ns, slow corner, before placement | 0 or more | reduced build +305 ps flattened on this tree, and -103 ps with every unit kept as a module (kill output of `wb_recover` into the refill parity of the free list) on the tree before the load gap; full build -1,145 ps with the units kept as modules, on the tree before the retire-chain changes | `make synth`, `make synth WB_HIER=1` |
+| Worst setup slack at 2.6 ns, slow corner, before placement | 0 or more | reduced build +312 ps flattened on this tree, and -103 ps with every unit kept as a module (kill output of `wb_recover` into the refill parity of the free list) on the tree before the load gap; full build -1,145 ps with the units kept as modules, on the tree before the retire-chain changes | `make synth`, `make synth WB_HIER=1` |
 | Layout of the reduced build, unit by unit | every net routed, no router DRC violation, no negative slack at WC and BC | on the tree before the control-state parity: `wb_ras` clean (WC setup +215.2 ps, hold +20.3 ps; BC setup +273.2 ps, hold +25.5 ps); `wb_recover_err` clean (WC +37.4 / +19.0 ps, BC +402.4 / +28.5 ps); `wb_replay` clean (WC +451.9 / +10.6 ps, BC +546.2 / +21.3 ps); `wb_replay_retry` routed with no DRC violation but setup -50.5 ps at WC and -4.5 ps at BC on paths joined through it; `wb_dispatch` stopped at pin placement (2,548 port bits for 1,752 positions on the die edge); the other seven units not laid out; no unit of this tree laid out | `make pnr-route UNIT=<unit>`, `syn/pnr_report.sh` |
 | Netlist smoke test and start from X (reduced build) | pass | both pass on the 89,195-cell synthesis netlist of the tree before the load gap and the whole-instruction retire (not run on this tree): no unknown control output in 36 cycles after a one-cycle reset, and `smoke` with 87,695 checks and none failed; the units' own netlists of `make pnr` were not joined and checked, because no unit of this tree was laid out | `make gate` |
 | RTL line and branch coverage over the test list | 90% each | 99.6% of lines (1,307 of 1,312) and 98.0% of branches (951 of 970) over the 276 runs on this tree | `make coverage` |
@@ -145,14 +145,14 @@ Per-unit figures are in `doc/physical.rst`.
 
 | Item | Reason |
 | --- | --- |
-| Reduced build over 40,000 and 60,000 cells | 89,638 cells by `make synth` (flattened) after three rounds of area work and the parity of the control state, against 94,318 before the last round of area work. Every unit is over its budget in `doc/physical.rst`. The entry wakeup compares and poison select of the schedulers, the ready table, the map reads, the masks and shadow queue of the free list, the report checks and status parity of the reorder buffer and the window compares of commit are the largest parts. The estimates of the area plan for the ready table and the free list did not follow from their changes (design review row 95). |
+| Reduced build over 40,000 and 60,000 cells | 90,177 cells by `make synth` (flattened) after three rounds of area work and the parity of the control state, against 94,318 before the last round of area work. Every unit is over its budget in `doc/physical.rst`. The entry wakeup compares and poison select of the schedulers, the ready table, the map reads, the masks and shadow queue of the free list, the report checks and status parity of the reorder buffer and the window compares of commit are the largest parts. The estimates of the area plan for the ready table and the free list did not follow from their changes (design review row 95). |
 | Layout incomplete | `make pnr` lays the reduced build out unit by unit. Of the tree before the control-state parity, `wb_ras`, `wb_recover_err` and `wb_replay` passed every check, `wb_replay_retry` routed cleanly but fails setup by 50.5 ps at WC on paths that pass through it between two other units, and `wb_dispatch` stopped at pin placement because its ports need a larger die edge than its cells give. The other seven units were not laid out, because a unit-by-unit run takes most of a working day on this machine, and no unit of this tree was laid out. The gate-level checks ran on a synthesis netlist, not a routed one. |
 | Unit port budgets | A unit laid out alone takes the point of the cycle of each port bit from `syn/budgets.tcl`, which `make budgets` derives from the timing of the reduced build with its units kept as modules, with cell delays derated by 15% for placement. The table was made on the tree before the control-state parity and was not made again, so it is out of date for this tree. The budgets follow the whole build's synthesis timing, not its layout, and a unit whose own synthesis differs from its module in the whole build can still fail at its boundary. With its units kept as modules, as they are laid out, the reduced build has a worst setup slack of -103 ps, on which `make synth SYNTH_BUILDS=reduced WB_HIER=1` fails. Units of the other builds are timed with half the period on each side of every port between units. |
 | Full build timing and cells | The full build misses the 2.6 ns clock. With its units kept as modules it counts 498,817 cells (68,169 um²), and its worst setup slack is -1,145 ps before placement, on the retire chain from the FP shadow queue's walk buffer to the row pool, which the changes of design review row 98 cut in the reduced build. `make synth` fails on it. It was synthesized on the tree before those changes, and the flattened full build was not synthesized. |
 | Joined block not timed after layout | No layout of the joined units is made, so the block is not timed for hold across unit boundaries, nor for the distribution of `i_rst_n` from the port of `wb_top` to the units. The minimum port delays of a unit laid out alone assume that the clock trees of two units differ by at most 70 ps, which no layout has checked. `make synth` times the joined paths for setup only, before placement with an ideal clock and with a false path from the reset. The joined block is therefore a miss against the requirement of no negative setup or hold slack at both corners. |
 | Memory-queue payload in macros | The memory queue's payload sits in 16 register-file macros of 32 rows, of which each bank uses three. That saves about 5,000 cells but adds about 550 um² of cell area. |
 | One-thread shadow queue | No shadow row pops while the thread walks, and the room in the cycle after a walk counts no pops, because the head rows are read again. Hardening must stay at least one cycle behind retire, because a row read in the cycle after its push is stale, and the ownership proof `freelist_domain_one` assumes it. |
-| Retire room hold | Any result error or non-retryable bad entry at the head counts as a hold for the room check, so near a full shadow queue a retire that the exact hold would allow can wait a cycle. Two rollbacks close together can hold H back for up to 12 cycles, because the delay line keeps one trim limit. |
+| Retire room hold | Any result error at the head, and any bad entry in a head row that holds a non-retryable micro-op, counts as a hold for the room check, so near a full shadow queue a retire that the exact hold would allow can wait a cycle. Two rollbacks close together can hold H back for up to 12 cycles, because the delay line keeps one trim limit. |
 | CI time | A clean-clone `.ci/run` of the tree before this one took 9,463 s of CPU time on idle cores, below the 200-minute aim but not far below it, and this tree's run on a shared machine took 19,992 s, above it, so a two-core machine needs over an hour. Planted faults whose line changes the model header that every generated file includes rebuild nearly the whole image (`m15`, `m24` and `m41` take 350 to 410 s each), and the 258 runs of the tree before this one took 3,517 s. |
 | Exception record | Each thread keeps one oldest-exception record. A younger exception reported in the cycle in which an older micro-op retires with a report is lost, which needs an exception report on a micro-op that is already done. |
 | Walk and retire share a read port | While a thread has reorder-buffer rows marked for a walk, its row RAM serves the walk, and the thread retires nothing until the walk ends. |
@@ -166,7 +166,7 @@ Per-unit figures are in `doc/physical.rst`.
 | Unprotected control state | Parity now covers the reorder buffer's entry status and exception records, the free list's queue pointers and counts, and the valid and ready bits of the integer, memory and FP scheduler entries with the FP queue's issued bits (design review rows 106 to 109). A cleared valid or ready bit leaves its micro-op unissued, and the head-hang flush recovers it. Without parity are still: the scheduler age bits (a flip changes the order, or forms a cycle of three entries that the head-hang flush clears), the shadow queue's row flags and one-thread walk state, the retire-room flag and the live-checkpoint mask of the free list, and the reorder buffer's instruction ends, FP flags, trap values, row pool and row lists. A cleared last live bit of a row that a kill keeping rows then drops is not seen. A flip in these can end in silent corruption or a hang, so the block is not yet released. |
 | Non-retryable bit of a deferred MMIO load | The LSU's MMIO report sets the non-retryable bit although the load has not executed, so a payload error that rolls both threads back over it ends in a machine check rather than a retry (design review row 97). |
 | Third source without FP | Builds without FP still carry the third source field, map read and ready read that only FMA uses. Removing them needs a separate three-source width for the decode and issue ports, which was not done. |
-| Issue hold behind a running rollback | `a_hold_bounded` allows the 17 cycles derived in the verification plan (Error tests), and `err_hold_rollback` measured 5, because the hold ends once the rolled-back thread holds no row. A hold that includes a head flush waits for an issued non-retryable head micro-op to complete and retire, for an MMIO load as long as the LSU takes (31 to 45 cycles in `nrhold` on the full build). The assertion therefore does not count the cycles from a head flush request to its kill, and only the head-hang limit (`HANG`) bounds that wait. |
+| Issue hold behind a running rollback | `a_hold_bounded` allows the 17 cycles derived in the verification plan (Error tests), and `err_hold_rollback` measured 5, because the hold ends once the rolled-back thread holds no row. A hold that includes a head flush waits for a head instruction whose non-retryable micro-op has issued to complete and retire, for an MMIO load as long as the LSU takes (31 to 45 cycles in `nrhold` on the full build). The assertion therefore does not count the cycles from a head flush request to its kill, and only the head-hang limit (`HANG`) bounds that wait. |
 | Failing tests | `dv/tests/known_failures.txt` lists no run at present. |
 | Rollback request behind a performed MMIO load | An untagged cluster error or a scheduler payload error asks for a rollback of both threads. When it is reported while an MMIO load that has been performed waits at the head, the window is empty, so the rollback becomes a head flush. The head instruction still retires whole, or takes its exception trap, with the results of its other micro-ops, which the rollback would have computed again. The architecture asks for a machine check when a rollback of both threads covers an issued non-retryable micro-op. |
 | Thread select of a thread over its scheduler cap | A thread over its scheduler cap that presents only micro-ops that take no entry (NOPs) is not eligible at thread select, so the starvation guard does not count it and the other thread can win every pick (design review row 119). |
