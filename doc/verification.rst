@@ -462,25 +462,32 @@ its reason.
        PC, nothing of the instruction may retire before it, and the
        refetched instruction must retire.
    * - ``ordv_mispredict``
-     - full, reduced
+     - full, one-thread, reduced
      - Four instructions fill a row of thread 0, the last a branch in lane 3
-       that is predicted taken and resolves not taken. The next row starts
-       with a load that passes an older store whose data waits, so the LSU
-       reports an ordering violation while the branch is unresolved. The
-       branch resolves in each cycle from the one after the report to the
-       end of the violation's walk, one episode per cycle, with a free
-       checkpoint and with the checkpoints taken by older unresolved
-       branches. In the cycle after each resolution a kill with reason
-       mispredict must name the micro-op after the branch with the refetch
-       at its correct target, or the violation's kill is never sent when the
-       branch resolves first. Nothing from the predicted path may retire,
-       and the reference model checks the correct path that follows.
+       that is predicted taken and resolves not taken. The predicted path
+       starts at lane 0 of the next row with a load of the doubleword of an
+       older store whose data waits for a 30-cycle miss, so the LSU reports
+       an ordering violation at the branch's kill point. A divide of fixed
+       latency feeds the branch and sets its resolution cycle, which is
+       swept from three cycles before the violation's kill to one cycle
+       after rename resumes, one episode from reset per cycle, with a free
+       checkpoint and with every checkpoint held by older branches that wait
+       on a miss. The second cycle after the kill cannot be reached, because
+       the violation's lookup takes the PC read port of ALU/BR in the cycle
+       after the report. In the cycle after each resolution a kill with
+       reason mispredict must name the micro-op after the branch with the
+       refetch at the fall-through PC. Nothing from the predicted path may
+       retire, and the reference model checks the correct path that
+       follows.
    * - ``rand_ordv_br``
      - full (seeds 1 and 2), reduced
      - Random mix in which rows end in a branch that mispredicts, followed
        by a load of the doubleword of an older store whose data comes late,
        so that ordering violations meet unresolved branches in the last
-       lane, with and without a free checkpoint. Full reference checking.
+       lane, with and without a free checkpoint, for 25,000 cycles. Full
+       reference checking. The test counts the mispredicts that resolve at
+       the kill point of a running ordering-violation recovery (534 on the
+       full build, seed 1).
    * - ``mmio_instr_flush``, ``mmio_instr_irq``
      - full, one-thread, reduced
      - An instruction of an MMIO load and a store of its value, with
@@ -491,27 +498,32 @@ its reason.
        interrupt must fall on the next instruction.
    * - ``mmio_inst_later``
      - full, one-thread, reduced
-     - An MMIO load as micro-op 2 of 2 behind an ALU operation, as micro-op
-       1 of 2 and as micro-op 4 of 4, each with ``HANG`` at 0 and at a
-       nonzero limit. The access must be performed exactly once, the
+     - An MMIO load as micro-op 2 of 2 behind an ALU operation and behind a
+       load hit, as micro-op 1 of 2 and as micro-op 4 of 4, each with
+       ``HANG`` at 0 and at 200. The access must be performed exactly once, the
        instruction must retire whole with the window empty and later
        instructions must retire, with no hang flush and no machine check.
    * - ``mmio_inst_exc_flush``
      - full, one-thread, reduced
      - An instruction of an MMIO load and a store whose address half
-       completes with an exception (cause 7). ``i_cluster_err`` is raised
-       while the access is in flight, so a head flush is pending, and in a
-       second case it is not raised. The exception trap must be taken at the
-       instruction's PC with the store's cause, the device counter must move
-       by one, no hang flush may follow, and the thread must go on after the
-       trap.
+       completes with an exception (cause 7). ``i_cluster_err`` is raised 0,
+       1, 3 or 8 cycles after the access, so a head flush is pending, and in
+       a fifth case it is not raised. The exception trap must be taken at
+       the instruction's PC with the store's cause and address, nothing of
+       the instruction may retire, the device counter must move by one, the
+       trap's kill must be the only kill, and the thread must go on after
+       the trap.
    * - ``rand_mmio_inst``
      - full (seeds 1 and 2), one-thread, reduced
      - Random mix with instructions of two to four micro-ops that hold an
        MMIO load at any position among ALU operations, loads and stores,
-       with residue errors and exceptions from the cluster model. The
-       reference model checks every retire and trap, and the LSU model
-       checks how often each MMIO load is performed.
+       with residue errors on 3 in 1,000 completions, exceptions and
+       interrupts, in four segments of 5,000 cycles with a reset after a
+       check-stop. The reference model checks every retire and trap. A
+       monitor checks that every performed MMIO access retires or is taken
+       by an exception or machine-check trap, and that every machine check
+       follows a result error in an instruction that holds a non-retryable
+       micro-op.
    * - ``spec_return``
      - full, reduced
      - Thread 0 alone, ``REPLAY`` at 0x0102, both memory ports issuing a
@@ -1324,12 +1336,15 @@ dropped micro-op and the recovery kill meet.
        source ``ES_ROLLBACK_NR``.
    * - ``mmio_inst_err_later``
      - full, one-thread, reduced
-     - An instruction of an MMIO load and a later load. Once the access is
-       performed, the later load completes with ``res_err`` set, and in a
-       second case a reorder-buffer entry bit of the later load is
-       flipped. Each must end in a machine check of the thread with
-       ``ES_RESULT`` or ``ES_ROB`` logged, the access performed once and no
-       kill with reason retry or rebuild over the instruction.
+     - An instruction of an MMIO load and a later micro-op. Once the access
+       is performed and before its fill, an ALU micro-op that reads the
+       MMIO value completes with ``res_err`` set, a completed load hit gets
+       an error report on MEM1, or a reorder-buffer entry parity bit of that
+       load hit is flipped. Each must end in one machine check of the thread
+       with ``ES_RESULT`` (or ``ES_ROB`` for the flip) in ``SYND``,
+       ``CNT_MCHECK`` at 1 and ``CNT_RETRY`` at 0, the access performed once
+       and no kill with reason retry, rebuild or rollback over the
+       instruction.
    * - ``err_ckpt_flush``
      - full
      - Result errors on a divide with every checkpoint taken behind it, so
