@@ -1437,7 +1437,8 @@ Rows 117 to 120 were found while the others were mended. Rows 119 and
        The engine does not perform the access again. The trap also goes
        ahead of a pending head flush, which ends with it, because the
        trap's kill and committed-map copy leave the flush nothing to
-       repair.
+       repair. A pending interrupt waits for it too once the non-retryable
+       micro-op has issued.
      - ``mmio_inst_exc_flush`` (full, one-thread, reduced),
        ``rand_mmio_inst``
    * - 118
@@ -1505,4 +1506,4 @@ Rows 117 to 120 were found while the others were mended. Rows 119 and
        mispredict and the refetch at the branch target follow in the cycle
        after the resolution. Other events at the current kill point are
        still dropped.
-     - ``ordv_mispredict`` (full, reduced), ``rand_ordv_br``
+     - ``ordv_mispredict`` (full, one-thread, reduced), ``rand_ordv_br``
