@@ -1340,8 +1340,8 @@ Faults found at the ports
 
 These faults were found by directed cases worked at the ports against the
 specification, each given as stimulus, cycle, expected and seen outcome.
-Rows 117 to 120 were found while the others were mended. Rows 119 and
-120 are open.
+Rows 117 to 120 were found while the others were mended, and rows 123
+and 124 while rows 117, 118, 121 and 122 were. Rows 119 and 120 are open.
 
 .. list-table::
    :header-rows: 1
@@ -1447,10 +1447,10 @@ Rows 117 to 120 were found while the others were mended. Rows 119 and
        rebuild that kills the performed load, because the non-retryable
        checks look only at the failing lane.
      - high
-     - A result error or an entry parity error on any micro-op of a head
-       instruction that holds a non-retryable micro-op is a machine check
-       (``ES_RESULT`` or ``ES_ROB``). The room hold of retire counts the
-       entry parity error of such an instruction.
+     - A result error on any micro-op of a head instruction that holds a
+       non-retryable micro-op is a machine check (``ES_RESULT``), and so is
+       an entry parity error in a head row that holds one (``ES_ROB``). The
+       room hold of retire counts that parity error.
      - ``mmio_inst_err_later`` (full, one-thread, reduced),
        ``rand_mmio_inst``
    * - 119
@@ -1507,3 +1507,27 @@ Rows 117 to 120 were found while the others were mended. Rows 119 and
        after the resolution. Other events at the current kill point are
        still dropped.
      - ``ordv_mispredict`` (full, one-thread, reduced), ``rand_ordv_br``
+   * - 123
+     - A thread runs MMIO loads inside longer instructions back to back,
+       and an interrupt is raised. Each MMIO load is marked non-retryable
+       by its first report before its instruction reaches the head, and
+       the interrupt waited for every head instruction that held one, so
+       it was not taken within 600 cycles.
+     - medium
+     - A pending interrupt withholds the head match like a pending head
+       flush. An unissued non-retryable micro-op is interrupted once the
+       stop has been up for four cycles, and only one that has issued
+       retires first.
+     - ``rand_mmio_inst`` (full, one-thread, reduced), ``mmio_instr_irq``
+   * - 124
+     - An MMIO load is micro-op 2 of an instruction behind an ALU micro-op
+       and has been performed. A flip of the stored instruction end of
+       the ALU micro-op ends the head instruction before the load, so the
+       entry parity error no longer saw a non-retryable micro-op in it. A
+       rebuild killed the performed load, and the refetch performed the
+       access a second time.
+     - high
+     - An entry parity error in a head row that holds a non-retryable
+       micro-op is a machine check, since the non-retryable bit has a
+       checked copy and the instruction ends do not.
+     - ``mmio_inst_err_later`` (full, one-thread, reduced)

@@ -411,7 +411,9 @@ A fence, a ``nonretry`` micro-op and an MMIO load after its first MMIO
 report execute at the head. Such a micro-op issues only when every older
 micro-op of its thread has retired or belongs to its own instruction and is
 done without an exception or a result error, and the thread's window is
-empty (H equals R).
+empty (H equals R). A late result report that marks an older micro-op of
+its instruction in the cycle before its issue does not hold it back, and
+that instruction then ends in a machine check.
 
 A packet on any port is cancelled in the cycle after its issue when, in its
 issue cycle, a load that it depends on, directly or through speculatively
@@ -730,9 +732,9 @@ Some recoveries send two kills of the same ``seq``. The first has
        exception, its exception trap is taken instead (see Trap unit), and
        the pending flush ends with it. A non-retryable micro-op that has
        not issued is held from issue for four cycles and is then killed
-       with the rest. A reorder-buffer entry parity error in a head
-       instruction that holds a non-retryable micro-op is a machine check,
-       not a rebuild.
+       with the rest. A reorder-buffer entry parity error in a head row
+       that holds a non-retryable micro-op is a machine check, not a
+       rebuild.
    * - Rollback to X
      - Reason rollback at X, with ``o_rt_rollback[t]``, two cycles after
        the report. An older X within the walk sends another such kill.
@@ -779,11 +781,14 @@ the instruction at the head, whose PC it names. It waits for a micro-op to
 reach the head. The trap unit lowers ``i_irq[t]`` no later
 than the cycle after the interrupt's trap.
 
-A pending interrupt lets a head instruction that holds a non-retryable
-micro-op retire whole first, in a later cycle if its other micro-ops are not
-yet done, and is then taken at the next instruction. When such an
-instruction raises an exception on any of its micro-ops, the exception trap
-is taken at the instruction. The trap names the instruction's PC and the
+A pending interrupt lets a head instruction whose non-retryable micro-op
+has left on an issue port retire whole first, in a later cycle if its other
+micro-ops are not yet done, and is then taken at the next instruction. A
+non-retryable micro-op that has not issued is held from issue for four
+cycles, and the interrupt is then taken before its instruction. When an
+instruction that holds a non-retryable micro-op raises an exception on any
+of its micro-ops, the exception trap is taken at the instruction, unless
+that interrupt goes first. The trap names the instruction's PC and the
 cause and trap value of its oldest excepting micro-op, and nothing of the
 instruction retires. An MMIO access that the instruction has already
 performed is not repeated by the engine, because the trap unit redirects
@@ -967,8 +972,9 @@ result error is logged, whether it is retried, rolled back or machine
 checked. The kind is machine check for the sources ``ES_COMMIT_MAP``,
 ``ES_FREE_LIST``, ``ES_SHADOW``, ``ES_ROLLBACK_NR``, ``ES_UNKNOWN_TAG`` and
 ``ES_HANG``, and for a result or entry error that a machine check ends at
-the head (a third result failure, or a result error or entry parity error
-in an instruction that holds a non-retryable micro-op). Such a head
+the head (a third result failure, a result error in an instruction that
+holds a non-retryable micro-op, or an entry parity error in a head row that
+holds one). Such a head
 outcome is logged again with kind machine check, but it is the same
 report, so ``CNT_CE`` does not count it twice. A head hang that flushes
 its thread is counted in ``CNT_CE`` but is not a report and is not logged.

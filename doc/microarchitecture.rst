@@ -954,7 +954,7 @@ without the kill compare and without the machine-check request of
 cycle, retire picks its thread and lanes without it, and the check only
 gates the result. It counts any result error at the head, which covers an
 escalation and a retry that ends in a machine check, any entry parity error
-in a head instruction that holds a non-retryable micro-op, a second head
+in a head row that holds a non-retryable micro-op, a second head
 hang whose count has expired, and the machine checks that ``wb_recover``
 takes from the classifier or from a rollback that reached a non-retryable
 micro-op (``o_mcheck_early``). These come from registers and from the head
@@ -1205,8 +1205,12 @@ done without an exception or a result error, or the first live head lane
 when every lane of the instruction is. The head instruction runs from the
 first live head lane to the first instruction end, taken without the kill.
 An execute-at-head micro-op issues only at the issue point with the window
-empty, so the older micro-ops of its instruction are done and clean when it
-leaves, and nothing enters the window while its instruction is at the head.
+empty, so the older micro-ops of its instruction are done when it leaves,
+and nothing enters the window while its instruction is at the head. The
+schedulers register the match, so a late result report that marks an older
+micro-op of the instruction can still let the micro-op leave in the next
+cycle. That instruction then ends in a machine check like any other result
+error in it.
 
 ``wb_commit_trap`` keeps an issued flag per thread. The flag is set by a
 packet on ALU/BR, MEM0 or MEM1, the only ports that carry a CSR write, a
@@ -1216,11 +1220,14 @@ covers the head. The first issue of an MMIO load comes before its MMIO
 report and does not set the flag.
 
 A pending head flush (rebuild, payload error, rollback of an empty window
-or hang) clears the window-empty bit that the schedulers' head match reads,
-so the head can no longer be selected. A packet selected before that leaves
-at most two cycles later. An unissued non-retryable micro-op of the head
-instruction is therefore flushed like any other micro-op once the stop has
-been up for four cycles and the flag is still clear. The request is checked
+or hang) or a pending interrupt clears the window-empty bit that the
+schedulers' head match reads, so the head can no longer be selected. A
+packet selected before that leaves at most two cycles later. An unissued
+non-retryable micro-op of the head instruction is therefore flushed or
+interrupted like any other micro-op once the stop has been up for four
+cycles and the flag is still clear. An interrupt thus never waits for a
+non-retryable micro-op that has not issued, which a run of MMIO
+instructions would otherwise delay without bound. The request is checked
 again in the cycle it is taken, and its kill follows one cycle later, so no
 packet of the head can leave between the decision and the kill. A head
 instruction whose flag is set retires whole despite the pending flush, in a
@@ -1237,10 +1244,13 @@ through the taken request (``o_flush_taken``) and sends no kill of its own.
 A performed MMIO access is not repeated, because the trap unit redirects
 fetch.
 
-A result error or a reorder-buffer entry parity error on any micro-op of a
-head instruction that holds a non-retryable micro-op is a machine check
-(``ES_RESULT`` or ``ES_ROB``), and no retry, rebuild or rollback covers the
-instruction, because its access may already be performed. A checkpoint
+A result error on any micro-op of a head instruction that holds a
+non-retryable micro-op is a machine check (``ES_RESULT``), and no retry or
+rollback covers the instruction, because its access may already be
+performed. A reorder-buffer entry parity error in a head row that holds a
+non-retryable micro-op is a machine check too (``ES_ROB``). The row is
+taken rather than the instruction, because a bad entry can carry a wrong
+instruction end, while the non-retryable bit has a checked copy. A checkpoint
 parity error needs no rebuild, because the walk replaces the checkpoint (see
 Recovery).
 

@@ -1340,8 +1340,10 @@ dropped micro-op and the recovery kill meet.
        is performed and before its fill, an ALU micro-op that reads the
        MMIO value completes with ``res_err`` set, a completed load hit gets
        an error report on MEM1, or a reorder-buffer entry parity bit of that
-       load hit is flipped. Each must end in one machine check of the thread
-       with ``ES_RESULT`` (or ``ES_ROB`` for the flip) in ``SYND``,
+       load hit is flipped. A fourth case makes the MMIO load micro-op 2
+       behind an ALU micro-op and flips the stored instruction end of the
+       ALU micro-op. Each must end in one machine check of the thread with
+       ``ES_RESULT`` (or ``ES_ROB`` for the flips) in ``SYND``,
        ``CNT_MCHECK`` at 1 and ``CNT_RETRY`` at 0, the access performed once
        and no kill with reason retry, rebuild or rollback over the
        instruction.

@@ -233,7 +233,7 @@ module wb_commit
       first_killed[t] = i_kill[t].valid && seq_killed(ret_first_uop[t].seq, i_kill[t].seq);
       ret_any[t] = |ret_live[t];
 
-      // taken over the whole row to stay short, which only widens the room hold
+      // a bad entry in a row that holds a non-retryable micro-op is a machine check
       ret_par_nr[t] = any_bad && any_nonretry;
     end
   end

@@ -93,6 +93,7 @@ module wb_commit_trap
   logic         [NUM_THREADS-1:0]             head_err_nr;
   logic         [NUM_THREADS-1:0]             head_par;
   logic         [NUM_THREADS-1:0]             head_par_nr;
+  logic         [NUM_THREADS-1:0]             row_nonretry;
   logic         [NUM_THREADS-1:0]             err_act;
   logic         [NUM_THREADS-1:0]             err_flush;
   logic         [NUM_THREADS-1:0]             nr_wait;
@@ -125,6 +126,18 @@ module wb_commit_trap
   logic         [       XLEN-1:0]             trap_tval_r;
   logic         [     LANE_W-1:0]             trap_lane_r;
 
+  // The instruction ends of a bad entry cannot be trusted, but its non-retryable bit has a
+  // checked copy, so a bad entry in a head row that holds a non-retryable micro-op is a
+  // machine check.
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      row_nonretry[t] = 1'b0;
+      for (int l = 0; l < RETIRE_W; l++) begin
+        row_nonretry[t] |= i_lane_live[t][l] && i_head[t][l].nonretry;
+      end
+    end
+  end
+
   // Exception and errors in the head instruction. A result error or a bad entry anywhere in
   // an instruction that holds a non-retryable micro-op is a machine check, because its access
   // may already be performed.
@@ -153,12 +166,12 @@ module wb_commit_trap
         prior_clean = prior_clean && (!i_head_inst[t][l] || i_lane_clean[t][l]);
       end
       head_err_nr[t] = head_err[t] && i_inst_nonretry[t];
-      head_par_nr[t] = head_par[t] && i_inst_nonretry[t];
+      head_par_nr[t] = head_par[t] && (i_inst_nonretry[t] || row_nonretry[t]);
 
       // an instruction whose non-retryable micro-op has issued takes its own exception first
       exc_take[t] = exc_take[t] && i_head_live[t] && !i_first_killed[t];
       irq_take[t] = i_irq[t] && i_head_live[t] && !i_first_killed[t] &&
-          (!i_inst_nonretry[t] || (exc_take[t] && !nr_issued_r[t]));
+          (!i_inst_nonretry[t] || nr_quiet[t] || (exc_take[t] && !nr_issued_r[t]));
     end
   end
 
@@ -191,14 +204,14 @@ module wb_commit_trap
     end
   end
 
-  // A pending head flush takes the head match away from the schedulers. An unissued
-  // non-retryable head is flushed only when the stop was also up in each of the three cycles
-  // before, because a packet leaves two cycles after its select. No packet of the head can
-  // leave from then on, and every earlier one has set the issued flag. The kill comes a cycle
-  // after the request.
+  // A pending head flush or interrupt takes the head match away from the schedulers. An
+  // unissued non-retryable head is flushed or interrupted only when the stop was also up in
+  // each of the three cycles before, because a packet leaves two cycles after its select. No
+  // packet of the head can leave from then on, and every earlier one has set the issued flag.
+  // The kill comes a cycle after the request.
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      head_stop[t] = flush_pend_r[t] && !nr_issued_r[t];
+      head_stop[t] = (flush_pend_r[t] || i_irq[t]) && !nr_issued_r[t];
       nr_quiet[t]  = head_stop_age_r[t][2] && head_stop[t];
     end
   end

@@ -539,7 +539,8 @@ module tb_cluster
     if (pkt.dst_valid) ld_hit_cyc[pkt.dst] = (pkt.cls == CL_LOAD && kind == LSU_HIT && !mmio) ?
         cyc : -1;
 
-    bad = result_error(port, pkt);
+    // a load that misses completes through the fill, which carries no error
+    bad = port_cmpl && result_error(port, pkt);
 
     if (pkt.dst_valid) begin
       if (!pkt.dst[PTAG_W-1] && pkt.dst[PREG_W-1:0] < 32 * NUM_THREADS &&

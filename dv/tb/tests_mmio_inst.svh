@@ -17,6 +17,7 @@
   localparam int MMX_ERR_CMPL = 0;
   localparam int MMX_ERR_REPORT = 1;
   localparam int MMX_ERR_ROB = 2;
+  localparam int MMX_ERR_END = 3;
 
   bit mmx_watch;
   int mmx_n;
@@ -26,6 +27,7 @@
 
   bit mmx_load_seen;
   seq_t mmx_load_seq;
+  rob_idx_t mmx_load_rob;
   longint mmx_load_issues[$];
   bit mmx_after_seen;
   seq_t mmx_after_seq;
@@ -57,6 +59,7 @@
         if (o_iss_pkt[p].cls == CL_LOAD && o_iss_pkt[p].imm == MMX_LOAD_IMM) begin
           mmx_load_seen = 1'b1;
           mmx_load_seq = o_iss_pkt[p].seq;
+          mmx_load_rob = o_iss_pkt[p].rob;
           mmx_load_issues.push_back(cyc);
         end
         if (o_iss_pkt[p].cls == mmx_after_cls && o_iss_pkt[p].imm == mmx_after_imm) begin
@@ -307,12 +310,16 @@
         tag = "result error reported for a done load hit";
         mmx_program(2, 0, 1'b0, MMX_HIT);
       end
-      default: begin
+      MMX_ERR_ROB: begin
         tag = "entry parity error of a done load hit";
         mmx_program(2, 0, 1'b0, MMX_HIT);
       end
+      default: begin
+        tag = "flipped instruction end of the ALU micro-op before the MMIO load";
+        mmx_program(2, 1, 1'b0, MMX_ALU);
+      end
     endcase
-    src = (kind == MMX_ERR_ROB) ? ES_ROB : ES_RESULT;
+    src = (kind inside {MMX_ERR_ROB, MMX_ERR_END}) ? ES_ROB : ES_RESULT;
     mmx_start(-1);
     mmx_wait_perform(performed);
     env.check(performed >= 0, $sformatf("%s: no MMIO access in %0d cycles", tag, MMX_WAIT));
@@ -339,10 +346,18 @@
         errs.late_port = P_MEM1;
         void'(errs.late_at(0, u, cyc + 1));
       end
-      default: begin
+      MMX_ERR_ROB: begin
         repeat (3) @(negedge i_clk);
         env.check(mmx_after_seen, $sformatf("%s: the load hit never issued", tag));
         u_flip.flip(SITE_ROB_PAR, 0, int'(mmx_after_rob), ROB_CHK_CTL);
+      end
+      default: begin
+        // the flip ends the instruction before the load, so only the row shows the load
+        rob_wr_t mask;
+        mask = '0;
+        mask.inst_end = 1'b1;
+        @(negedge i_clk);
+        u_flip.flip(SITE_ROB, 0, int'(mmx_load_rob) - 1, u_flip.rob_field_bit(mask));
       end
     endcase
     tag = $sformatf("%s (access in cycle %0d, error from cycle %0d)", tag, performed, cyc);
@@ -370,4 +385,5 @@
     mmx_err_case(MMX_ERR_CMPL);
     mmx_err_case(MMX_ERR_REPORT);
     mmx_err_case(MMX_ERR_ROB);
+    mmx_err_case(MMX_ERR_END);
   endtask

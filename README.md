@@ -168,8 +168,8 @@ Per-unit figures are in `doc/physical.rst`.
 | Third source without FP | Builds without FP still carry the third source field, map read and ready read that only FMA uses. Removing them needs a separate three-source width for the decode and issue ports, which was not done. |
 | Issue hold behind a running rollback | `a_hold_bounded` allows the 17 cycles derived in the verification plan (Error tests), and `err_hold_rollback` measured 5, because the hold ends once the rolled-back thread holds no row. A hold that includes a head flush waits for a head instruction whose non-retryable micro-op has issued to complete and retire, for an MMIO load as long as the LSU takes (31 to 45 cycles in `nrhold` on the full build). The assertion therefore does not count the cycles from a head flush request to its kill, and only the head-hang limit (`HANG`) bounds that wait. |
 | Failing tests | `dv/tests/known_failures.txt` lists no run at present. |
-| Rollback request behind a performed MMIO load | An untagged cluster error or a scheduler payload error asks for a rollback of both threads. When it is reported while an MMIO load that has been performed waits at the head, the window is empty, so the rollback becomes a head flush. The head instruction still retires whole, or takes its exception trap, with the results of its other micro-ops, which the rollback would have computed again. The architecture asks for a machine check when a rollback of both threads covers an issued non-retryable micro-op. |
+| Rollback request behind a performed MMIO load | An untagged cluster error or a scheduler payload error asks for a rollback of both threads. When it is reported while an MMIO load that has been performed waits at the head, the window is empty, so the rollback becomes a head flush. The head instruction still retires whole, or takes its exception trap, with the results of its other micro-ops, which the rollback would have computed again. Those results are not computed or checked again. |
 | Thread select of a thread over its scheduler cap | A thread over its scheduler cap that presents only micro-ops that take no entry (NOPs) is not eligible at thread select, so the starvation guard does not count it and the other thread can win every pick (design review row 119). |
 | Machine check before any retire | With nothing retired, the machine-check trap has no last retired micro-op to name, and its PC is not specified (design review row 120). |
-| Interrupt behind a non-retryable micro-op | The interrupt waits for that micro-op to issue and retire, about two window drains. |
+| Interrupt behind a non-retryable micro-op | An interrupt waits for a non-retryable micro-op that has issued to complete and retire with its instruction, for an MMIO load as long as the LSU takes. |
 | A group of no-issue lanes only | It still takes a reorder-buffer row, and a no-issue branch still takes a checkpoint. |
