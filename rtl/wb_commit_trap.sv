@@ -99,7 +99,10 @@ module wb_commit_trap
   logic         [NUM_THREADS-1:0]             nr_wait;
   logic         [NUM_THREADS-1:0]             nr_exc;
   logic         [NUM_THREADS-1:0]             nr_iss_hit;
-  logic         [NUM_THREADS-1:0]             nr_issued_r;
+  logic         [NUM_THREADS-1:0]             nr_issued;
+  logic         [NUM_THREADS-1:0][RETIRE_W-1:0] nr_lane;
+  logic         [NUM_THREADS-1:0][RETIRE_W-1:0] pkt_lanes;
+  logic         [NUM_THREADS-1:0][RETIRE_W-1:0] seen_r;
   logic         [NUM_THREADS-1:0]             head_stop;
   logic         [NUM_THREADS-1:0][       2:0] head_stop_age_r;
   logic         [NUM_THREADS-1:0]             nr_quiet;
@@ -171,34 +174,39 @@ module wb_commit_trap
       // an instruction whose non-retryable micro-op has issued takes its own exception first
       exc_take[t] = exc_take[t] && i_head_live[t] && !i_first_killed[t];
       irq_take[t] = i_irq[t] && i_head_live[t] && !i_first_killed[t] &&
-          (!i_inst_nonretry[t] || nr_quiet[t] || (exc_take[t] && !nr_issued_r[t]));
+          (!i_inst_nonretry[t] || nr_quiet[t] || (exc_take[t] && !nr_issued[t]));
     end
   end
 
-  // packet of a non-retryable lane of the head instruction
+  // Packets that name lanes of the head row. The head lanes are not shown while a walk or an
+  // ordering-violation lookup holds the row read, and a packet selected before can leave then,
+  // so the lanes are kept until the head moves and matched with the non-retryable lanes once
+  // they are shown. The first issue of an MMIO load at the head counts as well once its report
+  // marks it, which only makes a flush or an interrupt wait for its retire.
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      logic [RETIRE_W-1:0] nr_lane;
-      nr_lane = '0;
       for (int l = 0; l < RETIRE_W; l++) begin
-        nr_lane[l] = i_head_inst[t][l] && i_head[t][l].nonretry;
+        nr_lane[t][l] = i_head_inst[t][l] && i_head[t][l].nonretry;
       end
-      nr_iss_hit[t] = 1'b0;
+      pkt_lanes[t] = '0;
       for (int p = 0; p < NUM_HEAD_PORTS; p++) begin
-        nr_iss_hit[t] |= i_iss_valid[p] && (i_iss_tid[p] == tid_t'(t)) &&
-            (i_iss_rob[p][ROB_IDX_W-1:LANE_W] == i_head_row[t]) &&
-            nr_lane[i_iss_rob[p][LANE_W-1:0]];
+        if (i_iss_valid[p] && (i_iss_tid[p] == tid_t'(t)) &&
+            (i_iss_rob[p][ROB_IDX_W-1:LANE_W] == i_head_row[t])) begin
+          pkt_lanes[t][i_iss_rob[p][LANE_W-1:0]] = 1'b1;
+        end
       end
+      nr_iss_hit[t] = (pkt_lanes[t] & nr_lane[t]) != '0;
+      nr_issued[t]  = (seen_r[t] & nr_lane[t]) != '0;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      nr_issued_r <= '0;
+      seen_r <= '0;
       head_stop_age_r <= '0;
     end else begin
       for (int t = 0; t < NUM_THREADS; t++) begin
-        nr_issued_r[t] <= !i_retired[t] && !i_first_killed[t] && (nr_issued_r[t] || nr_iss_hit[t]);
+        seen_r[t] <= (i_retired[t] || i_first_killed[t]) ? '0 : (seen_r[t] | pkt_lanes[t]);
         head_stop_age_r[t] <= {head_stop_age_r[t][1:0] & {2{head_stop[t]}}, head_stop[t]};
       end
     end
@@ -211,7 +219,7 @@ module wb_commit_trap
   // The kill comes a cycle after the request.
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      head_stop[t] = (flush_pend_r[t] || i_irq[t]) && !nr_issued_r[t];
+      head_stop[t] = (flush_pend_r[t] || i_irq[t]) && !nr_issued[t];
       nr_quiet[t]  = head_stop_age_r[t][2] && head_stop[t];
     end
   end
@@ -453,13 +461,13 @@ module wb_commit_trap
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_assert
     a_rebuild_spares_nonretry :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        o_flush_req[t] && rebuild_act[t] && i_inst_nonretry[t] |-> !nr_issued_r[t] &&
+        o_flush_req[t] && rebuild_act[t] && i_inst_nonretry[t] |-> !nr_issued[t] &&
         !nr_iss_hit[t]);
 
     // only a machine check or the exception trap of the instruction itself
     a_issued_nonretry_not_killed :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        nr_issued_r[t] && i_first_killed[t] |->
+        nr_issued[t] && i_first_killed[t] |->
         i_mcheck_kill[t] || (o_trap_valid[t] && (o_trap[t].kind == TK_EXCEPTION)));
 
     for (genvar p = 0; p < NUM_HEAD_PORTS; p++) begin : g_port
