@@ -1212,12 +1212,16 @@ micro-op of the instruction can still let the micro-op leave in the next
 cycle. That instruction then ends in a machine check like any other result
 error in it.
 
-``wb_commit_trap`` keeps an issued flag per thread. The flag is set by a
-packet on ALU/BR, MEM0 or MEM1, the only ports that carry a CSR write, a
-fence or a load, whose thread and ROB index name a non-retryable lane of
-the head instruction. It is cleared when the thread retires or a kill
-covers the head. The first issue of an MMIO load comes before its MMIO
-report and does not set the flag.
+``wb_commit_trap`` keeps, per thread, the lanes of the head row that a
+packet on ALU/BR, MEM0 or MEM1 (the only ports that carry a CSR write, a
+fence or a load) has named since the thread last retired or had its head
+killed. The head instruction counts as issued when one of those lanes is a
+non-retryable lane of it. The lanes are kept, rather than matched once,
+because the head row is not shown while a walk or an ordering-violation
+lookup holds its read port, and a packet selected before can leave in such
+a cycle. The first issue of an MMIO load at the head also counts once its
+report marks the load, which only makes a pending flush or interrupt wait
+for the instruction's retire.
 
 A pending head flush (rebuild, payload error, rollback of an empty window
 or hang) or a pending interrupt clears the window-empty bit that the
