@@ -1341,7 +1341,7 @@ Faults found at the ports
 These faults were found by directed cases worked at the ports against the
 specification, each given as stimulus, cycle, expected and seen outcome.
 Rows 117 to 120 were found while the others were mended, and rows 123
-and 124 while rows 117, 118, 121 and 122 were. Rows 119 and 120 are open.
+to 125 while rows 117, 118, 121 and 122 were. Rows 119 and 120 are open.
 
 .. list-table::
    :header-rows: 1
@@ -1531,3 +1531,15 @@ and 124 while rows 117, 118, 121 and 122 were. Rows 119 and 120 are open.
        micro-op is a machine check, since the non-retryable bit has a
        checked copy and the instruction ends do not.
      - ``mmio_inst_err_later`` (full, one-thread, reduced)
+   * - 125
+     - An MMIO load inside an instruction at the head is selected, and a
+       mispredict without a checkpoint starts a walk, which takes the head
+       row's read port. The packet leaves two cycles after the select, in
+       a cycle in which the head lanes are not shown, so the issued flag
+       stayed clear. A later interrupt then killed the performed load and
+       the return from the handler performed the access again.
+     - high
+     - The lanes of the head row that packets name are kept until the
+       head moves, and the instruction counts as issued when one of them
+       is a non-retryable lane of it once the head is shown again.
+     - ``rand_mmio_inst`` (full, one-thread, reduced), ``mem_mmio_once``
