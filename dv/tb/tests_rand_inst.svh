@@ -172,7 +172,7 @@
 
     for (int i = 0; i < SEGMENTS && !hang_reported; i++) begin
       run(SEGMENT);
-      if (errs.ckstop.or() == 1'b0) continue;
+      if (errs.ckstop.or() == 1'b0 || i + 1 == SEGMENTS) continue;
       resets++;
       for (int t = 0; t < NUM_THREADS; t++) env.fe_enable[t] = 1'b1;
       reset_dut(8);
