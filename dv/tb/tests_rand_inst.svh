@@ -170,10 +170,10 @@
     rmi_watch = 1'b1;
     resets = 0;
 
-    // a check-stopped thread retires nothing more, so its segment ends early
-    for (int i = 0; i < SEGMENTS && !hang_reported; i++) begin
-      for (int c = 0; c < SEGMENT && errs.ckstop.or() == 1'b0; c += 100) run(100);
-      if (errs.ckstop.or() == 1'b0 || i + 1 == SEGMENTS) continue;
+    // a check-stopped thread retires nothing more, so a reset follows at once
+    for (int c = 0; c < SEGMENTS * SEGMENT && !hang_reported; c += 100) begin
+      run(100);
+      if (errs.ckstop.or() == 1'b0 || c + 100 >= SEGMENTS * SEGMENT) continue;
       resets++;
       for (int t = 0; t < NUM_THREADS; t++) env.fe_enable[t] = 1'b1;
       reset_dut(8);
