@@ -1512,7 +1512,7 @@ to 125 while rows 117, 118, 121 and 122 were. Rows 119 and 120 are open.
        and an interrupt is raised. Each MMIO load is marked non-retryable
        by its first report before its instruction reaches the head, and
        the interrupt waited for every head instruction that held one, so
-       it was not taken within 600 cycles.
+       a long enough run of them delays the interrupt without bound.
      - medium
      - A pending interrupt withholds the head match like a pending head
        flush. An unissued non-retryable micro-op is interrupted once the
