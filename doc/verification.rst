@@ -518,8 +518,8 @@ its reason.
      - Random mix with instructions of two to four micro-ops that hold an
        MMIO load at any position among ALU operations, loads and stores,
        with residue errors on 3 in 1,000 completions, exceptions and
-       interrupts, in four segments of 5,000 cycles with a reset after a
-       check-stop. The reference model checks every retire and trap. A
+       interrupts, for 20,000 cycles with a reset as soon as a thread
+       check-stops. The reference model checks every retire and trap. A
        monitor checks that every performed MMIO access retires or is taken
        by an exception or machine-check trap, and that every machine check
        follows a result error in an instruction that holds a non-retryable
