@@ -74,60 +74,60 @@ module wb_commit_trap
 );
 
   // exceptions and interrupts at the head
-  logic         [NUM_THREADS-1:0]             exc_take;
-  cause_t       [NUM_THREADS-1:0]             exc_cause;
-  logic         [NUM_THREADS-1:0]             irq_take;
-  logic         [NUM_THREADS-1:0]             trap_ready;
-  logic                                       trap_any;
-  tid_t                                       trap_tid;
-  tid_t                                       trap_last_r;
-  logic         [NUM_THREADS-1:0]             trap_next;
-  logic         [NUM_THREADS-1:0]             trap_cand_r;
-  tid_t                                       trap_cand_tid_r;
-  logic         [NUM_THREADS-1:0]             flush_hold_r;
-  logic         [NUM_THREADS-1:0]             flush_taken_r;
-  kill_reason_e [NUM_THREADS-1:0]             flush_reason;
+  logic         [NUM_THREADS-1:0]               exc_take;
+  cause_t       [NUM_THREADS-1:0]               exc_cause;
+  logic         [NUM_THREADS-1:0]               irq_take;
+  logic         [NUM_THREADS-1:0]               trap_ready;
+  logic                                         trap_any;
+  tid_t                                         trap_tid;
+  tid_t                                         trap_last_r;
+  logic         [NUM_THREADS-1:0]               trap_next;
+  logic         [NUM_THREADS-1:0]               trap_cand_r;
+  tid_t                                         trap_cand_tid_r;
+  logic         [NUM_THREADS-1:0]               flush_hold_r;
+  logic         [NUM_THREADS-1:0]               flush_taken_r;
+  kill_reason_e [NUM_THREADS-1:0]               flush_reason;
 
   // result errors, parity and pending head flushes
-  logic         [NUM_THREADS-1:0]             head_err;
-  logic         [NUM_THREADS-1:0]             head_err_nr;
-  logic         [NUM_THREADS-1:0]             head_par;
-  logic         [NUM_THREADS-1:0]             head_par_nr;
-  logic         [NUM_THREADS-1:0]             row_nonretry;
-  logic         [NUM_THREADS-1:0]             err_act;
-  logic         [NUM_THREADS-1:0]             err_flush;
-  logic         [NUM_THREADS-1:0]             nr_wait;
-  logic         [NUM_THREADS-1:0]             nr_exc;
-  logic         [NUM_THREADS-1:0]             nr_iss_hit;
-  logic         [NUM_THREADS-1:0]             nr_issued;
+  logic         [NUM_THREADS-1:0]               head_err;
+  logic         [NUM_THREADS-1:0]               head_err_nr;
+  logic         [NUM_THREADS-1:0]               head_par;
+  logic         [NUM_THREADS-1:0]               head_par_nr;
+  logic         [NUM_THREADS-1:0]               row_nonretry;
+  logic         [NUM_THREADS-1:0]               err_act;
+  logic         [NUM_THREADS-1:0]               err_flush;
+  logic         [NUM_THREADS-1:0]               nr_wait;
+  logic         [NUM_THREADS-1:0]               nr_exc;
+  logic         [NUM_THREADS-1:0]               nr_iss_hit;
+  logic         [NUM_THREADS-1:0]               nr_issued;
   logic         [NUM_THREADS-1:0][RETIRE_W-1:0] nr_lane;
   logic         [NUM_THREADS-1:0][RETIRE_W-1:0] pkt_lanes;
   logic         [NUM_THREADS-1:0][RETIRE_W-1:0] seen_r;
-  logic         [NUM_THREADS-1:0]             head_stop;
-  logic         [NUM_THREADS-1:0][       2:0] head_stop_age_r;
-  logic         [NUM_THREADS-1:0]             nr_quiet;
-  logic         [NUM_THREADS-1:0]             rebuild_act;
-  logic         [NUM_THREADS-1:0]             flush_pend_r;
-  kill_reason_e [NUM_THREADS-1:0]             flush_pend_reason_r;
-  logic                                       pend_refetch_r;
-  err_rpt_t                                   err_r;
+  logic         [NUM_THREADS-1:0]               head_stop;
+  logic         [NUM_THREADS-1:0][         2:0] head_stop_age_r;
+  logic         [NUM_THREADS-1:0]               nr_quiet;
+  logic         [NUM_THREADS-1:0]               rebuild_act;
+  logic         [NUM_THREADS-1:0]               flush_pend_r;
+  kill_reason_e [NUM_THREADS-1:0]               flush_pend_reason_r;
+  logic                                         pend_refetch_r;
+  err_rpt_t                                     err_r;
 
   // head hang
-  logic         [NUM_THREADS-1:0][HANG_W-1:0] hang_count_r;
-  logic         [NUM_THREADS-1:0]             hang_count_en;
-  logic         [NUM_THREADS-1:0]             hang;
-  logic         [NUM_THREADS-1:0]             hang_again_r;
-  logic         [NUM_THREADS-1:0]             hang_flush;
-  logic         [NUM_THREADS-1:0]             hang_mcheck;
+  logic         [NUM_THREADS-1:0][  HANG_W-1:0] hang_count_r;
+  logic         [NUM_THREADS-1:0]               hang_count_en;
+  logic         [NUM_THREADS-1:0]               hang;
+  logic         [NUM_THREADS-1:0]               hang_again_r;
+  logic         [NUM_THREADS-1:0]               hang_flush;
+  logic         [NUM_THREADS-1:0]               hang_mcheck;
 
   // trap hand-off, one cycle after the request
-  logic                                       trap_pend_r;
-  tid_t                                       trap_tid_r;
-  seq_t                                       trap_seq_r;
-  trap_kind_e                                 trap_kind_r;
-  cause_t                                     trap_cause_r;
-  logic         [       XLEN-1:0]             trap_tval_r;
-  logic         [     LANE_W-1:0]             trap_lane_r;
+  logic                                         trap_pend_r;
+  tid_t                                         trap_tid_r;
+  seq_t                                         trap_seq_r;
+  trap_kind_e                                   trap_kind_r;
+  cause_t                                       trap_cause_r;
+  logic         [       XLEN-1:0]               trap_tval_r;
+  logic         [     LANE_W-1:0]               trap_lane_r;
 
   // The instruction ends of a bad entry cannot be trusted, but its non-retryable bit has a
   // checked copy, so a bad entry in a head row that holds a non-retryable micro-op is a
@@ -215,7 +215,7 @@ module wb_commit_trap
   // A pending head flush or interrupt takes the head match away from the schedulers. An
   // unissued non-retryable head is flushed or interrupted only when the stop was also up in
   // each of the three cycles before, because a packet leaves two cycles after its select. No
-  // packet of the head can leave from then on, and every earlier one has set the issued flag.
+  // packet of the head can leave from then on, and every earlier one is among the kept lanes.
   // The kill comes a cycle after the request.
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
@@ -478,8 +478,7 @@ module wb_commit_trap
       always_comb begin
         lane = i_iss_rob[p][LANE_W-1:0];
         nr_packet = i_iss_valid[p] && (i_iss_tid[p] == tid_t'(t)) &&
-            (i_iss_rob[p][ROB_IDX_W-1:LANE_W] == i_head_row[t]) && i_head_inst[t][lane] &&
-            i_head[t][lane].nonretry;
+            (i_iss_rob[p][ROB_IDX_W-1:LANE_W] == i_head_row[t]) && nr_lane[t][lane];
         older_done = 1'b1;
         for (int l = 0; l < RETIRE_W; l++) begin
           if (i_head_inst[t][l] && (LANE_W'(l) < lane)) begin
