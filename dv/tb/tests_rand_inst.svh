@@ -13,6 +13,15 @@
   longint rmi_trapped;
   int rmi_mchecks;
 
+  typedef bit rmi_marks_t[int];
+
+  // marks of micro-ops not covered by a kill at seq
+  function automatic rmi_marks_t rmi_kept(rmi_marks_t marks, seq_t seq);
+    rmi_marks_t kept;
+    foreach (marks[i]) if (!seq_killed(seq_t'(i), seq)) kept[i] = marks[i];
+    return kept;
+  endfunction
+
   function automatic void rmi_clear();
     rmi_seen.delete();
     rmi_perform_count = env.mem.mmio_perform;
@@ -45,7 +54,6 @@
     int k;
     int s;
     logic [SEQ_W:0] gone[$];
-    int doomed[$];
     if (!i_rst_n) begin
       rmi_clear();
     end else if (rmi_watch) begin
@@ -116,15 +124,9 @@
             if (int'(key[SEQ_W]) == t && seq_killed(key[SEQ_W-1:0], o_kill[t].seq))
               gone.push_back(key);
           foreach (gone[i]) rmi_seen.delete(gone[i]);
-          doomed.delete();
-          foreach (rmi_open[t][i]) if (seq_killed(seq_t'(i), o_kill[t].seq)) doomed.push_back(i);
-          foreach (doomed[i]) rmi_open[t].delete(doomed[i]);
-          doomed.delete();
-          foreach (rmi_report[t][i]) if (seq_killed(seq_t'(i), o_kill[t].seq)) doomed.push_back(i);
-          foreach (doomed[i]) rmi_report[t].delete(doomed[i]);
-          doomed.delete();
-          foreach (rmi_error[t][i]) if (seq_killed(seq_t'(i), o_kill[t].seq)) doomed.push_back(i);
-          foreach (doomed[i]) rmi_error[t].delete(doomed[i]);
+          rmi_open[t] = rmi_kept(rmi_open[t], o_kill[t].seq);
+          rmi_report[t] = rmi_kept(rmi_report[t], o_kill[t].seq);
+          rmi_error[t] = rmi_kept(rmi_error[t], o_kill[t].seq);
         end
       end
     end
@@ -132,7 +134,7 @@
 
   // A result error inside an instruction whose load has had its MMIO report can end in a
   // machine check, which the monitor above judges, so the error monitor allows one on every
-  // thread. A check-stopped thread comes back through a reset at the end of its segment.
+  // thread.
   task automatic test_rand_mmio_inst();
     wb_prog_gen gen;
     gen_weights_t w;
