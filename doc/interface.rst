@@ -730,7 +730,10 @@ Some recoveries send two kills of the same ``seq``. The first has
        on an issue port, the instruction retires first, whole, and the
        kills fall on the next instruction. If that instruction raises an
        exception, its exception trap is taken instead (see Trap unit), and
-       the pending flush ends with it. A non-retryable micro-op that has
+       the pending flush ends with it. When the flush is a rollback of an
+       empty window, the thread instead ends in a machine check
+       (``ES_ROLLBACK_NR``), also if the instruction raises an exception,
+       and nothing of the instruction retires. A non-retryable micro-op that has
        not issued is held from issue for four cycles and is then killed
        with the rest. A reorder-buffer entry parity error in a head row
        that holds a non-retryable micro-op is a machine check, not a
@@ -793,8 +796,9 @@ cause and trap value of its oldest excepting micro-op, and nothing of the
 instruction retires. An MMIO access that the instruction has already
 performed is not repeated by the engine, because the trap unit redirects
 fetch. The trap is taken in the same way while a head flush is pending (a
-rebuild, a rollback of an empty window, a payload-error flush or a hang
-flush). The pending flush then ends with the trap, and no kill or refetch
+rebuild, a rollback of an empty window or a hang flush), except for a
+rollback whose instruction's non-retryable micro-op has left (see Kill and
+refetch). The pending flush then ends with the trap, and no kill or refetch
 follows for it, because the trap's kill and committed-map copy leave nothing
 for the flush to repair.
 
@@ -1039,6 +1043,10 @@ The index field of ``SYND`` names the failing entry as follows.
    * - Rollback reaching a retired non-retryable micro-op
      - ``ES_ROLLBACK_NR``
      - low eight bits of the rollback target, thread known
+   * - Rollback of an empty window meeting a non-retryable micro-op
+       that has left on an issue port
+     - ``ES_ROLLBACK_NR``, logged by ``wb_commit``
+     - ``{row, lane}`` of the head, thread known
    * - Second hang at the same head micro-op
      - ``ES_HANG``, logged by ``wb_commit``
      - ``{row, lane}`` of the head, thread known

@@ -149,6 +149,7 @@ module wb_commit
   logic     [NUM_THREADS-1:0]                   trap_cand;
   logic     [NUM_THREADS-1:0]                   hang;
   logic     [NUM_THREADS-1:0]                   hang_second;
+  logic     [NUM_THREADS-1:0]                   rollback_nr;
   logic     [NUM_THREADS-1:0]                   head_stop;
   tid_t                                         trap_cand_tid;
   vaddr_t   [NUM_THREADS-1:0]                   mcheck_pc;
@@ -300,9 +301,10 @@ module wb_commit
 
       // A pending interrupt or head flush stops retire. A non-retryable lane of the head
       // instruction may already have issued, so that instruction still retires whole, in a
-      // later cycle if its other lanes are not done.
+      // later cycle if its other lanes are not done, unless the flush is a rollback of both
+      // threads, which ends in a machine check instead.
       if (i_irq[t] || flush_pend[t]) begin
-        lane_mask[t] &= inst_nonretry[t] ? head_inst[t] : '0;
+        lane_mask[t] &= (inst_nonretry[t] && !rollback_nr[t]) ? head_inst[t] : '0;
       end
     end
   end
@@ -345,6 +347,7 @@ module wb_commit
       .o_hang             (hang),
       .o_hang_second      (hang_second),
       .o_flush_pend       (flush_pend),
+      .o_rollback_nr      (rollback_nr),
       .o_head_err         (o_head_err),
       .o_head_err_nonretry(o_head_err_nonretry),
       .o_head_err_taken   (o_head_err_taken),
@@ -518,11 +521,12 @@ module wb_commit
 
   // The room check of retire takes a superset of the hold that is formed without the kill and
   // without the machine-check request, which both pass the head compare. Any result error or
-  // non-retryable bad entry at the head and any armed second hang count as a hold.
+  // non-retryable bad entry at the head, a rollback flush that meets an issued non-retryable
+  // micro-op and any armed second hang count as a hold.
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       o_room_hold[t] = i_err_hold[t] || i_rb_hold[t] || i_mcheck_early[t] || ret_res_err[t] ||
-          ret_par_nr[t] || hang_second[t];
+          ret_par_nr[t] || hang_second[t] || rollback_nr[t];
     end
   end
 

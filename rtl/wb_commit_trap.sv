@@ -43,6 +43,7 @@ module wb_commit_trap
     output logic         [NUM_THREADS-1:0] o_hang,
     output logic         [NUM_THREADS-1:0] o_hang_second,
     output logic         [NUM_THREADS-1:0] o_flush_pend,
+    output logic         [NUM_THREADS-1:0] o_rollback_nr,
     output logic         [NUM_THREADS-1:0] o_head_err,
     output logic         [NUM_THREADS-1:0] o_head_err_nonretry,
     output logic         [NUM_THREADS-1:0] o_head_err_taken,
@@ -100,8 +101,11 @@ module wb_commit_trap
   logic         [NUM_THREADS-1:0]               nr_exc;
   logic         [NUM_THREADS-1:0]               nr_iss_hit;
   logic         [NUM_THREADS-1:0]               nr_issued;
+  logic         [NUM_THREADS-1:0]               nr_rollback;
+  logic         [NUM_THREADS-1:0]               nr_rollback_mcheck;
   logic         [NUM_THREADS-1:0][RETIRE_W-1:0] nr_lane;
   logic         [NUM_THREADS-1:0][RETIRE_W-1:0] pkt_lanes;
+  logic         [NUM_THREADS-1:0][RETIRE_W-1:0] pkt_keep;
   logic         [NUM_THREADS-1:0][RETIRE_W-1:0] seen_r;
   logic         [NUM_THREADS-1:0]               head_stop;
   logic         [NUM_THREADS-1:0][         2:0] head_stop_age_r;
@@ -109,6 +113,7 @@ module wb_commit_trap
   logic         [NUM_THREADS-1:0]               rebuild_act;
   logic         [NUM_THREADS-1:0]               flush_pend_r;
   kill_reason_e [NUM_THREADS-1:0]               flush_pend_reason_r;
+  logic         [NUM_THREADS-1:0]               flush_pend_rb_r;
   logic                                         pend_refetch_r;
   err_rpt_t                                     err_r;
 
@@ -178,11 +183,11 @@ module wb_commit_trap
     end
   end
 
-  // Packets that name lanes of the head row. The head lanes are not shown while a walk or an
-  // ordering-violation lookup holds the row read, and a packet selected before can leave then,
-  // so the lanes are kept until the head moves and matched with the non-retryable lanes once
-  // they are shown. The first issue of an MMIO load at the head counts as well once its report
-  // marks it, which only makes a flush or an interrupt wait for its retire.
+  // Packets that may perform an access. Only a packet of a lane already non-retryable, with the
+  // window empty, can do so, because the first issue of an MMIO load is never performed. The
+  // head lanes are not shown while a walk or an ordering-violation lookup holds the row read,
+  // and a packet selected before can leave then, so such a packet counts for every lane it
+  // names and is matched with the non-retryable lanes once they are shown.
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       for (int l = 0; l < RETIRE_W; l++) begin
@@ -195,8 +200,9 @@ module wb_commit_trap
           pkt_lanes[t][i_iss_rob[p][LANE_W-1:0]] = 1'b1;
         end
       end
+      pkt_keep[t] = !i_window_empty[t] ? '0 : i_head_any[t] ? nr_lane[t] : '1;
       nr_iss_hit[t] = (pkt_lanes[t] & nr_lane[t]) != '0;
-      nr_issued[t]  = (seen_r[t] & nr_lane[t]) != '0;
+      nr_issued[t] = (seen_r[t] & nr_lane[t]) != '0;
     end
   end
 
@@ -206,7 +212,8 @@ module wb_commit_trap
       head_stop_age_r <= '0;
     end else begin
       for (int t = 0; t < NUM_THREADS; t++) begin
-        seen_r[t] <= (i_retired[t] || i_first_killed[t]) ? '0 : (seen_r[t] | pkt_lanes[t]);
+        seen_r[t] <= (i_retired[t] || i_first_killed[t]) ? '0 :
+            (seen_r[t] | (pkt_lanes[t] & pkt_keep[t]));
         head_stop_age_r[t] <= {head_stop_age_r[t][1:0] & {2{head_stop[t]}}, head_stop[t]};
       end
     end
@@ -237,6 +244,13 @@ module wb_commit_trap
       // access that may already be performed.
       nr_exc[t] = i_inst_nonretry[t] && exc_take[t];
 
+      // A rollback of both threads that meets an issued non-retryable micro-op is a machine
+      // check ahead of any trap or retire of its instruction, because the error may lie in a
+      // result of that instruction, which nothing can compute again.
+      nr_rollback[t] = flush_pend_r[t] && flush_pend_rb_r[t] && nr_issued[t];
+      nr_rollback_mcheck[t] = nr_rollback[t] && i_head_live[t] && !i_first_killed[t] &&
+          !i_retire_block[t] && !i_ckstop[t];
+
       // a result error is retried or escalated, a bad entry or a bad map is
       // rebuilt; neither waits for the window, but a rebuild lets a
       // non-retryable micro-op that has issued retire first
@@ -247,7 +261,7 @@ module wb_commit_trap
           !nr_wait[t] && !nr_exc[t] && i_head_live[t] && !i_first_killed[t] &&
           !i_retire_block[t] && !flush_hold_r[t] && !i_ckstop[t];
       trap_ready[t] = ((exc_take[t] || irq_take[t]) && !head_err[t] && !head_par[t] &&
-          (!flush_pend_r[t] || nr_exc[t]) && i_window_empty[t] && !i_retire_block[t] &&
+          (!flush_pend_r[t] || (nr_exc[t] && !nr_rollback[t])) && i_window_empty[t] && !i_retire_block[t] &&
           !flush_hold_r[t] && !i_ckstop[t]) || err_flush[t] || rebuild_act[t];
 
       if (err_flush[t]) begin
@@ -270,6 +284,7 @@ module wb_commit_trap
       o_esc_req[t] = err_act[t] && i_escalate[t] && !i_window_empty[t];
       o_esc_seq[t] = i_harden[t] + 1'b1;
       o_mcheck_req[t] = (err_act[t] && i_retry_mcheck[t]) || hang_mcheck[t] ||
+          nr_rollback_mcheck[t] ||
           (head_par[t] && head_par_nr[t] && i_head_live[t] && !i_first_killed[t] &&
            !i_retire_block[t] && !i_ckstop[t]);
       o_head_err_taken[t] = (o_flush_req[t] && err_flush[t]) || o_esc_req[t];
@@ -347,6 +362,7 @@ module wb_commit_trap
       trap_cand_tid_r <= '0;
       flush_pend_r <= '0;
       flush_pend_reason_r <= {NUM_THREADS{KR_REBUILD}};
+      flush_pend_rb_r <= '0;
     end else begin
       if (trap_any) begin
         trap_last_r <= trap_tid;
@@ -356,11 +372,15 @@ module wb_commit_trap
       for (int t = 0; t < NUM_THREADS; t++) begin
         if (i_rb_start[t] || i_ckstop[t]) begin
           flush_pend_r[t] <= 1'b0;
+          flush_pend_rb_r[t] <= 1'b0;
         end else if (i_head_flush[t] || hang_flush[t]) begin
           flush_pend_r[t] <= 1'b1;
           flush_pend_reason_r[t] <= i_head_flush[t] ? i_head_flush_reason[t] : KR_REBUILD;
+          flush_pend_rb_r[t] <= (flush_pend_r[t] && flush_pend_rb_r[t]) ||
+              (i_head_flush[t] && (i_head_flush_reason[t] == KR_ROLLBACK));
         end else if (flush_taken_r[t]) begin
           flush_pend_r[t] <= 1'b0;
+          flush_pend_rb_r[t] <= 1'b0;
         end
       end
       for (int t = 0; t < NUM_THREADS; t++) begin
@@ -371,6 +391,7 @@ module wb_commit_trap
   end
 
   assign o_flush_pend = flush_pend_r;
+  assign o_rollback_nr = nr_rollback;
   assign o_trap_cand = trap_cand_r;
   assign o_trap_cand_tid = trap_cand_tid_r;
 
@@ -433,7 +454,8 @@ module wb_commit_trap
 
   assign o_refetch_pc = i_pc_rd[trap_lane_r];
 
-  // result error or bad entry on a non-retryable micro-op, or a second hang
+  // result error or bad entry on a non-retryable micro-op, a rollback that meets one, or a
+  // second hang
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       err_r <= '0;
@@ -444,8 +466,12 @@ module wb_commit_trap
           err_r.valid <= 1'b1;
           if (hang_mcheck[t]) begin
             err_r.src <= ES_HANG;
+          end else if (head_err[t]) begin
+            err_r.src <= ES_RESULT;
+          end else if (head_par[t]) begin
+            err_r.src <= ES_ROB;
           end else begin
-            err_r.src <= head_err[t] ? ES_RESULT : ES_ROB;
+            err_r.src <= ES_ROLLBACK_NR;
           end
           err_r.index <= 8'({i_head_row[t], i_first_lane[t]});
           err_r.tid_known <= 1'b1;
@@ -493,6 +519,9 @@ module wb_commit_trap
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
           nr_packet |-> older_done && i_window_empty[t]);
     end
+
+    a_rollback_nr_no_retire :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) nr_rollback[t] |-> !i_retired[t]);
 
     a_head_stop_drains :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) head_stop[t] [* 4] |-> !nr_iss_hit[t]);
