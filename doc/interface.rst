@@ -415,6 +415,14 @@ empty (H equals R). A late result report that marks an older micro-op of
 its instruction in the cycle before its issue does not hold it back, and
 that instruction then ends in a machine check.
 
+Such a micro-op has left on an issue port, in the sense of the sections
+below, once a packet of it has left after it became non-retryable, which
+for an MMIO load is an issue after its first MMIO report. The first issue
+of an MMIO load counts as well when it leaves at the head with the window
+empty in a cycle in which the head row is not read for retire, as while a
+reorder-buffer walk or an ordering-violation lookup of its thread holds the
+row's read port.
+
 A packet on any port is cancelled in the cycle after its issue when, in its
 issue cycle, a load that it depends on, directly or through speculatively
 woken micro-ops, reports a miss or a bank conflict or has its own packet
