@@ -1341,7 +1341,10 @@ Faults found at the ports
 These faults were found by directed cases worked at the ports against the
 specification, each given as stimulus, cycle, expected and seen outcome.
 Rows 117 to 120 were found while the others were mended, and rows 123
-to 125 while rows 117, 118, 121 and 122 were. Rows 119 and 120 are open.
+to 125 while rows 117, 118, 121 and 122 were. Rows 126 and 127 were found
+by cases that met performed or first-issued MMIO loads with cluster errors
+and hang flushes.
+Rows 119 and 120 are open.
 
 .. list-table::
    :header-rows: 1
@@ -1543,3 +1546,28 @@ to 125 while rows 117, 118, 121 and 122 were. Rows 119 and 120 are open.
        head moves, and the instruction counts as issued when one of them
        is a non-retryable lane of it once the head is shown again.
      - ``rand_mmio_inst`` (full, one-thread, reduced), ``mem_mmio_once``
+   * - 126
+     - Thread 0's head instruction is an ALU micro-op and an MMIO load,
+       whose access has been performed with the window empty, and
+       ``i_cluster_err`` arrives before the fill. The rollback of thread 0
+       becomes a head flush, which waited for the instruction, so the
+       instruction retired whole with the ALU result that the unnamed error
+       may cover. A scheduler payload error takes the same path.
+     - critical
+     - A head flush that is a rollback of both threads and meets an issued
+       non-retryable micro-op is a machine check (``ES_ROLLBACK_NR``), also
+       when the instruction raises an exception. Nothing of the instruction
+       retires, and the retire room hold covers the case.
+     - ``mmio_rollback`` (full, one-thread, reduced), ``rand_mmio_err``,
+       ``mmio_instr_flush``, ``mmio_inst_exc_flush``, ``nrhold``
+   * - 127
+     - An MMIO load becomes the head of a thread whose window is not empty
+       and makes its first issue, which its report marks as MMIO. The
+       issued flag counted that issue, although none can perform the access
+       with the window not empty, so a rollback kill or a hang flush of the
+       load fired the assertions that guard a performed access.
+     - low
+     - A packet counts for the issued flag only with the window empty, and
+       only for a lane that is already non-retryable, or for any lane it
+       names while the head row is not read for retire.
+     - ``mmio_first_kill`` (full, one-thread, reduced), ``rand_mmio_err``

@@ -1215,13 +1215,19 @@ error in it.
 ``wb_commit_trap`` keeps, per thread, the lanes of the head row that a
 packet on ALU/BR, MEM0 or MEM1 (the only ports that carry a CSR write, a
 fence or a load) has named since the thread last retired or had its head
-killed. The head instruction counts as issued when one of those lanes is a
-non-retryable lane of it. The lanes are kept, rather than matched once,
-because the head row is not shown while a walk or an ordering-violation
-lookup holds its read port, and a packet selected before can leave in such
-a cycle. The first issue of an MMIO load at the head also counts once its
-report marks the load, which only makes a pending flush or interrupt wait
-for the instruction's retire.
+killed, and that may perform an access. Only a packet that leaves with the
+window empty can, and only for a lane that is already non-retryable, since
+the first issue of an MMIO load is never performed. The ROB shows the MMIO
+mark at the head from the cycle after the first report, and the second
+packet leaves at least three cycles after that report. The head instruction
+counts as issued when one of the kept lanes is a non-retryable lane of it.
+The lanes are kept, rather than matched once, because the head row is not
+shown while a walk or an ordering-violation lookup holds its read port, and
+a packet selected before can leave in such a cycle. Such a packet is kept
+for every lane it names, so a first MMIO issue at the head that leaves then
+counts once its report marks the load. That only makes a pending rebuild,
+hang flush or interrupt wait for the instruction's retire, or turns a
+rollback of both threads into a machine check.
 
 A pending head flush (rebuild, payload error, rollback of an empty window
 or hang) or a pending interrupt clears the window-empty bit that the
@@ -1238,11 +1244,22 @@ instruction whose flag is set retires whole despite the pending flush, in a
 later cycle if its other micro-ops are not yet done, and the flush falls on
 the first micro-op of the next instruction.
 
+A head flush with reason rollback, which a cluster error or a payload error
+makes on a thread with an empty window, does not let the instruction
+retire. The error may lie in any unretired result of the thread, including
+those of the head instruction, and nothing can repeat its access. A pending
+rollback flush that meets a set flag is therefore a machine check
+(``ES_ROLLBACK_NR``), which stops the instruction's retire in the same cycle
+and also goes ahead of its exception trap. The rollback stays marked when a
+rebuild or hang flush arrives while it is pending, and the retire room hold
+includes the case, since the machine check holds H.
+
 When a head instruction that holds a non-retryable micro-op raises an
 exception on any of its micro-ops, the exception trap is taken at the
 instruction, with its PC and the cause of its oldest excepting micro-op.
 The trap does not wait for a pending head flush, which would otherwise wait
-for an instruction that can never retire. Its kill and committed-map copy
+for an instruction that can never retire, unless the flush is a rollback
+that meets a set flag. Its kill and committed-map copy
 leave the thread nothing for the flush to repair, so the flush is cleared
 through the taken request (``o_flush_taken``) and sends no kill of its own.
 A performed MMIO access is not repeated, because the trap unit redirects
@@ -1334,7 +1351,8 @@ turns the rollback into a machine check (``ES_ROLLBACK_NR``). When
 ``o_rb_done`` arrives, ``wb_recover`` copies the committed map into the
 speculative map and sends the refetch kill in the next cycle. A shared
 error on a thread with an empty window rolls back nothing retired, so it
-becomes a flush at the head with reason rollback.
+becomes a flush at the head with reason rollback (a machine check when the
+head instruction's non-retryable micro-op has issued).
 
 A scheduler entry whose payload or entry parity fails in its payload read
 cycle *s* + 1 is not issued, but it broadcast its destination as a wakeup
@@ -1884,7 +1902,7 @@ ports' function.
        after the thread became ready. An exception is taken from any micro-op
        of the head instruction once the micro-ops before it are clean. An
        interrupt waits while the head instruction holds a non-retryable
-       micro-op.
+       micro-op that has issued.
 
 
 Internal interfaces

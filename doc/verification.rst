@@ -1654,7 +1654,11 @@ dropped micro-op and the recovery kill meet.
        and of the same load on the MMIO page, set after its first issue,
        cleared while it waits for the head and cleared after its issue at
        the head. Each must log ``ES_IQ_PAYLOAD`` and end with every thread
-       finished or, for the MMIO load, stopped by a machine check. The load
+       finished or, for the MMIO load, stopped by a machine check. After
+       the issue at the head the access is performed, so the payload
+       error's rollback must end in a machine check, which ``SYND`` then
+       names as ``ES_ROLLBACK_NR`` with the payload error counted in
+       ``CNT_CE``. The load
        must not issue again before its thread's first recovery kill, the
        MMIO access must be made at most once, and the source checker must
        see no violation.
@@ -1759,13 +1763,13 @@ refetch kill. On the full build ``err_hold_rollback`` measured a hold of 5
 cycles with a window of 48 entries, released in the cycle of thread 0's
 kill, eleven cycles before the refetch kill.
 
-The derivation does not cover a head flush that waits for a head instruction
-with an issued non-retryable micro-op to complete and retire (see Errors,
-retry and rollback in the microarchitecture document). Behind an MMIO load
-that wait is as long as the LSU takes, and only the head-hang limit bounds
-it. In ``nrhold`` on the full build (seeds 1 and 2), with the failing check
-in the other thread's entry in the MMIO load's select cycle, holds of 31, 40
-and 45 cycles were measured. Nor does it cover a head flush that waits for
+The derivation does not cover a rebuild or hang flush that waits for a head
+instruction with an issued non-retryable micro-op to complete and retire
+(see Errors, retry and rollback in the microarchitecture document). Behind
+an MMIO load that wait is as long as the LSU takes, and only the head-hang
+limit bounds it. The payload error's own rollback flush does not wait, since
+it ends in a machine check when it meets such an instruction. Nor does it
+cover a head flush that waits for
 the walk of a younger kill of its thread, such as an ordering violation,
 because the walk takes the thread's reorder-buffer read port from the head.
 ``a_hold_bounded`` therefore does not count the cycles from a head flush
