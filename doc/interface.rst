@@ -267,7 +267,8 @@ cycle, because the engine decides on what is presented in each cycle.
      - 1
      - The micro-op has side effects outside the core (a CSR write with side
        effects, a fence). It is renamed alone, executes at the head, and
-       retires only with its thread's window empty.
+       retires only with its thread's window empty. Only a micro-op that
+       issues on ALU/BR, MEM0 or MEM1 may set it.
    * - ``pc_used``
      - 1
      - The micro-op reads its own PC (a branch, a jump, AUIPC). It is steered

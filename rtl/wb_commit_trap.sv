@@ -376,7 +376,7 @@ module wb_commit_trap
         end else if (i_head_flush[t] || hang_flush[t]) begin
           flush_pend_r[t] <= 1'b1;
           flush_pend_reason_r[t] <= i_head_flush[t] ? i_head_flush_reason[t] : KR_REBUILD;
-          flush_pend_rb_r[t] <= (flush_pend_r[t] && flush_pend_rb_r[t]) ||
+          flush_pend_rb_r[t] <= (flush_pend_r[t] && flush_pend_rb_r[t] && !flush_taken_r[t]) ||
               (i_head_flush[t] && (i_head_flush_reason[t] == KR_ROLLBACK));
         end else if (flush_taken_r[t]) begin
           flush_pend_r[t] <= 1'b0;

@@ -612,7 +612,9 @@
   // The done bits and the MMIO mark of a memory entry change after it is written. A flip of
   // one must end as a payload error, or for an MMIO load that may already have been
   // performed in a logged machine check, and never in a second issue of the load before its
-  // thread's recovery, a lost reissue, a second MMIO access or a head-hang flush.
+  // thread's recovery, a lost reissue, a second MMIO access or a head-hang flush. After the
+  // issue at the head the access is performed, so the payload error's rollback meets it and
+  // the machine check (ES_ROLLBACK_NR) replaces the payload error in SYND.
   task automatic iqm_state_segment(int field, bit mmio, int when, bit conflict);
     vaddr_t pc;
     int seq;
@@ -685,8 +687,10 @@
     u_apb.read(12'h040, synd, err);
     u_apb.read(12'h050, ce, err);
     u_apb.read(12'h05C, mc, err);
-    payload = synd[0] && synd[5:2] == 4'(ES_IQ_PAYLOAD);
     mcheck = mc != 0;
+    if (mmio && when == IQM_AFTER_HEAD_ISSUE)
+      payload = synd[0] && synd[5:2] == 4'(ES_ROLLBACK_NR) && ce != 0 && mcheck;
+    else payload = synd[0] && synd[5:2] == 4'(ES_IQ_PAYLOAD);
     done = 1'b1;
     for (int t = 0; t < NUM_THREADS; t++) done &= errs.ckstop[t] || env.refm[t].halted();
     performs = env.mem.mmio_performs.exists(env.mem.key(tid_t'(0), seq_t'(seq))) ?
@@ -694,8 +698,10 @@
     $display("%s: entry %0d, SYND %h, CNT_CE %0d, CNT_MCHECK %0d, kills %0d/%0d, issued %0d, MMIO performs %0d, source violations %0d",
              tag, where, synd, ce, mc, iqf_kills[0], (NUM_THREADS > 1) ? iqf_kills[1] : 0,
              iqf_issued, performs, u_issue_check.violations - violations);
-    env.check(payload, $sformatf("%s: SYND %h, CNT_CE %0d, expected the payload error", tag, synd,
-                                 ce));
+    env.check(payload, $sformatf("%s: SYND %h, CNT_CE %0d, CNT_MCHECK %0d, expected the payload error%s",
+                                 tag, synd, ce, mc,
+                                 (mmio && when == IQM_AFTER_HEAD_ISSUE) ?
+                                 " and the machine check of its rollback" : ""));
     env.check(!mcheck || mmio, $sformatf("%s: machine check on a plain load", tag));
     env.check(done, $sformatf("%s: a thread neither finished nor stopped", tag));
     env.check(iqf_issued == 0, $sformatf("%s: the load issued %0d times more before its thread's recovery",
