@@ -1675,6 +1675,7 @@ module tb_top;
   `include "tests_boundary.svh"
   `include "tests_mmio_inst.svh"
   `include "tests_probe_nr.svh"
+  `include "tests_mmio_rb.svh"
   `include "tests_limits.svh"
   `include "tests_ordv_br.svh"
   `include "tests_rand_inst.svh"
@@ -2151,6 +2152,7 @@ module tb_top;
       "probe_nr_second_issue_irq": test_probe_nr_second_issue_irq();
       "probe_nr_exc_race": test_probe_nr_exc_race();
       "probe_nr_quiet_wait": test_probe_nr_quiet_wait();
+      "mmio_rollback": test_mmio_rollback();
       "spec_return": test_spec_return();
       "cap_noentry": test_cap_noentry();
       "flip_iq_ordv": test_flip_iq_ordv();
