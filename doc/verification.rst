@@ -513,6 +513,34 @@ its reason.
        the instruction may retire, the device counter must move by one, the
        trap's kill must be the only kill, and the thread must go on after
        the trap.
+   * - ``mmio_rollback``
+     - full, one-thread, reduced
+     - Thread 0's instruction at 0x100068 holds an MMIO load after an ALU
+       operation, after a load hit, before a store or a load, alone, or
+       before a store whose address half faults. Each point is placed
+       against the cycles of a run without error: ``i_cluster_err`` from
+       the first MMIO report to after the retire, and a payload error by a
+       flip of the load's own memory entry. With the access performed and
+       the window empty, thread 0 must end in a machine check at 0x100064,
+       retire nothing of the instruction and log ``ES_ROLLBACK_NR`` with the
+       head's index. With the window open it must roll back and run the
+       instruction again. From three cycles before the second packet to its
+       cycle either outcome is accepted. Every point must perform the access
+       at most once, and exactly once where the packet left before the
+       error. Thread 1 must roll back and finish.
+   * - ``probe_nr_second_issue``, ``probe_nr_second_issue_irq``,
+       ``probe_nr_quiet_wait``, ``probe_nr_exc_race``
+     - full, one-thread, reduced (``_irq`` and ``exc_race`` full and
+       reduced)
+     - ``i_cluster_err`` swept from 8 cycles before to 6 after the second
+       packet of an MMIO load (alone, first or last of two), also with an
+       interrupt in the same cycle, behind a divide so that the flush waits
+       out the four quiet cycles, and across the exception trap of a
+       faulting store after the load. A load whose second packet left
+       before any kill must end in a machine check at the last retired PC
+       with ``ES_ROLLBACK_NR`` and nothing retired, any other must be
+       flushed or rolled back and retire once, and the access must be
+       performed exactly once.
    * - ``rand_mmio_inst``
      - full (seeds 1 and 2), one-thread, reduced
      - Random mix with instructions of two to four micro-ops that hold an
