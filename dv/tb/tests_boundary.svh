@@ -204,9 +204,12 @@
 
   localparam int MMI_PASSES = 64;
   localparam int MMI_WAIT = 2000;
+  localparam int MMI_TAIL = 100;
 
   bit mmi_watch;
+  bit mmi_irq;
   int mmi_imm_of[int];
+  rob_idx_t mmi_rob_of[int];
   vaddr_t mmi_pc_of[int];
   bit mmi_armed;
   seq_t mmi_seq;
@@ -219,14 +222,25 @@
   int mmi_refetches;
   int mmi_traps;
   bit mmi_next_retired;
+  vaddr_t mmi_last_pc;
+  kill_t mmi_kill;
+  seq_t mmi_kill_harden;
+  longint mmi_kill_cycle;
+  int mmi_mchecks;
+  trap_t mmi_trap;
+  longint mmi_trap_cycle;
 
   always @(posedge i_clk) begin
     if (!i_rst_n) begin
       mmi_imm_of.delete();
+      mmi_rob_of.delete();
     end else if (mmi_watch) begin
-      for (int p = P_MEM0; p <= P_MEM1; p++)
-        if (o_iss_valid[p] && o_iss_pkt[p].tid == '0 && o_iss_pkt[p].cls == CL_LOAD)
+      for (int p = P_MEM0; p <= P_MEM1; p++) begin
+        if (o_iss_valid[p] && o_iss_pkt[p].tid == '0 && o_iss_pkt[p].cls == CL_LOAD) begin
           mmi_imm_of[int'(o_iss_pkt[p].seq)] = int'(o_iss_pkt[p].imm);
+          mmi_rob_of[int'(o_iss_pkt[p].seq)] = o_iss_pkt[p].rob;
+        end
+      end
 
       if (mmi_armed && o_rt_valid != '0 && o_rt_tid == '0) begin
         for (int l = 0; l < RETIRE_W; l++) begin
@@ -244,21 +258,29 @@
           if (o_rt_lane[l].pc == mmi_pc + 39'd4) mmi_next_retired = 1'b1;
         end
       end
+      if (o_rt_valid != '0 && o_rt_tid == '0)
+        mmi_last_pc = o_rt_lane[$countones(o_rt_valid)-1].pc;
 
-      // the flush or the interrupt falls on the next instruction
+      // kills, and the interrupt on the next instruction
       if (mmi_armed && o_kill[0].valid) begin
+        if (mmi_kills == 0) begin
+          mmi_kill = o_kill[0];
+          mmi_kill_harden = o_rt_harden[0];
+          mmi_kill_cycle = cyc;
+        end
         mmi_kills++;
         if (o_kill[0].reason == KR_ROLLBACK) mmi_flushes++;
-        if (!seq_older(mmi_seq + 1'b1, o_kill[0].seq)) begin
+        if (mmi_irq && !seq_older(mmi_seq + 1'b1, o_kill[0].seq)) begin
           mmi_covering++;
           env.fail($sformatf("kill seq %0d reason %0d covers the MMIO instruction at pc %h (load seq %0d, store seq %0d)",
                              o_kill[0].seq, o_kill[0].reason, mmi_pc, mmi_seq, mmi_seq + 1'b1));
         end
         if (o_kill[0].refetch) begin
           mmi_refetches++;
-          env.check(o_kill[0].pc == mmi_pc + 39'd4,
-                    $sformatf("refetch at pc %h with reason %0d, expected the instruction after the MMIO instruction at pc %h",
-                              o_kill[0].pc, o_kill[0].reason, mmi_pc + 39'd4));
+          if (mmi_irq)
+            env.check(o_kill[0].pc == mmi_pc + 39'd4,
+                      $sformatf("refetch at pc %h with reason %0d, expected the instruction after the MMIO instruction at pc %h",
+                                o_kill[0].pc, o_kill[0].reason, mmi_pc + 39'd4));
         end
       end
       if (mmi_armed && o_trap_valid[0] && o_trap[0].kind == TK_INTERRUPT) begin
@@ -266,6 +288,11 @@
         env.check(o_trap[0].pc == mmi_pc + 39'd4,
                   $sformatf("interrupt taken at pc %h, expected the instruction after the MMIO instruction at pc %h",
                             o_trap[0].pc, mmi_pc + 39'd4));
+      end
+      if (mmi_armed && o_trap_valid[0] && o_trap[0].kind == TK_MCHECK) begin
+        mmi_mchecks++;
+        mmi_trap = o_trap[0];
+        mmi_trap_cycle = cyc;
       end
     end
   end
@@ -303,7 +330,8 @@
   endtask
 
   // The stimulus follows the next MMIO access by delay cycles, while the load waits for its
-  // fill as the head of an empty window.
+  // fill as the head of an empty window. The load has left on its port, so a cluster error
+  // ends thread 0 in a machine check, and an interrupt waits for the instruction to retire.
   task automatic mmi_case(bit irq, int delay);
     int count;
     int start;
@@ -311,6 +339,8 @@
     bit found;
     string tag;
     string what;
+    logic [31:0] synd;
+    logic err;
     count = env.mem.mmio_ctr[0];
     for (int i = 0; i < MMI_WAIT && env.mem.mmio_ctr[0] == count; i++) @(negedge i_clk);
     if (env.mem.mmio_ctr[0] == count) begin
@@ -336,6 +366,7 @@
     else what = $sformatf("cluster error in cycle %0d", cyc + longint'(delay));
     tag = $sformatf("%s, load seq %0d at pc %h issued at the head in cycle %0d", what, mmi_seq,
                     mmi_pc, cyc - 2);
+    mmi_irq = irq;
     mmi_together = 0;
     mmi_alone = 0;
     mmi_kills = 0;
@@ -343,6 +374,9 @@
     mmi_flushes = 0;
     mmi_refetches = 0;
     mmi_traps = 0;
+    mmi_mchecks = 0;
+    mmi_kill_cycle = -1;
+    mmi_trap_cycle = -1;
     mmi_next_retired = 1'b0;
     mmi_armed = 1'b1;
 
@@ -355,23 +389,49 @@
       release i_cluster_err;
     end
 
-    for (int i = 0; i < MMI_WAIT && !mmi_next_retired; i++) @(negedge i_clk);
-    run(4);
+    for (int i = 0; i < MMI_WAIT && !mmi_next_retired && mmi_mchecks == 0; i++) @(negedge i_clk);
+    run(irq ? 4 : MMI_TAIL);
     mmi_armed = 1'b0;
     performs = env.mem.mmio_ctr[0] - start;
     $display("%s: retired with its store %0d, alone %0d, performs %0d, kills %0d (rollback %0d, refetch %0d, covering it %0d), interrupts %0d",
              tag, mmi_together, mmi_alone, performs, mmi_kills, mmi_flushes, mmi_refetches,
              mmi_covering, mmi_traps);
-    env.check(mmi_next_retired, $sformatf("%s: the next instruction never retired", tag));
-    env.check(mmi_together == 1 && mmi_alone == 0,
-              $sformatf("%s: the load retired %0d times with its store and %0d times alone",
-                        tag, mmi_together, mmi_alone));
     env.check(performs == 1, $sformatf("%s: the MMIO access was performed %0d times", tag, performs));
-    if (irq) env.check(mmi_traps == 1, $sformatf("%s: %0d interrupts taken", tag, mmi_traps));
-    else
-      env.check(mmi_flushes > 0 && mmi_refetches > 0,
-                $sformatf("%s: %0d rollback kills and %0d refetches", tag, mmi_flushes,
-                          mmi_refetches));
+    if (irq) begin
+      env.check(mmi_next_retired, $sformatf("%s: the next instruction never retired", tag));
+      env.check(mmi_together == 1 && mmi_alone == 0,
+                $sformatf("%s: the load retired %0d times with its store and %0d times alone",
+                          tag, mmi_together, mmi_alone));
+      env.check(mmi_traps == 1, $sformatf("%s: %0d interrupts taken", tag, mmi_traps));
+      return;
+    end
+
+    // machine check at the last retired micro-op, and check-stop
+    env.check(mmi_kills == 1 && mmi_kill.reason == KR_MCHECK && !mmi_kill.refetch &&
+              mmi_kill.seq == mmi_kill_harden + 1'b1,
+              $sformatf("%s: %0d kills of thread 0, the first in cycle %0d seq %0d reason %0d refetch %0d with H %0d, expected one machine check kill at H + 1",
+                        tag, mmi_kills, mmi_kill_cycle, mmi_kill.seq, mmi_kill.reason,
+                        mmi_kill.refetch, mmi_kill_harden));
+    env.check(mmi_mchecks == 1 && mmi_traps == 0 && mmi_trap_cycle == mmi_kill_cycle &&
+              mmi_trap.cause == CAUSE_MCHECK && mmi_trap.tval == '0 && mmi_trap.pc == mmi_last_pc,
+              $sformatf("%s: %0d machine checks and %0d interrupts, the last check in cycle %0d cause %0d pc %h tval %h, expected one at pc %h in cycle %0d",
+                        tag, mmi_mchecks, mmi_traps, mmi_trap_cycle, mmi_trap.cause, mmi_trap.pc,
+                        mmi_trap.tval, mmi_last_pc, mmi_kill_cycle));
+    env.check(mmi_together == 0 && mmi_alone == 0 && !mmi_next_retired,
+              $sformatf("%s: the load retired %0d times with its store and %0d times alone, next instruction retired %0d",
+                        tag, mmi_together, mmi_alone, mmi_next_retired));
+    u_apb.read(12'h040, synd, err);
+    env.check(!err && synd[0] && synd[5:2] == 4'(ES_ROLLBACK_NR) &&
+              synd[13:6] == mmi_rob_of[int'(mmi_seq)] && synd[15:14] == 2'b10 && synd[16],
+              $sformatf("%s: SYND %h, expected a machine check of source %0d, index %h, thread 0",
+                        tag, synd, ES_ROLLBACK_NR, mmi_rob_of[int'(mmi_seq)]));
+    expect_cnt(12'h05C, "CNT_MCHECK", 1);
+
+    // thread 1 holds nothing, so both rollbacks are of an empty window
+    for (int t = 0; t < NUM_THREADS; t++)
+      env.check(errs.rollbacks[t] == 0,
+                $sformatf("%s: %0d post-retire rollbacks of thread %0d", tag, errs.rollbacks[t], t));
+    expect_cnt(12'h054, "CNT_ROLLBACK", 0);
   endtask
 
   task automatic test_mmio_instr(bit irq);
@@ -382,18 +442,26 @@
       env.irq_gap_min = 1000000;
       env.irq_gap_max = 1000000;
       env.irq_max_latency = 400;
+      reset_dut(8);
+      mmi_watch = 1'b1;
+      run(100);
+      foreach (delays[i]) mmi_case(irq, delays[i]);
     end else begin
-      // the cluster errors are forced here, so the error monitors must expect their kills
-      err_setup();
+      // the cluster errors are forced here, so the error monitors must expect their kills, and
+      // each case starts from reset because thread 0 ends in check-stop
+      mmi_watch = 1'b1;
+      foreach (delays[i]) begin
+        err_setup();
+        errs.mcheck_ok[0] = 1'b1;
+        env.fe_enable[0] = 1'b1;
+        reset_dut(8);
+        mmi_case(irq, delays[i]);
+      end
     end
-    reset_dut(8);
-    mmi_watch = 1'b1;
-    run(100);
-    foreach (delays[i]) mmi_case(irq, delays[i]);
     mmi_watch = 1'b0;
     $display("MMIO accesses %0d, MMIO loads retired %0d, interrupts %0d", env.mem.mmio_ctr[0],
              env.refm[0].mmio_loads, env.irq_count[0]);
     // every case retires its own pass of ten micro-ops, and each pass waits for an empty
     // window and an MMIO fill, so the count is bounded by the cases, not by the run length
-    expect_retired(0, $size(delays) * 10);
+    if (irq) expect_retired(0, $size(delays) * 10);
   endtask

@@ -245,18 +245,26 @@
   // An MMIO load and a store of its value to a faulting address, whose address half
   // completes with an exception. The cluster error comes delay cycles after the access, while
   // the load waits for its fill as the head of an empty window. A negative delay sends none.
+  // The load has left on its port, so the error ends thread 0 in a machine check in place of
+  // the exception trap.
   task automatic mmx_exc_case(int delay);
     longint performed;
+    int early;
     string tag;
+    logic [31:0] synd;
+    logic err;
     err_setup();
+    errs.mcheck_ok[0] = delay >= 0;
     mmx_program(2, 0, 1'b0, MMX_STORE);
     mmx_start(0);
     mmx_wait_perform(performed);
     if (delay < 0) tag = "store fault without a cluster error";
     else tag = $sformatf("store fault, cluster error %0d cycles after the access", delay);
+    early = 0;
     if (performed >= 0 && delay >= 0) begin
       repeat (delay) @(negedge i_clk);
       tag = $sformatf("%s (access in cycle %0d, error in cycle %0d)", tag, performed, cyc);
+      early = mmx_kills;
       force i_cluster_err = 1'b1;
       @(negedge i_clk);
       release i_cluster_err;
@@ -265,25 +273,61 @@
     mmx_summary(tag);
 
     env.check(performed >= 0, $sformatf("%s: no MMIO access in %0d cycles", tag, MMX_WAIT));
-    env.check(mmx_traps[TK_EXCEPTION] == 1 && mmx_traps[TK_INTERRUPT] == 0 &&
-              mmx_traps[TK_MCHECK] == 0,
-              $sformatf("%s: traps of thread 0 by kind %0d %0d %0d, expected one exception", tag,
-                        mmx_traps[TK_EXCEPTION], mmx_traps[TK_INTERRUPT], mmx_traps[TK_MCHECK]));
-    if (mmx_traps[TK_EXCEPTION] > 0)
-      env.check(mmx_trap.pc == mmx_pc && mmx_trap.cause == CAUSE_STORE_ACCESS_FAULT &&
-                mmx_trap.tval == FAULT_BASE,
-                $sformatf("%s: trap in cycle %0d at pc %h cause %0d tval %h, expected pc %h cause %0d tval %h",
-                          tag, mmx_trap_cycle, mmx_trap.pc, mmx_trap.cause, mmx_trap.tval, mmx_pc,
-                          CAUSE_STORE_ACCESS_FAULT, FAULT_BASE));
-    env.check(mmx_kills == mmx_traps[TK_EXCEPTION] && mmx_groups == 0,
-              $sformatf("%s: kills of thread 0%s and %0d retires of the instruction at pc %h, expected only the kill of the trap",
-                        tag, mmx_kill_log, mmx_groups, mmx_pc));
     env.check(env.mem.mmio_ctr[0] == 1,
               $sformatf("%s: the MMIO access was performed %0d times (load packets in cycles%s)",
                         tag, env.mem.mmio_ctr[0], mmx_issue_list()));
-    env.check(mmx_next_retired, $sformatf("%s: the instruction after pc %h never retired", tag,
-                                          mmx_pc));
-    expect_done(0);
+    if (delay < 0) begin
+      env.check(mmx_traps[TK_EXCEPTION] == 1 && mmx_traps[TK_INTERRUPT] == 0 &&
+                mmx_traps[TK_MCHECK] == 0,
+                $sformatf("%s: traps of thread 0 by kind %0d %0d %0d, expected one exception", tag,
+                          mmx_traps[TK_EXCEPTION], mmx_traps[TK_INTERRUPT], mmx_traps[TK_MCHECK]));
+      if (mmx_traps[TK_EXCEPTION] > 0)
+        env.check(mmx_trap.pc == mmx_pc && mmx_trap.cause == CAUSE_STORE_ACCESS_FAULT &&
+                  mmx_trap.tval == FAULT_BASE,
+                  $sformatf("%s: trap in cycle %0d at pc %h cause %0d tval %h, expected pc %h cause %0d tval %h",
+                            tag, mmx_trap_cycle, mmx_trap.pc, mmx_trap.cause, mmx_trap.tval, mmx_pc,
+                            CAUSE_STORE_ACCESS_FAULT, FAULT_BASE));
+      env.check(mmx_kills == mmx_traps[TK_EXCEPTION] && mmx_groups == 0,
+                $sformatf("%s: kills of thread 0%s and %0d retires of the instruction at pc %h, expected only the kill of the trap",
+                          tag, mmx_kill_log, mmx_groups, mmx_pc));
+      env.check(mmx_next_retired, $sformatf("%s: the instruction after pc %h never retired", tag,
+                                            mmx_pc));
+      expect_done(0);
+      expect_cnt(12'h05C, "CNT_MCHECK", 0);
+      return;
+    end
+
+    // The exception trap waits for the fill, at least 20 cycles after the access, so every
+    // delay puts the error ahead of it. No kill of thread 0 may come before the error.
+    env.check(early == 0, $sformatf("%s: thread 0 was killed before the cluster error%s", tag,
+                                    mmx_kill_log));
+
+    // machine check at the ALU micro-op before the instruction, then check-stop
+    env.check(mmx_traps[TK_EXCEPTION] == 0 && mmx_traps[TK_INTERRUPT] == 0 &&
+              mmx_traps[TK_MCHECK] == 1,
+              $sformatf("%s: traps of thread 0 by kind %0d %0d %0d, expected one machine check", tag,
+                        mmx_traps[TK_EXCEPTION], mmx_traps[TK_INTERRUPT], mmx_traps[TK_MCHECK]));
+    if (mmx_traps[TK_MCHECK] > 0)
+      env.check(mmx_trap.kind == TK_MCHECK && mmx_trap.pc == mmx_pc - 39'd4 &&
+                mmx_trap.cause == CAUSE_MCHECK && mmx_trap.tval == '0,
+                $sformatf("%s: trap in cycle %0d kind %0d at pc %h cause %0d tval %h, expected a machine check at pc %h",
+                          tag, mmx_trap_cycle, mmx_trap.kind, mmx_trap.pc, mmx_trap.cause,
+                          mmx_trap.tval, mmx_pc - 39'd4));
+    env.check(mmx_kills == 1 && mmx_groups == 0 && !mmx_next_retired,
+              $sformatf("%s: kills of thread 0%s, %0d retires of the instruction at pc %h and next instruction retired %0d, expected only the kill of the machine check",
+                        tag, mmx_kill_log, mmx_groups, mmx_pc, mmx_next_retired));
+    u_apb.read(12'h040, synd, err);
+    env.check(!err && synd[0] && synd[5:2] == 4'(ES_ROLLBACK_NR) && synd[13:6] == mmx_load_rob &&
+              synd[15:14] == 2'b10 && synd[16],
+              $sformatf("%s: SYND %h, expected a machine check of source %0d, index %h, thread 0",
+                        tag, synd, ES_ROLLBACK_NR, mmx_load_rob));
+    expect_cnt(12'h05C, "CNT_MCHECK", 1);
+
+    // thread 1 holds nothing, so both rollbacks are of an empty window
+    for (int t = 0; t < NUM_THREADS; t++)
+      env.check(errs.rollbacks[t] == 0,
+                $sformatf("%s: %0d post-retire rollbacks of thread %0d", tag, errs.rollbacks[t], t));
+    expect_cnt(12'h054, "CNT_ROLLBACK", 0);
   endtask
 
   task automatic test_mmio_inst_exc_flush();
