@@ -492,10 +492,14 @@ its reason.
      - full, one-thread, reduced
      - An instruction of an MMIO load and a store of its value, with
        ``i_cluster_err`` (flush) or ``i_irq[0]`` (interrupt) raised 2 to 13
-       cycles after the load's issue at the head. The load must retire in
-       one group with its store and exactly once, the device counter must
-       move by one, no kill may cover either micro-op, and the flush or the
-       interrupt must fall on the next instruction.
+       cycles after the load's issue at the head. Under the interrupt the
+       load must retire in one group with its store and exactly once, no
+       kill may cover either micro-op, and the interrupt must fall on the
+       next instruction. Under the cluster error, each case from its own
+       reset, thread 0 must take exactly one kill, with reason machine
+       check at H + 1 and the trap at the last retired PC, retire nothing
+       of the instruction and log ``ES_ROLLBACK_NR`` with the head's index.
+       The device counter must move by one in both.
    * - ``mmio_inst_later``
      - full, one-thread, reduced
      - An MMIO load as micro-op 2 of 2 behind an ALU operation and behind a
@@ -508,11 +512,13 @@ its reason.
      - An instruction of an MMIO load and a store whose address half
        completes with an exception (cause 7). ``i_cluster_err`` is raised 0,
        1, 3 or 8 cycles after the access, so a head flush is pending, and in
-       a fifth case it is not raised. The exception trap must be taken at
-       the instruction's PC with the store's cause and address, nothing of
-       the instruction may retire, the device counter must move by one, the
-       trap's kill must be the only kill, and the thread must go on after
-       the trap.
+       a fifth case it is not raised. With the error, thread 0 must end in
+       a machine check at the PC of the instruction before, with
+       ``ES_ROLLBACK_NR`` logged and no kill before the error. Without it,
+       the exception trap must be taken at the instruction's PC with the
+       store's cause and address, the trap's kill must be the only kill,
+       and the thread must go on after the trap. Nothing of the instruction
+       may retire, and the device counter must move by one.
    * - ``mmio_rollback``
      - full, one-thread, reduced
      - Thread 0's instruction at 0x100068 holds an MMIO load after an ALU
@@ -1704,9 +1710,13 @@ dropped micro-op and the recovery kill meet.
        while an issue-time parity error raises the issue hold. The flip
        goes into another entry or the micro-op's own entry, in the cycle
        before its select or in its select cycle, with the hang limit at
-       400 and at 0. Both threads must retire again within 300 cycles with
-       no machine check, the target must not issue twice (an MMIO load at
-       most twice) and must never be killed after it has issued.
+       400 and at 0. When a packet of the target (for the MMIO load, one
+       after its MMIO report) leaves before thread 0's first kill, thread 0
+       must end in a machine check with ``ES_ROLLBACK_NR`` and nothing of
+       the target retired. Otherwise both threads must retire again within
+       300 cycles with no machine check and the access performed once. The
+       target must not issue twice (an MMIO load at most twice) and must
+       never be killed after it has issued.
    * - ``flip_free_mcheck``
      - full
      - Eight segments, each with one free-vector parity flip 100 to 300
