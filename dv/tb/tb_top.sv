@@ -1674,6 +1674,7 @@ module tb_top;
   `include "tests_starve.svh"
   `include "tests_boundary.svh"
   `include "tests_mmio_inst.svh"
+  `include "tests_mmio_first.svh"
   `include "tests_limits.svh"
   `include "tests_ordv_br.svh"
   `include "tests_rand_inst.svh"
@@ -2146,6 +2147,7 @@ module tb_top;
       "mmio_inst_later": test_mmio_inst_later();
       "mmio_inst_exc_flush": test_mmio_inst_exc_flush();
       "mmio_inst_err_later": test_mmio_inst_err_later();
+      "mmio_first_kill": test_mmio_first_kill();
       "spec_return": test_spec_return();
       "cap_noentry": test_cap_noentry();
       "flip_iq_ordv": test_flip_iq_ordv();
