@@ -534,6 +534,17 @@ its reason.
        cycle either outcome is accepted. Every point must perform the access
        at most once, and exactly once where the packet left before the
        error. Thread 1 must roll back and finish.
+   * - ``mmio_first_kill``
+     - full, one-thread, reduced
+     - An MMIO load, alone or behind an ALU operation, makes its first
+       issue at the head while the window is not empty and is then killed
+       by the rollback of ``i_cluster_err`` (0, 1 or 3 cycles after its MMIO
+       report) or by the flush of ``HANG`` at 6. It must run again with its
+       access performed exactly once, no machine check and no assertion.
+       Controls hold the load with bank conflicts until the window is empty
+       and sweep the error and ``HANG``, and accept only the outcomes that
+       Kill and refetch allows for a load whose second packet did or did not
+       leave before the kill.
    * - ``probe_nr_second_issue``, ``probe_nr_second_issue_irq``,
        ``probe_nr_quiet_wait``, ``probe_nr_exc_race``
      - full, one-thread, reduced (``_irq`` and ``exc_race`` full and

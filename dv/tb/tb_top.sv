@@ -1676,6 +1676,7 @@ module tb_top;
   `include "tests_mmio_inst.svh"
   `include "tests_probe_nr.svh"
   `include "tests_mmio_rb.svh"
+  `include "tests_mmio_first.svh"
   `include "tests_limits.svh"
   `include "tests_ordv_br.svh"
   `include "tests_rand_inst.svh"
@@ -2153,6 +2154,7 @@ module tb_top;
       "probe_nr_exc_race": test_probe_nr_exc_race();
       "probe_nr_quiet_wait": test_probe_nr_quiet_wait();
       "mmio_rollback": test_mmio_rollback();
+      "mmio_first_kill": test_mmio_first_kill();
       "spec_return": test_spec_return();
       "cap_noentry": test_cap_noentry();
       "flip_iq_ordv": test_flip_iq_ordv();
