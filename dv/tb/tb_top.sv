@@ -1677,6 +1677,7 @@ module tb_top;
   `include "tests_limits.svh"
   `include "tests_ordv_br.svh"
   `include "tests_rand_inst.svh"
+  `include "tests_rand_mmio_err.svh"
   // these tests reach into engine state that a netlist does not keep
 `ifndef WB_GATE
   `include "tests_robpar.svh"
@@ -2154,6 +2155,7 @@ module tb_top;
       "ordv_mispredict": test_ordv_mispredict();
       "rand_mmio_inst": test_rand_mmio_inst();
       "rand_ordv_br": test_rand_ordv_br();
+      "rand_mmio_err": test_rand_mmio_err();
       default:
       if (name.len() > 3 && name.substr(0, 2) == "rv_") test_rv_prog(name.substr(3, name.len() - 1));
       else env.fail($sformatf("unknown test %s", name));

@@ -876,8 +876,8 @@ package wb_tb_pkg;
     int ordv_br_w;
     int ordv_nockpt_pct;
 
-    // A load from the fault page takes a page fault. The cluster model raises it only on a hit
-    // report, so a test that draws such loads must keep misses and bank conflicts off.
+    // A load from the fault page takes a page fault, which the cluster model raises on a hit
+    // report. The LSU model therefore answers every such load with a hit.
     function dec_uop_t fault_load();
       return mk(CL_LOAD, OP_LD, rand_reg(), 0, -1, int'(FAULT_BASE) + 8 * $urandom_range(0, 63));
     endfunction
@@ -1442,6 +1442,8 @@ package wb_tb_pkg;
     function void load_inst();
       logic [XLEN-1:0] scratch[32];
       logic [XLEN-1:0] fscratch[32];
+      logic [XLEN-1:0] smem[logic [XLEN-1:0]];
+      logic [XLEN-1:0] word;
       logic [XLEN-1:0] scsr;
       logic [XLEN-1:0] a;
       logic [XLEN-1:0] b;
@@ -1476,7 +1478,10 @@ package wb_tb_pkg;
           res[k] = '0;
           res[k].next_pc = pc + 39'd4;
           res_addr[k] = mem_addr(a, u.imm);
-          res_data[k] = merge_bytes(mem_read(res_addr[k]),
+
+          // a load sees the stores of earlier micro-ops of its own instruction
+          word = smem.exists(res_addr[k]) ? smem[res_addr[k]] : mem_read(res_addr[k]);
+          res_data[k] = merge_bytes(word,
                                     rv_store_data(u.ctrl, b, a + sext_imm(u.imm)),
                                     rv_store_mask(u.ctrl, a + sext_imm(u.imm)));
           if (u.cls inside {CL_LOAD, CL_STORE} && is_fault(res_addr[k])) begin
@@ -1485,8 +1490,8 @@ package wb_tb_pkg;
             res[k].tval = res_addr[k];
           end else if (u.cls == CL_LOAD) begin
             if (is_mmio(res_addr[k])) res[k].value = mmio_value(tid, mmio_next++);
-            else res[k].value = rv_load(u.ctrl, mem_read(res_addr[k]), a + sext_imm(u.imm));
-          end
+            else res[k].value = rv_load(u.ctrl, word, a + sext_imm(u.imm));
+          end else if (u.cls == CL_STORE) smem[res_addr[k]] = res_data[k];
         end else if (uop_on_fp_port(u.cls)) begin
           res[k] = '0;
           res[k].next_pc = pc + 39'd4;
@@ -1779,6 +1784,7 @@ package wb_tb_pkg;
     // knobs
     int miss_pct;
     int bank_pct;
+    int mmio_bank_pct;
     int fill_min = 4;
     int fill_max = 40;
     bit ordv_en = 1'b1;
@@ -1878,8 +1884,15 @@ package wb_tb_pkg;
       if (mmio) begin
         kind = LSU_MISS;
         if (!mmio_state.exists(key(pkt.tid, pkt.seq))) begin
-          mmio_state[key(pkt.tid, pkt.seq)] = 1;
-          mmio_first++;
+          // a bank conflict comes before the page is known to be MMIO
+          if (mmio_bank_pct > 0 && $urandom_range(0, 99) < mmio_bank_pct) begin
+            kind = LSU_BANK;
+            mmio = 1'b0;
+            banks++;
+          end else begin
+            mmio_state[key(pkt.tid, pkt.seq)] = 1;
+            mmio_first++;
+          end
         end else begin
           // performed once the cancel cycle has passed
           fills = 1'b1;
@@ -1889,6 +1902,7 @@ package wb_tb_pkg;
       end else begin
         roll = $urandom_range(0, 99);
         kind = (roll < bank_pct) ? LSU_BANK : (roll < bank_pct + miss_pct) ? LSU_MISS : LSU_HIT;
+        if (is_fault(addr)) kind = LSU_HIT;
         if (nth_kind.exists(loads)) begin
           kind = nth_kind[loads];
           nth_issue[loads] = cyc;
