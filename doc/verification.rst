@@ -569,6 +569,23 @@ its reason.
        by an exception or machine-check trap, and that every machine check
        follows a result error in an instruction that holds a non-retryable
        micro-op.
+   * - ``rand_mmio_err``
+     - full (seeds 1 and 2), one-thread, reduced
+     - Random mix on both threads with MMIO loads alone and at every
+       position of instructions of two to four micro-ops, CSR writes,
+       fences, exceptions, interrupts, 15% load misses and 6% bank
+       conflicts (20% on a first MMIO issue), ``HANG`` at 6, 10, 32 or 48,
+       and ``i_cluster_err`` pulses and payload-error flips aimed at
+       performed accesses, first MMIO issues and MMIO reports, with a reset
+       at every check-stop. The reference model checks every retire and
+       trap. A monitor checks that no access is performed twice and no
+       issued non-retryable micro-op is killed except by a trap, that a
+       rollback of both threads that finds a performed unretired access
+       ends in a machine check with nothing of the instruction retired, and
+       that every ``ES_ROLLBACK_NR`` in ``SYND`` follows such a rollback.
+       Packets within four cycles of the error, and a first MMIO issue at
+       the head with the window empty, may end either way. Full seed 1
+       met 21 such rollbacks by cluster error and 7 by payload error.
    * - ``spec_return``
      - full, reduced
      - Thread 0 alone, ``REPLAY`` at 0x0102, both memory ports issuing a
