@@ -160,10 +160,12 @@ flattened.
 Area
 ----
 
-The reduced build counts 90,177 cells by ``make synth
-SYNTH_BUILDS=reduced`` (flattened), with 8,169 flops, 118 clock gates and
-54 ``fakeregfile_32x46`` macros, and 15,871 um² of cell area. The tree
-before the issue point of execute-at-head micro-ops inside longer
+The reduced build counts 90,676 cells by ``make synth
+SYNTH_BUILDS=reduced`` (flattened), with 8,175 flops, 118 clock gates and
+54 ``fakeregfile_32x46`` macros, and 15,952 um² of cell area. The tree
+before the machine check of a rollback that meets an issued non-retryable
+micro-op counted 90,177 cells, measured before the last three fixes of its
+commit trap. The tree before the issue point of execute-at-head micro-ops inside longer
 instructions counted 89,638 cells. The tree before the load gap of the memory ports and the whole-instruction retire
 under a pending flush counted 89,195 cells. That tree added parity on the reorder buffer's status, the free-list pointers and the
 state of the integer and memory schedulers, and splits the records of the
@@ -298,6 +300,13 @@ synth-unit BUILD=reduced``, ``wb_commit`` went from 8,347 to 8,460 cells
 with it (the head instruction mask, the issue point and the
 per-lane non-retryable record of the window), and ``wb_recover`` from
 3,186 to 3,030 cells with the mispredict taken at the current kill point.
+The machine check of a rollback that meets an issued non-retryable
+micro-op and the narrower issued flag took ``wb_commit`` from 8,355 to
+8,610 cells (``make synth-unit UNIT=wb_commit BUILD=reduced``, the tree
+before against this tree). Alone against ``syn/budgets.tcl`` the unit has a
+worst setup slack of -120 ps on this tree and -105 ps on the tree before,
+both on the path from the hardening delay line to ``o_retire_seq``, whose
+budget was made on an earlier tree.
 
 Every unit still misses its budget. The largest parts are the compares
 that every feature needs in every entry (the schedulers' entry wakeup and
@@ -313,10 +322,11 @@ Timing
 The glue of ``wb_top`` and every path that crosses a unit boundary are
 checked for setup by the flattened synthesis of the whole reduced build,
 timed with ``syn/sta.tcl`` at the slow corner before placement, with an
-ideal clock. On the 90,177-cell netlist of ``make synth
-SYNTH_BUILDS=reduced`` of this tree the worst setup slack is +312 ps, with
+ideal clock. On the 90,676-cell netlist of ``make synth
+SYNTH_BUILDS=reduced`` of this tree the worst setup slack is +300 ps, with
 no failing endpoint, on the path from the PC macro of the commit window to
-the trap output ``o_trap``. On the 89,638-cell netlist of the tree before
+the trap output ``o_trap``. On the 90,177-cell netlist of the tree before
+it the worst slack was +312 ps on the same path. On the 89,638-cell netlist of the tree before
 it the worst slack was +305 ps, on the path from a sequence flop of the
 commit window to ``o_trap``. On the 89,195-cell netlist of the tree
 before it the worst slack was +173 ps, from the hardening cursor of
