@@ -122,22 +122,22 @@ mode, the nearest served substitute, was not needed.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| T1, two threads, full build | 3.6 retired per cycle | 3.997 | `make test` (`t1_two`) |
-| T1, one thread, full build | 3.4 retired per cycle | 3.997 | `make test` (`t1_one`) |
-| T2, mispredict with a checkpoint | 2 cycles | 2 cycles for all 69 mispredicts of `t2_latency` (full build) | `make test` (`t2_latency`) |
-| T3, error report to refetch, 48-entry shadow queue, other thread retiring | 20 cycles | 16 cycles, with a window of exactly 48 entries at the report, thread 1 retiring 52 micro-ops meanwhile | `make test` (`err_t3`) |
+| T1, two threads, full build | 3.6 retired per cycle | 3.997 at commit 1e403b1 | `make test` (`t1_two`) |
+| T1, one thread, full build | 3.4 retired per cycle | 3.997 at commit 1e403b1 | `make test` (`t1_one`) |
+| T2, mispredict with a checkpoint | 2 cycles | 2 cycles for all 69 mispredicts of `t2_latency` (full build) at commit 1e403b1 | `make test` (`t2_latency`) |
+| T3, error report to refetch, 48-entry shadow queue, other thread retiring | 20 cycles | 16 cycles at commit 1e403b1, with a window of exactly 48 entries at the report, thread 1 retiring 52 micro-ops meanwhile | `make test` (`err_t3`) |
 | T4, single-bit flips under traffic ending correct or in a logged machine check | 99% of 2,000 | not run on this tree or the two before it. On the tree before the issue point of execute-at-head micro-ops inside longer instructions 800 of 800 (100%), seeds 1 to 4 of `make t4` with exit status 0 and 0 source-checker violations in 383,725 packets; seeds 5 to 10 were stopped unfinished there. On the tree before the load gap and the whole-instruction retire 2,000 of 2,000 (100%), seeds 1 to 10, 0 violations in 952,240 packets, by the earlier target that did not check exit status; the sites include the reorder buffer's entry status and exception record, the refill and shadow queue pointers and the integer and memory scheduler state, and every second memory-entry flip goes to the payload copy | `make t4` |
-| Top-level and unit tests | every run passes, except those listed | 295 of 295 runs pass (273 top-level runs over five builds and 22 unit-testbench runs) on this tree, and `dv/tests/known_failures.txt` lists none | `make test-mutants` in `.ci/run` |
+| Top-level and unit tests | every run passes, except those listed | 315 of 315 runs pass (293 top-level runs over five builds and 22 unit-testbench runs) at commit 1e403b1, whose later commits change only documents, and `dv/tests/known_failures.txt` lists none | `make test-mutants` in `.ci/run` |
 | Reduced build cells | under 40,000 | 90,676 on this tree, at commit bc0a0be, whose RTL later commits leave unchanged (90,177 on the tree before, measured before the last three fixes of its commit trap, 89,638 before the issue point of execute-at-head micro-ops inside longer instructions, 89,195 before the load gap of the memory ports and the whole-instruction retire under a pending flush, 87,540 before the parity of the reorder buffer's status, the free-list pointers and the scheduler state, 94,318 before the last structural changes, 265,931 before the first area rework); 109,752 with every unit kept as a module | `make synth`, `make synth WB_HIER=1` |
 | Full build cells | none (the full engine exceeds 40,000 cells) | 498,817 (68,169 um²) with the units kept as modules, on the tree before the retire-chain changes; the flattened full build was not synthesized | `make synth SYNTH_BUILDS=full WB_HIER=1` |
 | Worst setup slack at 2.6 ns, slow corner, before placement | 0 or more | reduced build +300 ps flattened on this tree, at commit bc0a0be (+312 ps on the tree before, measured before the last three fixes of its commit trap), and -103 ps with every unit kept as a module (kill output of `wb_recover` into the refill parity of the free list) on the tree before the load gap; full build -1,145 ps with the units kept as modules, on the tree before the retire-chain changes | `make synth`, `make synth WB_HIER=1` |
 | Layout of the reduced build, unit by unit | every net routed, no router DRC violation, no negative slack at WC and BC | on the tree before the control-state parity: `wb_ras` clean (WC setup +215.2 ps, hold +20.3 ps; BC setup +273.2 ps, hold +25.5 ps); `wb_recover_err` clean (WC +37.4 / +19.0 ps, BC +402.4 / +28.5 ps); `wb_replay` clean (WC +451.9 / +10.6 ps, BC +546.2 / +21.3 ps); `wb_replay_retry` routed with no DRC violation but setup -50.5 ps at WC and -4.5 ps at BC on paths joined through it; `wb_dispatch` stopped at pin placement (2,548 port bits for 1,752 positions on the die edge); the other seven units not laid out; no unit of this tree laid out | `make pnr-route UNIT=<unit>`, `syn/pnr_report.sh` |
 | Netlist smoke test and start from X (reduced build) | pass | both pass on the 89,195-cell synthesis netlist of the tree before the load gap and the whole-instruction retire (not run on this tree): no unknown control output in 36 cycles after a one-cycle reset, and `smoke` with 87,695 checks and none failed; the units' own netlists of `make pnr` were not joined and checked, because no unit of this tree was laid out | `make gate` |
-| RTL line and branch coverage over the test list | 90% each | 99.7% of lines (1,321 of 1,325) and 98.3% of branches (955 of 972) over the 295 runs on this tree | `make coverage` |
-| Test-plan cover points | every point reached | 20 of 20 | `make coverage` |
-| Formal proofs | every proof passes | all nine pass on this tree; `freelist_domain` and `freelist_domain_one` are bounded at depth 5, the others unbounded | `make formal` |
-| Planted faults | every row killed, at most two waived | 28 of the 30 rows killed on this tree and `m35` and `m47` surviving as waived; none timed out, failed to build or was left without a result | `make test-mutants` in `.ci/run` |
-| CI time from a clean clone | 30 minutes, CPU time under 200 minutes | 1,498 s of wall time and 11,405 s (190 minutes) of CPU time on the eight otherwise idle cores of this machine, on this tree; the tree before it took 2,697 s and 19,992 s on eight cores shared with a T4 campaign and a synthesis, and an earlier tree 4,835 s of wall time restricted to two cores | `.ci/run` |
+| RTL line and branch coverage over the test list | 90% each | 99.7% of lines (1,325 of 1,329) and 98.3% of branches (955 of 972) over the 315 runs at commit 1e403b1 | `make coverage` |
+| Test-plan cover points | every point reached | 20 of 20 at commit 1e403b1 | `make coverage` |
+| Formal proofs | every proof passes | all nine pass at commit 1e403b1; `freelist_domain` and `freelist_domain_one` are bounded at depth 5, the others unbounded | `make formal` |
+| Planted faults | every row killed, at most two waived | 28 of the 30 rows killed at commit 1e403b1 and `m35` and `m47` surviving as waived; none timed out, failed to build or was left without a result | `make test-mutants` in `.ci/run` |
+| CI time from a clean clone | 30 minutes, CPU time under 200 minutes | 1,792 s of wall time and 13,740 s (229 minutes) of CPU time on eight cores at commit 1e403b1, so the CPU aim is missed (see Known issues); the tree before it took 1,498 s and 11,405 s on idle cores, the one before that 2,697 s and 19,992 s on eight cores shared with a T4 campaign and a synthesis, and an earlier tree 4,835 s of wall time restricted to two cores | `.ci/run` |
 
 Per-unit figures are in `doc/physical.rst`.
 
@@ -153,7 +153,7 @@ Per-unit figures are in `doc/physical.rst`.
 | Memory-queue payload in macros | The memory queue's payload sits in 16 register-file macros of 32 rows, of which each bank uses three. That saves about 5,000 cells but adds about 550 um² of cell area. |
 | One-thread shadow queue | No shadow row pops while the thread walks, and the room in the cycle after a walk counts no pops, because the head rows are read again. Hardening must stay at least one cycle behind retire, because a row read in the cycle after its push is stale, and the ownership proof `freelist_domain_one` assumes it. |
 | Retire room hold | Any result error at the head, any bad entry in a head row that holds a non-retryable micro-op, and a pending rollback flush that meets an issued one count as a hold for the room check, so near a full shadow queue a retire that the exact hold would allow can wait a cycle. Two rollbacks close together can hold H back for up to 12 cycles, because the delay line keeps one trim limit. |
-| CI time | A clean-clone `.ci/run` of this tree took 11,405 s (190 minutes) of CPU time on idle cores, below the 200-minute aim but not far below it, so a two-core machine needs over an hour and a half. Planted faults whose line changes the model header that every generated file includes rebuild nearly the whole image (`m15`, `m24` and `m41` take 350 to 410 s each), and the 258 runs of the tree before this one took 3,517 s. |
+| CI time | A clean-clone `.ci/run` at commit 1e403b1 took 13,740 s (229 minutes) of CPU time, over the 200-minute aim, so a two-core machine needs nearly two hours, close to the 120-minute limit. Against the tree before (11,405 s) the 20 new runs take 251 s; the rest of the growth is in the five top-level images, which compile every test (2,926 s), and in the planted faults (3,821 s, `m24` 518 s and `m29` 415 s). Planted faults whose line changes the model header that every generated file includes rebuild nearly the whole image (`m15`, `m24` and `m41` take 350 to 410 s each), and the 258 runs of the tree before this one took 3,517 s. |
 | Exception record | Each thread keeps one oldest-exception record. A younger exception reported in the cycle in which an older micro-op retires with a report is lost, which needs an exception report on a micro-op that is already done. |
 | Walk and retire share a read port | While a thread has reorder-buffer rows marked for a walk, its row RAM serves the walk, and the thread retires nothing until the walk ends. |
 | Scheduler free counts | The integer queues write through four banks. A group with two or more micro-ops for one queue can be cut while that queue's free entries sit unevenly in its banks. |
