@@ -261,8 +261,9 @@ module wb_commit_trap
           !nr_wait[t] && !nr_exc[t] && i_head_live[t] && !i_first_killed[t] &&
           !i_retire_block[t] && !flush_hold_r[t] && !i_ckstop[t];
       trap_ready[t] = ((exc_take[t] || irq_take[t]) && !head_err[t] && !head_par[t] &&
-          (!flush_pend_r[t] || (nr_exc[t] && !nr_rollback[t])) && i_window_empty[t] && !i_retire_block[t] &&
-          !flush_hold_r[t] && !i_ckstop[t]) || err_flush[t] || rebuild_act[t];
+          (!flush_pend_r[t] || (nr_exc[t] && !nr_rollback[t])) && i_window_empty[t] &&
+          !i_retire_block[t] && !flush_hold_r[t] && !i_ckstop[t]) || err_flush[t] ||
+          rebuild_act[t];
 
       if (err_flush[t]) begin
         flush_reason[t] = i_retry[t] ? KR_RETRY : KR_ROLLBACK;
