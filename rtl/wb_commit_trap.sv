@@ -102,7 +102,7 @@ module wb_commit_trap
   logic         [NUM_THREADS-1:0]               nr_iss_hit;
   logic         [NUM_THREADS-1:0]               nr_issued;
   logic         [NUM_THREADS-1:0]               nr_rollback;
-  logic         [NUM_THREADS-1:0]               nr_rollback_mcheck;
+  logic         [NUM_THREADS-1:0]               head_check;
   logic         [NUM_THREADS-1:0][RETIRE_W-1:0] nr_lane;
   logic         [NUM_THREADS-1:0][RETIRE_W-1:0] pkt_lanes;
   logic         [NUM_THREADS-1:0][RETIRE_W-1:0] pkt_keep;
@@ -247,9 +247,8 @@ module wb_commit_trap
       // A rollback of both threads that meets an issued non-retryable micro-op is a machine
       // check ahead of any trap or retire of its instruction, because the error may lie in a
       // result of that instruction, which nothing can compute again.
-      nr_rollback[t] = flush_pend_r[t] && flush_pend_rb_r[t] && nr_issued[t];
-      nr_rollback_mcheck[t] = nr_rollback[t] && i_head_live[t] && !i_first_killed[t] &&
-          !i_retire_block[t] && !i_ckstop[t];
+      nr_rollback[t] = flush_pend_rb_r[t] && nr_issued[t];
+      head_check[t] = i_head_live[t] && !i_first_killed[t] && !i_retire_block[t] && !i_ckstop[t];
 
       // a result error is retried or escalated, a bad entry or a bad map is
       // rebuilt; neither waits for the window, but a rebuild lets a
@@ -285,9 +284,7 @@ module wb_commit_trap
       o_esc_req[t] = err_act[t] && i_escalate[t] && !i_window_empty[t];
       o_esc_seq[t] = i_harden[t] + 1'b1;
       o_mcheck_req[t] = (err_act[t] && i_retry_mcheck[t]) || hang_mcheck[t] ||
-          nr_rollback_mcheck[t] ||
-          (head_par[t] && head_par_nr[t] && i_head_live[t] && !i_first_killed[t] &&
-           !i_retire_block[t] && !i_ckstop[t]);
+          ((head_par_nr[t] || nr_rollback[t]) && head_check[t]);
       o_head_err_taken[t] = (o_flush_req[t] && err_flush[t]) || o_esc_req[t];
     end
   end
@@ -377,7 +374,7 @@ module wb_commit_trap
         end else if (i_head_flush[t] || hang_flush[t]) begin
           flush_pend_r[t] <= 1'b1;
           flush_pend_reason_r[t] <= i_head_flush[t] ? i_head_flush_reason[t] : KR_REBUILD;
-          flush_pend_rb_r[t] <= (flush_pend_r[t] && flush_pend_rb_r[t] && !flush_taken_r[t]) ||
+          flush_pend_rb_r[t] <= (flush_pend_rb_r[t] && !flush_taken_r[t]) ||
               (i_head_flush[t] && (i_head_flush_reason[t] == KR_ROLLBACK));
         end else if (flush_taken_r[t]) begin
           flush_pend_r[t] <= 1'b0;
@@ -520,6 +517,10 @@ module wb_commit_trap
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
           nr_packet |-> older_done && i_window_empty[t]);
     end
+
+    a_rollback_mark_pending :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        flush_pend_rb_r[t] |-> flush_pend_r[t]);
 
     a_rollback_nr_no_retire :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) nr_rollback[t] |-> !i_retired[t]);
