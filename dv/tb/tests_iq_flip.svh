@@ -624,6 +624,7 @@
     int performs;
     bit payload;
     bit mcheck;
+    bit meets;
     bit done;
     logic [31:0] synd;
     logic [31:0] ce;
@@ -688,7 +689,8 @@
     u_apb.read(12'h050, ce, err);
     u_apb.read(12'h05C, mc, err);
     mcheck = mc != 0;
-    if (mmio && when == IQM_AFTER_HEAD_ISSUE)
+    meets = mmio && when == IQM_AFTER_HEAD_ISSUE;
+    if (meets)
       payload = synd[0] && synd[5:2] == 4'(ES_ROLLBACK_NR) && ce != 0 && mcheck;
     else payload = synd[0] && synd[5:2] == 4'(ES_IQ_PAYLOAD);
     done = 1'b1;
@@ -700,8 +702,7 @@
              iqf_issued, performs, u_issue_check.violations - violations);
     env.check(payload, $sformatf("%s: SYND %h, CNT_CE %0d, CNT_MCHECK %0d, expected the payload error%s",
                                  tag, synd, ce, mc,
-                                 (mmio && when == IQM_AFTER_HEAD_ISSUE) ?
-                                 " and the machine check of its rollback" : ""));
+                                 meets ? " and the machine check of its rollback" : ""));
     env.check(!mcheck || mmio, $sformatf("%s: machine check on a plain load", tag));
     env.check(done, $sformatf("%s: a thread neither finished nor stopped", tag));
     env.check(iqf_issued == 0, $sformatf("%s: the load issued %0d times more before its thread's recovery",

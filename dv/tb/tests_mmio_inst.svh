@@ -191,16 +191,16 @@
     mmx_watch = 1'b0;
   endtask
 
-  function automatic string mmx_issue_list();
+  function automatic string cycle_list(longint cycles[$]);
     string s;
     s = "";
-    foreach (mmx_load_issues[i]) s = {s, $sformatf(" %0d", mmx_load_issues[i])};
+    foreach (cycles[i]) s = {s, $sformatf(" %0d", cycles[i])};
     return (s == "") ? " none" : s;
   endfunction
 
   task automatic mmx_summary(string tag);
     $display("%s: MMIO load packets in cycles%s, performs %0d, retire groups %0d with %0d lanes (cycle %0d), kills %0d%s, traps %0d/%0d/%0d",
-             tag, mmx_issue_list(), env.mem.mmio_ctr[0], mmx_groups, mmx_lanes,
+             tag, cycle_list(mmx_load_issues), env.mem.mmio_ctr[0], mmx_groups, mmx_lanes,
              mmx_retire_cycle, mmx_kills, mmx_kill_log, mmx_traps[TK_EXCEPTION],
              mmx_traps[TK_INTERRUPT], mmx_traps[TK_MCHECK]);
   endtask
@@ -223,7 +223,7 @@
               $sformatf("%s: the instruction at pc %h retired with its window open", tag, mmx_pc));
     env.check(env.mem.mmio_ctr[0] == 1,
               $sformatf("%s: the MMIO access was performed %0d times (load packets in cycles%s)",
-                        tag, env.mem.mmio_ctr[0], mmx_issue_list()));
+                        tag, env.mem.mmio_ctr[0], cycle_list(mmx_load_issues)));
     env.check(mmx_kills == 0 && mmx_traps[TK_MCHECK] == 0,
               $sformatf("%s: %0d kills of thread 0%s and %0d machine checks", tag, mmx_kills,
                         mmx_kill_log, mmx_traps[TK_MCHECK]));
@@ -275,7 +275,7 @@
     env.check(performed >= 0, $sformatf("%s: no MMIO access in %0d cycles", tag, MMX_WAIT));
     env.check(env.mem.mmio_ctr[0] == 1,
               $sformatf("%s: the MMIO access was performed %0d times (load packets in cycles%s)",
-                        tag, env.mem.mmio_ctr[0], mmx_issue_list()));
+                        tag, env.mem.mmio_ctr[0], cycle_list(mmx_load_issues)));
     if (delay < 0) begin
       env.check(mmx_traps[TK_EXCEPTION] == 1 && mmx_traps[TK_INTERRUPT] == 0 &&
                 mmx_traps[TK_MCHECK] == 0,
@@ -416,7 +416,7 @@
                         tag, mmx_covering, mmx_pc, mmx_kill_log, mmx_groups));
     env.check(env.mem.mmio_ctr[0] == 1,
               $sformatf("%s: the MMIO access was performed %0d times (load packets in cycles%s)",
-                        tag, env.mem.mmio_ctr[0], mmx_issue_list()));
+                        tag, env.mem.mmio_ctr[0], cycle_list(mmx_load_issues)));
     expect_synd(src, 0, 1'b1);
     u_apb.read(12'h040, synd, err);
     env.check(synd[16], $sformatf("%s: SYND %h logs a corrected error, expected a machine check",

@@ -308,13 +308,6 @@
     mrb_watch = 1'b0;
   endtask
 
-  function automatic string mrb_issue_list();
-    string s;
-    s = "";
-    foreach (mrb_load_issues[i]) s = {s, $sformatf(" %0d", mrb_load_issues[i])};
-    return (s == "") ? " none" : s;
-  endfunction
-
   // the run without an error gives the cycles the points are placed from
   task automatic mrb_probe(int variant, output mrb_times_t times);
     string tag;
@@ -328,7 +321,7 @@
     times.fill = mrb_fill_cycle;
     times.retire = mrb_retire_cycle;
     $display("%s: MMIO load packets in cycles%s, fill %0d, retire %0d (cycles from reset), head seq %0d rob %0d",
-             tag, mrb_issue_list(), times.fill, times.retire, mrb_head_seq, mrb_head_rob);
+             tag, cycle_list(mrb_load_issues), times.fill, times.retire, mrb_head_seq, mrb_head_rob);
 
     if (variant == MRB_FAULT_AFTER) begin
       env.check(mrb_traps[TK_EXCEPTION] == 1 && mrb_groups == 0,
@@ -341,7 +334,7 @@
     end
     env.check(mrb_load_issues.size() == 2 && times.fill > times.second_issue,
               $sformatf("%s: MMIO load packets in cycles%s and its fill in cycle %0d", tag,
-                        mrb_issue_list(), times.fill));
+                        cycle_list(mrb_load_issues), times.fill));
     env.check(env.mem.mmio_ctr[0] == 1,
               $sformatf("%s: the MMIO access was performed %0d times", tag, env.mem.mmio_ctr[0]));
     for (int t = 0; t < NUM_THREADS; t++) expect_done(t);
@@ -423,7 +416,7 @@
     u_apb.read(12'h05C, count, err);
     $display("%s: error in cycle %0d with the window %s (H %0d), MMIO load packets in cycles%s, fill %0d, performs %0d, retire groups %0d with %0d lanes (cycle %0d), rollback starts %0d, kills %0d%s, traps %0d/%0d/%0d (machine check in cycle %0d at pc %h), SYND %h, head rob %0d, thread 1 rollback kills %0d",
              tag, mrb_error_cycle, mrb_window_name(mrb_error_empty), mrb_error_harden,
-             mrb_issue_list(), mrb_fill_cycle, performed, mrb_groups, mrb_lanes,
+             cycle_list(mrb_load_issues), mrb_fill_cycle, performed, mrb_groups, mrb_lanes,
              mrb_retire_cycle, mrb_rollbacks, mrb_kills, mrb_kill_log, mrb_traps[TK_EXCEPTION],
              mrb_traps[TK_INTERRUPT], mrb_traps[TK_MCHECK], mrb_trap_cycle, mrb_trap.pc, synd,
              mrb_head_rob, mrb_other_rollbacks);
@@ -437,7 +430,7 @@
               $sformatf("%s: the error reached the engine in cycle %0d", tag, mrb_error_cycle));
     env.check(mrb_load_issues.size() > 0 && mrb_load_issues[0] == times.first_issue,
               $sformatf("%s: MMIO load packets in cycles%s, the first was in cycle %0d without the error",
-                        tag, mrb_issue_list(), times.first_issue));
+                        tag, cycle_list(mrb_load_issues), times.first_issue));
     if (mrb_error_issues > 1)
       env.check(mrb_load_issues[1] == times.second_issue,
                 $sformatf("%s: second MMIO load packet in cycle %0d, in cycle %0d without the error",
@@ -453,7 +446,7 @@
 
     // outcome on thread 0
     env.check(performed <= 1, $sformatf("%s: the MMIO access was performed %0d times (packets in cycles%s)",
-                                        tag, performed, mrb_issue_list()));
+                                        tag, performed, cycle_list(mrb_load_issues)));
     case (outcome)
       MRB_HEAD_MCHECK:
       env.check(head_shape, $sformatf("%s: expected a %s, got %0d machine checks and %0d retires of the instruction at pc %h",

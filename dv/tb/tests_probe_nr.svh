@@ -85,7 +85,7 @@
     left = pnr_packets_live() >= 2;
     performs = env.mem.mmio_ctr[0] - pnr_ctr_start;
     $display("%s: error %0d, load packets%s, perform %0d, covering kill %0d, machine check %0d, retire groups %0d",
-             tag, error_cycle - pnr_start, mmx_issue_list(), pnr_perform - pnr_start,
+             tag, error_cycle - pnr_start, cycle_list(mmx_load_issues), pnr_perform - pnr_start,
              (pnr_kill < 0) ? -1 : pnr_kill - pnr_start,
              (pnr_mcheck < 0) ? -1 : pnr_mcheck - pnr_start, mmx_groups);
     env.check(performs == 1, $sformatf("%s: the MMIO access was performed %0d times", tag,
@@ -123,7 +123,7 @@
     second = (mmx_load_issues.size() >= 2) ? mmx_load_issues[1] - pnr_start : -1;
     env.check(second >= 0 && mmx_groups == 1 && env.mem.mmio_ctr[0] - pnr_ctr_start == 1,
               $sformatf("calibration of %0d micro-ops with the load at %0d: packets%s, %0d retire groups",
-                        n, k, mmx_issue_list(), mmx_groups));
+                        n, k, cycle_list(mmx_load_issues), mmx_groups));
   endtask
 
   task automatic pnr_sweep(int n, int k, bit irq, bit slow = 1'b0);

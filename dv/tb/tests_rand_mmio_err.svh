@@ -60,14 +60,7 @@
   int rme_synd_src[16];
   longint rme_performs;
 
-  typedef bit rme_marks_t[int];
   typedef longint rme_cycles_t[int];
-
-  function automatic rme_marks_t rme_kept_marks(rme_marks_t marks, seq_t seq);
-    rme_marks_t kept;
-    foreach (marks[i]) if (!seq_killed(seq_t'(i), seq)) kept[i] = marks[i];
-    return kept;
-  endfunction
 
   function automatic rme_cycles_t rme_kept_cycles(rme_cycles_t cycles, seq_t seq);
     rme_cycles_t kept;
@@ -387,9 +380,9 @@
           if (int'(key[SEQ_W]) == t && seq_killed(key[SEQ_W-1:0], o_kill[t].seq))
             gone.push_back(key);
         foreach (gone[i]) rme_seen.delete(gone[i]);
-        rme_marked[t] = rme_kept_marks(rme_marked[t], o_kill[t].seq);
-        rme_soft[t] = rme_kept_marks(rme_soft[t], o_kill[t].seq);
-        rme_window[t] = rme_kept_marks(rme_window[t], o_kill[t].seq);
+        rme_marked[t] = rmi_kept(rme_marked[t], o_kill[t].seq);
+        rme_soft[t] = rmi_kept(rme_soft[t], o_kill[t].seq);
+        rme_window[t] = rmi_kept(rme_window[t], o_kill[t].seq);
         rme_left[t] = rme_kept_cycles(rme_left[t], o_kill[t].seq);
         rme_performed[t] = rme_kept_cycles(rme_performed[t], o_kill[t].seq);
       end
