@@ -127,8 +127,8 @@ mode, the nearest served substitute, was not needed.
 | T2, mispredict with a checkpoint | 2 cycles | 2 cycles for all 69 mispredicts of `t2_latency` (full build) at commit 1e403b1 | `make test` (`t2_latency`) |
 | T3, error report to refetch, 48-entry shadow queue, other thread retiring | 20 cycles | 16 cycles at commit 1e403b1, with a window of exactly 48 entries at the report, thread 1 retiring 52 micro-ops meanwhile | `make test` (`err_t3`) |
 | T4, single-bit flips under traffic ending correct or in a logged machine check | 99% of 2,000 | not run on this tree or the two before it. On the tree before the issue point of execute-at-head micro-ops inside longer instructions 800 of 800 (100%), seeds 1 to 4 of `make t4` with exit status 0 and 0 source-checker violations in 383,725 packets; seeds 5 to 10 were stopped unfinished there. On the tree before the load gap and the whole-instruction retire 2,000 of 2,000 (100%), seeds 1 to 10, 0 violations in 952,240 packets, by the earlier target that did not check exit status; the sites include the reorder buffer's entry status and exception record, the refill and shadow queue pointers and the integer and memory scheduler state, and every second memory-entry flip goes to the payload copy | `make t4` |
-| Top-level and unit tests | every run passes, except those listed | 315 of 315 runs pass (293 top-level runs over five builds and 22 unit-testbench runs) at commit 1e403b1, whose later commits change only documents and the wrapping of one RTL line, and `dv/tests/known_failures.txt` lists none | `make test-mutants` in `.ci/run` |
-| Reduced build cells | under 40,000 | 90,676 on this tree, at commit bc0a0be, whose RTL later commits change only in the wrapping of one line (90,177 on the tree before, measured before the last three fixes of its commit trap, 89,638 before the issue point of execute-at-head micro-ops inside longer instructions, 89,195 before the load gap of the memory ports and the whole-instruction retire under a pending flush, 87,540 before the parity of the reorder buffer's status, the free-list pointers and the scheduler state, 94,318 before the last structural changes, 265,931 before the first area rework); 109,752 with every unit kept as a module | `make synth`, `make synth WB_HIER=1` |
+| Top-level and unit tests | every run passes, except those listed | 315 of 315 runs pass (293 top-level runs over five builds and 22 unit-testbench runs) at commit 1e403b1 (later commits: documents, a behaviour-neutral rewrite of two commit-trap expressions and two testbench helpers merged with their twins, checked by 46 targeted runs), and `dv/tests/known_failures.txt` lists none | `make test-mutants` in `.ci/run` |
+| Reduced build cells | under 40,000 | 90,676 on this tree, at commit bc0a0be (the later RTL commits rewrite two expressions without a change of behaviour and were not synthesized) (90,177 on the tree before, measured before the last three fixes of its commit trap, 89,638 before the issue point of execute-at-head micro-ops inside longer instructions, 89,195 before the load gap of the memory ports and the whole-instruction retire under a pending flush, 87,540 before the parity of the reorder buffer's status, the free-list pointers and the scheduler state, 94,318 before the last structural changes, 265,931 before the first area rework); 109,752 with every unit kept as a module | `make synth`, `make synth WB_HIER=1` |
 | Full build cells | none (the full engine exceeds 40,000 cells) | 498,817 (68,169 um²) with the units kept as modules, on the tree before the retire-chain changes; the flattened full build was not synthesized | `make synth SYNTH_BUILDS=full WB_HIER=1` |
 | Worst setup slack at 2.6 ns, slow corner, before placement | 0 or more | reduced build +300 ps flattened on this tree, at commit bc0a0be (+312 ps on the tree before, measured before the last three fixes of its commit trap), and -103 ps with every unit kept as a module (kill output of `wb_recover` into the refill parity of the free list) on the tree before the load gap; full build -1,145 ps with the units kept as modules, on the tree before the retire-chain changes | `make synth`, `make synth WB_HIER=1` |
 | Layout of the reduced build, unit by unit | every net routed, no router DRC violation, no negative slack at WC and BC | on the tree before the control-state parity: `wb_ras` clean (WC setup +215.2 ps, hold +20.3 ps; BC setup +273.2 ps, hold +25.5 ps); `wb_recover_err` clean (WC +37.4 / +19.0 ps, BC +402.4 / +28.5 ps); `wb_replay` clean (WC +451.9 / +10.6 ps, BC +546.2 / +21.3 ps); `wb_replay_retry` routed with no DRC violation but setup -50.5 ps at WC and -4.5 ps at BC on paths joined through it; `wb_dispatch` stopped at pin placement (2,548 port bits for 1,752 positions on the die edge); the other seven units not laid out; no unit of this tree laid out | `make pnr-route UNIT=<unit>`, `syn/pnr_report.sh` |
