@@ -24,12 +24,10 @@ module wb_commit
     input  kill_reason_e [NUM_THREADS-1:0] i_head_flush_reason,
     input  logic         [     HANG_W-1:0] i_hang_limit,
     output logic         [NUM_THREADS-1:0] o_evt_hang,
-    output logic         [NUM_THREADS-1:0] o_head_err,
     output logic         [NUM_THREADS-1:0] o_head_err_nonretry,
     output logic         [NUM_THREADS-1:0] o_head_err_taken,
-    input  logic         [NUM_THREADS-1:0] i_retry,
-    input  logic         [NUM_THREADS-1:0] i_escalate,
-    input  logic         [NUM_THREADS-1:0] i_retry_mcheck,
+    output logic         [NUM_THREADS-1:0] o_evt_retry,
+    input  retry_state_e [NUM_THREADS-1:0] i_retry_state,
     output logic         [NUM_THREADS-1:0] o_esc_req,
     output seq_t         [NUM_THREADS-1:0] o_esc_seq,
     output logic         [NUM_THREADS-1:0] o_mcheck_req,
@@ -348,12 +346,10 @@ module wb_commit
       .o_hang_second      (hang_second),
       .o_flush_pend       (flush_pend),
       .o_rollback_nr      (rollback_nr),
-      .o_head_err         (o_head_err),
       .o_head_err_nonretry(o_head_err_nonretry),
       .o_head_err_taken   (o_head_err_taken),
-      .i_retry            (i_retry),
-      .i_escalate         (i_escalate),
-      .i_retry_mcheck     (i_retry_mcheck),
+      .o_evt_retry        (o_evt_retry),
+      .i_retry_state      (i_retry_state),
       .o_esc_req          (o_esc_req),
       .o_esc_seq          (o_esc_seq),
       .o_mcheck_req       (o_mcheck_req),
@@ -707,7 +703,7 @@ module wb_commit
 
   always_comb begin
     for (int k = 0; k < RETIRE_W; k++) begin
-      o_rt_valid[k] = i_rst_n && rt_valid_r[k];
+      o_rt_valid[k] = rt_valid_r[k];
       o_rt_lane[k] = rt_lane_r[k];
       o_rt_lane[k].pc = i_pc_rd[rt_first_r+LANE_W'(k)];
     end

@@ -44,12 +44,10 @@ module wb_commit_trap
     output logic         [NUM_THREADS-1:0] o_hang_second,
     output logic         [NUM_THREADS-1:0] o_flush_pend,
     output logic         [NUM_THREADS-1:0] o_rollback_nr,
-    output logic         [NUM_THREADS-1:0] o_head_err,
     output logic         [NUM_THREADS-1:0] o_head_err_nonretry,
     output logic         [NUM_THREADS-1:0] o_head_err_taken,
-    input  logic         [NUM_THREADS-1:0] i_retry,
-    input  logic         [NUM_THREADS-1:0] i_escalate,
-    input  logic         [NUM_THREADS-1:0] i_retry_mcheck,
+    output logic         [NUM_THREADS-1:0] o_evt_retry,
+    input  retry_state_e [NUM_THREADS-1:0] i_retry_state,
     output logic         [NUM_THREADS-1:0] o_esc_req,
     output seq_t         [NUM_THREADS-1:0] o_esc_seq,
     output logic         [NUM_THREADS-1:0] o_mcheck_req,
@@ -96,6 +94,9 @@ module wb_commit_trap
   logic         [NUM_THREADS-1:0]               head_par_nr;
   logic         [NUM_THREADS-1:0]               row_nonretry;
   logic         [NUM_THREADS-1:0]               err_act;
+  logic         [NUM_THREADS-1:0]               retry;
+  logic         [NUM_THREADS-1:0]               escalate;
+  logic         [NUM_THREADS-1:0]               retry_mcheck;
   logic         [NUM_THREADS-1:0]               err_flush;
   logic         [NUM_THREADS-1:0]               nr_wait;
   logic         [NUM_THREADS-1:0]               nr_exc;
@@ -176,6 +177,11 @@ module wb_commit_trap
       head_err_nr[t] = head_err[t] && i_inst_nonretry[t];
       head_par_nr[t] = head_par[t] && (i_inst_nonretry[t] || row_nonretry[t]);
 
+      // action of the retry state for a result error
+      retry_mcheck[t] = head_err_nr[t] || (i_retry_state[t] == RS_ESCALATED);
+      retry[t] = !retry_mcheck[t] && (i_retry_state[t] == RS_NONE);
+      escalate[t] = !retry_mcheck[t] && (i_retry_state[t] == RS_RETRIED);
+
       // an instruction whose non-retryable micro-op has issued takes its own exception first
       exc_take[t] = exc_take[t] && i_head_live[t] && !i_first_killed[t];
       irq_take[t] = i_irq[t] && i_head_live[t] && !i_first_killed[t] &&
@@ -200,9 +206,9 @@ module wb_commit_trap
           pkt_lanes[t][i_iss_rob[p][LANE_W-1:0]] = 1'b1;
         end
       end
-      pkt_keep[t] = !i_window_empty[t] ? '0 : i_head_any[t] ? nr_lane[t] : '1;
+      pkt_keep[t]   = !i_window_empty[t] ? '0 : i_head_any[t] ? nr_lane[t] : '1;
       nr_iss_hit[t] = (pkt_lanes[t] & nr_lane[t]) != '0;
-      nr_issued[t] = (seen_r[t] & nr_lane[t]) != '0;
+      nr_issued[t]  = (seen_r[t] & nr_lane[t]) != '0;
     end
   end
 
@@ -255,7 +261,7 @@ module wb_commit_trap
       // non-retryable micro-op that has issued retire first
       err_act[t] = head_err[t] && i_head_live[t] && !i_first_killed[t] && !i_retire_block[t] &&
           !flush_hold_r[t] && !i_ckstop[t];
-      err_flush[t] = err_act[t] && (i_retry[t] || (i_escalate[t] && i_window_empty[t]));
+      err_flush[t] = err_act[t] && (retry[t] || (escalate[t] && i_window_empty[t]));
       rebuild_act[t] = !head_err[t] && (head_par[t] || flush_pend_r[t]) && !head_par_nr[t] &&
           !nr_wait[t] && !nr_exc[t] && i_head_live[t] && !i_first_killed[t] &&
           !i_retire_block[t] && !flush_hold_r[t] && !i_ckstop[t];
@@ -265,7 +271,7 @@ module wb_commit_trap
           rebuild_act[t];
 
       if (err_flush[t]) begin
-        flush_reason[t] = i_retry[t] ? KR_RETRY : KR_ROLLBACK;
+        flush_reason[t] = retry[t] ? KR_RETRY : KR_ROLLBACK;
       end else if (rebuild_act[t]) begin
         flush_reason[t] = head_par[t] ? KR_REBUILD : flush_pend_reason_r[t];
       end else if (irq_take[t]) begin
@@ -279,13 +285,13 @@ module wb_commit_trap
   // retry unit and escalation
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      o_head_err[t] = err_act[t];
       o_head_err_nonretry[t] = head_err_nr[t];
-      o_esc_req[t] = err_act[t] && i_escalate[t] && !i_window_empty[t];
+      o_esc_req[t] = err_act[t] && escalate[t] && !i_window_empty[t];
       o_esc_seq[t] = i_harden[t] + 1'b1;
-      o_mcheck_req[t] = (err_act[t] && i_retry_mcheck[t]) || hang_mcheck[t] ||
+      o_mcheck_req[t] = (err_act[t] && retry_mcheck[t]) || hang_mcheck[t] ||
           ((head_par_nr[t] || nr_rollback[t]) && head_check[t]);
       o_head_err_taken[t] = (o_flush_req[t] && err_flush[t]) || o_esc_req[t];
+      o_evt_retry[t] = o_flush_req[t] && err_flush[t] && retry[t];
     end
   end
 
@@ -432,10 +438,10 @@ module wb_commit_trap
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       logic pend_hit;
-      pend_hit = i_rst_n && trap_pend_r && (trap_tid_r == tid_t'(t)) && i_kill[t].valid &&
+      pend_hit = trap_pend_r && (trap_tid_r == tid_t'(t)) && i_kill[t].valid &&
           !i_kill[t].keep_rows && (i_kill[t].seq == trap_seq_r) && !i_mcheck_kill[t];
       o_refetch[t] = pend_hit && pend_refetch_r;
-      o_trap_valid[t] = (pend_hit && !pend_refetch_r) || (i_rst_n && i_mcheck_kill[t]);
+      o_trap_valid[t] = (pend_hit && !pend_refetch_r) || i_mcheck_kill[t];
       if (i_mcheck_kill[t]) begin
         o_trap[t].kind  = TK_MCHECK;
         o_trap[t].cause = CAUSE_MCHECK;

@@ -370,7 +370,7 @@ module wb_dispatch
   // D0 handshake
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      o_dec_ready[t] = (i_rst_n && pick_valid && (pick_tid == tid_t'(t))) ? take[t] : '0;
+      o_dec_ready[t] = (pick_valid && (pick_tid == tid_t'(t))) ? take[t] : '0;
     end
   end
 
@@ -669,9 +669,6 @@ module wb_dispatch
   a_alloc_seq_row :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_d1_valid |-> (o_d1_seq[LANE_W-1:0] == '0));
-
-  a_no_ready_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n |-> (o_dec_ready == '0));
 
   a_one_thread_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(ready_any));

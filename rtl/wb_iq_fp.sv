@@ -372,7 +372,7 @@ module wb_iq_fp
 
   always_comb begin
     for (int p = 0; p < NUM_SEL; p++) begin
-      o_iss_valid[p]  = i_rst_n && pkt_valid_r[p] && !kill_hit(i_kill, pkt_r[p].tid, pkt_r[p].seq);
+      o_iss_valid[p]  = pkt_valid_r[p] && !kill_hit(i_kill, pkt_r[p].tid, pkt_r[p].seq);
       pkt_poisoned[p] = LOAD_SPEC_EN && o_iss_valid[p] && |(pkt_poison_r[p] & i_poison_kill);
     end
   end
@@ -388,7 +388,7 @@ module wb_iq_fp
     end
   end
 
-  assign o_iss_cancel = i_rst_n ? cancel_r : '0;
+  assign o_iss_cancel = cancel_r;
 
   // fixed-latency wakeup one cycle after issue, so a dependent issues LAT_FMA cycles later
   always_ff @(posedge i_clk) begin

@@ -725,7 +725,7 @@ module wb_iq_mem
   // a packet whose poison is killed in its issue cycle is cancelled in the next
   always_comb begin
     for (int p = 0; p < NUM_SEL; p++) begin
-      o_iss_valid[p] = i_rst_n && pkt_valid_r[p] && !kill_hit(i_kill, pkt_r[p].tid, pkt_r[p].seq);
+      o_iss_valid[p] = pkt_valid_r[p] && !kill_hit(i_kill, pkt_r[p].tid, pkt_r[p].seq);
       iss_pkill[p] = o_iss_valid[p] && |(pkt_poison_r[p] & i_poison_kill);
       confirm[p] = o_iss_valid[p] && !iss_pkill[p];
     end
@@ -733,7 +733,7 @@ module wb_iq_mem
 
   assign o_iss_pkt = pkt_r;
   assign o_iss_poison = pkt_poison_r;
-  assign o_iss_cancel = i_rst_n ? cancel_r : '0;
+  assign o_iss_cancel = cancel_r;
 
   // Load report slots, written at issue and read LSU_RPT_LAT cycles later. A slot's parity
   // covers its valid bit too, so a slot dropped by a release inverts its parity, and a slot

@@ -225,7 +225,7 @@ module wb_iq_queue_issue
 
   always_comb begin
     for (int p = 0; p < NUM_SEL; p++) begin
-      o_iss_valid[p] = i_rst_n && pkt_valid_r[p] && !kill_hit(i_kill, pkt_r[p].tid, pkt_r[p].seq);
+      o_iss_valid[p] = pkt_valid_r[p] && !kill_hit(i_kill, pkt_r[p].tid, pkt_r[p].seq);
       pkt_hit[p] = |(pkt_poison_r[p] & i_poison_kill);
     end
   end
@@ -253,7 +253,7 @@ module wb_iq_queue_issue
   end
 
   assign o_iss_poison = pkt_poison_r;
-  assign o_iss_cancel = i_rst_n ? cancel_r : '0;
+  assign o_iss_cancel = cancel_r;
 
   // held entries, freed when clean, released and counted when cancelled
   always_comb begin

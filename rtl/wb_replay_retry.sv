@@ -4,8 +4,7 @@ module wb_replay_retry
     input logic i_clk,
     input logic i_rst_n,
 
-    // result error in the head instruction
-    input logic   [NUM_THREADS-1:0] i_head_err,
+    // result error taken at the head
     input logic   [NUM_THREADS-1:0] i_head_err_nonretry,
     input logic   [NUM_THREADS-1:0] i_head_err_taken,
     input logic   [NUM_THREADS-1:0] i_refetch,
@@ -23,9 +22,7 @@ module wb_replay_retry
     input tid_t                    i_rt_tid,
     input rt_lane_t [RETIRE_W-1:0] i_rt_lane,
 
-    output logic [NUM_THREADS-1:0] o_retry,
-    output logic [NUM_THREADS-1:0] o_escalate,
-    output logic [NUM_THREADS-1:0] o_mcheck
+    output retry_state_e [NUM_THREADS-1:0] o_state
 );
 
   typedef enum logic [1:0] {
@@ -41,15 +38,19 @@ module wb_replay_retry
   logic         [NUM_THREADS-1:0] pc_pending_r;
   logic         [NUM_THREADS-1:0] retired;
   logic         [NUM_THREADS-1:0] pc_retired;
+  logic         [NUM_THREADS-1:0] retry_take;
+  logic         [NUM_THREADS-1:0] escalate_take;
 
-  // action for the failing head instruction
+  // retry or escalation of a taken error
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      o_mcheck[t] = i_head_err[t] && (i_head_err_nonretry[t] || (state_r[t] == RS_ESCALATED));
-      o_escalate[t] = i_head_err[t] && !o_mcheck[t] && (state_r[t] == RS_RETRIED);
-      o_retry[t] = i_head_err[t] && !o_mcheck[t] && (state_r[t] == RS_NONE);
+      retry_take[t] = i_head_err_taken[t] && !i_head_err_nonretry[t] && (state_r[t] == RS_NONE);
+      escalate_take[t] = i_head_err_taken[t] && !i_head_err_nonretry[t] &&
+          (state_r[t] == RS_RETRIED);
     end
   end
+
+  assign o_state = state_r;
 
   // retire of the thread, and of the failing instruction
   always_comb begin
@@ -73,16 +74,16 @@ module wb_replay_retry
       for (int t = 0; t < NUM_THREADS; t++) begin
         if (i_ckstop[t]) begin
           state_r[t] <= RS_NONE;
-        end else if (i_head_err_taken[t] && o_retry[t]) begin
+        end else if (retry_take[t]) begin
           state_r[t] <= RS_RETRIED;
-        end else if (i_head_err_taken[t] && o_escalate[t]) begin
+        end else if (escalate_take[t]) begin
           state_r[t] <= RS_ESCALATED;
         end else if ((state_r[t] == RS_RETRIED) && retired[t]) begin
           state_r[t] <= RS_NONE;
         end else if ((state_r[t] == RS_ESCALATED) && !pc_pending_r[t] && pc_retired[t]) begin
           state_r[t] <= RS_NONE;
         end
-        if (i_head_err_taken[t] && o_retry[t]) begin
+        if (retry_take[t]) begin
           pc_pending_r[t] <= 1'b1;
         end else if (i_refetch[t]) begin
           pc_pending_r[t] <= 1'b0;
@@ -106,9 +107,9 @@ module wb_replay_retry
       step_r <= {NUM_THREADS{STEP_NONE}};
     end else begin
       for (int t = 0; t < NUM_THREADS; t++) begin
-        if (i_ckstop[t] || (i_head_err_taken[t] && !o_retry[t])) begin
+        if (i_ckstop[t] || (i_head_err_taken[t] && !retry_take[t])) begin
           step_r[t] <= STEP_NONE;
-        end else if (i_head_err_taken[t] && o_retry[t]) begin
+        end else if (retry_take[t]) begin
           step_r[t] <= STEP_REFETCH;
         end else begin
           case (step_r[t])
@@ -143,18 +144,9 @@ module wb_replay_retry
 
 `ifndef SYNTHESIS
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_assert
-    a_one_action :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-        {o_retry[t], o_escalate[t], o_mcheck[t]}
-    ));
-
     a_step_alone :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         (step_r[t] == STEP_WAIT) |-> !i_dec_take[t]);
-
-    a_action_needs_error :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        (o_retry[t] || o_escalate[t] || o_mcheck[t]) |-> i_head_err[t]);
   end
 `endif
 

@@ -219,13 +219,11 @@ module wb_top
   logic         [NUM_THREADS-1:0]                                 mcheck_early;
   logic         [     HANG_W-1:0]                                 hang_limit;
   logic         [NUM_THREADS-1:0]                                 evt_hang;
+  logic         [NUM_THREADS-1:0]                                 evt_retry;
   logic         [NUM_THREADS-1:0]                                 mcheck_kill;
-  logic         [NUM_THREADS-1:0]                                 head_err;
   logic         [NUM_THREADS-1:0]                                 head_err_nonretry;
   logic         [NUM_THREADS-1:0]                                 head_err_taken;
-  logic         [NUM_THREADS-1:0]                                 retry;
-  logic         [NUM_THREADS-1:0]                                 escalate;
-  logic         [NUM_THREADS-1:0]                                 retry_mcheck;
+  retry_state_e [NUM_THREADS-1:0]                                 retry_state;
   logic         [NUM_THREADS-1:0]                                 esc_req;
   seq_t         [NUM_THREADS-1:0]                                 esc_seq;
   logic         [NUM_THREADS-1:0]                                 mcheck_req;
@@ -246,6 +244,11 @@ module wb_top
   logic                                                           br_valid;
   logic                                                           alubr_live;
   logic         [  NUM_PORTS-1:0]                                 iss_last_valid_r;
+  logic         [  NUM_PORTS-1:0]                                 iss_valid;
+  logic         [  NUM_PORTS-1:0]                                 iss_cancel;
+  logic         [NUM_THREADS-1:0][   RENAME_W-1:0]                dec_ready;
+  logic         [NUM_THREADS-1:0]                                 trap_valid;
+  logic         [   RETIRE_W-1:0]                                 rt_valid;
   tid_t         [  NUM_PORTS-1:0]                                 iss_last_tid_r;
   seq_t         [  NUM_PORTS-1:0]                                 iss_last_seq_r;
   uop_part_e    [  NUM_PORTS-1:0]                                 iss_last_part_r;
@@ -259,7 +262,7 @@ module wb_top
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_dec_valid      (i_dec_valid),
-      .o_dec_ready      (o_dec_ready),
+      .o_dec_ready      (dec_ready),
       .i_dec_uop        (i_dec_uop),
       .i_kill           (kill),
       .i_rename_block   (dispatch_block),
@@ -393,7 +396,7 @@ module wb_top
     if (!i_rst_n) begin
       iss_last_valid_r <= '0;
     end else begin
-      iss_last_valid_r <= o_iss_valid;
+      iss_last_valid_r <= iss_valid;
     end
   end
 
@@ -407,7 +410,7 @@ module wb_top
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      cmpl_cancelled[p] = o_iss_cancel[p] && iss_last_valid_r[p] &&
+      cmpl_cancelled[p] = iss_cancel[p] && iss_last_valid_r[p] &&
           (i_cmpl[p].tid == iss_last_tid_r[p]) && (i_cmpl[p].seq == iss_last_seq_r[p]) &&
           (i_cmpl[p].part == iss_last_part_r[p]);
       cmpl_valid[p] = i_cmpl_valid[p] && !cmpl_cancelled[p];
@@ -505,9 +508,9 @@ module wb_top
       .o_alubr_pc_rd_idx  (alubr_pc_rd_idx),
       .i_alubr_pc         (alubr_pc),
       .i_alubr_pc_busy    (alubr_pc_busy),
-      .o_iss_valid        (o_iss_valid[P_ALUMD:P_ALU0]),
+      .o_iss_valid        (iss_valid[P_ALUMD:P_ALU0]),
       .o_iss_pkt          (o_iss_pkt[P_ALUMD:P_ALU0]),
-      .o_iss_cancel       (o_iss_cancel[P_ALUMD:P_ALU0]),
+      .o_iss_cancel       (iss_cancel[P_ALUMD:P_ALU0]),
       .o_iss_err          (iss_err_int),
       .i_iss_hold         (iss_hold),
       .o_err              (err[3])
@@ -532,9 +535,9 @@ module wb_top
         .i_poison_clear(poison_clear),
         .i_head_seq    (head_seq),
         .i_window_empty(window_empty),
-        .o_iss_valid   (o_iss_valid[P_FP1:P_FP0]),
+        .o_iss_valid   (iss_valid[P_FP1:P_FP0]),
         .o_iss_pkt     (o_iss_pkt[P_FP1:P_FP0]),
-        .o_iss_cancel  (o_iss_cancel[P_FP1:P_FP0]),
+        .o_iss_cancel  (iss_cancel[P_FP1:P_FP0]),
         .o_iss_err     (iss_err_fp),
         .i_iss_hold    (iss_hold),
         .o_err         (err[5])
@@ -544,9 +547,9 @@ module wb_top
     assign iq_free_entries[Q_FP] = '0;
     assign iq_thread_cnt[Q_FP] = '0;
     assign fp_wake = '0;
-    assign o_iss_valid[P_FP1:P_FP0] = '0;
+    assign iss_valid[P_FP1:P_FP0] = '0;
     assign o_iss_pkt[P_FP1:P_FP0] = '0;
-    assign o_iss_cancel[P_FP1:P_FP0] = '0;
+    assign iss_cancel[P_FP1:P_FP0] = '0;
     assign err[5] = '0;
     assign iss_err_fp = 1'b0;
 
@@ -578,10 +581,10 @@ module wb_top
       .i_poison_slot  (poison_slot),
       .i_lsu_rpt_valid(i_lsu_rpt_valid),
       .i_lsu_rpt      (i_lsu_rpt),
-      .o_iss_valid    (o_iss_valid[P_MEM1:P_MEM0]),
+      .o_iss_valid    (iss_valid[P_MEM1:P_MEM0]),
       .o_iss_pkt      (o_iss_pkt[P_MEM1:P_MEM0]),
       .o_iss_poison   (mem_iss_poison),
-      .o_iss_cancel   (o_iss_cancel[P_MEM1:P_MEM0]),
+      .o_iss_cancel   (iss_cancel[P_MEM1:P_MEM0]),
       .o_iss_err      (iss_err_mem),
       .i_iss_hold     (iss_hold),
       .i_load_gap     (load_gap),
@@ -593,10 +596,10 @@ module wb_top
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_kill          (kill),
-      .i_iss_valid     (o_iss_valid[P_MEM1:P_MEM0]),
+      .i_iss_valid     (iss_valid[P_MEM1:P_MEM0]),
       .i_iss_pkt       (o_iss_pkt[P_MEM1:P_MEM0]),
       .i_iss_poison    (mem_iss_poison),
-      .i_iss_cancel    (o_iss_cancel[P_MEM1:P_MEM0]),
+      .i_iss_cancel    (iss_cancel[P_MEM1:P_MEM0]),
       .i_lsu_rpt_valid (i_lsu_rpt_valid),
       .i_lsu_rpt       (i_lsu_rpt),
       .i_replay_limit  (replay_limit),
@@ -640,7 +643,7 @@ module wb_top
 
   always_comb begin
     for (int h = 0; h < NUM_HEAD_PORTS; h++) begin
-      head_iss_valid[h] = o_iss_valid[HEAD_PORTS[h]];
+      head_iss_valid[h] = iss_valid[HEAD_PORTS[h]];
       head_iss_tid[h]   = o_iss_pkt[HEAD_PORTS[h]].tid;
       head_iss_rob[h]   = o_iss_pkt[HEAD_PORTS[h]].rob;
     end
@@ -666,12 +669,10 @@ module wb_top
       .i_head_flush_reason(head_flush_reason),
       .i_hang_limit       (hang_limit),
       .o_evt_hang         (evt_hang),
-      .o_head_err         (head_err),
       .o_head_err_nonretry(head_err_nonretry),
       .o_head_err_taken   (head_err_taken),
-      .i_retry            (retry),
-      .i_escalate         (escalate),
-      .i_retry_mcheck     (retry_mcheck),
+      .o_evt_retry        (evt_retry),
+      .i_retry_state      (retry_state),
       .o_esc_req          (esc_req),
       .o_esc_seq          (esc_seq),
       .o_mcheck_req       (mcheck_req),
@@ -713,18 +714,26 @@ module wb_top
       .i_iss_rob          (head_iss_rob),
       .i_irq              (i_irq),
       .i_irq_cause        (i_irq_cause),
-      .o_trap_valid       (o_trap_valid),
+      .o_trap_valid       (trap_valid),
       .o_trap             (o_trap),
       .o_st_rel_valid     (o_st_rel_valid),
       .o_st_rel_seq       (o_st_rel_seq),
       .o_fflags           (o_fflags),
-      .o_rt_valid         (o_rt_valid),
+      .o_rt_valid         (rt_valid),
       .o_rt_tid           (o_rt_tid),
       .o_rt_lane          (o_rt_lane)
   );
 
   assign o_rt_harden = o_st_rel_seq;
-  // low through reset, also before the first reset edge
+
+  // Ports that start a transfer are low through reset, also before the first
+  // reset edge. The units drive them from their registers alone, so that the
+  // late reset input reaches no path between units.
+  assign o_dec_ready = i_rst_n ? dec_ready : '0;
+  assign o_iss_valid = i_rst_n ? iss_valid : '0;
+  assign o_iss_cancel = i_rst_n ? iss_cancel : '0;
+  assign o_trap_valid = i_rst_n ? trap_valid : '0;
+  assign o_rt_valid = i_rst_n ? rt_valid : '0;
   assign o_rt_rollback = rb_start & {NUM_THREADS{i_rst_n}};
   assign o_rt_rollback_seq = rb_seq;
   assign o_rt_ckstop = ckstop;
@@ -781,7 +790,7 @@ module wb_top
   // single micro-op retry
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      dec_take[t] = (o_dec_ready[t] & i_dec_valid[t]) != '0;
+      dec_take[t] = (dec_ready[t] & i_dec_valid[t]) != '0;
     end
   end
 
@@ -790,7 +799,6 @@ module wb_top
   wb_replay_retry u_replay_retry (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
-      .i_head_err         (head_err),
       .i_head_err_nonretry(head_err_nonretry),
       .i_head_err_taken   (head_err_taken),
       .i_refetch          (refetch),
@@ -800,12 +808,10 @@ module wb_top
       .i_dec_take         (dec_take),
       .o_single_step      (single_step),
       .o_step_block       (step_block),
-      .i_rt_valid         (o_rt_valid),
+      .i_rt_valid         (rt_valid),
       .i_rt_tid           (o_rt_tid),
       .i_rt_lane          (o_rt_lane),
-      .o_retry            (retry),
-      .o_escalate         (escalate),
-      .o_mcheck           (retry_mcheck)
+      .o_state            (retry_state)
   );
 
   // recovery sequencing
@@ -894,7 +900,7 @@ module wb_top
       .o_hang_limit    (hang_limit),
       .i_err           (err),
       .i_evt_rollback  (evt_rollback),
-      .i_evt_retry     (head_err_taken & retry),
+      .i_evt_retry     (evt_retry),
       .i_evt_mcheck    (mcheck_kill),
       .i_evt_hang      (evt_hang),
       .i_evt_replay    (evt_replay)
@@ -906,6 +912,9 @@ module wb_top
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_br_valid |-> i_cmpl_valid[P_ALUBR] && (i_cmpl[P_ALUBR].tid == i_br.tid) &&
       (i_cmpl[P_ALUBR].seq == i_br.seq));
+
+  a_no_ready_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> (o_dec_ready == '0));
 
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_assert
     a_mispredict_unretired :
