@@ -44,9 +44,10 @@ CORES      ?= 4
 SYNTH_BUILDS ?= full reduced
 ORFS       = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile NUM_CORES=$(CORES)
 
-# units of wb_top, smallest first, laid out one at a time when the whole build is too large
-PNR_UNITS  := wb_ras wb_replay_retry wb_replay wb_recover_err wb_dispatch wb_recover wb_commit \
-              wb_rob wb_freelist wb_rat wb_iq_mem wb_iq_int
+# units of wb_top, largest first, laid out PNR_JOBS at a time when the whole build is too large
+PNR_UNITS  := wb_iq_int wb_iq_mem wb_rat wb_freelist wb_rob wb_commit wb_recover wb_dispatch \
+              wb_recover_err wb_replay wb_replay_retry wb_ras
+PNR_JOBS   ?= 4
 PNR_ORFS   = $(ORFS) DESIGN_CONFIG=$(CURDIR)/$(PNR_OUT)/src/syn/config.mk WB_BUILD=reduced \
              WB_TOP=$(UNIT) WORK_HOME=$(CURDIR)/$(PNR_OUT)/$(UNIT)
 
@@ -118,7 +119,7 @@ pnr:
 	@cells=$$(syn/cells.sh $(PNR_OUT)/wb_top/reports/asap7/wb_top_reduced/base/synth_stat.txt) || exit 1; \
 	echo "reduced build $$cells"; \
 	if [ "$${cells#cells: }" -lt $(CELL_LIMIT) ]; then designs=wb_top; else designs="$(PNR_UNITS)"; fi; \
-	for unit in $$designs; do $(MAKE) --no-print-directory pnr-route UNIT=$$unit || true; done; \
+	printf '%s\n' $$designs | xargs -P $(PNR_JOBS) -I{} $(MAKE) --no-print-directory pnr-route UNIT={} || true; \
 	syn/pnr_report.sh $(PNR_OUT) $$designs
 
 # one unit of the reduced build through the same flow and checks, e.g. make pnr-unit UNIT=wb_ras

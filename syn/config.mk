@@ -53,6 +53,21 @@ export CORE_UTILIZATION = 45
 export PLACE_DENSITY = 0.60
 export TNS_END_PERCENT = 100
 
+# pins on two layers of each direction for the unit whose port bits outnumber
+# the positions of one layer along the edge of its die
+ifeq ($(WB_TOP),wb_dispatch)
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
+endif
+
+# Repair keeps a margin over the checks of syn/pnr_check.tcl, because routing
+# and extraction change the estimated wires by a few picoseconds. Hold repair
+# may buffer every input bit (syn/repair.tcl).
+export SETUP_SLACK_MARGIN = 20
+export HOLD_SLACK_MARGIN = 20
+export PRE_CTS_TCL = $(WB_ROOT)/syn/repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(WB_ROOT)/syn/repair.tcl
+
 # The design is flattened before mapping, so that constant ports and unused outputs are
 # removed across unit boundaries (about a quarter of the reduced build's cells). Flop and
 # net names keep the instance path. WB_HIER=1 keeps the units as modules for a count per unit.

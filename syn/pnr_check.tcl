@@ -79,9 +79,18 @@ foreach corner {WC BC} {
   puts [format "corner %s: setup %.1f ps, hold %.1f ps" $corner $setup $hold]
 }
 
-# worst paths with their start and end points
-report_checks -path_delay max -group_path_count 5 -format short
-report_checks -path_delay min -group_path_count 5 -format short
+# every failing endpoint with its start point, then the worst path of each check in full
+foreach {corner kind} {WC max BC max WC min BC min} {
+  set paths [find_timing_paths -path_delay $kind -corner $corner -group_path_count 1000 \
+    -endpoint_path_count 1 -slack_max 0]
+  puts "failing $kind endpoints at $corner: [llength $paths]"
+  foreach path $paths {
+    puts [format "  %8.1f %s -> %s" [get_property $path slack] \
+      [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]]
+  }
+}
+report_checks -path_delay max -corner WC -fields {fanout cap slew} -digits 1
+report_checks -path_delay min -corner BC -fields {fanout cap slew} -digits 1
 
 if {[llength $failures] > 0} {
   puts "pnr: failed ([join $failures {, }])"
