@@ -1178,7 +1178,8 @@ in check-stop, because such a thread has no store left to release and its
 shadow entries are holes, so an error that persists after its thread
 stopped does not hold the other thread's hardening.
 
-A result error in the head instruction is handled by ``wb_replay_retry``.
+A result error in the head instruction is handled by ``wb_replay_retry``,
+whose registered state the commit trap reads to choose the action.
 The first failure flushes the instruction at the head and refetches it, and
 the thread then runs in single-step mode. From the refetch on, rename
 offers only the lanes up to the first instruction end of the thread's
@@ -2080,10 +2081,15 @@ of the cycle in which they are seen.
      - recover_err, recover and commit
      - Classified error of thread *t*: rollback to ``seq``, flush at the
        head with ``reason``, or machine check.
-   * - ``head_err[t]``, ``retry[t]``, ``escalate[t]``
+   * - ``retry_state[t]``
+     - replay_retry, commit
+     - The registered retry state of thread *t*, from which the commit trap
+       forms the retry, escalation or machine check of a result error at the
+       head.
+   * - ``head_err_taken[t]``, ``head_err_nonretry[t]``
      - commit, replay_retry
-     - A result error in the head instruction, and the action of the retry
-       state for it.
+     - A result error at the head taken this cycle, and whether its
+       instruction is non-retryable, which move the retry state.
    * - ``refetch[t]``, ``refetch_pc``
      - commit, recover
      - The head PC of a retry or rebuild flush, one cycle after its kill.
