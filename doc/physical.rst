@@ -690,7 +690,12 @@ same delays. Its net is not buffered before placement, so the OpenSTA run of
 reset timed at both corners by ``syn/pnr_check.tcl``. Laid out unit by
 unit, each unit times the reset from its own port with the top's input
 budget, and the distribution of the reset from the port of ``wb_top`` to
-the units is not timed.
+the units is not timed. Because the reset arrives late in the cycle, no
+unit passes it combinationally to another. The ports that must be low
+through reset (``o_dec_ready``, ``o_iss_valid``, ``o_iss_cancel``,
+``o_trap_valid``, ``o_rt_valid`` and ``o_rt_rollback``) are driven by their
+units from registers and gated with ``i_rst_n`` in the glue of ``wb_top``,
+so the units read the ungated values.
 
 The corners are WC (SS, 0.63 V, 100 °C) and BC (FF, 0.77 V, 25 °C). Both are
 checked for setup and hold after routing. Synthesis maps against WC.
