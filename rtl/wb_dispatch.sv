@@ -51,9 +51,7 @@ module wb_dispatch
     input  ptag_t    [RENAME_W-1:0]              i_rat_prev_tag,
 
     // ready table, D2
-    output ptag_t   [RENAME_W-1:0][NUM_SRC-1:0] o_d2_src_tag,
-    input  logic    [RENAME_W-1:0][NUM_SRC-1:0] i_d2_src_ready,
-    input  poison_t [RENAME_W-1:0][NUM_SRC-1:0] i_d2_src_poison,
+    output ptag_t [RENAME_W-1:0][NUM_SRC-1:0] o_d2_src_tag,
 
     // schedulers
     input  logic    [NUM_QUEUES-1:0][   IQ_CNT_W-1:0]               i_iq_free,
@@ -527,15 +525,11 @@ module wb_dispatch
   assign o_rob_wr_pc = d2_pc_r;
   assign o_rob_wr_pc_step = d2_pc_step_r;
   assign o_iq_wr_valid = d2_live ? d2_iq_wr_r : '0;
-  // sources with this cycle's ready table read, which has the wakeup bus applied
+  // wb_top adds this cycle's ready table read to the ready bits
   always_comb begin
     for (int l = 0; l < RENAME_W; l++) begin
       o_d2_src_tag[l] = d2_iq_uop_r[l].src;
       o_iq_wr_uop[l]  = d2_iq_uop_r[l];
-      for (int s = 0; s < NUM_SRC; s++) begin
-        o_iq_wr_uop[l].src_ready[s]  = d2_iq_uop_r[l].src_ready[s] || i_d2_src_ready[l][s];
-        o_iq_wr_uop[l].src_poison[s] = d2_iq_uop_r[l].src_ready[s] ? '0 : i_d2_src_poison[l][s];
-      end
     end
   end
 

@@ -135,7 +135,6 @@ module wb_top
   seq_t                                                           d1_seq;
   d1_lane_t     [   RENAME_W-1:0]                                 d1_lane;
   ptag_t        [   RENAME_W-1:0][    NUM_SRC-1:0]                rat_src_tag;
-  logic         [   RENAME_W-1:0][    NUM_SRC-1:0]                rat_src_ready;
   ptag_t        [   RENAME_W-1:0][    NUM_SRC-1:0]                d2_src_tag;
   logic         [   RENAME_W-1:0][    NUM_SRC-1:0]                d2_src_ready;
   poison_t      [   RENAME_W-1:0][    NUM_SRC-1:0]                d2_src_poison;
@@ -153,6 +152,8 @@ module wb_top
   logic         [ NUM_QUEUES-1:0][   IQ_CNT_W-1:0]                iq_free_entries;
   logic         [ NUM_QUEUES-1:0][NUM_THREADS-1:0][ IQ_CNT_W-1:0] iq_thread_cnt;
   logic         [ NUM_QUEUES-1:0][   RENAME_W-1:0]                iq_wr_valid;
+  logic         [   RENAME_W-1:0][    NUM_SRC-1:0]                rat_src_ready;
+  iq_uop_t      [   RENAME_W-1:0]                                 disp_iq_wr_uop;
   iq_uop_t      [   RENAME_W-1:0]                                 iq_wr_uop;
   wake_t        [   NUM_WAKE-1:0]                                 wake;
   wake_t        [            3:0]                                 int_wake;
@@ -292,18 +293,29 @@ module wb_top
       .o_d1_tid         (d1_tid),
       .o_d1_seq         (d1_seq),
       .o_d1_lane        (d1_lane),
-      .i_rat_src_tag    (rat_src_tag),
       .i_rat_src_ready  (rat_src_ready),
+      .i_rat_src_tag    (rat_src_tag),
       .i_rat_prev_tag   (rat_prev_tag),
       .o_d2_src_tag     (d2_src_tag),
-      .i_d2_src_ready   (d2_src_ready),
-      .i_d2_src_poison  (d2_src_poison),
       .i_iq_free        (iq_free),
       .i_iq_free_entries(iq_free_entries),
       .i_iq_thread_cnt  (iq_thread_cnt),
       .o_iq_wr_valid    (iq_wr_valid),
-      .o_iq_wr_uop      (iq_wr_uop)
+      .o_iq_wr_uop      (disp_iq_wr_uop)
   );
+
+  // The ready table read of D2 arrives late in the cycle, so it joins the
+  // sources that are ready without it here, beside the scheduler write ports,
+  // and passes through no other unit.
+  always_comb begin
+    for (int l = 0; l < RENAME_W; l++) begin
+      iq_wr_uop[l] = disp_iq_wr_uop[l];
+      for (int s = 0; s < NUM_SRC; s++) begin
+        iq_wr_uop[l].src_ready[s]  = disp_iq_wr_uop[l].src_ready[s] || d2_src_ready[l][s];
+        iq_wr_uop[l].src_poison[s] = disp_iq_wr_uop[l].src_ready[s] ? '0 : d2_src_poison[l][s];
+      end
+    end
+  end
 
   // speculative maps, checkpoints, ready table
   wb_rat u_rat (
