@@ -1571,3 +1571,44 @@ Rows 119 and 120 are open.
        only for a lane that is already non-retryable, or for any lane it
        names while the head row is not read for retire.
      - ``mmio_first_kill`` (full, one-thread, reduced), ``rand_mmio_err``
+   * - 128
+     - ``wb_replay_retry`` formed the action for a result error at the head
+       from the head error of ``wb_commit`` and returned it to
+       ``wb_commit`` in the same cycle. Laid out alone, the unit had about
+       50 ps for the path between its input and output budgets, less than
+       the wire across it and the 70 ps of minimum delay that a path from
+       an input to an output needs, so it failed setup and hold.
+     - medium
+     - ``wb_replay_retry`` exports its registered retry state, and the
+       commit trap forms retry, escalation and machine check from it.
+     - ``err_retry_pass``, ``err_retry_twice``, ``err_retry_mcheck``,
+       ``err_retry_alone``, layout of ``wb_replay_retry``
+       (``make pnr-unit``)
+   * - 129
+     - The ports that must be low through reset were gated with
+       ``i_rst_n`` inside the units, and the gated values also fed other
+       units. The reset input arrives at the top's input budget (780 ps),
+       so in a unit laid out alone it missed the point that the port
+       budgets give such an output (``o_iss_cancel`` of ``wb_iq_int`` by
+       about 400 ps), and in the whole build, with the reset timed, the
+       path through the issue valid into ``wb_commit`` and ``wb_freelist``
+       failed by 82 ps. The OpenSTA run of ``make synth`` and the port
+       budgets set a false path from the reset, which hid both.
+     - medium
+     - The units drive the transfer ports from their registers, and the
+       glue of ``wb_top`` gates the top ports with ``i_rst_n``, so every
+       port is still low from the first cycle of reset.
+     - ``reset_mid``, ``reset_walk``, ``reset_storm``, ``reset_mcheck``,
+       ``reset_apb``, layouts of ``wb_iq_int`` and ``wb_iq_mem``
+   * - 130
+     - ``wb_dispatch`` merged the D2 ready table read of ``wb_rat`` with
+       its own registered ready bits and passed the result to the
+       schedulers. The table read is the latest signal of rename, and the
+       unit had about 50 ps between its input and output budgets for it,
+       so its layout failed setup by 56 ps on ``o_iq_wr_uop`` and could
+       not add the minimum delay.
+     - medium
+     - ``wb_dispatch`` hands the schedulers its registered bits, and the
+       glue beside the scheduler write ports adds the table read.
+     - ``smoke``, ``spec_return``, ``rand_mix`` (full, reduced),
+       ``t1_two``, layout of ``wb_dispatch``
