@@ -78,6 +78,7 @@ module wb_iq_queue
   typedef struct packed {
     iq_int_sched_t      sched;
     logic [SRCS-1:0]    ready;
+    logic               state_par;
     poison_t [SRCS-1:0] poison;
   } entry_image_t;
 
@@ -112,7 +113,6 @@ module wb_iq_queue
   logic            [    DEPTH-1:0][  SRCS-1:0] ready_keep;
   logic            [    DEPTH-1:0]             state_par_r;
   logic            [    DEPTH-1:0]             state_par_nxt;
-  logic            [NUM_BANKS-1:0]             bank_par;
   poison_t         [    DEPTH-1:0][  SRCS-1:0] poison_r;
   poison_t         [    DEPTH-1:0]             entry_poison;
   logic            [    DEPTH-1:0]             head_hit_r;
@@ -219,8 +219,9 @@ module wb_iq_queue
 
   always_comb begin
     for (int l = 0; l < NUM_WR; l++) begin
-      wr_image[l].sched  = i_wr_lane[l].sched;
-      wr_image[l].ready  = i_wr_lane[l].ready;
+      wr_image[l].sched = i_wr_lane[l].sched;
+      wr_image[l].ready = i_wr_lane[l].ready;
+      wr_image[l].state_par = (^i_wr_lane[l].ready) ^ i_rst_n;
       wr_image[l].poison = i_wr_lane[l].poison;
     end
   end
@@ -321,7 +322,7 @@ module wb_iq_queue
         for (int s = 0; s < SRCS; s++) begin
           if (wr_any[e]) begin
             poison_q[s] <= bank_data[BANK].poison[s];
-          end else if (!ready_nxt[e][s] || !sched_r[e].src_valid[s]) begin
+          end else if (!ready_keep[e][s] || !sched_r[e].src_valid[s]) begin
             poison_q[s] <= '0;
           end else if (entry_hit[e*SRCS+s]) begin
             poison_q[s] <= entry_poison_woken[e*SRCS+s];
@@ -374,15 +375,15 @@ module wb_iq_queue
   end
 
   // State parity over the valid and ready bits, inverted by every change so that a flipped bit
-  // keeps failing until the entry is written again. The write is muxed in last, because the
-  // bank's ready bits and the wakeup compares arrive late.
+  // keeps failing until the entry is written again. A write brings the parity of its lane,
+  // formed ahead of the bank steering because the ready bits arrive late, and is muxed in last.
+  // The ready bits have no reset, so reset takes their parity with the valid bit low.
   always_comb begin
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      bank_par[b] = ~^bank_data[b].ready;
-    end
     for (int e = 0; e < DEPTH; e++) begin
       if (wr_any[e]) begin
-        state_par_nxt[e] = bank_par[e/BANK_DEPTH];
+        state_par_nxt[e] = bank_data[e/BANK_DEPTH].state_par;
+      end else if (!i_rst_n) begin
+        state_par_nxt[e] = ^ready_keep[e];
       end else begin
         state_par_nxt[e] = state_par_r[e] ^ (valid_r[e] && !valid_keep[e])
                            ^ (^(ready_r[e] ^ ready_keep[e]));
@@ -390,15 +391,8 @@ module wb_iq_queue
     end
   end
 
-  // the ready bits have no reset, so reset takes their parity with the valid bit low
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int e = 0; e < DEPTH; e++) begin
-        state_par_r[e] <= ^ready_nxt[e];
-      end
-    end else begin
-      state_par_r <= state_par_nxt;
-    end
+    state_par_r <= state_par_nxt;
   end
 
   // payload rows, entry e in row e of the RAM of the lane that wrote it

@@ -60,6 +60,36 @@ module wb_iq_queue_issue
     output logic     [    IDX_W:0] o_err_index
 );
 
+  localparam int LOW_W = SEQ_W - 1;
+  localparam int TREE_W = 2 ** $clog2(LOW_W);
+
+  // The same test as kill_hit, written as a compare tree on the low bits with the top bit
+  // taken last, because the kill number arrives late and the issue valid leaves the unit.
+  function automatic logic kill_covers(ikill_t [NUM_THREADS-1:0] kill, tid_t tid, seq_t seq);
+    logic hit;
+    hit = 1'b0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      logic [TREE_W-1:0] above;
+      logic [TREE_W-1:0] same;
+      logic              covered;
+      above = '0;
+      same  = '1;
+      for (int b = 0; b < LOW_W; b++) begin
+        above[b] = seq[b] && !kill[t].seq[b];
+        same[b]  = seq[b] == kill[t].seq[b];
+      end
+      for (int w = TREE_W / 2; w >= 1; w /= 2) begin
+        for (int i = 0; i < w; i++) begin
+          above[i] = above[2*i+1] || (same[2*i+1] && above[2*i]);
+          same[i]  = same[2*i+1] && same[2*i];
+        end
+      end
+      covered = (seq[LOW_W] ^ kill[t].seq[LOW_W]) ? !above[0] : (above[0] || same[0]);
+      hit |= (tid == tid_t'(t)) && kill[t].valid && covered;
+    end
+    return hit;
+  endfunction
+
   // payload read stage
   logic            [NUM_SEL-1:0]             rd_valid_r;
   logic            [NUM_SEL-1:0]             rd_held_r;
@@ -225,7 +255,7 @@ module wb_iq_queue_issue
 
   always_comb begin
     for (int p = 0; p < NUM_SEL; p++) begin
-      o_iss_valid[p] = pkt_valid_r[p] && !kill_hit(i_kill, pkt_r[p].tid, pkt_r[p].seq);
+      o_iss_valid[p] = pkt_valid_r[p] && !kill_covers(i_kill, pkt_r[p].tid, pkt_r[p].seq);
       pkt_hit[p] = |(pkt_poison_r[p] & i_poison_kill);
     end
   end
