@@ -320,19 +320,20 @@ module wb_iq_mem
   wb_iq_mem_write #(
       .DEPTH(DEPTH)
   ) u_write (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_kill       (i_kill),
-      .i_wr_valid   (i_wr_valid),
-      .i_wr_uop     (i_wr_uop),
-      .i_taken      (taken),
-      .o_wr_any     (wr_any),
-      .o_lane_wr    (lane_wr),
-      .o_bank_body  (bank_body),
-      .o_bank_ready (bank_ready),
-      .o_bank_poison(bank_poison),
-      .o_room       (room),
-      .o_free       (free_entries)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_kill          (i_kill),
+      .i_wr_valid      (i_wr_valid),
+      .i_wr_uop        (i_wr_uop),
+      .i_taken         (taken),
+      .o_wr_any        (wr_any),
+      .o_lane_wr       (lane_wr),
+      .o_bank_body     (bank_body),
+      .o_bank_ready    (bank_ready),
+      .o_bank_poison   (bank_poison),
+      .o_bank_state_par(bank_state_par),
+      .o_room          (room),
+      .o_free          (free_entries)
   );
 
   // bank words, whose parity bits share the term of the fields held twice
@@ -833,13 +834,14 @@ module wb_iq_mem
     valid_keep = valid_r & ~killed & ~issue_free & ~rpt_free & ~par_free;
     valid_nxt  = valid_keep | wr_any;
 
-    // the write is muxed in last, because the bank's ready bits arrive late
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      bank_state_par[b] = (bank_body[b].cls != CL_STORE) ^ (~^bank_ready[b][MEM_SRCS-1:0]);
-    end
+    // The write is muxed in last, because the bank's ready bits arrive late. The state bits
+    // have no reset, so reset takes their parity with the valid bit low.
     for (int e = 0; e < DEPTH; e++) begin
       if (wr_any[e]) begin
         state_par_nxt[e] = bank_state_par[e%NUM_BANKS];
+      end else if (!i_rst_n) begin
+        state_par_nxt[e] = done_nxt[PART_A][e] ^ done_nxt[PART_D][e] ^ mmio_nxt[e]
+                           ^ (^ready_keep[e]);
       end else begin
         state_par_nxt[e] = state_par_r[e] ^ (done_nxt[PART_A][e] ^ done_r[PART_A][e])
                            ^ (done_nxt[PART_D][e] ^ done_r[PART_D][e]) ^ (mmio_nxt[e] ^ mmio_r[e])
@@ -861,15 +863,8 @@ module wb_iq_mem
     mmio_r <= mmio_nxt;
   end
 
-  // the state bits have no reset, so reset takes their parity with the valid bit low
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int e = 0; e < DEPTH; e++) begin
-        state_par_r[e] <= done_nxt[PART_A][e] ^ done_nxt[PART_D][e] ^ mmio_nxt[e] ^ (^ready_nxt[e]);
-      end
-    end else begin
-      state_par_r <= state_par_nxt;
-    end
+    state_par_r <= state_par_nxt;
   end
 
   // thread counts of the next cycle

@@ -22,6 +22,7 @@ module wb_iq_mem_write
     output iq_mem_body_t [NUM_BANKS-1:0]              o_bank_body,
     output logic         [NUM_BANKS-1:0][NUM_SRC-1:0] o_bank_ready,
     output poison_t      [NUM_BANKS-1:0][NUM_SRC-1:0] o_bank_poison,
+    output logic         [NUM_BANKS-1:0]              o_bank_state_par,
 
     // room of the bank fill order, and free entries
     output logic [CNT_W-1:0] o_room,
@@ -47,6 +48,7 @@ module wb_iq_mem_write
     logic                           dst_valid;
     ptag_t                          dst;
     logic                           at_head;
+    logic                           state_par;
   } lane_t;
 
   logic  [ RENAME_W-1:0]            wr_en;
@@ -59,6 +61,7 @@ module wb_iq_mem_write
 
   // lanes as written
   always_comb begin
+    logic [MEM_SRCS-1:0] ready;
     for (int l = 0; l < RENAME_W; l++) begin
       wr_en[l] = i_wr_valid[l] && !kill_hit(i_kill, i_wr_uop[l].tid, i_wr_uop[l].seq);
       lane[l].tid = (NUM_THREADS > 1) ? i_wr_uop[l].tid : '0;
@@ -76,6 +79,13 @@ module wb_iq_mem_write
       lane[l].dst_valid = i_wr_uop[l].dst_valid;
       lane[l].dst = i_wr_uop[l].dst;
       lane[l].at_head = i_wr_uop[l].at_head;
+
+      // State parity of the written entry with its valid bit, which reset keeps low. It is
+      // formed in the lane, ahead of the bank steering, because the ready bits arrive late.
+      for (int s = 0; s < MEM_SRCS; s++) begin
+        ready[s] = !i_wr_uop[l].src_valid[s] || i_wr_uop[l].src_ready[s];
+      end
+      lane[l].state_par = (i_wr_uop[l].cls != CL_STORE) ^ (^ready) ^ i_rst_n;
     end
   end
 
@@ -142,6 +152,8 @@ module wb_iq_mem_write
       o_bank_body[b].dst_valid = bank_lane[b].dst_valid;
       o_bank_body[b].dst = bank_lane[b].dst;
       o_bank_body[b].at_head = bank_lane[b].at_head || (bank_lane[b].cls == CL_FENCE);
+
+      o_bank_state_par[b] = bank_lane[b].state_par;
 
       o_bank_ready[b] = '1;
       o_bank_poison[b] = '0;
