@@ -105,29 +105,43 @@ module wb_recover_err
     end
   end
 
-  // oldest late report of each thread, by its distance from the hardening
-  // point, in a balanced tree of compares
+  // Oldest late report of each thread. A late report lies less than half the sequence space
+  // after the hardening point, so the order of two late reports is their own sequence order,
+  // which is compared from the report registers instead of after a subtract of the late
+  // hardening input. Without a late report the value is that of port 0.
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] rpt_first;
+
+  // one subtract per pair of ports
   always_comb begin
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      logic [NUM_PORTS-1:0] cand;
-      seq_t [NUM_PORTS-1:0] distance;
-      seq_t [NUM_PORTS-1:0] pick;
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        cand[p] = late[t][p];
-        distance[p] = rpt_seq_r[p] - i_harden[t];
-        pick[p] = rpt_seq_r[p];
-      end
-      for (int step = 1; step < NUM_PORTS; step = 2 * step) begin
-        for (int p = 0; p + step < NUM_PORTS; p = p + 2 * step) begin
-          if (cand[p+step] && (!cand[p] || (distance[p+step] < distance[p]))) begin
-            distance[p] = distance[p+step];
-            pick[p] = pick[p+step];
-          end
-          cand[p] = cand[p] || cand[p+step];
+    rpt_first = '1;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int q = p + 1; q < NUM_PORTS; q++) begin
+        seq_t diff;
+        diff = rpt_seq_r[q] - rpt_seq_r[p];
+        if (PORT_EN[p] && PORT_EN[q]) begin
+          rpt_first[p][q] = !(diff[SEQ_W-1] && (diff[SEQ_W-2:0] != '0));
+          rpt_first[q][p] = !((diff != '0) && !diff[SEQ_W-1]);
         end
       end
-      late_any[t] = cand[0];
-      late_seq[t] = pick[0];
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      logic [NUM_PORTS-1:0] oldest;
+      late_any[t] = |late[t];
+      late_seq[t] = late_any[t] ? '0 : rpt_seq_r[0];
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        oldest[p] = late[t][p];
+        for (int q = 0; q < NUM_PORTS; q++) begin
+          if (q != p) begin
+            oldest[p] &= !late[t][q] || rpt_first[p][q];
+          end
+        end
+        if (oldest[p]) begin
+          late_seq[t] |= rpt_seq_r[p];
+        end
+      end
     end
   end
 
