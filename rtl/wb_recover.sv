@@ -205,24 +205,46 @@ module wb_recover
   // inside a retired instruction extends its own rollback to the instruction's
   // first micro-op, which the window names in the start cycle. The escalation request
   // comes late through the retry unit, so the request and its compares are formed with
-  // and without it, and it only selects.
+  // and without it, and it only selects. The report's point comes late too, so the three
+  // candidate points are compared side by side before any select.
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       logic [1:0] case_ok;
       seq_t [1:0] case_seq;
+      logic       esc_first;
+      logic       inst_before_act;
+      logic       inst_before_esc;
+      logic       act_before_rb;
+      logic       esc_before_rb;
+      logic       inst_before_rb;
+
+      esc_first = seq_older(i_esc_seq[t], i_err_act[t].seq);
+      inst_before_act = seq_older(inst_ext_seq_r[t], i_err_act[t].seq);
+      inst_before_esc = seq_older(inst_ext_seq_r[t], i_esc_seq[t]);
+      act_before_rb = seq_older(i_err_act[t].seq, rb_seq_r[t]);
+      esc_before_rb = seq_older(i_esc_seq[t], rb_seq_r[t]);
+      inst_before_rb = seq_older(inst_ext_seq_r[t], rb_seq_r[t]);
+
       for (int e = 0; e < 2; e++) begin
         logic req;
+        logic use_esc;
+        logic use_inst;
+        logic before_rb;
         req = i_err_act[t].rollback || (e != 0) || inst_ext_r[t];
-        case_seq[e] = i_err_act[t].seq;
-        if ((e != 0) && (!i_err_act[t].rollback || seq_older(i_esc_seq[t], i_err_act[t].seq))) begin
-          case_seq[e] = i_esc_seq[t];
-        end
-        if (inst_ext_r[t] && (!(i_err_act[t].rollback || (e != 0)) || seq_older(
-                inst_ext_seq_r[t], case_seq[e]
-            ))) begin
+        use_esc = (e != 0) && (!i_err_act[t].rollback || esc_first);
+        use_inst = inst_ext_r[t] && (!(i_err_act[t].rollback || (e != 0)) ||
+            (use_esc ? inst_before_esc : inst_before_act));
+        if (use_inst) begin
           case_seq[e] = inst_ext_seq_r[t];
+          before_rb   = inst_before_rb;
+        end else if (use_esc) begin
+          case_seq[e] = i_esc_seq[t];
+          before_rb   = esc_before_rb;
+        end else begin
+          case_seq[e] = i_err_act[t].seq;
+          before_rb   = act_before_rb;
         end
-        case_ok[e] = req && !ckstop_r[t] && (!rb_act_r[t] || seq_older(case_seq[e], rb_seq_r[t]));
+        case_ok[e] = req && !ckstop_r[t] && (!rb_act_r[t] || before_rb);
       end
       rb_req_seq[t] = case_seq[i_esc_req[t]];
       mc_req[t] = i_err_act[t].mcheck || i_mcheck_req[t] || nr_hit_r[t];
