@@ -186,6 +186,18 @@ module wb_rob
   logic      [NUM_THREADS-1:0][ RETIRE_W-1:0] head_lane_bad;
   logic      [NUM_THREADS-1:0][ RETIRE_W-1:0] head_first;
   logic      [NUM_THREADS-1:0]                head_lost_r;
+  logic      [NUM_THREADS-1:0][ ROB_ROWS-1:0] head_hot_r;
+  logic      [NUM_THREADS-1:0][ RENAME_W-1:0] head_live;
+  logic      [NUM_THREADS-1:0][ RENAME_W-1:0] head_walk;
+  logic      [NUM_THREADS-1:0][ RENAME_W-1:0] head_mmio;
+  logic      [NUM_THREADS-1:0][ RENAME_W-1:0] head_sta;
+  logic      [NUM_THREADS-1:0][ RENAME_W-1:0] head_std;
+  logic      [NUM_THREADS-1:0][ RENAME_W-1:0] head_res_err;
+  logic      [NUM_THREADS-1:0][ RENAME_W-1:0] head_pres_par;
+  logic      [NUM_THREADS-1:0][ RENAME_W-1:0] head_prog_par;
+  logic      [NUM_THREADS-1:0]                head_busy;
+  logic      [NUM_THREADS-1:0][    CNT_W-1:0] head_row_cnt;
+  tid_t      [NUM_THREADS-1:0]                head_row_tid;
   logic      [NUM_THREADS-1:0]                exc_bad;
   logic      [NUM_THREADS-1:0]                exc_lost_r;
   logic      [NUM_THREADS-1:0]                exc_lost;
@@ -356,7 +368,7 @@ module wb_rob
       held_lane = exc_hold_seq[t][LANE_W-1:0];
       exc_drop[t] = exc_hold[t] && list_valid[t] &&
           (seq_older(exc_hold_seq[t], {head_cnt[t], LANE_W'(0)}) ||
-           ((held_cnt == head_cnt[t]) && !live_r[head_row[t]][held_lane]));
+           ((held_cnt == head_cnt[t]) && !head_live[t][held_lane]));
     end
   end
 
@@ -470,6 +482,49 @@ module wb_rob
       .o_prog_par     (prog_par)
   );
 
+  // The head row of each thread is also kept one-hot, so that its status bits are read
+  // without a decode of the row. They gate the head lanes that retire reads early.
+  always_ff @(posedge i_clk) begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (!i_rst_n) begin
+        head_hot_r[t] <= ROB_ROWS'(1);
+      end else begin
+        head_hot_r[t] <= ROB_ROWS'(1) << head_row_nxt[t];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      head_live[t] = '0;
+      head_walk[t] = '0;
+      head_mmio[t] = '0;
+      head_sta[t] = '0;
+      head_std[t] = '0;
+      head_res_err[t] = '0;
+      head_pres_par[t] = '0;
+      head_prog_par[t] = '0;
+      head_busy[t] = 1'b0;
+      head_row_cnt[t] = '0;
+      head_row_tid[t] = '0;
+      for (int r = 0; r < ROB_ROWS; r++) begin
+        if (head_hot_r[t][r]) begin
+          head_live[t] |= live_r[r];
+          head_walk[t] |= walk_r[r];
+          head_mmio[t] |= mmio_r[r];
+          head_sta[t] |= sta_r[r];
+          head_std[t] |= std_r[r];
+          head_res_err[t] |= res_err_r[r];
+          head_pres_par[t] |= pres_par[r];
+          head_prog_par[t] |= prog_par[r];
+          head_busy[t] |= busy_r[r];
+          head_row_cnt[t] |= row_cnt_r[r];
+          head_row_tid[t] |= row_tid_r[r];
+        end
+      end
+    end
+  end
+
   // head drain, the retire mask is the late input
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
@@ -478,8 +533,7 @@ module wb_rob
         if (i_wr_valid && (i_wr_row == head_row[t])) begin
           early[l] = i_wr_lane[l] && !head_kill[t][l];
         end else begin
-          early[l] = list_valid[t] && (live_r[head_row[t]][l] || head_pres_bad[t]) &&
-              !head_kill[t][l];
+          early[l] = list_valid[t] && (head_live[t][l] || head_pres_bad[t]) && !head_kill[t][l];
         end
       end
       head_drained[t] = (early & ~head_ret[t]) == '0;
@@ -540,22 +594,24 @@ module wb_rob
     assign rd_row[t] = walk_pend_nxt[t] ? walk_row_nxt[t] : head_row_nxt[t];
 
     wb_rob_read u_read (
-        .i_clk       (i_clk),
-        .i_rst_n     (i_rst_n),
-        .i_we        (i_wr_valid && (i_wr_tid == tid_t'(t))),
-        .i_waddr     (i_wr_row),
-        .i_wdata     (wr_slot),
-        .i_raddr     (rd_row[t]),
-        .i_rwalk     (walk_pend_nxt[t]),
-        .i_head_row  (head_row[t]),
-        .i_walk_row  (walk_row[t]),
-        .o_head_ready(head_ready[t]),
-        .o_walk_ready(walk_ready[t]),
-        .o_uop       (rd_uop[t]),
-        .o_map_bad   (rd_map_bad[t]),
-        .o_ctl_bad   (rd_ctl_bad[t]),
-        .o_nr_bad    (rd_nr_bad[t]),
-        .o_nr_copy   (rd_nr_copy[t])
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_we          (i_wr_valid && (i_wr_tid == tid_t'(t))),
+        .i_waddr       (i_wr_row),
+        .i_wdata       (wr_slot),
+        .i_raddr       (rd_row[t]),
+        .i_rwalk       (walk_pend_nxt[t]),
+        .i_head_row    (head_row[t]),
+        .i_walk_row    (walk_row[t]),
+        .i_head_row_nxt(head_row_nxt[t]),
+        .i_walk_row_nxt(walk_row_nxt[t]),
+        .o_head_ready  (head_ready[t]),
+        .o_walk_ready  (walk_ready[t]),
+        .o_uop         (rd_uop[t]),
+        .o_map_bad     (rd_map_bad[t]),
+        .o_ctl_bad     (rd_ctl_bad[t]),
+        .o_nr_bad      (rd_nr_bad[t]),
+        .o_nr_copy     (rd_nr_copy[t])
     );
   end
 
@@ -637,19 +693,17 @@ module wb_rob
   // bad entry.
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      rob_row_t row;
-      logic     owned;
-      row   = head_row[t];
-      owned = busy_r[row] && (row_cnt_r[row][ROB_ROW_W-1:0] == head_cnt[t][ROB_ROW_W-1:0]);
+      logic owned;
+      owned = head_busy[t] && (head_row_cnt[t][ROB_ROW_W-1:0] == head_cnt[t][ROB_ROW_W-1:0]);
       if (NUM_THREADS > 1) begin
-        owned &= row_tid_r[row] == tid_t'(t);
+        owned &= head_row_tid[t] == tid_t'(t);
       end
       // The head row's status is not yet valid in the cycle of its row write. The write port
       // arrives late, so the row allocated in the last cycle stands for it.
-      head_pres_bad[t] = list_valid[t] && !(wr_due_r && (alloc_row_prev_r == row)) &&
-          (((live_r[row] ^ walk_r[row] ^ mmio_r[row] ^ pres_par[row]) != '0) || !owned);
+      head_pres_bad[t] = list_valid[t] && !(wr_due_r && (alloc_row_prev_r == head_row[t])) &&
+          (((head_live[t] ^ head_walk[t] ^ head_mmio[t] ^ head_pres_par[t]) != '0) || !owned);
       head_prog_bad[t] = {RETIRE_W{list_valid[t]}} &
-          (sta_r[row] ^ std_r[row] ^ res_err_r[row] ^ prog_par[row]);
+          (head_sta[t] ^ head_std[t] ^ head_res_err[t] ^ head_prog_par[t]);
       exc_lost[t] = exc_lost_r[t] || exc_bad[t];
     end
   end
@@ -677,7 +731,7 @@ module wb_rob
     end else begin
       for (int t = 0; t < NUM_THREADS; t++) begin
         logic covered;
-        covered = i_kill[t].valid && ((live_r[head_row[t]] & ~head_kill[t]) == '0);
+        covered = i_kill[t].valid && ((head_live[t] & ~head_kill[t]) == '0);
         exc_lost_r[t]  <= exc_lost[t] && list_valid[t] && !covered;
         head_lost_r[t] <= (head_pres_bad[t] || head_lost_r[t]) && list_valid[t] && !covered;
       end
@@ -690,22 +744,20 @@ module wb_rob
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       for (int l = 0; l < RETIRE_W; l++) begin
-        rob_row_t row;
-        rob_wr_t  uop;
-        logic     held;
-        row = head_row[t];
+        rob_wr_t uop;
+        logic    held;
         uop = rd_uop[t][l];
         held = exc_hold[t] && (exc_hold_seq[t] == {head_cnt[t], LANE_W'(l)});
         head_rd[t][l] = '0;
-        head_rd[t][l].valid = list_valid[t] && (live_r[row][l] || head_lost_r[t]) &&
+        head_rd[t][l].valid = list_valid[t] && (head_live[t][l] || head_lost_r[t]) &&
             !head_kill[t][l] && head_show[t];
         head_rd[t][l].seq = {head_cnt[t], LANE_W'(l)};
         head_rd[t][l].inst_end = uop.inst_end;
-        head_rd[t][l].nonretry = uop.nonretry || mmio_r[row][l];
-        head_rd[t][l].done = sta_r[row][l] && std_r[row][l];
+        head_rd[t][l].nonretry = uop.nonretry || head_mmio[t][l];
+        head_rd[t][l].done = head_sta[t][l] && head_std[t][l];
         head_rd[t][l].exc = uop.exc || held;
         head_rd[t][l].cause = held ? exc_hold_cause[t] : uop.cause;
-        head_rd[t][l].res_err = res_err_r[row][l];
+        head_rd[t][l].res_err = head_res_err[t][l];
         head_rd[t][l].fflags = head_fflags[t][l];
         head_rd[t][l].fflags_wr = head_fflags_wr[t][l];
         head_rd[t][l].dst_valid = uop.dst_valid;
@@ -713,7 +765,7 @@ module wb_rob
         head_rd[t][l].dst_arch = uop.dst_arch;
         head_rd[t][l].new_tag = uop.new_tag;
         head_rd[t][l].prev_tag = uop.prev_tag;
-        head_nr_copy[t][l] = rd_nr_copy[t][l] || mmio_r[row][l];
+        head_nr_copy[t][l] = rd_nr_copy[t][l] || head_mmio[t][l];
         head_lane_bad[t][l] = rd_map_bad[t][l] || rd_ctl_bad[t][l] || rd_nr_bad[t][l] ||
             head_prog_bad[t][l];
         head_bad[t][l] = head_show[t] && (head_lane_bad[t][l] || head_pres_bad[t] || head_lost_r[t]
@@ -744,8 +796,7 @@ module wb_rob
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       for (int l = 0; l < RETIRE_W; l++) begin
-        o_head_live[t][l] = list_valid[t] && (live_r[head_row[t]][l] || head_lost_r[t]) &&
-            head_show[t];
+        o_head_live[t][l] = list_valid[t] && (head_live[t][l] || head_lost_r[t]) && head_show[t];
       end
     end
   end
@@ -950,6 +1001,10 @@ module wb_rob
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       walk_step_thread[t] |-> busy_r[walk_row[t]] && (row_tid_r[walk_row[t]] == tid_t'(t))
           && (walk_r[walk_row[t]] != '0));
+
+    a_head_hot :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      head_hot_r[t] == (ROB_ROWS'(1) << head_row[t]));
 
     a_retire_head :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -49,7 +49,8 @@ module wb_rob_list
   logic     [CNT_W-1:0] kill_cnt;
   logic     [CNT_W-1:0] kill_tail;
   logic                 kill_trim;
-  logic                 list_valid;
+  logic                 list_valid_r;
+  logic     [      1:0] valid_after;
   logic                 advance;
   logic                 collapse;
   logic                 alloc_first;
@@ -74,8 +75,7 @@ module wb_rob_list
 
   // head and tail
   always_comb begin
-    list_valid = head_cnt_r != tail_cnt_r;
-    advance = list_valid && i_head_drained;
+    advance = list_valid_r && i_head_drained;
     head_step = head_cnt_r + CNT_W'(1);
     head_cand = advance ? head_step : head_cnt_r;
     collapse = kill_trim && !cnt_before(head_cand, kill_tail);
@@ -90,13 +90,27 @@ module wb_rob_list
     end
 
     // the retire decision arrives late, so both head candidates are read from flops
-    alloc_first = i_alloc && (advance ? (tail_cnt_r == head_step) : !list_valid);
+    alloc_first = i_alloc && (advance ? (tail_cnt_r == head_step) : !list_valid_r);
     if (alloc_first) begin
       head_row_nxt = i_alloc_row;
     end else if (advance) begin
       head_row_nxt = ring_r[head_step[RING_W-1:0]];
     end else begin
       head_row_nxt = head_row_r;
+    end
+  end
+
+  // The valid flag of the list is a register, because it gates the head lanes that retire
+  // reads early. Its next value is formed with and without a head step, so that the late
+  // drain decision only selects.
+  always_comb begin
+    for (int step = 0; step < 2; step++) begin
+      logic [CNT_W-1:0] head;
+      head = (step != 0) ? head_step : head_cnt_r;
+      if (kill_trim && !cnt_before(head, kill_tail)) begin
+        head = kill_tail;
+      end
+      valid_after[step] = head != tail_cnt_nxt;
     end
   end
 
@@ -125,17 +139,19 @@ module wb_rob_list
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      head_cnt_r <= '0;
-      tail_cnt_r <= '0;
-      walk_top_r <= '0;
-      head_row_r <= '0;
-      walk_row_r <= '0;
+      head_cnt_r   <= '0;
+      tail_cnt_r   <= '0;
+      list_valid_r <= 1'b0;
+      walk_top_r   <= '0;
+      head_row_r   <= '0;
+      walk_row_r   <= '0;
     end else begin
-      head_cnt_r <= head_cnt_nxt;
-      tail_cnt_r <= tail_cnt_nxt;
-      walk_top_r <= walk_top_nxt;
-      head_row_r <= head_row_nxt;
-      walk_row_r <= walk_row_nxt;
+      head_cnt_r   <= head_cnt_nxt;
+      tail_cnt_r   <= tail_cnt_nxt;
+      list_valid_r <= advance ? valid_after[1] : valid_after[0];
+      walk_top_r   <= walk_top_nxt;
+      head_row_r   <= head_row_nxt;
+      walk_row_r   <= walk_row_nxt;
     end
   end
 
@@ -151,7 +167,7 @@ module wb_rob_list
 
   assign o_head_cnt     = head_cnt_r;
   assign o_tail_cnt     = tail_cnt_r;
-  assign o_list_valid   = list_valid;
+  assign o_list_valid   = list_valid_r;
   assign o_head_row     = head_row_r;
   assign o_head_row_nxt = head_row_nxt;
   assign o_head_move    = advance || alloc_first;
@@ -164,6 +180,10 @@ module wb_rob_list
   a_list_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (tail_cnt_r - head_cnt_r) <= CNT_W'(ROB_ROWS));
+
+  a_list_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    list_valid_r == (head_cnt_r != tail_cnt_r));
 
   a_alloc_no_kill :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -183,7 +203,7 @@ module wb_rob_list
 
   a_head_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    list_valid |-> head_row_r == alloc_rows_r[head_cnt_r]);
+    list_valid_r |-> head_row_r == alloc_rows_r[head_cnt_r]);
 `endif
 
 endmodule

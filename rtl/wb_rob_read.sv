@@ -13,9 +13,11 @@ module wb_rob_read
     input rob_row_t i_raddr,
     input logic     i_rwalk,
 
-    // rows named in this cycle
+    // rows named in this cycle and in the next
     input  rob_row_t i_head_row,
     input  rob_row_t i_walk_row,
+    input  rob_row_t i_head_row_nxt,
+    input  rob_row_t i_walk_row_nxt,
     output logic     o_head_ready,
     output logic     o_walk_ready,
 
@@ -33,6 +35,8 @@ module wb_rob_read
   rob_row_t                 rd_row_r;
   logic                     rd_walk_r;
   logic                     rd_fresh_r;
+  logic                     head_match_r;
+  logic                     walk_match_r;
 
   wb_ram_1r1w #(
       .DEPTH     (ROB_ROWS),
@@ -48,21 +52,27 @@ module wb_rob_read
       .o_rdata(rdata)
   );
 
-  // a read of the row written at the same edge returns the old row, so it is not used
+  // A read of the row written at the same edge returns the old row, so it is not used. The
+  // compares of the row read against the rows named in the next cycle are registered, because
+  // the head's ready gates the lanes that retire reads early.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rd_row_r   <= '0;
-      rd_walk_r  <= 1'b0;
-      rd_fresh_r <= 1'b0;
+      rd_row_r     <= '0;
+      rd_walk_r    <= 1'b0;
+      rd_fresh_r   <= 1'b0;
+      head_match_r <= 1'b1;
+      walk_match_r <= 1'b1;
     end else begin
-      rd_row_r   <= i_raddr;
-      rd_walk_r  <= i_rwalk;
-      rd_fresh_r <= !(i_we && (i_waddr == i_raddr));
+      rd_row_r     <= i_raddr;
+      rd_walk_r    <= i_rwalk;
+      rd_fresh_r   <= !(i_we && (i_waddr == i_raddr));
+      head_match_r <= i_raddr == i_head_row_nxt;
+      walk_match_r <= i_raddr == i_walk_row_nxt;
     end
   end
 
-  assign o_head_ready = rd_fresh_r && !rd_walk_r && (rd_row_r == i_head_row);
-  assign o_walk_ready = rd_fresh_r && rd_walk_r && (rd_row_r == i_walk_row);
+  assign o_head_ready = rd_fresh_r && !rd_walk_r && head_match_r;
+  assign o_walk_ready = rd_fresh_r && rd_walk_r && walk_match_r;
 
   // checks on the row read
   for (genvar l = 0; l < RENAME_W; l++) begin : g_lane
@@ -99,6 +109,10 @@ module wb_rob_read
   a_stale_unused :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_we && (i_waddr == i_raddr) |=> !o_head_ready && !o_walk_ready);
+
+  a_match :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (head_match_r == (rd_row_r == i_head_row)) && (walk_match_r == (rd_row_r == i_walk_row)));
 
   a_head_row_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_head_ready |-> $past(
