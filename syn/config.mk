@@ -60,6 +60,12 @@ export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 endif
 
+# Global routing of the reorder buffer ends with an overflow on M5 at the default
+# utilization, so its die is made larger.
+ifeq ($(WB_TOP),wb_rob)
+export CORE_UTILIZATION = 40
+endif
+
 # Repair keeps a margin over the checks of syn/pnr_check.tcl, because routing
 # and extraction change the estimated wires by a few picoseconds. Hold repair
 # may buffer every input bit (syn/repair.tcl).
