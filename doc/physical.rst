@@ -778,14 +778,14 @@ memory of the project machines, so ``make pnr`` lays it out unit by unit,
 as the requirements allow for a design past 40,000 cells. It first
 synthesizes the whole reduced build to count it, and below 60,000 cells
 it lays out the whole build instead. Every unit instance of ``wb_top`` is
-laid out alone, one after the other and smallest first, from
-``syn/config.mk`` and ``syn/constraints.sdc`` with ``WB_TOP`` naming the
-unit: ``wb_ras``, ``wb_replay_retry``, ``wb_replay``, ``wb_recover_err``,
-``wb_dispatch``, ``wb_recover``, ``wb_commit``, ``wb_rob``,
-``wb_freelist``, ``wb_rat``, ``wb_iq_mem`` and ``wb_iq_int``. The glue of
-``wb_top`` is in no unit, and it is timed for setup by the flattened
-synthesis (see Timing). ``make pnr-unit UNIT=<unit>`` runs one unit the
-same way.
+laid out alone from ``syn/config.mk`` and ``syn/constraints.sdc`` with
+``WB_TOP`` naming the unit, ``PNR_JOBS`` units at a time (four unless set)
+and largest first: ``wb_iq_int``, ``wb_iq_mem``, ``wb_rat``,
+``wb_freelist``, ``wb_rob``, ``wb_commit``, ``wb_recover``, ``wb_dispatch``,
+``wb_recover_err``, ``wb_replay``, ``wb_replay_retry`` and ``wb_ras``. The
+glue of ``wb_top`` is in no unit, and it is timed for setup by the
+flattened synthesis (see Timing). ``make pnr-unit UNIT=<unit>`` runs one
+unit the same way.
 
 Each unit runs the flow to detailed routing in ``build/pnr/<unit>/`` on
 ``CORES`` cores (four unless set), and then ``syn/pnr_check.tcl`` on the
@@ -793,17 +793,52 @@ routed design. The check fails when a net is unrouted, when the router's
 own violation count after its last iteration is not zero, when the DRC
 report is missing or lists a different number of markers, when the routing
 log or a report cannot be read, and on negative or missing setup or hold
-slack at WC or BC, with the wires extracted. A corner passes at 0 ps, and the
-checks carry no clock uncertainty, derate or hold margin, so a unit listed
-as clean below has met its constraints with nothing in reserve. ``syn/pnr_report.sh`` then
-prints one line per unit (cells and area without fill and tap cells,
-routed, DRC count, and the setup and hold slack of both corners) from each
-``pnr_check.log``, and fails if any unit failed, left no result or was not
-run.
+slack at WC or BC, with the wires extracted. A corner passes at 0 ps, and
+the checks carry no clock uncertainty, derate or hold margin. The log lists
+every failing endpoint with its start point for both checks at both
+corners, and the worst full path of WC setup and BC hold.
+``syn/pnr_report.sh`` then prints one line per unit (cells and area without
+fill and tap cells, routed, DRC count, and the setup and hold slack of both
+corners) from each ``pnr_check.log``, and fails if any unit failed, left no
+result or was not run.
 
-.. list-table:: Layout of the reduced build by unit (``make pnr-route`` per unit, tree before the parity of the reorder-buffer status, free-list pointers and scheduler state, ``syn/pnr_report.sh``)
+The flow settings that differ from the platform's defaults are:
+
+.. list-table::
    :header-rows: 1
-   :widths: 18 9 9 8 7 10 9 10 9 11
+   :widths: 34 66
+
+   * - Setting
+     - Reason
+   * - ``SETUP_SLACK_MARGIN`` and ``HOLD_SLACK_MARGIN`` of 20 ps
+     - Repair ended at zero after global routing, and detailed routing and
+       extraction then left hold slack of a few picoseconds below zero.
+   * - ``syn/repair.tcl`` before clock-tree synthesis and global routing
+     - Hold repair may insert as many buffers as the unit has cells. The
+       inputs of a unit laid out alone may change 40 ps before its clock
+       edge, so nearly every input bit needs a chain of buffers, and the
+       default limit of a fifth of the instances stopped ``wb_ras`` at
+       clock-tree synthesis.
+   * - pins of ``wb_dispatch`` on M4 and M6, M5 and M7
+     - Its port bits outnumber the pin positions of one layer along the
+       edge of its die.
+   * - ``CORE_UTILIZATION`` of 40% for ``wb_rob``
+     - Global routing ended with an overflow on M5 at 45%.
+
+A path from an input of a unit to one of its outputs must take at least
+70 ps at BC to meet both minimum delays, and the port budgets give a unit in
+the middle of a joined path only its own derated delay from synthesis (see
+Constraints). Such a path has room for hold buffers only where the joined
+path has slack to spare. Three of these paths between units were removed
+from the RTL: the retry action of ``wb_replay_retry`` is formed in the
+commit trap from the registered retry state, the reset gating of the
+transfer ports sits in the glue of ``wb_top``, and the D2 ready table read
+joins the scheduler writes in the glue beside the scheduler write ports
+instead of passing through ``wb_dispatch``.
+
+.. list-table:: Layout of the reduced build by unit (``make pnr-unit``, ``syn/pnr_report.sh``)
+   :header-rows: 1
+   :widths: 16 8 9 7 6 9 9 9 9 18
 
    * - Unit
      - Cells
@@ -815,72 +850,90 @@ run.
      - BC setup
      - BC hold
      - Result
-   * - ``wb_ras``
-     - 2,214
-     - 323.2
+   * - ``wb_replay_retry``
+     - 1,000
+     - 100.2
      - yes
      - 0
-     - +215.2
-     - +20.3
-     - +273.2
-     - +25.5
+     - +8.3
+     - +80.0
+     - +132.2
+     - +18.1
      - clean
-   * - ``wb_recover_err``
-     - 2,972
-     - 328.6
+   * - ``wb_ras``
+     - 3,124
+     - 389.4
      - yes
      - 0
-     - +37.4
-     - +19.0
-     - +402.4
-     - +28.5
+     - +143.7
+     - +80.8
+     - +227.6
+     - +16.4
      - clean
    * - ``wb_replay``
-     - 1,833
-     - 239.3
+     - 2,091
+     - 254.8
      - yes
      - 0
-     - +451.9
-     - +10.6
-     - +546.2
-     - +21.3
+     - +125.1
+     - +66.3
+     - +491.6
+     - +18.5
      - clean
-   * - ``wb_replay_retry``
-     - 1,002
-     - 106.4
+   * - ``wb_recover_err``
+     - 4,379
+     - 447.4
      - yes
      - 0
-     - −50.5
-     - +50.7
-     - −4.5
-     - +40.7
-     - setup fails
+     - +94.0
+     - +90.8
+     - +333.3
+     - +18.8
+     - clean
+   * - ``wb_dispatch``
+     - 10,455
+     - 1,182.6
+     - yes
+     - 0
+     - +10.4
+     - +57.1
+     - +84.9
+     - −1.3
+     - hold fails
+   * - ``wb_recover``
+     - 4,161
+     - 445.1
+     - yes
+     - 0
+     - −303.6
+     - +56.3
+     - −226.8
+     - −7.7
+     - setup and hold fail
 
 Slack is in picoseconds, and cells and area leave out fill and tap cells.
-The units ran one after the other on two cores each, with the port
-budgets of ``syn/budgets.tcl`` as committed and the minimum delays of the
-top's ports (30 and −10) on every port. ``wb_ras``, ``wb_recover_err``
-and ``wb_replay`` met every check, and the clock tree of ``wb_ras`` again
-needed no hold buffer. The worst setup paths of
-``wb_replay_retry`` run from ``i_head_err`` to ``o_mcheck`` and
-``o_escalate`` through the unit, and from ``i_dec_take`` into the
-single-step counter ``step_r``. Both lie on joined paths whose budgets the
-whole build leaves nearly without slack, and the wire between ports on
-opposite sides of a small block is longer than the 15% derating covers.
-Against half the period on each side the same unit failed by -135.6 ps.
+The first three units were laid out on commit cd65c4d with its port
+budgets, and their RTL has not changed since. ``wb_recover_err`` and
+``wb_recover`` were laid out with their present RTL against the same
+table, and ``wb_dispatch`` with its present RTL against a table made on
+its own commit. None was laid out again with the table of this tree, which
+was made after them. ``wb_dispatch`` fails on one endpoint, the path from
+``i_kill`` to ``o_d1_valid``, whose setup margin of 10.4 ps leaves no room
+for the hold buffer it needs. ``wb_recover`` fails at ``o_ckpt_restore``,
+whose point in that table lies before any flop's clock-to-Q, because a
+joined path from it through ``wb_freelist`` and ``wb_commit`` had a slack
+of -156 ps in the synthesis that made the table, and on paths from an
+input to an output (``i_err_act`` to ``o_mcheck_early``, -109.8 ps).
 
-``wb_dispatch`` stopped at pin placement, because its 2,548 port bits need
-more positions (1,752) than the edge of a die at 45% utilization offers
-(a perimeter of about 245 um instead of 174 um). Such a unit needs its die
-area set from its port count rather than from its cells. No other unit of
-that tree finished its layout, and ``wb_recover`` was running when the
-figures were taken. ``wb_iq_int`` and ``wb_rat`` of the
-tree at the start of the same work, with the first budget table, ran for
-about two and a half hours on three cores each of a loaded machine and
-were stopped in the first iteration of detailed routing (about 2,000 and
-3,000 open violations), so they gave no figures. The largest units need
-more than an hour each on a quiet machine, so a full unit-by-unit run
-takes most of a working day and is best started at its beginning.
+``wb_rob``, ``wb_rat``, ``wb_iq_int``, ``wb_iq_mem``, ``wb_commit`` and
+``wb_freelist`` did not finish their layout on this tree. Each takes two
+to four hours on one core, and three runs were stopped by the machine's
+memory limit while test builds ran beside them. ``wb_rob`` routes
+globally without overflow at 40% utilization. After clock-tree repair
+``wb_rat`` still failed setup by 247 ps at ``o_prev_tag`` and hold by 37 ps
+at ``o_src_ready``, a path from ``i_d1_lane`` that its budgets leave 40 to
+150 ps. ``wb_iq_mem`` met setup and hold after global routing, before its
+detailed routing was stopped.
 
 Gate-level check
 ----------------
@@ -918,14 +971,13 @@ gap both checks pass again (not run on this tree), with the tests that reach int
 Not run
 -------
 
-No unit of this tree was laid out. Of the units of the tree before the
-parity of the reorder-buffer status, free-list pointers and scheduler state,
-only ``wb_ras``, ``wb_recover_err``, ``wb_replay`` and ``wb_replay_retry``
-finished their layout, so routing, DRC and two-corner setup and hold have
-been checked on those four alone. No layout of the joined units exists, so
-hold across unit boundaries and the distribution of the reset to the units
-are not timed. The gate-level checks ran on a synthesis netlist, not on a
-routed one. The full build's netlist was not simulated, and the flattened full build was not
-synthesized. On this tree the full build was not synthesized whole, and of
-its units only ``wb_freelist``, ``wb_iq_int``, ``wb_iq_fp`` and
-``wb_iq_mem`` were synthesized alone.
+On this tree, ``make pnr`` was not run as a whole, and six of the twelve
+units have no finished layout (see Layout). No layout of the joined units
+exists, so hold across unit boundaries and the distribution of the reset
+to the units are not timed. The gate-level checks ran on a synthesis
+netlist, not on a routed one, and not on this tree. The full build's
+netlist was not simulated. The flattened full build was synthesized by
+``make synth`` at commit a65c101 outside the project machine (462,944
+cells, worst slack -266 ps), and both runs on the project machine on later
+trees were stopped by its memory limit, so the full build of this tree has
+no figure.

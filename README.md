@@ -69,17 +69,18 @@ requirements leave the reduced build's scheduler depths and checkpoint count
 free. They are set to two integer queues of eight entries, a memory queue of
 twelve and four checkpoints. The shadow queue stays 48 entries. The flow fits
 about 60,000 cells in the memory of the project machines, and the reduced
-build counts 90,177 cells, so `make pnr` lays it out unit by unit: every unit
-instance of `wb_top` alone, from one config (`syn/config.mk`) and one SDC
-(`syn/constraints.sdc`). The SDC gives each port bit between two units its
-point of the cycle from `syn/budgets.tcl`, which `make budgets` derives from
-the timing of the whole reduced build with its units kept as modules. The
-flattened synthesis of the whole build times the glue of `wb_top` and the
-joined paths for setup before placement. No layout of the joined units is
-made, so hold across unit boundaries and the distribution of the reset are
-not timed (see Known issues). Under 60,000 cells it lays the build out
-whole. Only four units of this tree have finished their layout (see Measured
-results and Known issues), so the block is not released.
+build counts about 89,000 cells, so `make pnr` lays it out unit by unit: every
+unit instance of `wb_top` alone, four at a time (`PNR_JOBS`), from one config
+(`syn/config.mk`) and one SDC (`syn/constraints.sdc`). The SDC gives each port
+bit between two units its point of the cycle from `syn/budgets.tcl`, which
+`make budgets` derives from the timing of the whole reduced build with its
+units kept as modules. The flattened synthesis of the whole build times the
+glue of `wb_top` and the joined paths for setup before placement. No layout
+of the joined units is made, so hold across unit boundaries and the
+distribution of the reset are not timed (see Known issues). Under 60,000
+cells it lays the build out whole. Four of the twelve units of this tree pass
+their layout, and `make synth` fails on the full build (see Measured results
+and Known issues), so the block is not released.
 
 ## Use
 
@@ -129,15 +130,15 @@ mode, the nearest served substitute, was not needed.
 | T4, single-bit flips under traffic ending correct or in a logged machine check | 99% of 2,000 | not run on this tree or the two before it. On the tree before the issue point of execute-at-head micro-ops inside longer instructions 800 of 800 (100%), seeds 1 to 4 of `make t4` with exit status 0 and 0 source-checker violations in 383,725 packets; seeds 5 to 10 were stopped unfinished there. On the tree before the load gap and the whole-instruction retire 2,000 of 2,000 (100%), seeds 1 to 10, 0 violations in 952,240 packets, by the earlier target that did not check exit status; the sites include the reorder buffer's entry status and exception record, the refill and shadow queue pointers and the integer and memory scheduler state, and every second memory-entry flip goes to the payload copy | `make t4` |
 | Top-level and unit tests | every run passes, except those listed | 315 of 315 runs pass (293 top-level runs over five builds and 22 unit-testbench runs) at commit 1e403b1 (later commits: documents, a behaviour-neutral rewrite of two commit-trap expressions and two testbench helpers merged with their twins, checked by 46 targeted runs), and `dv/tests/known_failures.txt` lists none | `make test-mutants` in `.ci/run` |
 | Reduced build cells | under 40,000 | 90,676 on this tree, at commit bc0a0be (the later RTL commits rewrite two expressions without a change of behaviour and were not synthesized) (90,177 on the tree before, measured before the last three fixes of its commit trap, 89,638 before the issue point of execute-at-head micro-ops inside longer instructions, 89,195 before the load gap of the memory ports and the whole-instruction retire under a pending flush, 87,540 before the parity of the reorder buffer's status, the free-list pointers and the scheduler state, 94,318 before the last structural changes, 265,931 before the first area rework); 109,752 with every unit kept as a module | `make synth`, `make synth WB_HIER=1` |
-| Full build cells | none (the full engine exceeds 40,000 cells) | 498,817 (68,169 um²) with the units kept as modules, on the tree before the retire-chain changes; the flattened full build was not synthesized | `make synth SYNTH_BUILDS=full WB_HIER=1` |
-| Worst setup slack at 2.6 ns, slow corner, before placement | 0 or more | reduced build +300 ps flattened on this tree, at commit bc0a0be (+312 ps on the tree before, measured before the last three fixes of its commit trap), and -103 ps with every unit kept as a module (kill output of `wb_recover` into the refill parity of the free list) on the tree before the load gap; full build -1,145 ps with the units kept as modules, on the tree before the retire-chain changes | `make synth`, `make synth WB_HIER=1` |
-| Layout of the reduced build, unit by unit | every net routed, no router DRC violation, no negative slack at WC and BC | on the tree before the control-state parity: `wb_ras` clean (WC setup +215.2 ps, hold +20.3 ps; BC setup +273.2 ps, hold +25.5 ps); `wb_recover_err` clean (WC +37.4 / +19.0 ps, BC +402.4 / +28.5 ps); `wb_replay` clean (WC +451.9 / +10.6 ps, BC +546.2 / +21.3 ps); `wb_replay_retry` routed with no DRC violation but setup -50.5 ps at WC and -4.5 ps at BC on paths joined through it; `wb_dispatch` stopped at pin placement (2,548 port bits for 1,752 positions on the die edge); the other seven units not laid out; no unit of this tree laid out | `make pnr-route UNIT=<unit>`, `syn/pnr_report.sh` |
+| Full build cells | none (the full engine exceeds 40,000 cells) | 462,944 flattened at commit a65c101, by a `make synth` run outside this project's machines; 498,817 (68,169 um²) with the units kept as modules on an earlier tree. On the project machine the flattened full build was started twice on later trees, and its mapping was stopped by the machine's memory limit both times (8.2 GB and 7.3 GB for ABC beside other jobs) | `make synth` |
+| Worst setup slack at 2.6 ns, slow corner, before placement | 0 or more | full build -266 ps flattened at commit a65c101 (same run as the cells above; the path was not reported back); reduced build +165 ps flattened at a65c101 in that run and +300 ps at bc0a0be; with every unit kept as a module +16 ps on the tree with the reset gating in the top glue and the ready merge out of `wb_dispatch` (`make budgets`), after -156 ps on the tree before it and +35 ps on a65c101, so the figure moves by over 150 ps with mapping changes far from its path | `make synth`, `make budgets` |
+| Layout of the reduced build, unit by unit | every net routed, no router DRC violation, no negative slack at WC and BC | clean: `wb_replay_retry` (WC +8.3 / +80.0 ps, BC +132.2 / +18.1 ps), `wb_ras` (WC +143.7 / +80.8, BC +227.6 / +16.4), `wb_replay` (WC +125.1 / +66.3, BC +491.6 / +18.5), all three on commit cd65c4d with its port budgets, and `wb_recover_err` (WC +94.0 / +90.8, BC +333.3 / +18.8) with its own changes on that table; failing: `wb_dispatch` hold -1.3 ps at BC (`i_kill` to `o_d1_valid`, setup +10.4 ps at WC on the same path) on commit fdfdd40 with a table made on it, `wb_recover` setup -303.6 ps at WC (`o_ckpt_restore`); not finished: `wb_rob` (global routing clean at 40% utilization, detailed routing stopped), `wb_rat`, `wb_iq_int`, `wb_iq_mem`, `wb_commit`, `wb_freelist` (see Known issues) | `make pnr-unit UNIT=<unit>`, `syn/pnr_report.sh` |
 | Netlist smoke test and start from X (reduced build) | pass | both pass on the 89,195-cell synthesis netlist of the tree before the load gap and the whole-instruction retire (not run on this tree): no unknown control output in 36 cycles after a one-cycle reset, and `smoke` with 87,695 checks and none failed; the units' own netlists of `make pnr` were not joined and checked, because no unit of this tree was laid out | `make gate` |
 | RTL line and branch coverage over the test list | 90% each | 99.7% of lines (1,325 of 1,329) and 98.3% of branches (955 of 972) over the 315 runs at commit 1e403b1 | `make coverage` |
 | Test-plan cover points | every point reached | 20 of 20 at commit 1e403b1 | `make coverage` |
 | Formal proofs | every proof passes | all nine pass at commit 1e403b1; `freelist_domain` and `freelist_domain_one` are bounded at depth 5, the others unbounded | `make formal` |
 | Planted faults | every row killed, at most two waived | 28 of the 30 rows killed at commit 1e403b1 and `m35` and `m47` surviving as waived; none timed out, failed to build or was left without a result | `make test-mutants` in `.ci/run` |
-| CI time from a clean clone | 30 minutes, CPU time under 200 minutes | 1,792 s of wall time and 13,740 s (229 minutes) of CPU time on eight cores at commit 1e403b1, so the CPU aim is missed (see Known issues); the tree before it took 1,498 s and 11,405 s on idle cores, the one before that 2,697 s and 19,992 s on eight cores shared with a T4 campaign and a synthesis, and an earlier tree 4,835 s of wall time restricted to two cores | `.ci/run` |
+| CI time from a clean clone | 30 minutes, CPU time under 200 minutes | 3,007 s of wall time and 20,545 s (342 minutes) of CPU time at commit 4a40407, on eight cores shared for the whole run with unit layouts and test builds, so both aims are missed on that run (see Known issues); 1,792 s and 13,740 s on eight cores at commit 1e403b1, 1,498 s and 11,405 s on idle cores on the tree before it | `.ci/run` |
 
 Per-unit figures are in `doc/physical.rst`.
 
@@ -146,14 +147,15 @@ Per-unit figures are in `doc/physical.rst`.
 | Item | Reason |
 | --- | --- |
 | Reduced build over 40,000 and 60,000 cells | 90,676 cells by `make synth` (flattened) after three rounds of area work and the parity of the control state, against 94,318 before the last round of area work. Every unit is over its budget in `doc/physical.rst`. The entry wakeup compares and poison select of the schedulers, the ready table, the map reads, the masks and shadow queue of the free list, the report checks and status parity of the reorder buffer and the window compares of commit are the largest parts. The estimates of the area plan for the ready table and the free list did not follow from their changes (design review row 95). |
-| Layout incomplete | `make pnr` lays the reduced build out unit by unit. Of the tree before the control-state parity, `wb_ras`, `wb_recover_err` and `wb_replay` passed every check, `wb_replay_retry` routed cleanly but fails setup by 50.5 ps at WC on paths that pass through it between two other units, and `wb_dispatch` stopped at pin placement because its ports need a larger die edge than its cells give. The other seven units were not laid out, because a unit-by-unit run takes most of a working day on this machine, and no unit of this tree was laid out. The gate-level checks ran on a synthesis netlist, not a routed one. |
-| Unit port budgets | A unit laid out alone takes the point of the cycle of each port bit from `syn/budgets.tcl`, which `make budgets` derives from the timing of the reduced build with its units kept as modules, with cell delays derated by 15% for placement. The table was made on the tree before the control-state parity and was not made again, so it is out of date for this tree. The budgets follow the whole build's synthesis timing, not its layout, and a unit whose own synthesis differs from its module in the whole build can still fail at its boundary. With its units kept as modules, as they are laid out, the reduced build has a worst setup slack of -103 ps, on which `make synth SYNTH_BUILDS=reduced WB_HIER=1` fails. Units of the other builds are timed with half the period on each side of every port between units. |
-| Full build timing and cells | The full build misses the 2.6 ns clock. With its units kept as modules it counts 498,817 cells (68,169 um²), and its worst setup slack is -1,145 ps before placement, on the retire chain from the FP shadow queue's walk buffer to the row pool, which the changes of design review row 98 cut in the reduced build. `make synth` fails on it. It was synthesized on the tree before those changes, and the flattened full build was not synthesized. |
+| Layout incomplete | `make pnr` lays the reduced build out unit by unit, four units at a time, and fails. Of the twelve units, `wb_replay_retry`, `wb_ras`, `wb_replay` and `wb_recover_err` pass every check; `wb_dispatch` fails hold at BC by 1.3 ps on a path from `i_kill` to `o_d1_valid` whose setup margin is 10.4 ps, so no buffer fits; `wb_recover` fails setup at WC by 303.6 ps at `o_ckpt_restore`, whose budget point lies before any flop's clock-to-Q because a joined path from it through `wb_freelist` and `wb_commit` had negative slack when the table was made, and by up to 110 ps on paths from an input to an output. `wb_rob`, `wb_rat`, `wb_iq_int`, `wb_iq_mem`, `wb_commit` and `wb_freelist` did not finish their layout on this tree: each takes two to four hours on one core, and three runs were stopped by the machine's memory limit beside other jobs. After clock-tree repair `wb_rat` still failed setup by 247 ps at `o_prev_tag`, and after global routing `wb_iq_mem` met setup and hold. The gate-level checks ran on a synthesis netlist, not a routed one. |
+| Hold buffers of the unit layouts | A unit laid out alone assumes that its inputs change 40 ps before its clock edge, so hold repair pads nearly every input bit with a chain of buffers (`syn/repair.tcl` lets it use as many buffers as the unit has cells). `wb_dispatch` grows from about 6,700 cells to 10,455 and to 72% utilization, and `wb_ras` takes about 600 hold buffers. |
+| Unit port budgets | A unit laid out alone takes the point of the cycle of each port bit from `syn/budgets.tcl`, which `make budgets` derives from the timing of the reduced build with its units kept as modules, with cell delays derated by 15%. The table was made again on this tree. It gives a unit in the middle of a joined path exactly its own derated delay, with no share of the path's slack, while layout adds port buffers and a path from an input to an output needs 70 ps at BC for hold. Such paths fail in `wb_recover` (`i_err_act` to `o_mcheck_early`, -109.8 ps), `wb_rat` (`i_d1_lane` to `o_src_ready`, hold -36.7 ps after global routing), `wb_rob` and `wb_dispatch`. The table also follows synthesis noise of over 150 ps on joined paths. Units of the other builds are timed with half the period on each side of every port between units. |
+| Full build timing and cells | The full build misses the 2.6 ns clock: -266 ps flattened at commit a65c101 (462,944 cells), on a path that was not reported, so `make synth` fails. The flattened full build needs more than 8 GB for its mapping and about two hours, and both runs on this machine during the changes of this tree were stopped by its memory limit, so the failing path is not known and was not mended. |
 | Joined block not timed after layout | No layout of the joined units is made, so the block is not timed for hold across unit boundaries, nor for the distribution of `i_rst_n` from the port of `wb_top` to the units. The minimum port delays of a unit laid out alone assume that the clock trees of two units differ by at most 70 ps, which no layout has checked. `make synth` times the joined paths for setup only, before placement with an ideal clock and with a false path from the reset. The joined block is therefore a miss against the requirement of no negative setup or hold slack at both corners. |
 | Memory-queue payload in macros | The memory queue's payload sits in 16 register-file macros of 32 rows, of which each bank uses three. That saves about 5,000 cells but adds about 550 um² of cell area. |
 | One-thread shadow queue | No shadow row pops while the thread walks, and the room in the cycle after a walk counts no pops, because the head rows are read again. Hardening must stay at least one cycle behind retire, because a row read in the cycle after its push is stale, and the ownership proof `freelist_domain_one` assumes it. |
 | Retire room hold | Any result error at the head, any bad entry in a head row that holds a non-retryable micro-op, and a pending rollback flush that meets an issued one count as a hold for the room check, so near a full shadow queue a retire that the exact hold would allow can wait a cycle. Two rollbacks close together can hold H back for up to 12 cycles, because the delay line keeps one trim limit. |
-| CI time | A clean-clone `.ci/run` at commit 1e403b1 took 13,740 s (229 minutes) of CPU time, over the 200-minute aim, so a two-core machine needs nearly two hours, close to the 120-minute limit. Against the tree before (11,405 s) the 20 new runs take 251 s; the rest of the growth is in the five top-level images, which compile every test (2,926 s), and in the planted faults (3,821 s, `m24` 518 s and `m29` 415 s). Planted faults whose line changes the model header that every generated file includes rebuild nearly the whole image (`m15`, `m24` and `m41` take 350 to 410 s each), and the 258 runs of the tree before this one took 3,517 s. |
+| CI time | A clean-clone `.ci/run` at commit 4a40407 took 3,007 s of wall time and 20,545 s of CPU time while unit layouts and test builds ran beside it, and was not repeated on a quiet machine. One at commit 1e403b1 took 13,740 s (229 minutes) of CPU time, over the 200-minute aim, so a two-core machine needs nearly two hours, close to the 120-minute limit. Against the tree before (11,405 s) the 20 new runs take 251 s; the rest of the growth is in the five top-level images, which compile every test (2,926 s), and in the planted faults (3,821 s, `m24` 518 s and `m29` 415 s). Planted faults whose line changes the model header that every generated file includes rebuild nearly the whole image (`m15`, `m24` and `m41` take 350 to 410 s each), and the 258 runs of the tree before this one took 3,517 s. |
 | Exception record | Each thread keeps one oldest-exception record. A younger exception reported in the cycle in which an older micro-op retires with a report is lost, which needs an exception report on a micro-op that is already done. |
 | Walk and retire share a read port | While a thread has reorder-buffer rows marked for a walk, its row RAM serves the walk, and the thread retires nothing until the walk ends. |
 | Scheduler free counts | The integer queues write through four banks. A group with two or more micro-ops for one queue can be cut while that queue's free entries sit unevenly in its banks. |
