@@ -667,6 +667,14 @@ reason ordering violation and refetches at that instruction's PC, while the
 other thread keeps renaming. A violation reported in cycle *t* kills in
 *t* + 2.
 
+Only the head instruction can hold a non-retryable micro-op that has left
+on an issue port (see Issue ports). When the load belongs to such an
+instruction and the micro-op has left by *t* + 1, that kill would repeat
+the access, so the thread ends in a machine check instead. No kill with
+reason ordering violation is sent and nothing of the instruction retires.
+The machine check kills in *t* + 3, and ``SYND`` logs ``ES_ORDER_NR`` with
+the ROB index of the named load.
+
 Store release
 -------------
 
@@ -983,8 +991,8 @@ machine check replaces a logged corrected error, so that after a check-stop
 logged ahead of a corrected error, and then the lowest-numbered unit. Every
 result error is logged, whether it is retried, rolled back or machine
 checked. The kind is machine check for the sources ``ES_COMMIT_MAP``,
-``ES_FREE_LIST``, ``ES_SHADOW``, ``ES_ROLLBACK_NR``, ``ES_UNKNOWN_TAG`` and
-``ES_HANG``, and for a result or entry error that a machine check ends at
+``ES_FREE_LIST``, ``ES_SHADOW``, ``ES_ROLLBACK_NR``, ``ES_UNKNOWN_TAG``,
+``ES_HANG`` and ``ES_ORDER_NR``, and for a result or entry error that a machine check ends at
 the head (a third result failure, a result error in an instruction that
 holds a non-retryable micro-op, or an entry parity error in a head row that
 holds one). Such a head
@@ -1059,6 +1067,11 @@ The index field of ``SYND`` names the failing entry as follows.
    * - Second hang at the same head micro-op
      - ``ES_HANG``, logged by ``wb_commit``
      - ``{row, lane}`` of the head, thread known
+   * - Ordering violation in an instruction whose non-retryable micro-op
+       has left on an issue port
+     - ``ES_ORDER_NR``
+     - ROB index ``{row, lane}`` of the load that the report names,
+       thread known
 
 A replay is a cycle in which a speculative load reports a miss or a bank
 conflict or has its own packet cancelled, however many micro-ops it

@@ -34,6 +34,10 @@ module wb_commit_trap
     input  rob_idx_t [NUM_HEAD_PORTS-1:0] i_iss_rob,
     output logic     [   NUM_THREADS-1:0] o_head_stop,
 
+    // non-retryable micro-op that has left, for the ordering-violation check
+    output logic [NUM_THREADS-1:0] o_nr_left,
+    output seq_t [NUM_THREADS-1:0] o_nr_inst_seq,
+
     // head flushes, retry and escalation
     input  logic         [NUM_THREADS-1:0] i_head_flush,
     input  kill_reason_e [NUM_THREADS-1:0] i_head_flush_reason,
@@ -108,6 +112,8 @@ module wb_commit_trap
   logic         [NUM_THREADS-1:0][RETIRE_W-1:0] pkt_lanes;
   logic         [NUM_THREADS-1:0][RETIRE_W-1:0] pkt_keep;
   logic         [NUM_THREADS-1:0][RETIRE_W-1:0] seen_r;
+  logic         [NUM_THREADS-1:0][RETIRE_W-1:0] inst_lanes_r;
+  seq_t         [NUM_THREADS-1:0]               inst_seq_r;
   logic         [NUM_THREADS-1:0]               head_stop;
   logic         [NUM_THREADS-1:0][         2:0] head_stop_age_r;
   logic         [NUM_THREADS-1:0]               nr_quiet;
@@ -224,6 +230,39 @@ module wb_commit_trap
       end
     end
   end
+
+  // The ordering-violation lookup hides the head row in the cycle in which wb_recover checks
+  // its kill, so the check takes the head instruction's lanes and first micro-op as last shown.
+  // The non-retryable bits are read live, since the MMIO mark of a report in the cycle before
+  // shows only now.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      inst_lanes_r <= '0;
+      inst_seq_r   <= '0;
+    end else begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (i_retired[t] || i_first_killed[t]) begin
+          inst_lanes_r[t] <= '0;
+        end else if (i_head_any[t]) begin
+          inst_lanes_r[t] <= i_head_inst[t];
+          inst_seq_r[t]   <= i_first_uop[t].seq;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      logic [RETIRE_W-1:0] hidden_nr;
+      for (int l = 0; l < RETIRE_W; l++) begin
+        hidden_nr[l] = inst_lanes_r[t][l] && i_head[t][l].nonretry;
+      end
+      o_nr_left[t] = ((seen_r[t] | (pkt_lanes[t] & {RETIRE_W{i_window_empty[t]}})) & hidden_nr) !=
+          '0;
+    end
+  end
+
+  assign o_nr_inst_seq = inst_seq_r;
 
   // A pending head flush or interrupt takes the head match away from the schedulers. An
   // unissued non-retryable head is flushed or interrupted only when the stop was also up in

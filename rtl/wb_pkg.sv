@@ -221,7 +221,8 @@ package wb_pkg;
     ES_ROB = 4'd9,
     ES_ROLLBACK_NR = 4'd10,
     ES_UNKNOWN_TAG = 4'd11,
-    ES_HANG = 4'd12
+    ES_HANG = 4'd12,
+    ES_ORDER_NR = 4'd13
   } err_src_e;
 
   // RISC-V exception causes used by the engine itself

@@ -283,7 +283,9 @@ module wb_ras
   // report sets overflow. A clear and a report in the same cycle leave the
   // new report logged.
   function automatic logic mcheck_src(err_src_e src);
-    return src inside {ES_COMMIT_MAP, ES_FREE_LIST, ES_SHADOW, ES_ROLLBACK_NR, ES_UNKNOWN_TAG, ES_HANG};
+    return src inside {
+      ES_COMMIT_MAP, ES_FREE_LIST, ES_SHADOW, ES_ROLLBACK_NR, ES_UNKNOWN_TAG, ES_HANG, ES_ORDER_NR
+    };
   endfunction
 
   always_comb begin

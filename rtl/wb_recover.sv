@@ -11,6 +11,8 @@ module wb_recover
     input  uop_ref_t                       i_ordv,
     input  logic         [   RENAME_W-1:0] i_ordv_end,
     input  vaddr_t       [   RENAME_W-1:0] i_ordv_pc,
+    input  logic         [NUM_THREADS-1:0] i_nr_left,
+    input  seq_t         [NUM_THREADS-1:0] i_nr_inst_seq,
     input  logic         [NUM_THREADS-1:0] i_flush_req,
     input  seq_t         [NUM_THREADS-1:0] i_flush_seq,
     input  kill_reason_e [NUM_THREADS-1:0] i_flush_reason,
@@ -172,6 +174,9 @@ module wb_recover
 
   // ordering violations
   logic          [NUM_THREADS-1:0] ordv_live;
+  logic          [NUM_THREADS-1:0] ordv_nr;
+  logic          [NUM_THREADS-1:0] ordv_mc_r;
+  rob_idx_t                        ordv_mc_idx_r;
   logic          [     LANE_W-1:0] ordv_first;
   rec_event_t    [NUM_THREADS-1:0] ev_ordv;
   logic          [NUM_THREADS-1:0] ordv_pc_r;
@@ -183,7 +188,7 @@ module wb_recover
   // starts at lane 0
   // verilator lint_off UNUSEDSIGNAL
   logic                            unread_inputs;
-  assign unread_inputs = (^ordv_r.rob) ^ (^i_br.rob) ^ (^i_walk_seq[LANE_W-1:0]);
+  assign unread_inputs = (^i_br.rob) ^ (^i_walk_seq[LANE_W-1:0]);
   // verilator lint_on UNUSEDSIGNAL
 
   // current kill point of each thread
@@ -247,7 +252,7 @@ module wb_recover
         case_ok[e] = req && !ckstop_r[t] && (!rb_act_r[t] || before_rb);
       end
       rb_req_seq[t] = case_seq[i_esc_req[t]];
-      mc_req[t] = i_err_act[t].mcheck || i_mcheck_req[t] || nr_hit_r[t];
+      mc_req[t] = i_err_act[t].mcheck || i_mcheck_req[t] || nr_hit_r[t] || ordv_mc_r[t];
       mc_accept[t] = mc_req[t] && !ckstop_r[t];
       rb_accept[t] = case_ok[i_esc_req[t]] && !mc_req[t];
       rb_finish[t] = rb_act_r[t] && i_rb_done[t] && !rb_start_r[t] && !rb_accept[t] && !mc_req[t];
@@ -322,12 +327,16 @@ module wb_recover
     end
   end
 
-  // ordering violation, repaired by the walk and refetched at the load
+  // Ordering violation, repaired by the walk and refetched at the load. Its kill would also
+  // take a non-retryable micro-op of the load's instruction that has left, whose access cannot
+  // be repeated, so that case is a machine check instead.
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       ordv_live[t] = ordv_valid_r && (ordv_r.tid == tid_t'(t)) &&
           !(cur_act[t] && seq_killed(ordv_r.seq, cur_seq[t]));
-      ev_ordv[t].valid = ordv_live[t];
+      ordv_nr[t] = ordv_live[t] && i_nr_left[t] &&
+          ({ordv_r.seq[SEQ_W-1:LANE_W], ordv_first} == i_nr_inst_seq[t]);
+      ev_ordv[t].valid = ordv_live[t] && !ordv_nr[t];
       ev_ordv[t].seq = {ordv_r.seq[SEQ_W-1:LANE_W], ordv_first};
       ev_ordv[t].kind = RK_ROB_WALK;
       ev_ordv[t].reason = KR_ORDER;
@@ -585,6 +594,7 @@ module wb_recover
       ckstop_r   <= '0;
       mc_kill_r  <= '0;
       nr_hit_r   <= '0;
+      ordv_mc_r  <= '0;
       inst_ext_r <= '0;
     end else begin
       for (int t = 0; t < NUM_THREADS; t++) begin
@@ -594,6 +604,7 @@ module wb_recover
         rb_fin_r[t] <= rb_finish[t];
         mc_kill_r[t] <= mc_accept[t];
         nr_hit_r[t] <= rb_start_r[t] && i_rb_nonretry[t] && !mc_accept[t];
+        ordv_mc_r[t] <= ordv_nr[t] && !mc_accept[t];
         inst_ext_r[t] <= rb_start_r[t] && seq_older(
             i_rb_inst_seq[t], rb_seq_r[t]
         ) && !mc_accept[t] && !rb_accept[t];
@@ -621,9 +632,13 @@ module wb_recover
         rb_pc_r[t] <= i_rb_pc[t];
       end
     end
+    if (ordv_valid_r) begin
+      ordv_mc_idx_r <= ordv_r.rob;
+    end
   end
 
-  // a rollback that reaches a retired non-retryable micro-op
+  // a rollback that reaches a retired non-retryable micro-op, or an ordering violation that
+  // meets one that has left
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       err_r <= '0;
@@ -634,6 +649,12 @@ module wb_recover
           err_r.valid <= 1'b1;
           err_r.src <= ES_ROLLBACK_NR;
           err_r.index <= 8'(rb_seq_r[t]);
+          err_r.tid_known <= 1'b1;
+          err_r.tid <= tid_t'(t);
+        end else if (ordv_mc_r[t]) begin
+          err_r.valid <= 1'b1;
+          err_r.src <= ES_ORDER_NR;
+          err_r.index <= 8'(ordv_mc_idx_r);
           err_r.tid_known <= 1'b1;
           err_r.tid <= tid_t'(t);
         end
@@ -652,7 +673,7 @@ module wb_recover
   // the machine checks that do not come from the head, for the room check of retire
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      o_mcheck_early[t] = (i_err_act[t].mcheck || nr_hit_r[t]) && !ckstop_r[t];
+      o_mcheck_early[t] = (i_err_act[t].mcheck || nr_hit_r[t] || ordv_mc_r[t]) && !ckstop_r[t];
     end
   end
   assign o_ckstop_entry = mc_kill_r;
@@ -661,7 +682,8 @@ module wb_recover
   assign o_err = err_r;
   assign o_evt_rollback = rb_new_r;
   assign o_rename_block = walk_act_r | ckpt_copy_r | idle_block | rb_act_r | rb_fin_r | ckstop_r;
-  assign o_retire_block = rb_act_r | rb_fin_r | ckstop_r | {NUM_THREADS{i_err_pending}};
+  // the head is hidden in the cycle of the violation's check and held in the next
+  assign o_retire_block = rb_act_r | rb_fin_r | ckstop_r | ordv_mc_r | {NUM_THREADS{i_err_pending}};
 
   // valid stays low in the reset cycle, as the port contract requires; the
   // pc of an ordering-violation kill comes straight from the pc array read
@@ -758,6 +780,10 @@ module wb_recover
     )) && (o_kill_ext[t].pc == $past(
         i_br.target
     )));
+
+    a_ordv_nr_mcheck :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        ordv_nr[t] && !mc_accept[t] |=> mc_accept[t]);
 
     a_ordv_taken :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -195,6 +195,8 @@ module wb_top
   kill_reason_e [NUM_THREADS-1:0]                                 flush_reason;
   logic         [NUM_THREADS-1:0]                                 flush_taken;
   seq_t         [NUM_THREADS-1:0]                                 head_seq;
+  logic         [NUM_THREADS-1:0]                                 nr_left;
+  seq_t         [NUM_THREADS-1:0]                                 nr_inst_seq;
   logic         [NUM_THREADS-1:0]                                 window_empty;
   logic         [NUM_THREADS-1:0]                                 err_hold;
   logic                                                           err_hold_any;
@@ -724,6 +726,8 @@ module wb_top
       .i_iss_valid        (head_iss_valid),
       .i_iss_tid          (head_iss_tid),
       .i_iss_rob          (head_iss_rob),
+      .o_nr_left          (nr_left),
+      .o_nr_inst_seq      (nr_inst_seq),
       .i_irq              (i_irq),
       .i_irq_cause        (i_irq_cause),
       .o_trap_valid       (trap_valid),
@@ -836,6 +840,8 @@ module wb_top
       .i_ordv            (i_lsu_ordv),
       .i_ordv_end        (ordv_end),
       .i_ordv_pc         (ordv_pc),
+      .i_nr_left         (nr_left),
+      .i_nr_inst_seq     (nr_inst_seq),
       .i_flush_req       (flush_req),
       .i_flush_seq       (flush_seq),
       .i_flush_reason    (flush_reason),

@@ -90,6 +90,7 @@
 #define WB_ERR_ROLLBACK_NR      10u
 #define WB_ERR_UNKNOWN_TAG      11u
 #define WB_ERR_HANG             12u
+#define WB_ERR_ORDER_NR         13u
 
 /* SYND kind field */
 #define WB_SYND_KIND_CORRECTED  0u
