@@ -1128,6 +1128,23 @@ and the store it passed can both be done by *t* + 1, so the reorder buffer
 does not show the thread's head in that cycle and nothing of the thread
 retires before the kill.
 
+The kill would also take a non-retryable micro-op of the load's instruction
+that has left on an issue port, and only the head instruction can hold one.
+Because the head row is hidden in *t* + 1, ``wb_commit_trap`` keeps the head
+instruction's lanes and first sequence number from the last cycle in which
+the row was shown, and tells ``wb_recover`` whether one of those lanes is
+non-retryable and has left, counting the packets of *t* + 1. The
+non-retryable bits are read live, since the MMIO mark of a first report in
+*t* shows only from *t* + 1. When the first killed micro-op of the violation
+is the kept first micro-op, ``wb_recover`` drops the violation and
+registers a machine check request (``ES_ORDER_NR``). The request blocks
+retire in *t* + 2, where the head is shown again, and the machine check
+kills in *t* + 3. While a reorder-buffer walk holds the row read, the
+decode part of the live bit comes from the walked row. Only an MMIO load
+can meet a violation inside its own instruction, and its mark is a flop
+indexed by the head row, so the walked row can add a machine check but not
+lose one.
+
 The retire port of the PC array is busy in every cycle, so the reorder
 buffer keeps a second copy of the PC array, written with the first. The
 ALU/BR port reads it in its select cycle and the ordering-violation lookup

@@ -172,6 +172,7 @@ Per-unit figures are in `doc/physical.rst`.
 | Failing tests | `dv/tests/known_failures.txt` lists no run at present. |
 | Thread select of a thread over its scheduler cap | A thread over its scheduler cap that presents only micro-ops that take no entry (NOPs) is not eligible at thread select, so the starvation guard does not count it and the other thread can win every pick (design review row 119). |
 | Machine check before any retire | With nothing retired, the machine-check trap has no last retired micro-op to name, and its PC is not specified (design review row 120). |
-| First MMIO issue under a hidden head row | A first MMIO issue at the head with the window empty that leaves while a walk or an ordering-violation lookup holds the head row's read port counts as issued, because the lane's mark cannot be read in that cycle. A rollback of both threads then ends the thread in a machine check although the access was not performed, and a rebuild, hang flush or interrupt waits for the instruction's retire instead of the four-cycle stop. |
+| First MMIO issue under a hidden head row | A first MMIO issue at the head with the window empty that leaves while a walk or an ordering-violation lookup holds the head row's read port counts as issued, because the lane's mark cannot be read in that cycle. A rollback of both threads, or an ordering violation inside the instruction, then ends the thread in a machine check although the access was not performed, and a rebuild, hang flush or interrupt waits for the instruction's retire instead of the four-cycle stop. |
+| Ordering violation during a walk | The check of an ordering violation against a non-retryable micro-op that has left reads the head row's non-retryable bits live. While a reorder-buffer walk of the thread holds the row read, the decode part of those bits comes from the walked row, so a violation inside the head instruction can end in a machine check that a refetch would have served. It cannot lose one, because the MMIO mark is a flop of the head row. |
 | Interrupt behind a non-retryable micro-op | An interrupt waits for a non-retryable micro-op that has issued to complete and retire with its instruction, for an MMIO load as long as the LSU takes. |
 | A group of no-issue lanes only | It still takes a reorder-buffer row, and a no-issue branch still takes a checkpoint. |
