@@ -1130,20 +1130,24 @@ retires before the kill.
 
 The kill would also take a non-retryable micro-op of the load's instruction
 that has left on an issue port, and only the head instruction can hold one.
-Because the head row is hidden in *t* + 1, ``wb_commit_trap`` keeps the head
-instruction's lanes and first sequence number from the last cycle in which
-the row was shown, and tells ``wb_recover`` whether one of those lanes is
-non-retryable and has left, counting the packets of *t* + 1. The
-non-retryable bits are read live, since the MMIO mark of a first report in
-*t* shows only from *t* + 1. When the first killed micro-op of the violation
-is the kept first micro-op, ``wb_recover`` drops the violation and
-registers a machine check request (``ES_ORDER_NR``). The request blocks
-retire in *t* + 2, where the head is shown again, and the machine check
-kills in *t* + 3. While a reorder-buffer walk holds the row read, the
-decode part of the live bit comes from the walked row. Only an MMIO load
-can meet a violation inside its own instruction, and its mark is a flop
-indexed by the head row, so the walked row can add a machine check but not
-lose one.
+The head row can be hidden from before the access until the check (by a
+walk, or by earlier violations of the thread), so the check does not use
+the head instruction's lanes. ``wb_commit_trap`` gives ``wb_recover`` the
+head row and its lanes that are non-retryable and have left, from the kept
+lanes and the packets of *t* + 1, with the non-retryable bits read while the
+row is hidden. ``wb_recover`` takes the lanes of the load's instruction from
+the ``inst_end`` flags of the lookup. When the load's row is the head row
+and one of those lanes has left, it drops the violation and registers a
+machine check request (``ES_ORDER_NR``). The request blocks retire in
+*t* + 2, where the head is shown again, and the machine check kills in
+*t* + 3. The MMIO mark at the head is a flop, which is valid while the row is
+hidden, so no access is missed. While a walk holds the row read, the decode
+part of the non-retryable bit comes from the walked row and can add a machine
+check.
+
+The kept lanes are cleared when the head moves to another row, as well as
+at retire and at a kill of the head, because a kill that empties the head
+row while it is hidden is not seen as a kill of the head.
 
 The retire port of the PC array is busy in every cycle, so the reorder
 buffer keeps a second copy of the PC array, written with the first. The

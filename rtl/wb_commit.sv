@@ -70,13 +70,13 @@ module wb_commit
     input  logic         [NUM_THREADS-1:0] i_flush_taken,
 
     // execute-at-head
-    output seq_t     [   NUM_THREADS-1:0] o_head_seq,
-    output logic     [   NUM_THREADS-1:0] o_window_empty,
-    input  logic     [NUM_HEAD_PORTS-1:0] i_iss_valid,
-    input  tid_t     [NUM_HEAD_PORTS-1:0] i_iss_tid,
-    input  rob_idx_t [NUM_HEAD_PORTS-1:0] i_iss_rob,
-    output logic     [   NUM_THREADS-1:0] o_nr_left,
-    output seq_t     [   NUM_THREADS-1:0] o_nr_inst_seq,
+    output seq_t     [   NUM_THREADS-1:0]               o_head_seq,
+    output logic     [   NUM_THREADS-1:0]               o_window_empty,
+    input  logic     [NUM_HEAD_PORTS-1:0]               i_iss_valid,
+    input  tid_t     [NUM_HEAD_PORTS-1:0]               i_iss_tid,
+    input  rob_idx_t [NUM_HEAD_PORTS-1:0]               i_iss_rob,
+    output logic     [   NUM_THREADS-1:0][RETIRE_W-1:0] o_nr_lanes,
+    output rob_row_t [   NUM_THREADS-1:0]               o_nr_row,
 
     // interrupts and trap hand-off
     input  logic   [NUM_THREADS-1:0] i_irq,
@@ -339,8 +339,8 @@ module wb_commit
       .i_iss_tid          (i_iss_tid),
       .i_iss_rob          (i_iss_rob),
       .o_head_stop        (head_stop),
-      .o_nr_left          (o_nr_left),
-      .o_nr_inst_seq      (o_nr_inst_seq),
+      .o_nr_lanes         (o_nr_lanes),
+      .o_nr_row           (o_nr_row),
       .i_head_flush       (i_head_flush),
       .i_head_flush_reason(i_head_flush_reason),
       .i_flush_taken      (i_flush_taken),

@@ -34,9 +34,9 @@ module wb_commit_trap
     input  rob_idx_t [NUM_HEAD_PORTS-1:0] i_iss_rob,
     output logic     [   NUM_THREADS-1:0] o_head_stop,
 
-    // non-retryable micro-op that has left, for the ordering-violation check
-    output logic [NUM_THREADS-1:0] o_nr_left,
-    output seq_t [NUM_THREADS-1:0] o_nr_inst_seq,
+    // head-row lanes whose non-retryable micro-op has left, for the ordering-violation check
+    output logic     [NUM_THREADS-1:0][RETIRE_W-1:0] o_nr_lanes,
+    output rob_row_t [NUM_THREADS-1:0]               o_nr_row,
 
     // head flushes, retry and escalation
     input  logic         [NUM_THREADS-1:0] i_head_flush,
@@ -112,8 +112,7 @@ module wb_commit_trap
   logic         [NUM_THREADS-1:0][RETIRE_W-1:0] pkt_lanes;
   logic         [NUM_THREADS-1:0][RETIRE_W-1:0] pkt_keep;
   logic         [NUM_THREADS-1:0][RETIRE_W-1:0] seen_r;
-  logic         [NUM_THREADS-1:0][RETIRE_W-1:0] inst_lanes_r;
-  seq_t         [NUM_THREADS-1:0]               inst_seq_r;
+  rob_row_t     [NUM_THREADS-1:0]               seen_row_r;
   logic         [NUM_THREADS-1:0]               head_stop;
   logic         [NUM_THREADS-1:0][         2:0] head_stop_age_r;
   logic         [NUM_THREADS-1:0]               nr_quiet;
@@ -218,51 +217,37 @@ module wb_commit_trap
     end
   end
 
+  // The kept lanes are also dropped when the head moves to another row, because a kill that
+  // empties the row while it is hidden is not seen as a kill of the head.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       seen_r <= '0;
+      seen_row_r <= '0;
       head_stop_age_r <= '0;
     end else begin
       for (int t = 0; t < NUM_THREADS; t++) begin
         seen_r[t] <= (i_retired[t] || i_first_killed[t]) ? '0 :
-            (seen_r[t] | (pkt_lanes[t] & pkt_keep[t]));
+            (((i_head_row[t] == seen_row_r[t]) ? seen_r[t] : '0) | (pkt_lanes[t] & pkt_keep[t]));
+        seen_row_r[t] <= i_head_row[t];
         head_stop_age_r[t] <= {head_stop_age_r[t][1:0] & {2{head_stop[t]}}, head_stop[t]};
       end
     end
   end
 
-  // The ordering-violation lookup hides the head row in the cycle in which wb_recover checks
-  // its kill, so the check takes the head instruction's lanes and first micro-op as last shown.
-  // The non-retryable bits are read live, since the MMIO mark of a report in the cycle before
-  // shows only now.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      inst_lanes_r <= '0;
-      inst_seq_r   <= '0;
-    end else begin
-      for (int t = 0; t < NUM_THREADS; t++) begin
-        if (i_retired[t] || i_first_killed[t]) begin
-          inst_lanes_r[t] <= '0;
-        end else if (i_head_any[t]) begin
-          inst_lanes_r[t] <= i_head_inst[t];
-          inst_seq_r[t]   <= i_first_uop[t].seq;
-        end
-      end
-    end
-  end
-
+  // The ordering-violation lookup hides the head row in the cycle of its check, and a walk can
+  // hide it from before the access, so the check takes the kept lanes and this cycle's packets
+  // without the head instruction's lanes. The non-retryable bits are read with the row hidden,
+  // which holds for the MMIO mark, a flop of the head row.
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      logic [RETIRE_W-1:0] hidden_nr;
       for (int l = 0; l < RETIRE_W; l++) begin
-        hidden_nr[l] = inst_lanes_r[t][l] && i_head[t][l].nonretry;
+        o_nr_lanes[t][l] = (seen_r[t][l] || (pkt_lanes[t][l] && i_window_empty[t])) &&
+            i_head[t][l].nonretry;
       end
-      o_nr_left[t] = ((seen_r[t] | (pkt_lanes[t] & {RETIRE_W{i_window_empty[t]}})) & hidden_nr) !=
-          '0;
     end
   end
 
-  assign o_nr_inst_seq = inst_seq_r;
+  assign o_nr_row = i_head_row;
 
   // A pending head flush or interrupt takes the head match away from the schedulers. An
   // unissued non-retryable head is flushed or interrupted only when the stop was also up in

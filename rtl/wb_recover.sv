@@ -5,18 +5,18 @@ module wb_recover
     input logic i_rst_n,
 
     // events
-    input  logic                           i_br_valid,
-    input  br_rsl_t                        i_br,
-    input  logic                           i_ordv_valid,
-    input  uop_ref_t                       i_ordv,
-    input  logic         [   RENAME_W-1:0] i_ordv_end,
-    input  vaddr_t       [   RENAME_W-1:0] i_ordv_pc,
-    input  logic         [NUM_THREADS-1:0] i_nr_left,
-    input  seq_t         [NUM_THREADS-1:0] i_nr_inst_seq,
-    input  logic         [NUM_THREADS-1:0] i_flush_req,
-    input  seq_t         [NUM_THREADS-1:0] i_flush_seq,
-    input  kill_reason_e [NUM_THREADS-1:0] i_flush_reason,
-    output logic         [NUM_THREADS-1:0] o_flush_taken,
+    input  logic                                         i_br_valid,
+    input  br_rsl_t                                      i_br,
+    input  logic                                         i_ordv_valid,
+    input  uop_ref_t                                     i_ordv,
+    input  logic         [   RENAME_W-1:0]               i_ordv_end,
+    input  vaddr_t       [   RENAME_W-1:0]               i_ordv_pc,
+    input  logic         [NUM_THREADS-1:0][RETIRE_W-1:0] i_nr_lanes,
+    input  rob_row_t     [NUM_THREADS-1:0]               i_nr_row,
+    input  logic         [NUM_THREADS-1:0]               i_flush_req,
+    input  seq_t         [NUM_THREADS-1:0]               i_flush_seq,
+    input  kill_reason_e [NUM_THREADS-1:0]               i_flush_reason,
+    output logic         [NUM_THREADS-1:0]               o_flush_taken,
 
     // checkpoints
     input  ckpt_mask_t [NUM_THREADS-1:0]               i_ckpt_valid,
@@ -178,6 +178,7 @@ module wb_recover
   logic          [NUM_THREADS-1:0] ordv_mc_r;
   rob_idx_t                        ordv_mc_idx_r;
   logic          [     LANE_W-1:0] ordv_first;
+  logic          [   RENAME_W-1:0] ordv_lanes;
   rec_event_t    [NUM_THREADS-1:0] ev_ordv;
   logic          [NUM_THREADS-1:0] ordv_pc_r;
   logic          [     LANE_W-1:0] ordv_lane_r;
@@ -317,13 +318,19 @@ module wb_recover
     ordv_r <= i_ordv;
   end
 
-  // first micro-op of the load's instruction, which never spans rows
+  // first micro-op and lanes of the load's instruction, which never spans rows
   always_comb begin
+    logic in_inst;
     ordv_first = '0;
     for (int l = 0; l < RENAME_W - 1; l++) begin
       if ((LANE_W'(l) < ordv_r.seq[LANE_W-1:0]) && i_ordv_end[l]) begin
         ordv_first = LANE_W'(l + 1);
       end
+    end
+    in_inst = 1'b1;
+    for (int l = 0; l < RENAME_W; l++) begin
+      ordv_lanes[l] = in_inst && (LANE_W'(l) >= ordv_first);
+      in_inst = in_inst && !((LANE_W'(l) >= ordv_first) && i_ordv_end[l]);
     end
   end
 
@@ -334,8 +341,8 @@ module wb_recover
     for (int t = 0; t < NUM_THREADS; t++) begin
       ordv_live[t] = ordv_valid_r && (ordv_r.tid == tid_t'(t)) &&
           !(cur_act[t] && seq_killed(ordv_r.seq, cur_seq[t]));
-      ordv_nr[t] = ordv_live[t] && i_nr_left[t] &&
-          ({ordv_r.seq[SEQ_W-1:LANE_W], ordv_first} == i_nr_inst_seq[t]);
+      ordv_nr[t] = ordv_live[t] && (ordv_r.rob[ROB_IDX_W-1:LANE_W] == i_nr_row[t]) &&
+          ((i_nr_lanes[t] & ordv_lanes) != '0);
       ev_ordv[t].valid = ordv_live[t] && !ordv_nr[t];
       ev_ordv[t].seq = {ordv_r.seq[SEQ_W-1:LANE_W], ordv_first};
       ev_ordv[t].kind = RK_ROB_WALK;

@@ -195,8 +195,8 @@ module wb_top
   kill_reason_e [NUM_THREADS-1:0]                                 flush_reason;
   logic         [NUM_THREADS-1:0]                                 flush_taken;
   seq_t         [NUM_THREADS-1:0]                                 head_seq;
-  logic         [NUM_THREADS-1:0]                                 nr_left;
-  seq_t         [NUM_THREADS-1:0]                                 nr_inst_seq;
+  logic         [NUM_THREADS-1:0][   RETIRE_W-1:0]                nr_lanes;
+  rob_row_t     [NUM_THREADS-1:0]                                 nr_row;
   logic         [NUM_THREADS-1:0]                                 window_empty;
   logic         [NUM_THREADS-1:0]                                 err_hold;
   logic                                                           err_hold_any;
@@ -726,8 +726,8 @@ module wb_top
       .i_iss_valid        (head_iss_valid),
       .i_iss_tid          (head_iss_tid),
       .i_iss_rob          (head_iss_rob),
-      .o_nr_left          (nr_left),
-      .o_nr_inst_seq      (nr_inst_seq),
+      .o_nr_lanes         (nr_lanes),
+      .o_nr_row           (nr_row),
       .i_irq              (i_irq),
       .i_irq_cause        (i_irq_cause),
       .o_trap_valid       (trap_valid),
@@ -840,8 +840,8 @@ module wb_top
       .i_ordv            (i_lsu_ordv),
       .i_ordv_end        (ordv_end),
       .i_ordv_pc         (ordv_pc),
-      .i_nr_left         (nr_left),
-      .i_nr_inst_seq     (nr_inst_seq),
+      .i_nr_lanes        (nr_lanes),
+      .i_nr_row          (nr_row),
       .i_flush_req       (flush_req),
       .i_flush_seq       (flush_seq),
       .i_flush_reason    (flush_reason),
