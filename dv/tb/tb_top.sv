@@ -1675,6 +1675,7 @@ module tb_top;
   `include "tests_boundary.svh"
   `include "tests_mmio_inst.svh"
   `include "tests_probe_nr.svh"
+  `include "tests_probe_ordv.svh"
   `include "tests_mmio_rb.svh"
   `include "tests_mmio_first.svh"
   `include "tests_limits.svh"
@@ -2154,6 +2155,8 @@ module tb_top;
       "probe_nr_second_issue_irq": test_probe_nr_second_issue_irq();
       "probe_nr_exc_race": test_probe_nr_exc_race();
       "probe_nr_quiet_wait": test_probe_nr_quiet_wait();
+      "probe_ordv_second_issue": test_probe_ordv_second_issue();
+      "probe_ordv_walk_hidden": test_probe_ordv_walk_hidden();
       "mmio_rollback": test_mmio_rollback();
       "mmio_first_kill": test_mmio_first_kill();
       "spec_return": test_spec_return();
