@@ -1612,3 +1612,24 @@ Rows 119 and 120 are open.
        glue beside the scheduler write ports adds the table read.
      - ``smoke``, ``spec_return``, ``rand_mix`` (full, reduced),
        ``t1_two``, layout of ``wb_dispatch``
+   * - 131
+     - An MMIO load at the head of an instruction that also holds a store
+       and a younger load of the same doubleword is performed at its second
+       issue. The store's data half then executes after the younger load,
+       and the ordering violation killed the thread from the first
+       micro-op of the instruction and refetched it, so the access was
+       performed a second time. The check of the violation against the
+       kept head instruction also missed the access when the head row had
+       been hidden, by a walk or by earlier violations, since the
+       instruction reached the head.
+     - critical
+     - A violation whose instruction holds a non-retryable micro-op that
+       has left by the cycle after the report is a machine check
+       (``ES_ORDER_NR``) a cycle later, with retire held in between. The
+       check uses the kept lanes of the head row and the MMIO marks, which
+       are valid while the row is hidden. Every other kill was checked
+       against such a micro-op: a mispredict kills after its branch, which
+       ends its instruction, head flushes and interrupts wait for or stop
+       at such an instruction, and rollbacks need a window that is not
+       empty.
+     - TESTS_131

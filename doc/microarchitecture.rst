@@ -1132,10 +1132,10 @@ The kill would also take a non-retryable micro-op of the load's instruction
 that has left on an issue port, and only the head instruction can hold one.
 The head row can be hidden from before the access until the check (by a
 walk, or by earlier violations of the thread), so the check does not use
-the head instruction's lanes. ``wb_commit_trap`` gives ``wb_recover`` the
-head row and its lanes that are non-retryable and have left, from the kept
-lanes and the packets of *t* + 1, with the non-retryable bits read while the
-row is hidden. ``wb_recover`` takes the lanes of the load's instruction from
+the head instruction's lanes. The glue of ``wb_top`` gives ``wb_recover``
+the lanes of the head row that are non-retryable and have left, from the
+lanes that ``wb_commit_trap`` keeps and the packets of *t* + 1, with the
+non-retryable bits read while the row is hidden. ``wb_recover`` takes the lanes of the load's instruction from
 the ``inst_end`` flags of the lookup. When the load's row is the head row
 and one of those lanes has left, it drops the violation and registers a
 machine check request (``ES_ORDER_NR``). The request blocks retire in

@@ -75,8 +75,7 @@ module wb_commit
     input  logic     [NUM_HEAD_PORTS-1:0]               i_iss_valid,
     input  tid_t     [NUM_HEAD_PORTS-1:0]               i_iss_tid,
     input  rob_idx_t [NUM_HEAD_PORTS-1:0]               i_iss_rob,
-    output logic     [   NUM_THREADS-1:0][RETIRE_W-1:0] o_nr_lanes,
-    output rob_row_t [   NUM_THREADS-1:0]               o_nr_row,
+    output logic     [   NUM_THREADS-1:0][RETIRE_W-1:0] o_nr_seen,
 
     // interrupts and trap hand-off
     input  logic   [NUM_THREADS-1:0] i_irq,
@@ -339,8 +338,7 @@ module wb_commit
       .i_iss_tid          (i_iss_tid),
       .i_iss_rob          (i_iss_rob),
       .o_head_stop        (head_stop),
-      .o_nr_lanes         (o_nr_lanes),
-      .o_nr_row           (o_nr_row),
+      .o_nr_seen          (o_nr_seen),
       .i_head_flush       (i_head_flush),
       .i_head_flush_reason(i_head_flush_reason),
       .i_flush_taken      (i_flush_taken),

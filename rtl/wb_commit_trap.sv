@@ -34,9 +34,8 @@ module wb_commit_trap
     input  rob_idx_t [NUM_HEAD_PORTS-1:0] i_iss_rob,
     output logic     [   NUM_THREADS-1:0] o_head_stop,
 
-    // head-row lanes whose non-retryable micro-op has left, for the ordering-violation check
-    output logic     [NUM_THREADS-1:0][RETIRE_W-1:0] o_nr_lanes,
-    output rob_row_t [NUM_THREADS-1:0]               o_nr_row,
+    // lanes kept for the ordering-violation check
+    output logic [NUM_THREADS-1:0][RETIRE_W-1:0] o_nr_seen,
 
     // head flushes, retry and escalation
     input  logic         [NUM_THREADS-1:0] i_head_flush,
@@ -234,20 +233,7 @@ module wb_commit_trap
     end
   end
 
-  // The ordering-violation lookup hides the head row in the cycle of its check, and a walk can
-  // hide it from before the access, so the check takes the kept lanes and this cycle's packets
-  // without the head instruction's lanes. The non-retryable bits are read with the row hidden,
-  // which holds for the MMIO mark, a flop of the head row.
-  always_comb begin
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      for (int l = 0; l < RETIRE_W; l++) begin
-        o_nr_lanes[t][l] = (seen_r[t][l] || (pkt_lanes[t][l] && i_window_empty[t])) &&
-            i_head[t][l].nonretry;
-      end
-    end
-  end
-
-  assign o_nr_row = i_head_row;
+  assign o_nr_seen = seen_r;
 
   // A pending head flush or interrupt takes the head match away from the schedulers. An
   // unissued non-retryable head is flushed or interrupted only when the stop was also up in

@@ -195,8 +195,8 @@ module wb_top
   kill_reason_e [NUM_THREADS-1:0]                                 flush_reason;
   logic         [NUM_THREADS-1:0]                                 flush_taken;
   seq_t         [NUM_THREADS-1:0]                                 head_seq;
+  logic         [NUM_THREADS-1:0][   RETIRE_W-1:0]                nr_seen;
   logic         [NUM_THREADS-1:0][   RETIRE_W-1:0]                nr_lanes;
-  rob_row_t     [NUM_THREADS-1:0]                                 nr_row;
   logic         [NUM_THREADS-1:0]                                 window_empty;
   logic         [NUM_THREADS-1:0]                                 err_hold;
   logic                                                           err_hold_any;
@@ -663,6 +663,27 @@ module wb_top
     end
   end
 
+  // Head-row lanes whose non-retryable micro-op has left, for the ordering-violation check.
+  // The check falls in a cycle that hides the head row, so the lanes kept by the commit trap
+  // and this cycle's packets are taken with the non-retryable bits of the hidden row, of which
+  // the MMIO mark is a flop. A packet of a lane already marked leaves only at the head with the
+  // window empty.
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      logic [RETIRE_W-1:0] packet_lanes;
+      packet_lanes = '0;
+      for (int h = 0; h < NUM_HEAD_PORTS; h++) begin
+        if (head_iss_valid[h] && (head_iss_tid[h] == tid_t'(t)) &&
+            (head_iss_rob[h][ROB_IDX_W-1:LANE_W] == head_row[t])) begin
+          packet_lanes[head_iss_rob[h][LANE_W-1:0]] = 1'b1;
+        end
+      end
+      for (int l = 0; l < RETIRE_W; l++) begin
+        nr_lanes[t][l] = (nr_seen[t][l] || packet_lanes[l]) && head[t][l].nonretry;
+      end
+    end
+  end
+
   // commit
   wb_commit #(
       .NUM_HEAD_PORTS(NUM_HEAD_PORTS)
@@ -726,8 +747,7 @@ module wb_top
       .i_iss_valid        (head_iss_valid),
       .i_iss_tid          (head_iss_tid),
       .i_iss_rob          (head_iss_rob),
-      .o_nr_lanes         (nr_lanes),
-      .o_nr_row           (nr_row),
+      .o_nr_seen          (nr_seen),
       .i_irq              (i_irq),
       .i_irq_cause        (i_irq_cause),
       .o_trap_valid       (trap_valid),
@@ -841,7 +861,7 @@ module wb_top
       .i_ordv_end        (ordv_end),
       .i_ordv_pc         (ordv_pc),
       .i_nr_lanes        (nr_lanes),
-      .i_nr_row          (nr_row),
+      .i_nr_row          (head_row),
       .i_flush_req       (flush_req),
       .i_flush_seq       (flush_seq),
       .i_flush_reason    (flush_reason),

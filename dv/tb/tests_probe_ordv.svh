@@ -87,7 +87,7 @@
         automatic bit left;
         foreach (pov_mmio_packets[j]) if (pov_mmio_packets[j] <= r.report + 1) packets++;
         left = packets >= 2;
-        if (pov_cyc == r.report + 1) pov_hidden.push_back(u_dut.u_commit.u_trap.inst_lanes_r[0] == '0);
+        if (pov_cyc == r.report + 1) pov_hidden.push_back(left);
         if (pov_cyc == r.report + 2) begin
           if (left) begin
             if (o_kill[0].valid && o_kill[0].reason == KR_ORDER) begin
@@ -345,7 +345,7 @@
     end
     pov_end(tag);
     hidden = (pov_hidden.size() > 0) && pov_hidden[0];
-    $display("%s: last retire %0d, first report of the instruction %0d, head instruction unknown at the decision %0d",
+    $display("%s: last retire %0d, first report of the instruction %0d, MMIO load left at that report %0d",
              tag, pov_last_retire, (pov_pending.size() > 0) ? pov_pending[0].report : -1, hidden);
   endtask
 
@@ -365,5 +365,5 @@
         any_hidden |= hidden;
       end
     end
-    env.check(any_hidden, "no case decided a report with the head instruction hidden since its last retire");
+    env.check(any_hidden, "no case in which the MMIO load had left before the report of its own instruction");
   endtask
