@@ -558,6 +558,29 @@ its reason.
        with ``ES_ROLLBACK_NR`` and nothing retired, any other must be
        flushed or rolled back and retire once, and the access must be
        performed exactly once.
+   * - ``ordv_nr_left``, ``ordv_nr_kill``, ``ordv_nr_sweep``
+     - full, one-thread, reduced
+     - Thread 0 alone with ``HANG`` at 0 runs ten load hits and then, at
+       0x100068, one instruction of an MMIO load into ``x2`` (0x4000_0100),
+       a store to 0x40 and a load. In ``ordv_nr_left`` the store takes its
+       data from ``x2`` and the LSU model names the load at 0x40 after the
+       fill, or the store takes its address from ``x2`` and the same report
+       is placed three cycles after the address half. Either must end in a
+       machine check three cycles after the report, at 0x100064 with the
+       kill at H + 1, with no ordering kill, nothing of the instruction
+       retired and ``SYND`` logging ``ES_ORDER_NR`` with the named load's
+       index. In ``ordv_nr_kill`` the report comes two cycles after the
+       first MMIO report, or names a load of the next instruction after the
+       access, and the ordinary ordering kill must follow two cycles after
+       the report with the refetch at that load's instruction.
+       ``ordv_nr_sweep`` places the report from 8 cycles before to 6 after
+       the second MMIO packet of an undisturbed run, each case from its own
+       reset. In these two tests the instruction's own load reads 0x48, so
+       the refetched instruction retires with the reference model's values.
+       A report in cycle *t* must give the machine check when the second
+       packet left by *t* + 1 and the ordering kill in *t* + 2 otherwise,
+       with no access performed before that kill. Every case must perform
+       the access exactly once.
    * - ``rand_mmio_inst``
      - full (seeds 1 and 2), one-thread, reduced
      - Random mix with instructions of two to four micro-ops that hold an
