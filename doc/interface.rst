@@ -673,7 +673,8 @@ instruction and the micro-op has left by *t* + 1, that kill would repeat
 the access, so the thread ends in a machine check instead. No kill with
 reason ordering violation is sent and nothing of the instruction retires.
 The machine check kills in *t* + 3, and ``SYND`` logs ``ES_ORDER_NR`` with
-the ROB index of the named load.
+the ROB index of the named load. ``CNT_MCHECK`` counts it, and ``CNT_CE``
+does not, because no error was reported.
 
 Store release
 -------------
