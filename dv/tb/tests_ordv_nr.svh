@@ -345,6 +345,7 @@
                 $sformatf("%s: SYND %h, expected a machine check of source %0d, index %h, thread 0",
                           tag, synd, ORDV_NR_SOURCE, ordv_nr_victim.rob));
       expect_cnt(12'h05C, "CNT_MCHECK", 1);
+      expect_cnt(12'h050, "CNT_CE", 0);
       return;
     end
 
