@@ -1681,6 +1681,7 @@ module tb_top;
   `include "tests_ordv_br.svh"
   `include "tests_rand_inst.svh"
   `include "tests_rand_mmio_err.svh"
+  `include "tests_rand_ordv_nr.svh"
   // these tests reach into engine state that a netlist does not keep
 `ifndef WB_GATE
   `include "tests_robpar.svh"
@@ -2165,6 +2166,7 @@ module tb_top;
       "rand_mmio_inst": test_rand_mmio_inst();
       "rand_ordv_br": test_rand_ordv_br();
       "rand_mmio_err": test_rand_mmio_err();
+      "rand_ordv_nr": test_rand_ordv_nr();
       default:
       if (name.len() > 3 && name.substr(0, 2) == "rv_") test_rv_prog(name.substr(3, name.len() - 1));
       else env.fail($sformatf("unknown test %s", name));

@@ -875,6 +875,9 @@ package wb_tb_pkg;
     int mmio_fault_pct;
     int ordv_br_w;
     int ordv_nockpt_pct;
+    int ordv_mmio_w;
+    int ordv_plain_pct;
+    int ordv_inner_pct;
 
     // A load from the fault page takes a page fault, which the cluster model raises on a hit
     // report. The LSU model therefore answers every such load with a hit.
@@ -1043,6 +1046,85 @@ package wb_tb_pkg;
       for (int k = $urandom_range(1, 3); k > 0; k--) rand_load(1'b0);
     endfunction
 
+    // one instruction of the listed micro-ops
+    function void add_uops(dec_uop_t uops[$]);
+      tb_inst_t inst;
+      inst.n = uops.size();
+      inst.hint = HINT_RANDOM;
+      inst.uop = '0;
+      foreach (uops[k]) inst.uop[k] = uops[k];
+      p.insts.push_back(inst);
+    endfunction
+
+    // a value that takes a while: a divide, a load that may miss, or three multiplies
+    function void slow_value(int rd);
+      case ($urandom_range(0, 2))
+        0: div(rd, rand_reg(), rand_reg(), logic'($urandom_range(0, 1)) ? OP_REMU : OP_DIVU);
+        1: ld(rd, 0, 512 + 8 * $urandom_range(0, 31));
+        default: begin
+          mul(rd, rand_reg(), rand_reg());
+          mul(rd, rd, rand_reg());
+          mul(rd, rd, rand_reg());
+        end
+      endcase
+    endfunction
+
+    // A store and a younger load of one doubleword share an instruction, mostly with an MMIO
+    // load, and the load passes the late store data.
+    //
+    // A store and load that are ready together meet again after the refetch, because the
+    // store takes a memory port one half at a time. With an older producer the load therefore
+    // takes its base from a multiply by zero, which holds it behind the refetched store. A
+    // producer inside the instruction repeats the race on every refetch, so the MMIO load
+    // comes first there, and its access ends the race in a machine check.
+    function void gen_ordv_mmio();
+      dec_uop_t mmio;
+      dec_uop_t store;
+      dec_uop_t load;
+      dec_uop_t zero;
+      dec_uop_t uops[$];
+      int late;
+      int base;
+      int slot;
+      int other;
+      late = rand_reg();
+      base = rand_reg_except(late, late);
+      slot = 512 + 8 * $urandom_range(0, 31);
+      mmio = mk(CL_LOAD, OP_LD, rand_reg_except(late, base), MMIO_REG, -1,
+                8 * $urandom_range(0, 3));
+      store = mk(CL_STORE, OP_SD, -1, 0, late, slot);
+      zero = mk(CL_MUL, OP_MUL, base, 0, 0, 0);
+      load = mk(CL_LOAD, OP_LD, rand_reg_except(late, base), base, -1, slot);
+      if ($urandom_range(0, 99) < ordv_plain_pct) begin
+        slow_value(late);
+        uops = {store, zero, load};
+      end else if ($urandom_range(0, 99) < ordv_inner_pct) begin
+        load.src[0].idx = '0;
+        case ($urandom_range(0, 2))
+          0: begin
+            mmio.dst.idx = areg_t'(late);
+            uops = {mmio, store, load};
+          end
+          1: uops = {mmio, mk(CL_DIV, OP_DIVU, late, rand_reg(), rand_reg(), 0), store, load};
+          default: begin
+            other = 512 + (slot + 8 * $urandom_range(1, 31)) % 256;
+            uops = {mmio, mk(CL_LOAD, OP_LD, late, 0, -1, other), store, load};
+          end
+        endcase
+      end else begin
+        slow_value(late);
+        case ($urandom_range(0, 2))
+          0: uops = {store, mmio, zero, load};
+          1: uops = {mmio, store, zero, load};
+          default: uops = {store, zero, load, mmio};
+        endcase
+      end
+      add_uops(uops);
+
+      // younger loads of the doubleword, which a violation names when the first is late
+      for (int k = $urandom_range(0, 2); k > 0; k--) ld(rand_reg(), 0, slot);
+    endfunction
+
     // integer mix of gen_random without loops, interleaved with memory and FP micro-ops
     function void gen_mixed(int n, gen_weights_t w, int ld_w, int st_w, int fence_w, int mmio_w,
                             int fp_w, bit close_loop = 1'b1);
@@ -1053,11 +1135,12 @@ package wb_tb_pkg;
       start = here();
       end_idx = start + n;
       total = w.alu + w.mul + w.div + w.br + w.multi + w.nop + w.csr + w.exc + ld_w + st_w +
-          fence_w + mmio_w + fp_w + mmio_inst_w + ordv_br_w;
+          fence_w + mmio_w + fp_w + mmio_inst_w + ordv_br_w + ordv_mmio_w;
       while (here() < end_idx) begin
         pick = $urandom_range(0, total - 1);
         if ((pick -= mmio_inst_w) < 0) gen_mmio_inst();
         else if ((pick -= ordv_br_w) < 0) gen_ordv_branch();
+        else if ((pick -= ordv_mmio_w) < 0) gen_ordv_mmio();
         else if ((pick -= ld_w) < 0) rand_load(FP_EN && fp_w > 0);
         else if ((pick -= st_w) < 0) rand_store(FP_EN && fp_w > 0);
         else if ((pick -= fence_w) < 0) fence();
