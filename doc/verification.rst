@@ -586,6 +586,30 @@ its reason.
        Packets within four cycles of the error, and a first MMIO issue at
        the head with the window empty, may end either way. Full seed 1
        met 21 such rollbacks by cluster error and 7 by payload error.
+   * - ``rand_ordv_nr``
+     - full (seeds 1 and 2), one-thread, reduced
+     - Random mix on every thread with instructions that hold a store and
+       a younger load of one doubleword, most of them also an MMIO load
+       before, between or after the pair. The store data comes late from
+       an older producer, from a divide or load inside the instruction, or
+       from the MMIO value. Loads miss at 15% and meet bank conflicts at
+       6% (10% on a first MMIO issue), with exceptions, CSR writes and
+       fences but no interrupts, for 15,000 cycles with a reset at every
+       check-stop. For a violation reported in cycle *t*, the monitor finds
+       the named load's instruction from the renamed lanes. When a packet
+       of its MMIO load left after the first MMIO report by *t* + 1, the
+       thread must take a machine check in *t* + 3 at H + 1, nothing of
+       the instruction may retire, and ``SYND`` must log ``ES_ORDER_NR``
+       with the load's ROB index. Otherwise the ordering kill must come in
+       *t* + 2 at the instruction's first micro-op and PC, unless an older
+       kill covers the load first. A packet in the cycle of the MMIO
+       report, a cancelled packet and a first issue at the head of an empty
+       window may end either way. No machine check or ordering kill may
+       come without its violation, no access may be performed twice or
+       killed except by a trap, and the reference model checks every
+       retire. Full seed 1 met 44 machine checks, 5 of them with the
+       packet in *t* or *t* + 1, and 123 ordering kills in instructions
+       with an MMIO load.
    * - ``spec_return``
      - full, reduced
      - Thread 0 alone, ``REPLAY`` at 0x0102, both memory ports issuing a
