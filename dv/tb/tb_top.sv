@@ -1683,6 +1683,7 @@ module tb_top;
   `include "tests_rand_inst.svh"
   `include "tests_rand_mmio_err.svh"
   `include "tests_ordv_nr.svh"
+  `include "tests_rand_ordv_nr.svh"
   // these tests reach into engine state that a netlist does not keep
 `ifndef WB_GATE
   `include "tests_robpar.svh"
@@ -2172,6 +2173,7 @@ module tb_top;
       "ordv_nr_left": test_ordv_nr_left();
       "ordv_nr_kill": test_ordv_nr_kill();
       "ordv_nr_sweep": test_ordv_nr_sweep();
+      "rand_ordv_nr": test_rand_ordv_nr();
       default:
       if (name.len() > 3 && name.substr(0, 2) == "rv_") test_rv_prog(name.substr(3, name.len() - 1));
       else env.fail($sformatf("unknown test %s", name));
