@@ -59,6 +59,7 @@ module wb_freelist_masks
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_thread
     ckpt_mask_t restore_sel;
     ckpt_mask_t start_sel;
+    ckpt_mask_t ckpt_bad;
     mask_t      restore_vec;
     word_par_t  restore_par;
     mask_t      clear_vec;
@@ -83,8 +84,15 @@ module wb_freelist_masks
       end
     end
 
-    // words are checked where they are released
-    assign restore_err[t] = (restore_sel != '0) && (word_parity(restore_vec) != restore_par);
+    // checkpoint masks are checked from their flops and the restore only picks
+    // a result, which keeps the parity tree off the path from the restore
+    // select to the error hold
+    for (genvar c = 0; c < NUM_CKPT; c++) begin : g_ckpt_chk
+      assign ckpt_bad[c] = word_parity(ckpt_r[t][c]) != ckpt_par_r[t][c];
+    end
+
+    // errors count where the words are released
+    assign restore_err[t] = (restore_sel & ckpt_bad) != '0;
     assign inflight_err[t] = i_inflight_release[t] && (word_parity(
         inflight_r[t]
     ) != inflight_par_r[t]);
@@ -237,6 +245,18 @@ module wb_freelist_masks
 
   a_live_after_restore_older :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) after_restore_ok);
+
+  // restore check on the selected mask
+  logic [NUM_THREADS-1:0] restore_err_view;
+
+  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_restore_view
+    assign restore_err_view[t] = (g_thread[t].restore_sel != '0) && (word_parity(
+        g_thread[t].restore_vec
+    ) != g_thread[t].restore_par);
+  end
+
+  a_restore_err_of_selected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) restore_err == restore_err_view);
 `endif
 
 endmodule
