@@ -1,7 +1,8 @@
 module wb_commit
   import wb_pkg::*;
 #(
-    parameter int NUM_HEAD_PORTS = 3
+    parameter  int NUM_HEAD_PORTS = 3,
+    localparam int HOLD_CASES     = 1 << NUM_THREADS
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -52,16 +53,15 @@ module wb_commit
     input  vaddr_t   [   RENAME_W-1:0]               i_pc_rd,
 
     // committed maps and shadow queues
-    output retire_map_t [   RETIRE_W-1:0]             o_retire_map,
-    output logic        [   RETIRE_W-1:0]             o_retire_cand,
-    input  logic        [NUM_DOMAINS-1:0][SHADOW_W:0] i_shadow_room,
-    input  logic        [NUM_DOMAINS-1:0]             i_shadow_held_ok,
-    output logic        [NUM_THREADS-1:0]             o_room_hold,
-    output seq_t        [NUM_THREADS-1:0]             o_retire_seq,
-    output seq_t        [NUM_THREADS-1:0]             o_harden_cur,
-    output seq_t        [NUM_THREADS-1:0]             o_harden_nxt,
-    output seq_t        [NUM_THREADS-1:0]             o_harden_ahead,
-    output logic        [NUM_THREADS-1:0]             o_harden_hold,
+    output retire_map_t [   RETIRE_W-1:0]                 o_retire_map,
+    output logic        [   RETIRE_W-1:0]                 o_retire_cand,
+    input  logic        [NUM_DOMAINS-1:0][    SHADOW_W:0] i_shadow_room,
+    input  logic        [NUM_DOMAINS-1:0][HOLD_CASES-1:0] i_shadow_held_ok,
+    output seq_t        [NUM_THREADS-1:0]                 o_retire_seq,
+    output seq_t        [NUM_THREADS-1:0]                 o_harden_cur,
+    output seq_t        [NUM_THREADS-1:0]                 o_harden_nxt,
+    output seq_t        [NUM_THREADS-1:0]                 o_harden_ahead,
+    output logic        [NUM_THREADS-1:0]                 o_harden_hold,
 
     // flush requests to wb_recover
     output logic         [NUM_THREADS-1:0] o_flush_req,
@@ -156,6 +156,8 @@ module wb_commit
 
   // retire select
   logic     [NUM_THREADS-1:0]                   ready_early;
+  logic     [NUM_THREADS-1:0]                   room_hold;
+  logic     [ HOLD_CASES-1:0]                   held_fits;
   logic                                         held_ok;
   logic     [NUM_THREADS-1:0]                   retire_thread;
   tid_t                                         retire_tid;
@@ -381,9 +383,20 @@ module wb_commit
     end
   end
 
-  // retire select. the held room comes late through the error hold, so the
-  // thread and its lanes are picked without it and it only gates the result
-  assign held_ok        = &i_shadow_held_ok;
+  // held room of both domains for every value of the room hold
+  always_comb begin
+    for (int h = 0; h < HOLD_CASES; h++) begin
+      held_fits[h] = 1'b1;
+      for (int d = 0; d < NUM_DOMAINS; d++) begin
+        held_fits[h] &= i_shadow_held_ok[d][h];
+      end
+    end
+  end
+
+  // retire select. the room hold comes late through the error hold, so the
+  // thread and its lanes are picked without it, and it only picks the held
+  // room flag that gates the result
+  assign held_ok        = held_fits[room_hold];
   assign retire_tid     = rr_pick(ready_early, retire_last_r);
   assign o_retire_valid = held_ok && (|ready_early);
   assign retire_mask    = o_retire_valid ? lane_mask[retire_tid] : '0;
@@ -525,7 +538,7 @@ module wb_commit
   // micro-op and any armed second hang count as a hold.
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      o_room_hold[t] = i_err_hold[t] || i_rb_hold[t] || i_mcheck_early[t] || ret_res_err[t] ||
+      room_hold[t] = i_err_hold[t] || i_rb_hold[t] || i_mcheck_early[t] || ret_res_err[t] ||
           ret_par_nr[t] || hang_second[t] || rollback_nr[t];
     end
   end
@@ -773,7 +786,7 @@ module wb_commit
       ((retire_nonretry & ~head_inst[o_retire_tid]) == '0));
 
   a_room_hold_covers :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_harden_hold & ~o_room_hold) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_harden_hold & ~room_hold) == '0);
 
   // the delay line trimmed at every stage, against which the limit is checked
   seq_t [NUM_THREADS-1:0][HARDEN_DELAY-1:0] trimmed_r;

@@ -10,15 +10,14 @@ module wb_freelist_shadow
     input retire_map_t [RETIRE_W-1:0] i_retire,
 
     // hardening
-    input  seq_t  [NUM_THREADS-1:0] i_harden_cur,
-    input  seq_t  [NUM_THREADS-1:0] i_harden_nxt,
-    input  seq_t  [NUM_THREADS-1:0] i_harden_ahead,
-    input  logic  [NUM_THREADS-1:0] i_harden_hold,
-    input  logic  [NUM_THREADS-1:0] i_room_hold,
-    output logic  [     SHADOW_W:0] o_room,
-    output logic                    o_held_ok,
-    output logic  [   RETIRE_W-1:0] o_free,
-    output preg_t [   RETIRE_W-1:0] o_free_tag,
+    input  seq_t  [     NUM_THREADS-1:0] i_harden_cur,
+    input  seq_t  [     NUM_THREADS-1:0] i_harden_nxt,
+    input  seq_t  [     NUM_THREADS-1:0] i_harden_ahead,
+    input  logic  [     NUM_THREADS-1:0] i_harden_hold,
+    output logic  [          SHADOW_W:0] o_room,
+    output logic  [(1<<NUM_THREADS)-1:0] o_held_ok,
+    output logic  [        RETIRE_W-1:0] o_free,
+    output preg_t [        RETIRE_W-1:0] o_free_tag,
 
     // rollback
     input  logic  [NUM_THREADS-1:0] i_rb_start,
@@ -385,9 +384,15 @@ module wb_freelist_shadow
 
   // retire limits its lanes by the room with no point held, and under a hold
   // retires only if the held room still takes a whole group, so the hold
-  // stays off the lane limit
+  // stays off the lane limit. the held flag has a bit for each value of the
+  // room hold, which wb_commit picks, since the hold reaches it late
   assign o_room    = scount_t'(DEPTH) - count_r - lag + freed_early;
-  assign o_held_ok = !o_ptr_err && ((i_room_hold == '0) || case_fits[i_room_hold]);
+
+  always_comb begin
+    for (int h = 0; h < NUM_CASES; h++) begin
+      o_held_ok[h] = !o_ptr_err && ((h == 0) || case_fits[h]);
+    end
+  end
 
   always_comb begin
     pop_clear = '0;
@@ -749,9 +754,6 @@ module wb_freelist_shadow
   // the room from registers may fall short of the exact one, never exceed it
   a_room_early_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_room <= case_room[0]);
-
-  a_room_hold_covers :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_harden_hold & ~i_room_hold) == '0);
 
   a_count_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r + lag <= scount_t'(DEPTH));

@@ -14,9 +14,8 @@ module wb_freelist_shadow_ram
     input  seq_t  [NUM_THREADS-1:0] i_harden_nxt,
     input  seq_t  [NUM_THREADS-1:0] i_harden_ahead,
     input  logic  [NUM_THREADS-1:0] i_harden_hold,
-    input  logic  [NUM_THREADS-1:0] i_room_hold,
     output logic  [     SHADOW_W:0] o_room,
-    output logic                    o_held_ok,
+    output logic  [            1:0] o_held_ok,
     output logic  [   RETIRE_W-1:0] o_free,
     output preg_t [   RETIRE_W-1:0] o_free_tag,
 
@@ -373,9 +372,11 @@ module wb_freelist_shadow_ram
   assign pop_count = case_count[i_harden_hold[0]];
   assign o_free    = pop & ~pop_hole;
 
-  // retire takes the room with no point held, and under a hold only a whole group
+  // retire takes the room with no point held, and under a hold only a whole
+  // group. the held flag has a bit for each value of the room hold, which
+  // wb_commit picks, since the hold reaches it late
   assign o_room    = scount_t'(DEPTH) - count_r + freed_early;
-  assign o_held_ok = !o_ptr_err && (!i_room_hold[0] || (case_room[1] >= scount_t'(RETIRE_W)));
+  assign o_held_ok = {!o_ptr_err && (case_room[1] >= scount_t'(RETIRE_W)), !o_ptr_err};
 
   // in-place walk, youngest row in the last lane; a lane is walked while it
   // and every younger lane are at or after X
@@ -621,9 +622,6 @@ module wb_freelist_shadow_ram
 
   a_room_early_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_room <= case_room[0]);
-
-  a_room_hold_covers :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_harden_hold[0] && !i_room_hold[0]));
 
   a_count_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= scount_t'(DEPTH));

@@ -77,6 +77,7 @@ module wb_top
 
   // CSR writes issue on ALU/BR, fences and MMIO loads on the memory ports
   localparam int NUM_HEAD_PORTS = 3;
+  localparam int HOLD_CASES = 1 << NUM_THREADS;
   localparam int HEAD_PORTS[NUM_HEAD_PORTS] = '{P_ALUBR, P_MEM0, P_MEM1};
 
   // recovery
@@ -183,8 +184,7 @@ module wb_top
   retire_map_t  [   RETIRE_W-1:0]                                 retire_map;
   logic         [   RETIRE_W-1:0]                                 retire_cand;
   logic         [NUM_DOMAINS-1:0][     SHADOW_W:0]                shadow_room;
-  logic         [NUM_DOMAINS-1:0]                                 shadow_held_ok;
-  logic         [NUM_THREADS-1:0]                                 room_hold;
+  logic         [NUM_DOMAINS-1:0][ HOLD_CASES-1:0]                shadow_held_ok;
   seq_t         [NUM_THREADS-1:0]                                 harden_cur;
   seq_t         [NUM_THREADS-1:0]                                 harden_nxt;
   seq_t         [NUM_THREADS-1:0]                                 harden_ahead;
@@ -390,7 +390,6 @@ module wb_top
       .i_harden_nxt      (harden_nxt),
       .i_harden_ahead    (harden_ahead),
       .i_harden_hold     (harden_hold),
-      .i_room_hold       (room_hold),
       .o_shadow_room     (shadow_room),
       .o_shadow_held_ok  (shadow_held_ok),
       .i_cmap_copy       (copy_commit),
@@ -711,7 +710,6 @@ module wb_top
       .o_retire_cand      (retire_cand),
       .i_shadow_room      (shadow_room),
       .i_shadow_held_ok   (shadow_held_ok),
-      .o_room_hold        (room_hold),
       .o_retire_seq       (retire_seq),
       .o_harden_cur       (harden_cur),
       .o_harden_nxt       (harden_nxt),

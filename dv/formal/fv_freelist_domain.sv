@@ -35,6 +35,7 @@ module fv_freelist_domain
 
   localparam int PREGS = INT_PREGS;
   localparam seq_t SEQ_RESET = '1;
+  localparam int HOLD_CASES = 1 << NUM_THREADS;
 
   typedef logic [PREGS-1:0] vec_t;
 
@@ -64,7 +65,7 @@ module fv_freelist_domain
   logic        [NUM_THREADS-1:0]                held_nxt;
   ptag_t       [NUM_THREADS-1:0][ARCH_REGS-1:0] cmap;
   logic        [     SHADOW_W:0]                shadow_room;
-  logic                                         shadow_held_ok;
+  logic        [ HOLD_CASES-1:0]                shadow_held_ok;
   preg_t       [   RENAME_W-1:0]                tag;
   err_rpt_t                                     err;
 
@@ -191,7 +192,6 @@ module fv_freelist_domain
       .i_harden_nxt      (harden_nxt),
       .i_harden_ahead    (i_harden_ahead),
       .i_harden_hold     (i_harden_hold),
-      .i_room_hold       (i_room_hold),
       .o_shadow_room     (shadow_room),
       .o_shadow_held_ok  (shadow_held_ok),
       .i_cmap_copy       (i_cmap_copy),
@@ -375,7 +375,7 @@ module fv_freelist_domain
       assume (i_walk == '0 || quiet[i_walk_tid]);
       assume (i_retire_valid == '0 || quiet[i_retire_tid]);
       assume ($countones(i_retire_valid) <= int'(shadow_room));
-      assume (i_retire_valid == '0 || i_room_hold == '0 || shadow_held_ok);
+      assume (i_retire_valid == '0 || i_room_hold == '0 || shadow_held_ok[i_room_hold]);
       assume (tags_ok);
       assume (cand_ok);
 

@@ -12,6 +12,7 @@ module tb_freelist;
   localparam int WALK_BOUND = SHADOW_DEPTH / WALK_W + 1;
   localparam int ROB_CAP = 96;
   localparam int SEQ_MOD = 1 << SEQ_W;
+  localparam int HOLD_CASES = 1 << NUM_THREADS;
 
   function automatic int pregs_of(int d);
     return (d == DOM_FP) ? FP_PREGS : INT_PREGS;
@@ -49,6 +50,7 @@ module tb_freelist;
   logic        [NUM_THREADS-1:0]                                 rb_busy;
   logic        [NUM_THREADS-1:0]                                 rb_done;
   logic        [NUM_DOMAINS-1:0][     SHADOW_W:0]                shadow_room;
+  logic        [NUM_DOMAINS-1:0][ HOLD_CASES-1:0]                shadow_held_case;
   logic        [NUM_DOMAINS-1:0]                                 shadow_held_ok;
   logic        [NUM_THREADS-1:0]                                 cmap_copy;
   ptag_t       [NUM_THREADS-1:0][NUM_DOMAINS-1:0][ARCH_REGS-1:0] cmap;
@@ -81,9 +83,8 @@ module tb_freelist;
       .i_harden_nxt      (harden_nxt),
       .i_harden_ahead    (harden_ahead),
       .i_harden_hold     (harden_hold),
-      .i_room_hold       (harden_hold),
       .o_shadow_room     (shadow_room),
-      .o_shadow_held_ok  (shadow_held_ok),
+      .o_shadow_held_ok  (shadow_held_case),
       .i_cmap_copy       (cmap_copy),
       .o_cmap            (cmap),
       .i_rb_start        (rb_start),
@@ -96,6 +97,11 @@ module tb_freelist;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
+
+  // the room hold of this bench is the hold of H
+  for (genvar d = 0; d < DOMS; d++) begin : g_held
+    assign shadow_held_ok[d] = shadow_held_case[d][harden_hold];
+  end
 
   // free and in-flight registers as the design holds them
   logic [DOMS-1:0][MAX_PREGS-1:0] design_free;
