@@ -454,23 +454,24 @@ module wb_freelist_shadow_ram
       scount_t holes_low;
       logic    count_par;
       popped        = count_r - case_count[h] - retract;
+      head_case[h]  = shadow_ptr_add(head_r, case_count[h]);
+      holes_left    = (holes_r > case_count[h]) ? holes_r - case_count[h] : '0;
+      holes_low     = (holes_left > popped) ? popped : holes_left;
+      base_case[h]  = busy_nxt ? walk_base : head_case[h];
+
+      // rows and holes for every push count, which then only selects
       count_case[h] = popped;
       count_par     = ^popped;
+      holes_case[h] = i_ckstop[0] ? popped : holes_low;
       for (int k = 1; k <= RETIRE_W; k++) begin
+        scount_t rows;
+        rows = popped + scount_t'(k);
         if (push_count == scount_t'(k)) begin
-          count_case[h] = popped + scount_t'(k);
-          count_par     = ^(popped + scount_t'(k));
+          count_case[h] = rows;
+          count_par     = ^rows;
+          holes_case[h] = (i_ckstop[0] || (holes_left > rows)) ? rows : holes_left;
         end
       end
-      head_case[h] = shadow_ptr_add(head_r, case_count[h]);
-      holes_left   = (holes_r > case_count[h]) ? holes_r - case_count[h] : '0;
-      holes_low    = (holes_left > popped) ? popped : holes_left;
-      if (i_ckstop[0]) begin
-        holes_case[h] = count_case[h];
-      end else begin
-        holes_case[h] = (holes_left > count_case[h]) ? count_case[h] : holes_left;
-      end
-      base_case[h] = busy_nxt ? walk_base : head_case[h];
 
       // holes never exceed the rows, and a cycle with a push retracts nothing,
       // so the push count only picks between two early parities
@@ -676,6 +677,18 @@ module wb_freelist_shadow_ram
 
   a_push_without_retract :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !((push_count != '0) && (retract != '0)));
+
+  // hole count as taken from the next row count
+  scount_t holes_left_view;
+  scount_t holes_view;
+
+  always_comb begin
+    holes_left_view = (holes_r > pop_count) ? holes_r - pop_count : '0;
+    holes_view = (i_ckstop[0] || (holes_left_view > count_nxt)) ? count_nxt : holes_left_view;
+  end
+
+  a_holes_from_next_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) holes_nxt == holes_view);
 `endif
 
 endmodule
