@@ -948,11 +948,14 @@ never taken, because a push of the same cycle may write them. This room
 never exceeds the exact one, and it is exact unless a row pushed in the
 previous cycle is already a hole. In a cycle with a hold, retire goes ahead
 only if the room with the held points still takes four entries. The hold of
-that check (``o_room_hold``) is a superset of the real one that is formed
+that check, the room hold, is a superset of the real one that is formed
 without the kill compare and without the machine-check request of
 ``wb_commit_trap``. Because the error hold reaches the check late in the
 cycle, retire picks its thread and lanes without it, and the check only
-gates the result. It counts any result error at the head, which covers an
+gates the result. The shadow queues give the check's outcome for every
+value of the room hold (``shadow_held_ok``), and ``wb_commit`` picks one
+with the room hold, so the hold does not enter the free list. The room
+hold counts any result error at the head, which covers an
 escalation and a retry that ends in a machine check, any entry parity error
 in a head row that holds a non-retryable micro-op, a second head
 hang whose count has expired, and the machine checks that ``wb_recover``
@@ -1329,7 +1332,10 @@ The committed map of a thread is checked when it is copied into the
 speculative map. The free vector banks are checked when the refill reads
 them, and the allocation queue entries while they are among the next four
 to be handed out. The in-flight mask is checked word by word when it is
-released, and a checkpoint mask when it is restored. Shadow rows are
+released, and a checkpoint mask when it is restored. The check of every
+checkpoint mask is formed from its registers in each cycle, and a restore
+only selects the result of its mask, which keeps the parity tree out of the
+path from the restore to the error hold. Shadow rows are
 checked at the head and in the walk (see Shadow queue and walk buffer).
 The queue pointers and counts are checked in every cycle (see Pointer
 parity).
@@ -1489,7 +1495,7 @@ until the check-stop:
   owner. That group is younger than the hardening point, which the report
   holds from the same cycle, and the machine check kills it two cycles
   after the report, before it can issue.
-* The shadow queue pops nothing, walks nothing and clears
+* The shadow queue pops nothing, walks nothing and clears every bit of
   ``o_shadow_held_ok``, which stops retire and with it every push.
   ``o_shadow_room`` is not gated, because it must leave the unit early.
   A running walk stops where it is and keeps ``o_rb_busy`` set until the
@@ -1498,9 +1504,10 @@ until the check-stop:
 The next-value parity of a pointer that depends on a held hardening point
 or on the push count is formed for every case and picked by those late
 inputs, as the pointer itself is, so those inputs only select among
-parities formed beside the pointer values. For the hole count this uses the fact that holes never
-outnumber the rows and that a cycle with a push retracts nothing, which
-assertions check.
+parities formed beside the pointer values. For the parity of the hole count
+this uses the fact that holes never outnumber the rows and that a cycle with
+a push retracts nothing, which assertions check. The hole count itself is
+formed for every push count and selected in the same way.
 
 The row flags of the shadow queue (``live_r``, ``hole_r``, ``held_r``,
 ``stale_r``), the registered room flags (``ahead_ready_r``), the walk
@@ -2033,6 +2040,12 @@ of the cycle in which they are seen.
    * - ``shadow_room[d]``
      - freelist, commit
      - Free shadow entries in domain *d* after this cycle's pops.
+   * - ``shadow_held_ok[d][h]``
+     - freelist, commit
+     - Set when the pointers of the shadow queue of domain *d* pass their
+       parity check and, for *h* other than 0, the queue takes a whole
+       group of four with the hardening points of the threads in *h* held.
+       Retire in a cycle with room hold *h* needs bit *h* of both domains.
    * - ``harden_cur[t]``, ``harden_nxt[t]``, ``harden_hold[t]``
      - commit, freelist
      - The hardening point as registered, the value it takes at the end
