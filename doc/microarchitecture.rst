@@ -954,8 +954,9 @@ without the kill compare and without the machine-check request of
 cycle, retire picks its thread and lanes without it, and the check only
 gates the result. The shadow queues give the check's outcome for every
 value of the room hold (``shadow_held_ok``), and ``wb_commit`` picks one
-with the room hold, so the hold does not enter the free list. The room
-hold counts any result error at the head, which covers an
+with the room hold, so the hold does not enter the free list. The flag is
+picked ahead for each value of the error hold, which arrives last and only
+selects. The room hold counts any result error at the head, which covers an
 escalation and a retry that ends in a machine check, any entry parity error
 in a head row that holds a non-retryable micro-op, a second head
 hang whose count has expired, and the machine checks that ``wb_recover``

@@ -156,8 +156,9 @@ module wb_commit
 
   // retire select
   logic     [NUM_THREADS-1:0]                   ready_early;
-  logic     [NUM_THREADS-1:0]                   room_hold;
+  logic     [NUM_THREADS-1:0]                   room_hold_early;
   logic     [ HOLD_CASES-1:0]                   held_fits;
+  logic     [ HOLD_CASES-1:0]                   held_by_err;
   logic                                         held_ok;
   logic     [NUM_THREADS-1:0]                   retire_thread;
   tid_t                                         retire_tid;
@@ -393,10 +394,17 @@ module wb_commit
     end
   end
 
-  // retire select. the room hold comes late through the error hold, so the
-  // thread and its lanes are picked without it, and it only picks the held
-  // room flag that gates the result
-  assign held_ok        = held_fits[room_hold];
+  // held room for every value of the error hold
+  always_comb begin
+    for (int e = 0; e < HOLD_CASES; e++) begin
+      held_by_err[e] = held_fits[NUM_THREADS'(e)|room_hold_early];
+    end
+  end
+
+  // retire select. the error hold comes late, so the thread and its lanes are
+  // picked without it, and it only picks the held room flag that gates the
+  // result
+  assign held_ok        = held_by_err[i_err_hold];
   assign retire_tid     = rr_pick(ready_early, retire_last_r);
   assign o_retire_valid = held_ok && (|ready_early);
   assign retire_mask    = o_retire_valid ? lane_mask[retire_tid] : '0;
@@ -535,11 +543,12 @@ module wb_commit
   // The room check of retire takes a superset of the hold that is formed without the kill and
   // without the machine-check request, which both pass the head compare. Any result error or
   // non-retryable bad entry at the head, a rollback flush that meets an issued non-retryable
-  // micro-op and any armed second hang count as a hold.
+  // micro-op and any armed second hang count as a hold, and so does the error hold, which
+  // is left out here because it arrives late.
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      room_hold[t] = i_err_hold[t] || i_rb_hold[t] || i_mcheck_early[t] || ret_res_err[t] ||
-          ret_par_nr[t] || hang_second[t] || rollback_nr[t];
+      room_hold_early[t] = i_rb_hold[t] || i_mcheck_early[t] || ret_res_err[t] || ret_par_nr[t] ||
+          hang_second[t] || rollback_nr[t];
     end
   end
 
@@ -785,8 +794,16 @@ module wb_commit
       retire_nonretry != '0 |-> window_empty[o_retire_tid] &&
       ((retire_nonretry & ~head_inst[o_retire_tid]) == '0));
 
+  // the whole room hold
+  logic [NUM_THREADS-1:0] room_hold;
+
+  assign room_hold = i_err_hold | room_hold_early;
+
   a_room_hold_covers :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_harden_hold & ~room_hold) == '0);
+
+  a_held_ok_of_room_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) held_ok == held_fits[room_hold]);
 
   // the delay line trimmed at every stage, against which the limit is checked
   seq_t [NUM_THREADS-1:0][HARDEN_DELAY-1:0] trimmed_r;
