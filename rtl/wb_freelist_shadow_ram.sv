@@ -14,9 +14,8 @@ module wb_freelist_shadow_ram
     input  seq_t  [NUM_THREADS-1:0] i_harden_nxt,
     input  seq_t  [NUM_THREADS-1:0] i_harden_ahead,
     input  logic  [NUM_THREADS-1:0] i_harden_hold,
-    input  logic  [NUM_THREADS-1:0] i_room_hold,
     output logic  [     SHADOW_W:0] o_room,
-    output logic                    o_held_ok,
+    output logic  [            1:0] o_held_ok,
     output logic  [   RETIRE_W-1:0] o_free,
     output preg_t [   RETIRE_W-1:0] o_free_tag,
 
@@ -373,9 +372,11 @@ module wb_freelist_shadow_ram
   assign pop_count = case_count[i_harden_hold[0]];
   assign o_free    = pop & ~pop_hole;
 
-  // retire takes the room with no point held, and under a hold only a whole group
+  // retire takes the room with no point held, and under a hold only a whole
+  // group. the held flag has a bit for each value of the room hold, which
+  // wb_commit picks, since the hold reaches it late
   assign o_room    = scount_t'(DEPTH) - count_r + freed_early;
-  assign o_held_ok = !o_ptr_err && (!i_room_hold[0] || (case_room[1] >= scount_t'(RETIRE_W)));
+  assign o_held_ok = {!o_ptr_err && (case_room[1] >= scount_t'(RETIRE_W)), !o_ptr_err};
 
   // in-place walk, youngest row in the last lane; a lane is walked while it
   // and every younger lane are at or after X
@@ -453,23 +454,24 @@ module wb_freelist_shadow_ram
       scount_t holes_low;
       logic    count_par;
       popped        = count_r - case_count[h] - retract;
+      head_case[h]  = shadow_ptr_add(head_r, case_count[h]);
+      holes_left    = (holes_r > case_count[h]) ? holes_r - case_count[h] : '0;
+      holes_low     = (holes_left > popped) ? popped : holes_left;
+      base_case[h]  = busy_nxt ? walk_base : head_case[h];
+
+      // rows and holes for every push count, which then only selects
       count_case[h] = popped;
       count_par     = ^popped;
+      holes_case[h] = i_ckstop[0] ? popped : holes_low;
       for (int k = 1; k <= RETIRE_W; k++) begin
+        scount_t rows;
+        rows = popped + scount_t'(k);
         if (push_count == scount_t'(k)) begin
-          count_case[h] = popped + scount_t'(k);
-          count_par     = ^(popped + scount_t'(k));
+          count_case[h] = rows;
+          count_par     = ^rows;
+          holes_case[h] = (i_ckstop[0] || (holes_left > rows)) ? rows : holes_left;
         end
       end
-      head_case[h] = shadow_ptr_add(head_r, case_count[h]);
-      holes_left   = (holes_r > case_count[h]) ? holes_r - case_count[h] : '0;
-      holes_low    = (holes_left > popped) ? popped : holes_left;
-      if (i_ckstop[0]) begin
-        holes_case[h] = count_case[h];
-      end else begin
-        holes_case[h] = (holes_left > count_case[h]) ? count_case[h] : holes_left;
-      end
-      base_case[h] = busy_nxt ? walk_base : head_case[h];
 
       // holes never exceed the rows, and a cycle with a push retracts nothing,
       // so the push count only picks between two early parities
@@ -622,9 +624,6 @@ module wb_freelist_shadow_ram
   a_room_early_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_room <= case_room[0]);
 
-  a_room_hold_covers :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_harden_hold[0] && !i_room_hold[0]));
-
   a_count_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= scount_t'(DEPTH));
 
@@ -678,6 +677,18 @@ module wb_freelist_shadow_ram
 
   a_push_without_retract :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !((push_count != '0) && (retract != '0)));
+
+  // hole count as taken from the next row count
+  scount_t holes_left_view;
+  scount_t holes_view;
+
+  always_comb begin
+    holes_left_view = (holes_r > pop_count) ? holes_r - pop_count : '0;
+    holes_view = (i_ckstop[0] || (holes_left_view > count_nxt)) ? count_nxt : holes_left_view;
+  end
+
+  a_holes_from_next_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) holes_nxt == holes_view);
 `endif
 
 endmodule
