@@ -46,14 +46,15 @@ module wb_commit
     input  logic     [NUM_THREADS-1:0][RETIRE_W-1:0] i_head_live,
     input  logic     [NUM_THREADS-1:0][RETIRE_W-1:0] i_head_bad,
     input  logic     [NUM_THREADS-1:0][    XLEN-1:0] i_tval,
-    output logic                                     o_retire_valid,
+    output logic                                     o_retire_pick,
     output tid_t                                     o_retire_tid,
-    output logic     [   RETIRE_W-1:0]               o_retire_mask,
+    output logic     [   RETIRE_W-1:0]               o_retire_pick_mask,
     output rob_row_t                                 o_pc_rd_row,
     input  vaddr_t   [   RENAME_W-1:0]               i_pc_rd,
 
     // committed maps and shadow queues
-    output retire_map_t [   RETIRE_W-1:0]                 o_retire_map,
+    output retire_map_t [   RETIRE_W-1:0]                 o_retire_pick_map,
+    output logic        [ HOLD_CASES-1:0]                 o_held_by_err,
     output logic        [   RETIRE_W-1:0]                 o_retire_cand,
     input  logic        [NUM_DOMAINS-1:0][    SHADOW_W:0] i_shadow_room,
     input  logic        [NUM_DOMAINS-1:0][HOLD_CASES-1:0] i_shadow_held_ok,
@@ -61,7 +62,6 @@ module wb_commit
     output seq_t        [NUM_THREADS-1:0]                 o_harden_cur,
     output seq_t        [NUM_THREADS-1:0]                 o_harden_nxt,
     output seq_t        [NUM_THREADS-1:0]                 o_harden_ahead,
-    output logic        [NUM_THREADS-1:0]                 o_harden_hold,
 
     // flush requests to wb_recover
     output logic         [NUM_THREADS-1:0] o_flush_req,
@@ -159,6 +159,8 @@ module wb_commit
   logic     [ HOLD_CASES-1:0]                   held_fits;
   logic     [ HOLD_CASES-1:0]                   held_by_err;
   logic                                         held_ok;
+  logic                                         retire_valid;
+  logic     [NUM_THREADS-1:0]                   harden_hold;
   logic     [NUM_THREADS-1:0]                   retire_thread;
   tid_t                                         retire_tid;
   tid_t                                         retire_last_r;
@@ -399,34 +401,36 @@ module wb_commit
     end
   end
 
-  // retire select. the error hold comes late, so the thread and its lanes are
-  // picked without it, and it only picks the held room flag that gates the
-  // result
-  assign held_ok        = held_by_err[i_err_hold];
-  assign retire_tid     = rr_pick(ready_early, retire_last_r);
-  assign o_retire_valid = held_ok && (|ready_early);
-  assign retire_mask    = o_retire_valid ? lane_mask[retire_tid] : '0;
+  // Retire select. The error hold comes late, so the thread and its lanes are picked without
+  // it, and it only picks the held room flag that gates the result. The pick leaves ungated,
+  // and the glue of wb_top applies the same flag, so the error hold does not cross the unit.
+  assign held_ok      = held_by_err[i_err_hold];
+  assign retire_tid   = rr_pick(ready_early, retire_last_r);
+  assign retire_valid = held_ok && (|ready_early);
+  assign retire_mask  = retire_valid ? lane_mask[retire_tid] : '0;
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      retire_thread[t] = o_retire_valid && (retire_tid == tid_t'(t));
+      retire_thread[t] = retire_valid && (retire_tid == tid_t'(t));
     end
   end
 
-  assign o_retire_tid  = retire_tid;
-  assign o_retire_mask = retire_mask;
-  assign o_pc_rd_row   = (|trap_cand) ? i_head_row[trap_cand_tid] : i_head_row[retire_tid];
+  assign o_retire_pick      = |ready_early;
+  assign o_retire_tid       = retire_tid;
+  assign o_retire_pick_mask = (|ready_early) ? lane_mask[retire_tid] : '0;
+  assign o_held_by_err      = held_by_err;
+  assign o_pc_rd_row        = (|trap_cand) ? i_head_row[trap_cand_tid] : i_head_row[retire_tid];
 
   // committed map writes and shadow pushes
   always_comb begin
     for (int l = 0; l < RETIRE_W; l++) begin
-      o_retire_map[l].valid = retire_mask[l] && head[retire_tid][l].dst_valid;
-      o_retire_map[l].tid = retire_tid;
-      o_retire_map[l].seq = head[retire_tid][l].seq;
-      o_retire_map[l].fp = head[retire_tid][l].dst_fp;
-      o_retire_map[l].arch = head[retire_tid][l].dst_arch;
-      o_retire_map[l].new_tag = head[retire_tid][l].new_tag;
-      o_retire_map[l].prev_tag = head[retire_tid][l].prev_tag;
+      o_retire_pick_map[l].valid = o_retire_pick_mask[l] && head[retire_tid][l].dst_valid;
+      o_retire_pick_map[l].tid = retire_tid;
+      o_retire_pick_map[l].seq = head[retire_tid][l].seq;
+      o_retire_pick_map[l].fp = head[retire_tid][l].dst_fp;
+      o_retire_pick_map[l].arch = head[retire_tid][l].dst_arch;
+      o_retire_pick_map[l].new_tag = head[retire_tid][l].new_tag;
+      o_retire_pick_map[l].prev_tag = head[retire_tid][l].prev_tag;
       o_retire_cand[l] = ret_live[retire_tid][l] && head[retire_tid][l].dst_valid &&
           (LANE_W'(l) >= ret_first[retire_tid]);
     end
@@ -531,8 +535,8 @@ module wb_commit
   // free list forms both outcomes from the two flop values and selects
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      o_harden_hold[t] = i_err_hold[t] || i_rb_hold[t] || o_esc_req[t] || i_mcheck_next[t];
-      harden_nxt[t] = o_harden_hold[t] ? harden_r[t] : delay_r[t][HARDEN_DELAY-1];
+      harden_hold[t] = i_err_hold[t] || i_rb_hold[t] || o_esc_req[t] || i_mcheck_next[t];
+      harden_nxt[t] = harden_hold[t] ? harden_r[t] : delay_r[t][HARDEN_DELAY-1];
       o_harden_nxt[t] = delay_r[t][HARDEN_DELAY-1];
       o_harden_ahead[t] = ahead_capped[t] ? cap_nxt[t] : delay_r[t][HARDEN_DELAY-2];
     end
@@ -589,7 +593,7 @@ module wb_commit
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       retire_last_r <= '0;
-    end else if (o_retire_valid) begin
+    end else if (retire_valid) begin
       retire_last_r <= retire_tid;
     end
   end
@@ -633,7 +637,7 @@ module wb_commit
   // trace data behind a clock gate, written only by a retire
   wb_clk_gate u_gate (
       .i_clk    (i_clk),
-      .i_en     (o_retire_valid),
+      .i_en     (retire_valid),
       .i_test_en(1'b0),
       .o_gclk   (rt_clk)
   );
@@ -741,13 +745,13 @@ module wb_commit
   logic [RETIRE_W-1:0] retire_prev;
   logic [RETIRE_W-1:0] retire_first;
 
-  assign retire_prev  = {o_retire_mask[RETIRE_W-2:0], 1'b0};
+  assign retire_prev  = {retire_mask[RETIRE_W-2:0], 1'b0};
   assign retire_first = RETIRE_W'(1) << ret_first[o_retire_tid];
-  assign retire_gap   = o_retire_mask & ~retire_prev & ~retire_first;
+  assign retire_gap   = retire_mask & ~retire_prev & ~retire_first;
 
   always_comb begin
     for (int l = 0; l < RETIRE_W; l++) begin
-      retire_bad[l] = o_retire_mask[l] && !(lane_live[o_retire_tid][l] &&
+      retire_bad[l] = retire_mask[l] && !(lane_live[o_retire_tid][l] &&
           head[o_retire_tid][l].done && !head[o_retire_tid][l].exc);
     end
   end
@@ -760,13 +764,13 @@ module wb_commit
   assert property (@(posedge i_clk) disable iff (!i_rst_n) retire_gap == '0);
 
   a_retire_after_point :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_retire_valid |-> seq_older(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) retire_valid |-> seq_older(
       retire_seq_r[o_retire_tid], ret_first_uop[o_retire_tid].seq
   ));
 
   a_retire_unblocked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_retire_valid |-> !i_retire_block[o_retire_tid]);
+      retire_valid |-> !i_retire_block[o_retire_tid]);
 
   a_retire_one_thread :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(retire_thread));
@@ -776,13 +780,13 @@ module wb_commit
 
   a_retire_not_killed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_retire_valid |-> !i_kill[o_retire_tid].valid);
+      retire_valid |-> !i_kill[o_retire_tid].valid);
 
   logic [RETIRE_W-1:0] retire_nonretry;
 
   always_comb begin
     for (int l = 0; l < RETIRE_W; l++) begin
-      retire_nonretry[l] = o_retire_mask[l] && head[o_retire_tid][l].nonretry;
+      retire_nonretry[l] = retire_mask[l] && head[o_retire_tid][l].nonretry;
     end
   end
 
@@ -798,7 +802,7 @@ module wb_commit
   assign room_hold = i_err_hold | room_hold_early;
 
   a_room_hold_covers :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_harden_hold & ~room_hold) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (harden_hold & ~room_hold) == '0);
 
   a_held_ok_of_room_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) held_ok == held_fits[room_hold]);

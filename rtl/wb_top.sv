@@ -81,184 +81,189 @@ module wb_top
   localparam int HEAD_PORTS[NUM_HEAD_PORTS] = '{P_ALUBR, P_MEM0, P_MEM1};
 
   // recovery
-  ikill_t       [NUM_THREADS-1:0]                                 kill;
-  logic         [NUM_THREADS-1:0]                                 rename_block;
-  logic         [NUM_THREADS-1:0]                                 retire_block;
-  logic                                                           ckpt_read;
-  tid_t                                                           ckpt_read_tid;
-  ckpt_id_t                                                       ckpt_read_id;
-  logic                                                           ckpt_restore;
-  tid_t                                                           ckpt_restore_tid;
-  ckpt_id_t                                                       ckpt_restore_id;
-  logic                                                           ckpt_bad;
-  ckpt_mask_t   [NUM_THREADS-1:0]                                 ckpt_free;
-  logic         [NUM_THREADS-1:0]                                 copy_commit;
-  logic         [NUM_THREADS-1:0]                                 inflight_release;
-  logic                                                           walk_req;
-  tid_t                                                           walk_req_tid;
-  logic         [NUM_THREADS-1:0]                                 walk_pending;
-  logic                                                           walk_valid;
-  tid_t                                                           walk_tid;
-  seq_t                                                           walk_seq;
-  walk_lane_t   [     WALK_W-1:0]                                 walk_lane;
-  logic         [NUM_THREADS-1:0]                                 walk_drop;
-  logic         [     WALK_W-1:0]                                 walk_free;
-  walk_lane_t   [     WALK_W-1:0]                                 walk_free_lane;
+  ikill_t       [     NUM_THREADS-1:0]                                 kill;
+  logic         [     NUM_THREADS-1:0]                                 rename_block;
+  logic         [     NUM_THREADS-1:0]                                 retire_block;
+  logic                                                                ckpt_read;
+  tid_t                                                                ckpt_read_tid;
+  ckpt_id_t                                                            ckpt_read_id;
+  logic                                                                ckpt_restore;
+  tid_t                                                                ckpt_restore_tid;
+  ckpt_id_t                                                            ckpt_restore_id;
+  logic                                                                ckpt_bad;
+  ckpt_mask_t   [     NUM_THREADS-1:0]                                 ckpt_free;
+  logic         [     NUM_THREADS-1:0]                                 copy_commit;
+  logic         [     NUM_THREADS-1:0]                                 inflight_release;
+  logic                                                                walk_req;
+  tid_t                                                                walk_req_tid;
+  logic         [     NUM_THREADS-1:0]                                 walk_pending;
+  logic                                                                walk_valid;
+  tid_t                                                                walk_tid;
+  seq_t                                                                walk_seq;
+  walk_lane_t   [          WALK_W-1:0]                                 walk_lane;
+  logic         [     NUM_THREADS-1:0]                                 walk_drop;
+  logic         [          WALK_W-1:0]                                 walk_free;
+  walk_lane_t   [          WALK_W-1:0]                                 walk_free_lane;
 
   // caps
-  thread_caps_t [NUM_THREADS-1:0]                                 caps;
-  logic         [            7:0]                                 starve_limit;
-  logic         [            7:0]                                 replay_limit;
-  logic         [            7:0]                                 replay_backoff;
+  thread_caps_t [     NUM_THREADS-1:0]                                 caps;
+  logic         [                 7:0]                                 starve_limit;
+  logic         [                 7:0]                                 replay_limit;
+  logic         [                 7:0]                                 replay_backoff;
 
   // rename path
-  logic         [  ROB_CNT_W-1:0]                                 rob_free_rows;
-  logic         [NUM_THREADS-1:0][  ROB_CNT_W-1:0]                rob_thread_rows;
-  rob_row_t                                                       rob_alloc_row;
-  seq_t         [NUM_THREADS-1:0]                                 rob_alloc_seq;
-  logic                                                           rob_alloc;
-  tid_t                                                           rob_alloc_tid;
-  logic                                                           rob_wr_valid;
-  tid_t                                                           rob_wr_tid;
-  rob_row_t                                                       rob_wr_row;
-  logic         [   RENAME_W-1:0]                                 rob_wr_lane;
-  logic         [   RENAME_W-1:0]                                 rob_wr_done;
-  rob_wr_t      [   RENAME_W-1:0]                                 rob_wr;
-  vaddr_t                                                         rob_wr_pc;
-  logic         [   RENAME_W-1:1][            1:0]                rob_wr_pc_step;
-  logic         [      IMM_W-1:0]                                 rob_wr_tval;
-  logic         [NUM_DOMAINS-1:0][            2:0]                fl_avail;
-  logic         [   RENAME_W-1:0]                                 fl_alloc;
-  logic         [   RENAME_W-1:0]                                 fl_alloc_fp;
-  ptag_t        [   RENAME_W-1:0]                                 fl_new_tag;
-  logic                                                           d1_valid;
-  tid_t                                                           d1_tid;
-  seq_t                                                           d1_seq;
-  d1_lane_t     [   RENAME_W-1:0]                                 d1_lane;
-  ptag_t        [   RENAME_W-1:0][    NUM_SRC-1:0]                rat_src_tag;
-  ptag_t        [   RENAME_W-1:0][    NUM_SRC-1:0]                d2_src_tag;
-  logic         [   RENAME_W-1:0][    NUM_SRC-1:0]                d2_src_ready;
-  poison_t      [   RENAME_W-1:0][    NUM_SRC-1:0]                d2_src_poison;
-  ptag_t        [   RENAME_W-1:0]                                 rat_prev_tag;
-  logic                                                           ckpt_alloc;
-  tid_t                                                           ckpt_alloc_tid;
-  ckpt_id_t                                                       ckpt_alloc_id;
-  logic         [     LANE_W-1:0]                                 ckpt_alloc_lane;
-  ckpt_mask_t   [NUM_THREADS-1:0]                                 ckpt_valid;
-  seq_t         [NUM_THREADS-1:0][   NUM_CKPT-1:0]                ckpt_seq;
-  ptag_t        [NUM_THREADS-1:0][NUM_DOMAINS-1:0][ARCH_REGS-1:0] cmap;
+  logic         [       ROB_CNT_W-1:0]                                 rob_free_rows;
+  logic         [     NUM_THREADS-1:0][  ROB_CNT_W-1:0]                rob_thread_rows;
+  rob_row_t                                                            rob_alloc_row;
+  seq_t         [     NUM_THREADS-1:0]                                 rob_alloc_seq;
+  logic                                                                rob_alloc;
+  tid_t                                                                rob_alloc_tid;
+  logic                                                                rob_wr_valid;
+  tid_t                                                                rob_wr_tid;
+  rob_row_t                                                            rob_wr_row;
+  logic         [        RENAME_W-1:0]                                 rob_wr_lane;
+  logic         [        RENAME_W-1:0]                                 rob_wr_done;
+  rob_wr_t      [        RENAME_W-1:0]                                 rob_wr;
+  vaddr_t                                                              rob_wr_pc;
+  logic         [        RENAME_W-1:1][            1:0]                rob_wr_pc_step;
+  logic         [           IMM_W-1:0]                                 rob_wr_tval;
+  logic         [     NUM_DOMAINS-1:0][            2:0]                fl_avail;
+  logic         [        RENAME_W-1:0]                                 fl_alloc;
+  logic         [        RENAME_W-1:0]                                 fl_alloc_fp;
+  ptag_t        [        RENAME_W-1:0]                                 fl_new_tag;
+  logic                                                                d1_valid;
+  tid_t                                                                d1_tid;
+  seq_t                                                                d1_seq;
+  d1_lane_t     [        RENAME_W-1:0]                                 d1_lane;
+  ptag_t        [        RENAME_W-1:0][    NUM_SRC-1:0]                rat_src_tag;
+  ptag_t        [        RENAME_W-1:0][    NUM_SRC-1:0]                d2_src_tag;
+  logic         [        RENAME_W-1:0][    NUM_SRC-1:0]                d2_src_ready;
+  poison_t      [        RENAME_W-1:0][    NUM_SRC-1:0]                d2_src_poison;
+  ptag_t        [        RENAME_W-1:0]                                 rat_prev_tag;
+  logic                                                                ckpt_alloc;
+  tid_t                                                                ckpt_alloc_tid;
+  ckpt_id_t                                                            ckpt_alloc_id;
+  logic         [          LANE_W-1:0]                                 ckpt_alloc_lane;
+  ckpt_mask_t   [     NUM_THREADS-1:0]                                 ckpt_valid;
+  seq_t         [     NUM_THREADS-1:0][   NUM_CKPT-1:0]                ckpt_seq;
+  ptag_t        [     NUM_THREADS-1:0][NUM_DOMAINS-1:0][ARCH_REGS-1:0] cmap;
 
   // schedulers
-  logic         [ NUM_QUEUES-1:0][   IQ_CNT_W-1:0]                iq_free;
-  logic         [ NUM_QUEUES-1:0][   IQ_CNT_W-1:0]                iq_free_entries;
-  logic         [ NUM_QUEUES-1:0][NUM_THREADS-1:0][ IQ_CNT_W-1:0] iq_thread_cnt;
-  logic         [ NUM_QUEUES-1:0][   RENAME_W-1:0]                iq_wr_valid;
-  logic         [   RENAME_W-1:0][    NUM_SRC-1:0]                rat_src_ready;
-  iq_uop_t      [   RENAME_W-1:0]                                 disp_iq_wr_uop;
-  iq_uop_t      [   RENAME_W-1:0]                                 iq_wr_uop;
-  wake_t        [   NUM_WAKE-1:0]                                 wake;
-  wake_t        [            3:0]                                 int_wake;
-  wake_t        [            1:0]                                 fp_wake;
-  poison_t                                                        poison_kill;
-  poison_t                                                        poison_clear;
-  poison_slot_t                                                   poison_slot;
+  logic         [      NUM_QUEUES-1:0][   IQ_CNT_W-1:0]                iq_free;
+  logic         [      NUM_QUEUES-1:0][   IQ_CNT_W-1:0]                iq_free_entries;
+  logic         [      NUM_QUEUES-1:0][NUM_THREADS-1:0][ IQ_CNT_W-1:0] iq_thread_cnt;
+  logic         [      NUM_QUEUES-1:0][   RENAME_W-1:0]                iq_wr_valid;
+  logic         [        RENAME_W-1:0][    NUM_SRC-1:0]                rat_src_ready;
+  iq_uop_t      [        RENAME_W-1:0]                                 disp_iq_wr_uop;
+  iq_uop_t      [        RENAME_W-1:0]                                 iq_wr_uop;
+  wake_t        [        NUM_WAKE-1:0]                                 wake;
+  wake_t        [                 3:0]                                 int_wake;
+  wake_t        [                 1:0]                                 fp_wake;
+  poison_t                                                             poison_kill;
+  poison_t                                                             poison_clear;
+  poison_slot_t                                                        poison_slot;
 
   // commit
-  logic         [NUM_THREADS-1:0]                                 head_valid;
-  rob_row_t     [NUM_THREADS-1:0]                                 head_row;
-  rob_rd_t      [NUM_THREADS-1:0][   RETIRE_W-1:0]                head;
-  logic         [NUM_THREADS-1:0][   RETIRE_W-1:0]                head_live;
-  logic         [NUM_THREADS-1:0][   RETIRE_W-1:0]                head_bad;
-  logic         [NUM_THREADS-1:0][       XLEN-1:0]                head_tval;
-  logic                                                           retire_valid;
-  tid_t                                                           retire_tid;
-  logic         [   RETIRE_W-1:0]                                 retire_mask;
-  rob_row_t                                                       pc_rd_row;
-  vaddr_t       [   RENAME_W-1:0]                                 pc_rd;
-  logic         [   RENAME_W-1:0]                                 ordv_end;
-  vaddr_t       [   RENAME_W-1:0]                                 ordv_pc;
-  logic                                                           alubr_pc_rd_valid;
-  rob_idx_t                                                       alubr_pc_rd_idx;
-  vaddr_t                                                         alubr_pc;
-  logic                                                           alubr_pc_busy;
-  retire_map_t  [   RETIRE_W-1:0]                                 retire_map;
-  logic         [   RETIRE_W-1:0]                                 retire_cand;
-  logic         [NUM_DOMAINS-1:0][     SHADOW_W:0]                shadow_room;
-  logic         [NUM_DOMAINS-1:0][ HOLD_CASES-1:0]                shadow_held_ok;
-  seq_t         [NUM_THREADS-1:0]                                 harden_cur;
-  seq_t         [NUM_THREADS-1:0]                                 harden_nxt;
-  seq_t         [NUM_THREADS-1:0]                                 harden_ahead;
-  logic         [NUM_THREADS-1:0]                                 harden_hold;
-  seq_t         [NUM_THREADS-1:0]                                 retire_seq;
-  logic         [NUM_THREADS-1:0]                                 flush_req;
-  seq_t         [NUM_THREADS-1:0]                                 flush_seq;
-  kill_reason_e [NUM_THREADS-1:0]                                 flush_reason;
-  logic         [NUM_THREADS-1:0]                                 flush_taken;
-  seq_t         [NUM_THREADS-1:0]                                 head_seq;
-  logic         [NUM_THREADS-1:0][   RETIRE_W-1:0]                nr_seen;
-  logic         [NUM_THREADS-1:0][   RETIRE_W-1:0]                nr_lanes;
-  logic         [NUM_THREADS-1:0]                                 window_empty;
-  logic         [NUM_THREADS-1:0]                                 err_hold;
-  logic                                                           err_hold_any;
+  logic         [     NUM_THREADS-1:0]                                 head_valid;
+  rob_row_t     [     NUM_THREADS-1:0]                                 head_row;
+  rob_rd_t      [     NUM_THREADS-1:0][   RETIRE_W-1:0]                head;
+  logic         [     NUM_THREADS-1:0][   RETIRE_W-1:0]                head_live;
+  logic         [     NUM_THREADS-1:0][   RETIRE_W-1:0]                head_bad;
+  logic         [     NUM_THREADS-1:0][       XLEN-1:0]                head_tval;
+  logic                                                                retire_valid;
+  tid_t                                                                retire_tid;
+  logic         [        RETIRE_W-1:0]                                 retire_mask;
+  rob_row_t                                                            pc_rd_row;
+  vaddr_t       [        RENAME_W-1:0]                                 pc_rd;
+  logic         [        RENAME_W-1:0]                                 ordv_end;
+  vaddr_t       [        RENAME_W-1:0]                                 ordv_pc;
+  logic                                                                alubr_pc_rd_valid;
+  rob_idx_t                                                            alubr_pc_rd_idx;
+  vaddr_t                                                              alubr_pc;
+  logic                                                                alubr_pc_busy;
+  retire_map_t  [        RETIRE_W-1:0]                                 retire_map;
+  logic         [        RETIRE_W-1:0]                                 retire_cand;
+  logic         [     NUM_DOMAINS-1:0][     SHADOW_W:0]                shadow_room;
+  logic         [     NUM_DOMAINS-1:0][ HOLD_CASES-1:0]                shadow_held_ok;
+  seq_t         [     NUM_THREADS-1:0]                                 harden_cur;
+  seq_t         [     NUM_THREADS-1:0]                                 harden_nxt;
+  seq_t         [     NUM_THREADS-1:0]                                 harden_ahead;
+  logic         [     NUM_THREADS-1:0]                                 harden_hold;
+  logic                                                                retire_pick;
+  logic         [        RETIRE_W-1:0]                                 retire_pick_mask;
+  retire_map_t  [        RETIRE_W-1:0]                                 retire_pick_map;
+  logic         [(1<<NUM_THREADS)-1:0]                                 held_by_err;
+  logic                                                                retire_ok;
+  seq_t         [     NUM_THREADS-1:0]                                 retire_seq;
+  logic         [     NUM_THREADS-1:0]                                 flush_req;
+  seq_t         [     NUM_THREADS-1:0]                                 flush_seq;
+  kill_reason_e [     NUM_THREADS-1:0]                                 flush_reason;
+  logic         [     NUM_THREADS-1:0]                                 flush_taken;
+  seq_t         [     NUM_THREADS-1:0]                                 head_seq;
+  logic         [     NUM_THREADS-1:0][   RETIRE_W-1:0]                nr_seen;
+  logic         [     NUM_THREADS-1:0][   RETIRE_W-1:0]                nr_lanes;
+  logic         [     NUM_THREADS-1:0]                                 window_empty;
+  logic         [     NUM_THREADS-1:0]                                 err_hold;
+  logic                                                                err_hold_any;
 
   // rollback, retry and check-stop
-  err_act_t     [NUM_THREADS-1:0]                                 err_act;
-  logic                                                           err_pending;
-  logic                                                           iss_err_int;
-  logic                                                           iss_err_mem;
-  logic                                                           iss_err_fp;
-  logic                                                           iss_hold;
-  logic         [NUM_THREADS-1:0]                                 rb_start;
-  seq_t         [NUM_THREADS-1:0]                                 rb_seq;
-  logic         [NUM_THREADS-1:0]                                 rb_hold;
-  vaddr_t       [NUM_THREADS-1:0]                                 rb_pc;
-  logic         [NUM_THREADS-1:0]                                 rb_nonretry;
-  seq_t         [NUM_THREADS-1:0]                                 rb_inst_seq;
-  logic         [NUM_THREADS-1:0]                                 rb_done;
-  logic         [NUM_THREADS-1:0]                                 rb_busy;
-  logic         [NUM_THREADS-1:0]                                 ckstop_entry;
-  logic         [NUM_THREADS-1:0]                                 ckstop;
-  logic         [NUM_THREADS-1:0]                                 mcheck_next;
-  logic         [NUM_THREADS-1:0]                                 mcheck_early;
-  logic         [     HANG_W-1:0]                                 hang_limit;
-  logic         [NUM_THREADS-1:0]                                 evt_hang;
-  logic         [NUM_THREADS-1:0]                                 evt_retry;
-  logic         [NUM_THREADS-1:0]                                 mcheck_kill;
-  logic         [NUM_THREADS-1:0]                                 head_err_nonretry;
-  logic         [NUM_THREADS-1:0]                                 head_err_taken;
-  retry_state_e [NUM_THREADS-1:0]                                 retry_state;
-  logic         [NUM_THREADS-1:0]                                 esc_req;
-  seq_t         [NUM_THREADS-1:0]                                 esc_seq;
-  logic         [NUM_THREADS-1:0]                                 mcheck_req;
-  logic         [NUM_THREADS-1:0]                                 refetch;
-  vaddr_t                                                         refetch_pc;
-  logic         [NUM_THREADS-1:0]                                 head_flush;
-  kill_reason_e [NUM_THREADS-1:0]                                 head_flush_reason;
-  logic         [NUM_THREADS-1:0]                                 evt_rollback;
+  err_act_t     [     NUM_THREADS-1:0]                                 err_act;
+  logic                                                                err_pending;
+  logic                                                                iss_err_int;
+  logic                                                                iss_err_mem;
+  logic                                                                iss_err_fp;
+  logic                                                                iss_hold;
+  logic         [     NUM_THREADS-1:0]                                 rb_start;
+  seq_t         [     NUM_THREADS-1:0]                                 rb_seq;
+  logic         [     NUM_THREADS-1:0]                                 rb_hold;
+  vaddr_t       [     NUM_THREADS-1:0]                                 rb_pc;
+  logic         [     NUM_THREADS-1:0]                                 rb_nonretry;
+  seq_t         [     NUM_THREADS-1:0]                                 rb_inst_seq;
+  logic         [     NUM_THREADS-1:0]                                 rb_done;
+  logic         [     NUM_THREADS-1:0]                                 rb_busy;
+  logic         [     NUM_THREADS-1:0]                                 ckstop_entry;
+  logic         [     NUM_THREADS-1:0]                                 ckstop;
+  logic         [     NUM_THREADS-1:0]                                 mcheck_next;
+  logic         [     NUM_THREADS-1:0]                                 mcheck_early;
+  logic         [          HANG_W-1:0]                                 hang_limit;
+  logic         [     NUM_THREADS-1:0]                                 evt_hang;
+  logic         [     NUM_THREADS-1:0]                                 evt_retry;
+  logic         [     NUM_THREADS-1:0]                                 mcheck_kill;
+  logic         [     NUM_THREADS-1:0]                                 head_err_nonretry;
+  logic         [     NUM_THREADS-1:0]                                 head_err_taken;
+  retry_state_e [     NUM_THREADS-1:0]                                 retry_state;
+  logic         [     NUM_THREADS-1:0]                                 esc_req;
+  seq_t         [     NUM_THREADS-1:0]                                 esc_seq;
+  logic         [     NUM_THREADS-1:0]                                 mcheck_req;
+  logic         [     NUM_THREADS-1:0]                                 refetch;
+  vaddr_t                                                              refetch_pc;
+  logic         [     NUM_THREADS-1:0]                                 head_flush;
+  kill_reason_e [     NUM_THREADS-1:0]                                 head_flush_reason;
+  logic         [     NUM_THREADS-1:0]                                 evt_rollback;
 
   // single-step retry
-  logic         [NUM_THREADS-1:0]                                 dec_take;
-  logic         [NUM_THREADS-1:0]                                 single_step;
-  logic         [NUM_THREADS-1:0]                                 step_block;
-  logic         [NUM_THREADS-1:0]                                 dispatch_block;
+  logic         [     NUM_THREADS-1:0]                                 dec_take;
+  logic         [     NUM_THREADS-1:0]                                 single_step;
+  logic         [     NUM_THREADS-1:0]                                 step_block;
+  logic         [     NUM_THREADS-1:0]                                 dispatch_block;
 
   // completions and resolution with the cancel of their packet dropped
-  logic         [  NUM_PORTS-1:0]                                 cmpl_valid;
-  logic                                                           br_valid;
-  logic                                                           alubr_live;
-  logic         [  NUM_PORTS-1:0]                                 iss_last_valid_r;
-  logic         [  NUM_PORTS-1:0]                                 iss_valid;
-  logic         [  NUM_PORTS-1:0]                                 iss_cancel;
-  logic         [NUM_THREADS-1:0][   RENAME_W-1:0]                dec_ready;
-  logic         [NUM_THREADS-1:0]                                 trap_valid;
-  logic         [   RETIRE_W-1:0]                                 rt_valid;
-  tid_t         [  NUM_PORTS-1:0]                                 iss_last_tid_r;
-  seq_t         [  NUM_PORTS-1:0]                                 iss_last_seq_r;
-  uop_part_e    [  NUM_PORTS-1:0]                                 iss_last_part_r;
-  logic         [  NUM_PORTS-1:0]                                 cmpl_cancelled;
+  logic         [       NUM_PORTS-1:0]                                 cmpl_valid;
+  logic                                                                br_valid;
+  logic                                                                alubr_live;
+  logic         [       NUM_PORTS-1:0]                                 iss_last_valid_r;
+  logic         [       NUM_PORTS-1:0]                                 iss_valid;
+  logic         [       NUM_PORTS-1:0]                                 iss_cancel;
+  logic         [     NUM_THREADS-1:0][   RENAME_W-1:0]                dec_ready;
+  logic         [     NUM_THREADS-1:0]                                 trap_valid;
+  logic         [        RETIRE_W-1:0]                                 rt_valid;
+  tid_t         [       NUM_PORTS-1:0]                                 iss_last_tid_r;
+  seq_t         [       NUM_PORTS-1:0]                                 iss_last_seq_r;
+  uop_part_e    [       NUM_PORTS-1:0]                                 iss_last_part_r;
+  logic         [       NUM_PORTS-1:0]                                 cmpl_cancelled;
 
   // errors
-  err_rpt_t     [    NUM_ERR-1:0]                                 err;
+  err_rpt_t     [         NUM_ERR-1:0]                                 err;
 
   // dispatch
   wb_dispatch u_dispatch (
@@ -683,6 +688,21 @@ module wb_top
     end
   end
 
+  // The retire pick of wb_commit is gated here by the held room that the error hold selects,
+  // and the hold of the hardening point adds the late holds of other units, as wb_commit does
+  // for its own use, so neither late input crosses wb_commit to another unit.
+  assign retire_ok    = held_by_err[err_hold];
+  assign retire_valid = retire_pick && retire_ok;
+  assign retire_mask  = retire_ok ? retire_pick_mask : '0;
+
+  always_comb begin
+    retire_map = retire_pick_map;
+    for (int l = 0; l < RETIRE_W; l++) begin
+      retire_map[l].valid = retire_ok && retire_pick_map[l].valid;
+    end
+    harden_hold = err_hold | rb_hold | esc_req | mcheck_next;
+  end
+
   // commit
   wb_commit #(
       .NUM_HEAD_PORTS(NUM_HEAD_PORTS)
@@ -722,12 +742,13 @@ module wb_top
       .i_head_live        (head_live),
       .i_head_bad         (head_bad),
       .i_tval             (head_tval),
-      .o_retire_valid     (retire_valid),
+      .o_retire_pick      (retire_pick),
       .o_retire_tid       (retire_tid),
-      .o_retire_mask      (retire_mask),
+      .o_retire_pick_mask (retire_pick_mask),
       .o_pc_rd_row        (pc_rd_row),
       .i_pc_rd            (pc_rd),
-      .o_retire_map       (retire_map),
+      .o_retire_pick_map  (retire_pick_map),
+      .o_held_by_err      (held_by_err),
       .o_retire_cand      (retire_cand),
       .i_shadow_room      (shadow_room),
       .i_shadow_held_ok   (shadow_held_ok),
@@ -735,7 +756,6 @@ module wb_top
       .o_harden_cur       (harden_cur),
       .o_harden_nxt       (harden_nxt),
       .o_harden_ahead     (harden_ahead),
-      .o_harden_hold      (harden_hold),
       .o_flush_req        (flush_req),
       .o_flush_seq        (flush_seq),
       .o_flush_reason     (flush_reason),
