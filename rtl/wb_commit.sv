@@ -34,7 +34,6 @@ module wb_commit
     output logic         [NUM_THREADS-1:0] o_mcheck_req,
     output err_rpt_t                       o_err,
     output logic         [NUM_THREADS-1:0] o_refetch,
-    output vaddr_t                         o_refetch_pc,
     input  logic         [NUM_THREADS-1:0] i_mcheck_next,
     input  logic         [NUM_THREADS-1:0] i_mcheck_early,
     input  logic         [NUM_THREADS-1:0] i_mcheck_kill,
@@ -50,7 +49,6 @@ module wb_commit
     output tid_t                                     o_retire_tid,
     output logic     [   RETIRE_W-1:0]               o_retire_pick_mask,
     output rob_row_t                                 o_pc_rd_row,
-    input  vaddr_t   [   RENAME_W-1:0]               i_pc_rd,
 
     // committed maps and shadow queues
     output retire_map_t [   RETIRE_W-1:0]                 o_retire_pick_map,
@@ -82,6 +80,8 @@ module wb_commit
     input  cause_t [NUM_THREADS-1:0] i_irq_cause,
     output logic   [NUM_THREADS-1:0] o_trap_valid,
     output trap_t  [NUM_THREADS-1:0] o_trap,
+    output logic   [     LANE_W-1:0] o_trap_lane,
+    output vaddr_t [NUM_THREADS-1:0] o_mcheck_pc,
 
     // store release and status
     output logic    [NUM_THREADS-1:0] o_st_rel_valid,
@@ -91,7 +91,8 @@ module wb_commit
     // retire trace
     output logic     [RETIRE_W-1:0] o_rt_valid,
     output tid_t                    o_rt_tid,
-    output rt_lane_t [RETIRE_W-1:0] o_rt_lane
+    output rt_lane_t [RETIRE_W-1:0] o_rt_lane,
+    output logic     [  LANE_W-1:0] o_rt_first
 );
 
   localparam int FP_DOM = NUM_DOMAINS - 1;
@@ -369,12 +370,10 @@ module wb_commit
       .i_irq              (i_irq),
       .i_irq_cause        (i_irq_cause),
       .i_mcheck_kill      (i_mcheck_kill),
-      .i_mcheck_pc        (mcheck_pc),
-      .i_pc_rd            (i_pc_rd),
       .o_trap_valid       (o_trap_valid),
       .o_trap             (o_trap),
       .o_refetch          (o_refetch),
-      .o_refetch_pc       (o_refetch_pc)
+      .o_trap_lane        (o_trap_lane)
   );
 
   always_comb begin
@@ -732,12 +731,13 @@ module wb_commit
   always_comb begin
     for (int k = 0; k < RETIRE_W; k++) begin
       o_rt_valid[k] = rt_valid_r[k];
-      o_rt_lane[k] = rt_lane_r[k];
-      o_rt_lane[k].pc = i_pc_rd[rt_first_r+LANE_W'(k)];
+      o_rt_lane[k]  = rt_lane_r[k];
     end
   end
 
   assign o_rt_tid = rt_tid_r;
+  assign o_rt_first = rt_first_r;
+  assign o_mcheck_pc = mcheck_pc;
 
 `ifndef SYNTHESIS
   logic [RETIRE_W-1:0] retire_bad;

@@ -67,12 +67,10 @@ module wb_commit_trap
     input  logic   [NUM_THREADS-1:0] i_irq,
     input  cause_t [NUM_THREADS-1:0] i_irq_cause,
     input  logic   [NUM_THREADS-1:0] i_mcheck_kill,
-    input  vaddr_t [NUM_THREADS-1:0] i_mcheck_pc,
-    input  vaddr_t [   RENAME_W-1:0] i_pc_rd,
     output logic   [NUM_THREADS-1:0] o_trap_valid,
     output trap_t  [NUM_THREADS-1:0] o_trap,
-    output logic   [NUM_THREADS-1:0] o_refetch,
-    output vaddr_t                   o_refetch_pc
+    output logic   [  LANE_W-1:0]    o_trap_lane,
+    output logic   [NUM_THREADS-1:0] o_refetch
 );
 
   // exceptions and interrupts at the head
@@ -443,30 +441,25 @@ module wb_commit_trap
     end
   end
 
-  // the trap leaves only with the kill that wb_recover made of the request; a
-  // head flush for retry or rebuild hands its pc back for the refetch instead
+  // The trap leaves only with the kill that wb_recover made of the request, and a head flush
+  // for retry or rebuild hands its pc back for the refetch instead. A machine check and the
+  // pc of the trap lane are added by the glue of wb_top, so the late machine-check kill and
+  // the pc read do not cross this unit.
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       logic pend_hit;
       pend_hit = trap_pend_r && (trap_tid_r == tid_t'(t)) && i_kill[t].valid &&
-          !i_kill[t].keep_rows && (i_kill[t].seq == trap_seq_r) && !i_mcheck_kill[t];
-      o_refetch[t] = pend_hit && pend_refetch_r;
-      o_trap_valid[t] = (pend_hit && !pend_refetch_r) || i_mcheck_kill[t];
-      if (i_mcheck_kill[t]) begin
-        o_trap[t].kind  = TK_MCHECK;
-        o_trap[t].cause = CAUSE_MCHECK;
-        o_trap[t].pc    = i_mcheck_pc[t];
-        o_trap[t].tval  = '0;
-      end else begin
-        o_trap[t].kind  = trap_kind_r;
-        o_trap[t].cause = trap_cause_r;
-        o_trap[t].pc    = i_pc_rd[trap_lane_r];
-        o_trap[t].tval  = trap_tval_r;
-      end
+          !i_kill[t].keep_rows && (i_kill[t].seq == trap_seq_r);
+      o_refetch[t] = pend_hit && pend_refetch_r && !i_mcheck_kill[t];
+      o_trap_valid[t] = pend_hit && !pend_refetch_r;
+      o_trap[t].kind = trap_kind_r;
+      o_trap[t].cause = trap_cause_r;
+      o_trap[t].pc = '0;
+      o_trap[t].tval = trap_tval_r;
     end
   end
 
-  assign o_refetch_pc = i_pc_rd[trap_lane_r];
+  assign o_trap_lane = trap_lane_r;
 
   // result error or bad entry on a non-retryable micro-op, a rollback that meets one, or a
   // second hang

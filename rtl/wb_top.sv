@@ -175,6 +175,12 @@ module wb_top
   logic         [        RETIRE_W-1:0]                                 retire_mask;
   rob_row_t                                                            pc_rd_row;
   vaddr_t       [        RENAME_W-1:0]                                 pc_rd;
+  logic         [     NUM_THREADS-1:0]                                 commit_trap_valid;
+  trap_t        [     NUM_THREADS-1:0]                                 commit_trap;
+  logic         [          LANE_W-1:0]                                 trap_lane;
+  vaddr_t       [     NUM_THREADS-1:0]                                 mcheck_pc;
+  rt_lane_t     [        RETIRE_W-1:0]                                 commit_rt_lane;
+  logic         [          LANE_W-1:0]                                 rt_first;
   logic         [        RENAME_W-1:0]                                 ordv_end;
   vaddr_t       [        RENAME_W-1:0]                                 ordv_pc;
   logic                                                                alubr_pc_rd_valid;
@@ -732,7 +738,6 @@ module wb_top
       .o_mcheck_req       (mcheck_req),
       .o_err              (err[E_COMMIT]),
       .o_refetch          (refetch),
-      .o_refetch_pc       (refetch_pc),
       .i_mcheck_next      (mcheck_next),
       .i_mcheck_early     (mcheck_early),
       .i_mcheck_kill      (mcheck_kill),
@@ -746,7 +751,6 @@ module wb_top
       .o_retire_tid       (retire_tid),
       .o_retire_pick_mask (retire_pick_mask),
       .o_pc_rd_row        (pc_rd_row),
-      .i_pc_rd            (pc_rd),
       .o_retire_pick_map  (retire_pick_map),
       .o_held_by_err      (held_by_err),
       .o_retire_cand      (retire_cand),
@@ -768,15 +772,40 @@ module wb_top
       .o_nr_seen          (nr_seen),
       .i_irq              (i_irq),
       .i_irq_cause        (i_irq_cause),
-      .o_trap_valid       (trap_valid),
-      .o_trap             (o_trap),
+      .o_trap_valid       (commit_trap_valid),
+      .o_trap             (commit_trap),
+      .o_trap_lane        (trap_lane),
+      .o_mcheck_pc        (mcheck_pc),
       .o_st_rel_valid     (o_st_rel_valid),
       .o_st_rel_seq       (o_st_rel_seq),
       .o_fflags           (o_fflags),
       .o_rt_valid         (rt_valid),
       .o_rt_tid           (o_rt_tid),
-      .o_rt_lane          (o_rt_lane)
+      .o_rt_lane          (commit_rt_lane),
+      .o_rt_first         (rt_first)
   );
+
+  // Machine-check trap and the pcs of the trap, the refetch and the retire trace, added to the
+  // outputs of wb_commit from the late machine-check kill and the pc read.
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      trap_valid[t] = commit_trap_valid[t] || mcheck_kill[t];
+      if (mcheck_kill[t]) begin
+        o_trap[t].kind  = TK_MCHECK;
+        o_trap[t].cause = CAUSE_MCHECK;
+        o_trap[t].pc    = mcheck_pc[t];
+        o_trap[t].tval  = '0;
+      end else begin
+        o_trap[t] = commit_trap[t];
+        o_trap[t].pc = pc_rd[trap_lane];
+      end
+    end
+    refetch_pc = pc_rd[trap_lane];
+    for (int k = 0; k < RETIRE_W; k++) begin
+      o_rt_lane[k] = commit_rt_lane[k];
+      o_rt_lane[k].pc = pc_rd[rt_first+LANE_W'(k)];
+    end
+  end
 
   assign o_rt_harden = o_st_rel_seq;
 

@@ -77,7 +77,7 @@
         end
       end
 
-      if (u_dut.u_commit.o_retire_valid && u_dut.u_commit.o_retire_tid == '0)
+      if (u_dut.retire_valid && u_dut.retire_tid == '0)
         pov_last_retire = pov_cyc;
 
       // outcome of each report, the kill two cycles after it or the machine check one later
