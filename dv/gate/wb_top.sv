@@ -176,6 +176,10 @@ module wb_top
     logic [NUM_THREADS-1:0] window_empty = '0;
   end
 
+  // retire, read by the ordering-violation probes
+  logic retire_valid = 1'b0;
+  tid_t retire_tid = '0;
+
   // head and issue hold, read by the non-retryable hold tests
   seq_t [NUM_THREADS-1:0] head_seq = '0;
   logic                   iss_hold = 1'b0;
