@@ -10,7 +10,6 @@ module wb_recover
     input  logic                           i_ordv_valid,
     input  uop_ref_t                       i_ordv,
     input  logic         [   RENAME_W-1:0] i_ordv_end,
-    input  vaddr_t       [   RENAME_W-1:0] i_ordv_pc,
     input  logic         [NUM_THREADS-1:0] i_nr_left,
     input  seq_t         [NUM_THREADS-1:0] i_nr_inst_seq,
     input  logic         [NUM_THREADS-1:0] i_flush_req,
@@ -43,7 +42,6 @@ module wb_recover
 
     // errors, retry escalation and head refetch
     input err_act_t [NUM_THREADS-1:0]                i_err_act,
-    input logic                                      i_err_pending,
     input logic     [NUM_THREADS-1:0]                i_esc_req,
     input seq_t     [NUM_THREADS-1:0]                i_esc_seq,
     input logic     [NUM_THREADS-1:0]                i_mcheck_req,
@@ -60,8 +58,7 @@ module wb_recover
     input  logic     [NUM_THREADS-1:0] i_rb_nonretry,
     input  seq_t     [NUM_THREADS-1:0] i_rb_inst_seq,
     input  logic     [NUM_THREADS-1:0] i_rb_done,
-    output logic     [NUM_THREADS-1:0] o_mcheck_next,
-    output logic     [NUM_THREADS-1:0] o_mcheck_early,
+    output logic     [NUM_THREADS-1:0] o_mcheck_nonretry,
     output logic     [NUM_THREADS-1:0] o_ckstop_entry,
     output logic     [NUM_THREADS-1:0] o_ckstop,
     output logic     [NUM_THREADS-1:0] o_mcheck_kill,
@@ -71,6 +68,8 @@ module wb_recover
     // kill bundles
     output ikill_t [NUM_THREADS-1:0] o_kill,
     output kill_t  [NUM_THREADS-1:0] o_kill_ext,
+    output logic   [NUM_THREADS-1:0] o_ordv_pc_select,
+    output logic   [     LANE_W-1:0] o_ordv_lane,
     output logic   [NUM_THREADS-1:0] o_rename_block,
     output logic   [NUM_THREADS-1:0] o_retire_block
 );
@@ -668,14 +667,7 @@ module wb_recover
   // a hold in that cycle alone. X - 1 can lie inside an instruction, so the
   // cycle that extends the rollback to the instruction's start holds H too.
   assign o_rb_hold = rb_start_r | inst_ext_r;
-  assign o_mcheck_next = mc_accept;
-
-  // the machine checks that do not come from the head, for the room check of retire
-  always_comb begin
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      o_mcheck_early[t] = (i_err_act[t].mcheck || nr_hit_r[t] || ordv_mc_r[t]) && !ckstop_r[t];
-    end
-  end
+  assign o_mcheck_nonretry = (nr_hit_r | ordv_mc_r) & ~ckstop_r;
   assign o_ckstop_entry = mc_kill_r;
   assign o_ckstop = ckstop_r;
   assign o_mcheck_kill = mc_kill_r;
@@ -683,20 +675,18 @@ module wb_recover
   assign o_evt_rollback = rb_new_r;
   assign o_rename_block = walk_act_r | ckpt_copy_r | idle_block | rb_act_r | rb_fin_r | ckstop_r;
   // the head is hidden in the cycle of the violation's check and held in the next
-  assign o_retire_block = rb_act_r | rb_fin_r | ckstop_r | ordv_mc_r | {NUM_THREADS{i_err_pending}};
+  assign o_retire_block = rb_act_r | rb_fin_r | ckstop_r | ordv_mc_r;
 
-  // valid stays low in the reset cycle, as the port contract requires; the
-  // pc of an ordering-violation kill comes straight from the pc array read
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       o_kill_ext[t] = kill_ext_r[t];
-      o_kill_ext[t].valid = i_rst_n && kill_r[t].valid;
+      o_kill_ext[t].valid = kill_r[t].valid;
       o_kill_ext[t].seq = kill_r[t].seq;
-      if (ordv_pc_r[t]) begin
-        o_kill_ext[t].pc = i_ordv_pc[ordv_lane_r];
-      end
     end
   end
+
+  assign o_ordv_pc_select = ordv_pc_r;
+  assign o_ordv_lane = ordv_lane_r;
 
   // walk engine, one row a cycle, alternating by row; the request is gated by
   // the pending flag itself so that the last row is never asked for twice. Rows
@@ -792,6 +782,10 @@ module wb_recover
         (o_kill[t].seq == $past(
         ev_ordv[t].seq
     )));
+
+    a_ordv_pc_select :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_ordv_pc_select[t] |-> o_kill_ext[t].valid && (o_kill_ext[t].reason == KR_ORDER));
   end
 `endif
 

@@ -831,6 +831,12 @@ module wb_top
   );
 
   // recovery sequencing
+  kill_t [NUM_THREADS-1:0] kill_ext;
+  logic  [NUM_THREADS-1:0] ordv_pc_select;
+  logic  [     LANE_W-1:0] ordv_lane;
+  logic  [NUM_THREADS-1:0] recover_retire_block;
+  logic  [NUM_THREADS-1:0] mcheck_nonretry;
+
   wb_recover u_recover (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
@@ -839,7 +845,6 @@ module wb_top
       .i_ordv_valid      (i_lsu_ordv_valid),
       .i_ordv            (i_lsu_ordv),
       .i_ordv_end        (ordv_end),
-      .i_ordv_pc         (ordv_pc),
       .i_nr_left         (nr_left),
       .i_nr_inst_seq     (nr_inst_seq),
       .i_flush_req       (flush_req),
@@ -866,7 +871,6 @@ module wb_top
       .i_walk_seq        (walk_seq),
       .o_walk_free       (walk_free),
       .i_err_act         (err_act),
-      .i_err_pending     (err_pending),
       .i_esc_req         (esc_req),
       .i_esc_seq         (esc_seq),
       .i_mcheck_req      (mcheck_req),
@@ -881,18 +885,36 @@ module wb_top
       .i_rb_nonretry     (rb_nonretry),
       .i_rb_inst_seq     (rb_inst_seq),
       .i_rb_done         (rb_done),
-      .o_mcheck_next     (mcheck_next),
-      .o_mcheck_early    (mcheck_early),
+      .o_mcheck_nonretry (mcheck_nonretry),
       .o_ckstop_entry    (ckstop_entry),
       .o_ckstop          (ckstop),
       .o_mcheck_kill     (mcheck_kill),
       .o_err             (err[E_RECOVER]),
       .o_evt_rollback    (evt_rollback),
       .o_kill            (kill),
-      .o_kill_ext        (o_kill),
+      .o_kill_ext        (kill_ext),
+      .o_ordv_pc_select  (ordv_pc_select),
+      .o_ordv_lane       (ordv_lane),
       .o_rename_block    (rename_block),
-      .o_retire_block    (retire_block)
+      .o_retire_block    (recover_retire_block)
   );
+
+  // The pc read of an ordering violation, the late reset, the error pending flag and the
+  // machine-check requests of the classifier and of commit join the registered outputs of
+  // wb_recover here. Inside the unit they would be paths from its inputs to its outputs, with
+  // too little setup budget and too little minimum delay for its own layout.
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      o_kill[t] = kill_ext[t];
+      o_kill[t].valid = i_rst_n && kill_ext[t].valid;
+      if (ordv_pc_select[t]) begin
+        o_kill[t].pc = ordv_pc[ordv_lane];
+      end
+      retire_block[t] = recover_retire_block[t] || err_pending;
+      mcheck_early[t] = mcheck_nonretry[t] || (err_act[t].mcheck && !ckstop[t]);
+      mcheck_next[t]  = mcheck_early[t] || (mcheck_req[t] && !ckstop[t]);
+    end
+  end
 
   // registers and error log
   wb_ras #(
@@ -939,6 +961,15 @@ module wb_top
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         o_kill[t].valid && (o_kill[t].reason == KR_MISPREDICT) |-> seq_older(
         retire_seq[t], o_kill[t].seq
+    ));
+
+    // the machine-check accept formed here is the one that wb_recover registers
+    a_mcheck_next_kill :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) mcheck_next[t] |=> mcheck_kill[t]);
+
+    a_mcheck_kill_next :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) mcheck_kill[t] |-> $past(
+        mcheck_next[t]
     ));
   end
 `endif
