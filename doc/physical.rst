@@ -693,9 +693,9 @@ budget, and the distribution of the reset from the port of ``wb_top`` to
 the units is not timed. Because the reset arrives late in the cycle, no
 unit passes it combinationally to another. The ports that must be low
 through reset (``o_dec_ready``, ``o_iss_valid``, ``o_iss_cancel``,
-``o_trap_valid``, ``o_rt_valid`` and ``o_rt_rollback``) are driven by their
-units from registers and gated with ``i_rst_n`` in the glue of ``wb_top``,
-so the units read the ungated values.
+``o_trap_valid``, ``o_rt_valid``, ``o_rt_rollback`` and the valid bit of
+``o_kill``) are driven by their units from registers and gated with
+``i_rst_n`` in the glue of ``wb_top``, so the units read the ungated values.
 
 The corners are WC (SS, 0.63 V, 100 °C) and BC (FF, 0.77 V, 25 °C). Both are
 checked for setup and hold after routing. Synthesis maps against WC.
@@ -829,12 +829,34 @@ A path from an input of a unit to one of its outputs must take at least
 70 ps at BC to meet both minimum delays, and the port budgets give a unit in
 the middle of a joined path only its own derated delay from synthesis (see
 Constraints). Such a path has room for hold buffers only where the joined
-path has slack to spare. Three of these paths between units were removed
-from the RTL: the retry action of ``wb_replay_retry`` is formed in the
-commit trap from the registered retry state, the reset gating of the
-transfer ports sits in the glue of ``wb_top``, and the D2 ready table read
-joins the scheduler writes in the glue beside the scheduler write ports
-instead of passing through ``wb_dispatch``.
+path has slack to spare. The following paths between units were removed
+from the RTL:
+
+* The retry action of ``wb_replay_retry`` is formed in the commit trap from
+  the registered retry state.
+* The reset gating of the transfer ports and of the kill valid sits in the
+  glue of ``wb_top``.
+* The D2 ready table read joins the scheduler writes in the glue beside the
+  scheduler write ports instead of passing through ``wb_dispatch``.
+* The refetch PC of an ordering-violation kill is selected from the reorder
+  buffer's PC read in the glue of ``wb_top``. ``wb_recover`` registers the
+  select and the lane (``o_ordv_pc_select``, ``o_ordv_lane``).
+* The error pending flag of ``wb_recover_err`` is ORed into the retire block
+  of ``wb_recover`` in the glue.
+* The early machine-check flag and the machine-check accept
+  (``mcheck_early``, ``mcheck_next``) are formed in the glue from the
+  registered machine checks of ``wb_recover`` (``o_mcheck_nonretry``), the
+  machine-check bit of the classifier and the request of ``wb_commit``. The
+  check-stop flag gates each of them.
+
+Four such paths remain in ``wb_recover``: the flush accept
+(``o_flush_taken``), the checkpoint lookup of a resolution (``o_ckpt_read``
+with its thread and id), the released check of a walked lane
+(``o_walk_free``) and the walk request (``o_walk_req``, ``o_walk_tid``). The
+last three met both corners in the layout of ``wb_recover``. The flush
+accept is the arbitration among the events of the cycle, and
+``wb_commit_trap`` registers it directly, so it can move behind a flop only
+together with that register.
 
 .. list-table:: Layout of the reduced build by unit (``make pnr-unit``, ``syn/pnr_report.sh``)
    :header-rows: 1
