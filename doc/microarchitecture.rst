@@ -957,7 +957,7 @@ escalation and a retry that ends in a machine check, any entry parity error
 in a head row that holds a non-retryable micro-op, a second head
 hang whose count has expired, and the machine checks that ``wb_recover``
 takes from the classifier or from a rollback that reached a non-retryable
-micro-op (``o_mcheck_early``). These come from registers and from the head
+micro-op (``i_mcheck_early``). These come from registers and from the head
 lanes without the kill, so neither the kill nor the request through
 ``wb_recover`` reaches the retire decision. The hang that stops retire is
 formed in the same way, from any live head lane and the kill flag.
@@ -995,7 +995,7 @@ arrays are mapped to a register-file macro.
 
 A rollback start reads the group found at the cut from both arrays, and the
 refetch PC and the FP flags to restore follow in the next cycle. In the
-cycle before a machine-check kill (``o_mcheck_next`` of ``wb_recover``) the
+cycle before a machine-check kill (``i_mcheck_next``) the
 PC array reads the oldest unhardened group instead, and H of the thread
 holds in that cycle, so the group is still the oldest when the trap names
 its PC. A group pushed in that cycle is not yet in the array, and its PC is
