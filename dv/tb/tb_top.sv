@@ -1675,12 +1675,14 @@ module tb_top;
   `include "tests_boundary.svh"
   `include "tests_mmio_inst.svh"
   `include "tests_probe_nr.svh"
+  `include "tests_probe_ordv.svh"
   `include "tests_mmio_rb.svh"
   `include "tests_mmio_first.svh"
   `include "tests_limits.svh"
   `include "tests_ordv_br.svh"
   `include "tests_rand_inst.svh"
   `include "tests_rand_mmio_err.svh"
+  `include "tests_ordv_nr.svh"
   // these tests reach into engine state that a netlist does not keep
 `ifndef WB_GATE
   `include "tests_robpar.svh"
@@ -2154,6 +2156,8 @@ module tb_top;
       "probe_nr_second_issue_irq": test_probe_nr_second_issue_irq();
       "probe_nr_exc_race": test_probe_nr_exc_race();
       "probe_nr_quiet_wait": test_probe_nr_quiet_wait();
+      "probe_ordv_second_issue": test_probe_ordv_second_issue();
+      "probe_ordv_walk_hidden": test_probe_ordv_walk_hidden();
       "mmio_rollback": test_mmio_rollback();
       "mmio_first_kill": test_mmio_first_kill();
       "spec_return": test_spec_return();
@@ -2165,6 +2169,9 @@ module tb_top;
       "rand_mmio_inst": test_rand_mmio_inst();
       "rand_ordv_br": test_rand_ordv_br();
       "rand_mmio_err": test_rand_mmio_err();
+      "ordv_nr_left": test_ordv_nr_left();
+      "ordv_nr_kill": test_ordv_nr_kill();
+      "ordv_nr_sweep": test_ordv_nr_sweep();
       default:
       if (name.len() > 3 && name.substr(0, 2) == "rv_") test_rv_prog(name.substr(3, name.len() - 1));
       else env.fail($sformatf("unknown test %s", name));
