@@ -848,6 +848,20 @@ from the RTL:
   registered machine checks of ``wb_recover`` (``o_mcheck_nonretry``), the
   machine-check bit of the classifier and the request of ``wb_commit``. The
   check-stop flag gates each of them.
+* The retire pick of ``wb_commit`` leaves ungated, with the held room for
+  every value of the error hold (``o_held_by_err``), and the glue gates the
+  retire valid, mask and map writes with the flag that the error hold
+  selects. The hardening hold of the free list is formed in the glue from
+  the error, rollback, escalation and machine-check holds.
+* The machine-check trap, the PC of every trap, the refetch PC of a head
+  flush and the PCs of the retire trace are added in the glue from the
+  machine-check kill and the reorder buffer's PC read. ``wb_commit`` exports
+  its own trap, the trap lane, the machine-check PC and the first lane of the
+  retire trace.
+* The lanes of the head row whose non-retryable micro-op has left, which the
+  ordering-violation check of ``wb_recover`` reads, are formed in the glue
+  from the lanes that the commit trap keeps, the packets of the head ports
+  and the non-retryable bits of the head row.
 
 Four such paths remain in ``wb_recover``: the flush accept
 (``o_flush_taken``), the checkpoint lookup of a resolution (``o_ckpt_read``
