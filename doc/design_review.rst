@@ -1632,4 +1632,9 @@ Rows 119 and 120 are open.
        ends its instruction, head flushes and interrupts wait for or stop
        at such an instruction, and rollbacks need a window that is not
        empty.
-     - TESTS_131
+     - ``ordv_nr_left`` (full, one-thread, reduced, no-FP,
+       no-load-speculation), ``ordv_nr_kill`` and ``ordv_nr_sweep`` (full,
+       one-thread, reduced), ``rand_ordv_nr`` (full seeds 1 and 2,
+       one-thread, reduced), ``probe_ordv_walk_hidden`` (full),
+       ``probe_ordv_second_issue`` (full, reduced), layouts of
+       ``wb_recover``, ``wb_commit``, ``wb_freelist`` and ``wb_ras``

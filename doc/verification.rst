@@ -581,6 +581,33 @@ its reason.
        packet left by *t* + 1 and the ordering kill in *t* + 2 otherwise,
        with no access performed before that kill. Every case must perform
        the access exactly once.
+   * - ``probe_ordv_second_issue``
+     - full, reduced
+     - One instruction of an MMIO load, a divide, a word store of the
+       quotient and a word load from the other half of the same
+       doubleword, so that the violation comes when the divide ends. The
+       divide latency is swept from 1 to 30 cycles, with the MMIO base
+       direct or after four multiplies, each case from its own reset. A
+       report after which the MMIO load's second packet left by the next
+       cycle must end in a machine check with ``ES_ORDER_NR`` and the named
+       load's index in ``SYND``, ``CNT_MCHECK`` at 1 and nothing of the
+       instruction retired; any other in the ordering kill at the
+       instruction two cycles after the report. The access must be
+       performed at most once. Cover checks ask for the second packet one
+       cycle before, in and after the violation's cycle, for a violation
+       before the second packet, and for the first MMIO report in the
+       violation's cycle and in the cycle after it.
+   * - ``probe_ordv_walk_hidden``
+     - full
+     - The same instruction behind two divides and a branch, with a
+       younger instruction of a store and a load of one doubleword. Two
+       violations naming the younger load are forced from two cycles before
+       to two after the last retire ahead of the instruction, with divide
+       latencies of 12, 15 and 18, so that their kill walk hides the head
+       row while the MMIO load leaves. The outcome checks of
+       ``probe_ordv_second_issue`` apply to the report of the instruction's
+       own load, and a cover check asks for a case in which the MMIO load
+       had left before that report.
    * - ``rand_mmio_inst``
      - full (seeds 1 and 2), one-thread, reduced
      - Random mix with instructions of two to four micro-ops that hold an
