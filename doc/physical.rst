@@ -857,7 +857,8 @@ from the RTL:
   flush and the PCs of the retire trace are added in the glue from the
   machine-check kill and the reorder buffer's PC read. ``wb_commit`` exports
   its own trap, the trap lane, the machine-check PC and the first lane of the
-  retire trace.
+  retire trace, and takes the PCs of the retire trace back into the flops of
+  its last retired PC and its window of retired groups only.
 * The lanes of the head row whose non-retryable micro-op has left, which the
   ordering-violation check of ``wb_recover`` reads, are formed in the glue
   from the lanes that the commit trap keeps, the packets of the head ports

@@ -92,7 +92,10 @@ module wb_commit
     output logic     [RETIRE_W-1:0] o_rt_valid,
     output tid_t                    o_rt_tid,
     output rt_lane_t [RETIRE_W-1:0] o_rt_lane,
-    output logic     [  LANE_W-1:0] o_rt_first
+    output logic     [  LANE_W-1:0] o_rt_first,
+    // pcs of the retire-trace lanes, read from the reorder buffer at o_rt_first; they reach
+    // only the window of retired groups and the last-pc flops
+    input  vaddr_t   [RETIRE_W-1:0] i_rt_pc
 );
 
   localparam int FP_DOM = NUM_DOMAINS - 1;
@@ -653,10 +656,10 @@ module wb_commit
   // pc of the last retired micro-op of each thread, behind a clock gate that
   // stays open in reset
   always_comb begin
-    last_pc_nxt = o_rt_lane[0].pc;
+    last_pc_nxt = i_rt_pc[0];
     for (int k = 1; k < RETIRE_W; k++) begin
       if (rt_valid_r[k]) begin
-        last_pc_nxt = o_rt_lane[k].pc;
+        last_pc_nxt = i_rt_pc[k];
       end
     end
   end
@@ -691,7 +694,7 @@ module wb_commit
 
     always_comb begin
       for (int k = 0; k < RETIRE_W; k++) begin
-        push_pc[k] = o_rt_lane[k].pc;
+        push_pc[k] = i_rt_pc[k];
         push_fflags[k] = rt_lane_r[k].fflags;
       end
       for (int k = 0; k < RETIRE_W - 1; k++) begin

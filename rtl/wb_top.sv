@@ -181,6 +181,7 @@ module wb_top
   vaddr_t       [     NUM_THREADS-1:0]                                 mcheck_pc;
   rt_lane_t     [        RETIRE_W-1:0]                                 commit_rt_lane;
   logic         [          LANE_W-1:0]                                 rt_first;
+  vaddr_t       [        RETIRE_W-1:0]                                 rt_pc;
   logic         [        RENAME_W-1:0]                                 ordv_end;
   vaddr_t       [        RENAME_W-1:0]                                 ordv_pc;
   logic                                                                alubr_pc_rd_valid;
@@ -782,11 +783,14 @@ module wb_top
       .o_rt_valid         (rt_valid),
       .o_rt_tid           (o_rt_tid),
       .o_rt_lane          (commit_rt_lane),
-      .o_rt_first         (rt_first)
+      .o_rt_first         (rt_first),
+      .i_rt_pc            (rt_pc)
   );
 
   // Machine-check trap and the pcs of the trap, the refetch and the retire trace, added to the
-  // outputs of wb_commit from the late machine-check kill and the pc read.
+  // outputs of wb_commit from the late machine-check kill and the pc read. The pcs of the
+  // retire trace go back into wb_commit, which keeps them in flops and its window of retired
+  // groups for the pc of a rollback or a machine check.
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       trap_valid[t] = commit_trap_valid[t] || mcheck_kill[t];
@@ -802,8 +806,9 @@ module wb_top
     end
     refetch_pc = pc_rd[trap_lane];
     for (int k = 0; k < RETIRE_W; k++) begin
+      rt_pc[k] = pc_rd[rt_first+LANE_W'(k)];
       o_rt_lane[k] = commit_rt_lane[k];
-      o_rt_lane[k].pc = pc_rd[rt_first+LANE_W'(k)];
+      o_rt_lane[k].pc = rt_pc[k];
     end
   end
 
