@@ -50,6 +50,10 @@ module tb_flip
   assign iq_valid = '{default: '0};
   assign iq_ready = '{default: '0};
 
+  // no memory-scheduler entry waits, so a test that flips one finds none
+  logic [IQ_MEM_DEPTH-1:0] mem_waiting;
+  assign mem_waiting = '0;
+
   function automatic bit mem_valid(int e);
     return 1'b0;
   endfunction

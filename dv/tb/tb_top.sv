@@ -1668,7 +1668,6 @@ module tb_top;
   `include "tests_commit.svh"
   `include "tests_iq_flip.svh"
   `include "tests_iqpar.svh"
-  `include "tests_fpq.svh"
   `include "tests_nrhold.svh"
   `include "tests_corner.svh"
   `include "tests_starve.svh"
@@ -1688,6 +1687,7 @@ module tb_top;
 `ifndef WB_GATE
   `include "tests_robpar.svh"
   `include "tests_flpar.svh"
+  `include "tests_fpq.svh"
 `endif
 
   // every group of four holds a branch, so its ALU lanes must start on the other
@@ -2129,7 +2129,9 @@ module tb_top;
       "flip_iq_ready": test_flip_iq_ready();
       "flip_iq_age": test_flip_iq_age();
       "flip_mem_state": test_flip_mem_state();
+`ifndef WB_GATE
       "flip_fp_state": test_flip_fp_state();
+`endif
       "nrhold": test_nrhold();
       "err_mcheck_window": test_err_mcheck_window();
       "err_hold_rollback": test_err_hold_rollback();
