@@ -160,35 +160,30 @@ flattened.
 Area
 ----
 
-The reduced build counts 90,676 cells by ``make synth
-SYNTH_BUILDS=reduced`` (flattened), with 8,175 flops, 118 clock gates and
-54 ``fakeregfile_32x46`` macros, and 15,952 um² of cell area. The tree
-before the machine check of a rollback that meets an issued non-retryable
-micro-op counted 90,177 cells, measured before the last three fixes of its
-commit trap. The tree before the issue point of execute-at-head micro-ops inside longer
-instructions counted 89,638 cells. The tree before the load gap of the memory ports and the whole-instruction retire
-under a pending flush counted 89,195 cells. That tree added parity on the reorder buffer's status, the free-list pointers and the
-state of the integer and memory schedulers, and splits the records of the
-commit window. The tree before these changes counted 87,540 cells, and the
-tree of the structural changes of the area plan 86,273, with 7,940 flops,
-55 macros and 15,483 um². The build counted 94,318 before the structural
-changes, 158,940 with the units kept as modules after the first area
-rework, and 265,931 before it. That is over the specification's limit
-of 40,000 and over the 60,000 at which ``make pnr`` lays the build out
-whole, so the build is laid out unit by unit (see Layout).
+On commit 586deef the reduced build counts 98,790 cells by ``make synth
+SYNTH_BUILDS=reduced`` (flattened), with 8,207 flops, 118 clock gates,
+54 ``fakeregfile_32x46`` macros and 16,703 um² of cell area. That is over
+the specification's limit of 40,000 and over the 60,000 at which ``make
+pnr`` lays the build out whole, so the build is laid out unit by unit (see
+Layout). On earlier trees the same target counted 94,318 cells before the
+structural changes of the area plan and 86,273 after them, with 7,940
+flops, 55 macros and 15,483 um².
 
-The table gives each unit's cells with ``make synth WB_HIER=1`` (units kept
-as modules), before the structural changes of the area plan, after them,
-and on this tree (``make synth SYNTH_BUILDS=reduced WB_HIER=1``). A unit's
-figure is the sum of its instances in ``synth_stat.txt``, and ``wb_top``
-glue is the rest of the total. In the first two columns the platform's size
-threshold flattened ``wb_replay_retry`` and the module bodies of
-``wb_iq_int`` and ``wb_freelist`` into ``wb_top``, so the glue includes
-them. On this tree ``syn/config.mk`` keeps every unit instance as a module,
-so the glue holds ``wb_replay_retry`` (850) and the 679 cells of ``wb_top``
-itself. The figures of ``make synth-unit`` differ by a few percent, because
-the unit's ports are then constrained alone. The largest parts were
-measured after the structural changes and not again on this tree.
+The table gives each unit's cells with the units kept as modules
+(``WB_HIER=1``) on earlier trees before and after the structural changes of
+the area plan, and by ``make budgets`` on commit 586deef, which synthesizes
+the reduced build with ``WB_HIER=1``. A unit's figure is the sum of its
+instances in ``synth_stat.txt``, and the ``wb_top`` glue is the rest of the
+total. In the first two columns the platform's size threshold flattened
+``wb_replay_retry`` and the module bodies of ``wb_iq_int`` and
+``wb_freelist`` into ``wb_top``, so the glue includes them. On commit
+586deef ``syn/config.mk`` keeps every unit instance as a module, so the
+glue row holds ``wb_replay_retry`` (586) and the 2,362 cells of ``wb_top``
+itself. These grew when several input-to-output paths of ``wb_recover``
+and ``wb_commit`` were moved into the glue (see Layout). The figures of
+``make synth-unit`` differ by a few percent, because the unit's ports are
+then constrained alone. The largest parts were measured after the
+structural changes and not again.
 
 .. list-table:: ASAP7 cells by unit, reduced build, ``make synth WB_HIER=1``
    :header-rows: 1
@@ -197,86 +192,86 @@ measured after the structural changes and not again on this tree.
    * - Unit
      - Before
      - After
-     - This tree
+     - Commit 586deef
      - Budget
      - Largest parts after the changes
    * - ``wb_dispatch``
      - 4,616
      - 5,070
-     - 5,139
+     - 4,775
      - 2,500
      - D1 and D2 lane registers, lane counts, the D2 merge of the D1
        ready bit with the table read
    * - ``wb_rat`` with the ready table and checkpoints
      - 18,196
      - 17,929
-     - 17,504
+     - 17,589
      - 6,500
      - ready table (8,068) with its held stages and D2 reads, twelve map
        reads with the group bypass
    * - ``wb_freelist``, integer domain
      - 16,684
      - 16,380
-     - 15,637
+     - 16,007
      - 5,000
      - one-thread shadow queue (5,549), masks (2,931), pool, committed
        map
    * - ``wb_rob``
      - 15,530
      - 14,528
-     - 15,179
+     - 14,954
      - 4,000
      - entry status and report checks (6,931), exception record, PC
        arrays
    * - ``wb_iq_int``, both queues
      - 27,208
      - 22,865
-     - 19,763
+     - 20,473
      - 7,000
      - entry wakeup compares and poison select (3,601 per queue), issue
        stages, bank steering
    * - ``wb_iq_mem``
      - 19,125
      - 17,322
-     - 17,274
+     - 16,195
      - 4,500
      - entry wakeup compares (2 x 2,693), parity of entries and report
        slots, age matrix, bank write
    * - ``wb_replay``
      - 1,734
      - 1,749
-     - 1,638
+     - 1,620
      - 1,200
      - load records and their kill compares
    * - ``wb_commit``
      - 9,906
      - 9,058
-     - 8,351
+     - 7,516
      - 3,000
      - window records and their compares with H and the rollback target
        (4,385)
    * - ``wb_recover``, ``wb_recover_err``
      - 5,656
      - 5,572
-     - 5,723
+     - 6,776 (3,084 and 3,692)
      - 2,800
      - kill bundle, walk sequencing, classifier, issue hold
    * - ``wb_ras``
      - 2,023
      - 2,011
-     - 2,015
+     - 2,121
      - 1,500
      - APB registers and counters
    * - ``wb_top`` glue
      - 1,588
      - 1,857
-     - 1,529
+     - 2,948
      - 1,000
      -
    * - total
      - 122,266
      - 114,341
-     - 109,752
+     - 110,974
      - 39,000
      -
 
@@ -294,20 +289,6 @@ committed-map entries by entry (about 600), and the recovery event is
 picked with its compares made ahead of the branch valid (about 300). The
 issue hold and the checked wait of issued loads added about 500 cells.
 
-The table was not made again for the issue point of execute-at-head
-micro-ops inside longer instructions. Synthesized alone with ``make
-synth-unit BUILD=reduced``, ``wb_commit`` went from 8,347 to 8,460 cells
-with it (the head instruction mask, the issue point and the
-per-lane non-retryable record of the window), and ``wb_recover`` from
-3,186 to 3,030 cells with the mispredict taken at the current kill point.
-The machine check of a rollback that meets an issued non-retryable
-micro-op and the narrower issued flag took ``wb_commit`` from 8,355 to
-8,610 cells (``make synth-unit UNIT=wb_commit BUILD=reduced``, the tree
-before against this tree). Alone against ``syn/budgets.tcl`` the unit has a
-worst setup slack of -120 ps on this tree and -105 ps on the tree before,
-both on the path from the hardening delay line to ``o_retire_seq``, whose
-budget was made on an earlier tree.
-
 Every unit still misses its budget. The largest parts are the compares
 that every feature needs in every entry (the schedulers' entry wakeup and
 poison select), the ready table, the free list's masks and shadow queue,
@@ -322,45 +303,29 @@ Timing
 The glue of ``wb_top`` and every path that crosses a unit boundary are
 checked for setup by the flattened synthesis of the whole reduced build,
 timed with ``syn/sta.tcl`` at the slow corner before placement, with an
-ideal clock. On the 90,676-cell netlist of ``make synth
-SYNTH_BUILDS=reduced`` of this tree the worst setup slack is +300 ps, with
-no failing endpoint, on the path from the PC macro of the commit window to
-the trap output ``o_trap``. On the 90,177-cell netlist of the tree before
-it the worst slack was +312 ps on the same path. On the 89,638-cell netlist of the tree before
-it the worst slack was +305 ps, on the path from a sequence flop of the
-commit window to ``o_trap``. On the 89,195-cell netlist of the tree
-before it the worst slack was +173 ps, from the hardening cursor of
-``wb_commit`` (``o_harden_cur``) to the walk sequence of ``wb_recover``
-(``walk_seq_r``). On the 87,540-cell netlist of
-the tree before the parity of the reorder-buffer status, the free-list
-pointers and the scheduler state, the worst slack was +298 ps, from the
-hardening sequence of ``wb_commit`` to the trap port (``o_trap``) and its
-780 ps output budget. The path from a completion report into the walk
-state of ``wb_recover`` failed by 31 ps on an earlier tree and has met
-timing since the recovery event is picked ahead of the branch valid.
+ideal clock. On the 98,790-cell netlist of ``make synth
+SYNTH_BUILDS=reduced`` on commit 586deef the worst setup slack is +507 ps,
+with no failing endpoint, on the path from the APB address ``i_paddr`` to
+the read data ``o_prdata`` with its 780 ps input and output budgets. The
+ten worst endpoints in ``sta.rpt`` are all bits of ``o_prdata`` reached
+from ``i_paddr``, so every path that ends at a flop or at another output
+has at least +508 ps. The recovery event of ``wb_recover`` is picked ahead
+of the branch valid, because the path from a completion report into its
+walk state failed by 31 ps on an earlier tree without it.
 
 The path that writes a source's ready and poison into a scheduler entry in
 D2 crosses from the schedulers' select through the wakeup bus into the
-ready table's read in ``wb_rat`` and back through ``wb_dispatch``. Its
-worst case into the integer schedulers' ready flops starts at an LSU
-report and has +621 ps, and from the schedulers' own ready flops +1,070 ps
-(OpenSTA on the 87,540-cell netlist of the tree before the parity). These
-two paths were not timed apart on this tree, where they are covered by the
-worst slack above.
+ready table's read in ``wb_rat`` and back through the glue of ``wb_top``
+into the scheduler write ports. It is not timed apart and is covered by
+the worst slack above.
 
-With the decode queue's port budgets (see Constraints) the path from
-``i_dec_uop`` to ``o_dec_ready`` meets timing. Against the former two
-780 ps budgets it failed by about 350 ps.
+The path from ``i_dec_uop`` to ``o_dec_ready`` meets timing with the
+decode queue's own port budgets (see Constraints). With 780 ps on both
+ports it failed by about 350 ps on an earlier tree.
 
 With the units kept as modules nothing is optimized across the unit
-boundaries, so the retire chain of one cycle crossed five units. The base
-pointer of the shadow queue selected a bank word ahead of its parity
-check, the report held H through the glue of ``wb_top``, the held room
-gated the retire decision of ``wb_commit``, and the retire mask reached the
-drop counts of the row pool in ``wb_rob``. The push count of the same
-retire reached the shadow queue's read address and stale flags, and a late
-escalation request reached the rollback state of ``wb_recover``. The
-following changes keep every cycle of behaviour and cut the chain:
+boundaries, and the retire of one cycle reaches across five units. The
+following rules keep that chain short and change no cycle of behaviour:
 
 - each shadow bank is checked for parity at its macro output, ahead of
   the lane select
@@ -368,75 +333,39 @@ following changes keep every cycle of behaviour and cut the chain:
   a walk cycle pushes nothing
 - retire picks its thread and lanes without the held room, which only
   gates the result
+- the room hold of retire takes the head lanes without the kill, and the
+  early machine-check flag that it reads is formed in the glue from
+  registered machine checks of ``wb_recover`` (see Layout)
+- the pending head flush of ``wb_commit_trap`` clears a cycle after it is
+  taken
 - the row pool counts walk-marked rows from the live bits before the
   cycle's retire, which is exact because a drop follows the kill cycle of
   its thread
 - ``wb_recover`` forms its rollback request with and without the
   escalation request, which only selects
 
-.. list-table:: Reduced build with the units kept as modules (``make synth SYNTH_BUILDS=reduced WB_HIER=1``)
-   :header-rows: 1
-   :widths: 52 16 16 16
+The shadow queue's read address is not formed for both outcomes of the
+hold. On an earlier tree the two copies widened the fanout of the
+hardening hold, which then failed on its way through the shadow queue's
+pop into the free vector's parity in ``wb_freelist_pool``.
 
-   * - RTL
-     - Cells
-     - Worst slack, ps
-     - Total, ps
-   * - before the changes
-     - 113,802
-     - −265
-     - −7,609
-   * - with the changes, the read address also formed for both hold
-       outcomes
-     - 114,127
-     - −51
-     - −121
-   * - with the changes
-     - 113,617
-     - +103
-     - 0
-
-The copies of the read address for both hold outcomes widened the fanout
-of the hardening hold, which then failed on its way through the shadow
-queue's pop into the free vector's parity in ``wb_freelist_pool``, so they
-were dropped. That path, from the kill register of ``wb_recover`` through
-the head compare, the trap unit's machine-check request and the hold, is
-now the worst one.
-
-The table above was measured with the platform's size threshold, which
-flattens the small units (``wb_freelist``'s top, ``wb_iq_int``'s top,
-``wb_replay_retry``) into ``wb_top``. ``syn/config.mk`` now keeps every unit
-instance as a module, so that the port budgets can be read at the unit
-boundaries, and ``make budgets`` on the tree with every change of this
-section, the memory-queue state parity and the ready table's assertion
-input counts 105,845 cells with a worst slack of -110 ps. The worst path
-runs from the kill register of ``wb_recover`` into the hole flags of the
-shadow queue (``holes_r``), through logic that the threshold had merged
-into ``wb_top`` before.
-
-On this tree the same synthesis (``make synth SYNTH_BUILDS=reduced
-WB_HIER=1``) counts 109,752 cells, with a worst slack of -103 ps and a total
-of -390 ps over four endpoints. The failing paths run from the kill register
-of ``wb_recover`` (``o_kill``) into the parity of the free vector of
-``wb_freelist_pool`` (``free_par_r``), and the hole flags of the shadow
-queue have +39 ps. ``syn/budgets.tcl`` was not made again on this tree.
-
-The earlier worst path, from the kill register of ``wb_recover`` through
-the reorder-buffer head, the retire and trap decision and the shadow room
-to the row release of ``wb_rob`` (-680 ps), was cut: the room hold of
-retire takes the head lanes without the kill and the registered
-machine-check sources of ``wb_recover`` (``o_mcheck_early``), and the
-pending head flush of ``wb_commit_trap`` clears a cycle after it is taken.
+``make budgets`` on commit 586deef synthesizes the reduced build with every
+unit instance kept as a module (the 110,974 cells of the table under Area)
+and wrote the present ``syn/budgets.tcl`` (4,723 budget lines), which the
+unit layouts of that commit use. No make target reports the slack of this
+synthesis.
 
 The full build was synthesized with its units kept as modules (``make
-synth SYNTH_BUILDS=full WB_HIER=1``) on the tree before the retire-chain
-changes above. It counts 498,817 cells and 68,169 um², and its worst setup
-slack is -1,145 ps at the slow corner before placement, from the walk
-state of the FP shadow queue's walk buffer through the retire decision to
-the drop counts of the row pool, the chain that the changes above cut in
-the reduced build. This misses the clock, and ``make synth`` fails on it.
-The flattened full build was not synthesized, because its ABC mapping did
-not finish in two hours on an earlier tree.
+synth SYNTH_BUILDS=full WB_HIER=1``) on an earlier tree, before the
+retire-chain rules above. It counted 498,817 cells and 68,169 um², and its
+worst setup slack was -1,145 ps at the slow corner before placement, from
+the walk state of the FP shadow queue's walk buffer through the retire
+decision to the drop counts of the row pool, the chain that those rules
+cut in the reduced build. That misses the clock, and ``make synth`` failed
+on it. The flattened full build counted 462,944 cells with a worst setup
+slack of -266 ps by ``make synth`` at commit a65c101, run outside the
+project machine. The runs on the project machine on later trees were
+stopped by its memory limit, so no later commit has a figure of it.
 
 .. list-table:: Full build by unit, units kept as modules (``make synth SYNTH_BUILDS=full WB_HIER=1``)
    :header-rows: 1
@@ -496,14 +425,14 @@ queues and walk buffers are built per thread and per domain, and the
 full build has two threads and two domains against one of each in the
 reduced build.
 
-The largest units of the full build were also synthesized alone on this
-tree, each with ``make synth-unit UNIT=<unit> BUILD=full`` and so flattened
-within the unit. Every port between units then has half the period on each
-side (see Constraints), which leaves a path that enters and leaves the unit
-in the same cycle no time at all, so the worst slack is given apart for the
-paths that start or end at the unit's own flops.
+The largest units of the full build were also synthesized alone on an
+earlier tree, each with ``make synth-unit UNIT=<unit> BUILD=full`` and so
+flattened within the unit. Every port between units then has half the
+period on each side (see Constraints), which leaves a path that enters and
+leaves the unit in the same cycle no time at all, so the worst slack is
+given apart for the paths that start or end at the unit's own flops.
 
-.. list-table:: Full-build units alone (``make synth-unit BUILD=full``, this tree)
+.. list-table:: Full-build units alone (``make synth-unit BUILD=full``, an earlier tree)
    :header-rows: 1
    :widths: 16 11 11 11 11 11 29
 
@@ -665,8 +594,7 @@ the ports that connect to ports of ``wb_top``. The constraint file prints a
 line that says so, and ``make synth-unit`` repeats it. The slack of such a
 unit checks its own logic against an even split of the cycle, not against
 the timing of its neighbors. A unit of the reduced build still takes its
-budgets from the table, and on this tree ``make synth-unit UNIT=wb_ras
-BUILD=reduced`` counts 2,013 cells with a worst slack of +259 ps.
+budgets from the table.
 
 A unit laid out alone takes the minimum delays of the last two rows of the
 constraint table on every port, also on one tied to a port of ``wb_top``,
@@ -727,7 +655,7 @@ regfile but 128x64. A macro counts as one cell in the flow but takes about
 82 um² (6.08 x 16.8 um outline) whatever the rows it holds, so a macro
 holding a few short rows is larger than the flops it replaces.
 
-.. list-table:: Register-file macros of the reduced build (``make synth SYNTH_BUILDS=reduced``, this tree)
+.. list-table:: Register-file macros of the reduced build (``make synth SYNTH_BUILDS=reduced``, commit 586deef)
    :header-rows: 1
    :widths: 46 18 36
 
@@ -991,30 +919,18 @@ the top-level ``smoke`` test on the netlist rewritten from the cells'
 Liberty functions. The procedure is in the verification plan under
 Gate-level check.
 
-On the 87,540-cell netlist of ``make synth`` of the tree before the parity
-of the reorder-buffer status, free-list pointers and scheduler state, the
-start from X passes (no unknown control output and no wrong value in 36
-cycles after a one-cycle reset), and the ``smoke`` test passes with 87,695
-checks and none failed. Before, the report ring of the memory queue took its slot index from
-a grant flop without reset even when the slot was empty, and the parity
-check of the empty slot then carried X into the error report and from there
-into the hardening and rollback outputs. The joined netlist of the laid-out
-units was not checked, because only four units of that tree were laid out.
-On the 89,195-cell netlist of ``make synth`` of the tree before the load
-gap both checks pass again (not run on this tree), with the tests that reach into engine state left out of the image
-(``make gate``: no unknown control output in 36 cycles, and ``smoke`` with
-87,695 checks and none failed).
+The last gate-level checks ran on the 89,195-cell netlist of ``make synth``
+of an earlier tree, with the tests that reach into engine state left out
+of the image. Both passed. ``make gate`` found no unknown control output in
+36 cycles, and ``smoke`` ran 87,695 checks with none failed.
 
 Not run
 -------
 
-On this tree, ``make pnr`` was not run as a whole, and six of the twelve
-units have no finished layout (see Layout). No layout of the joined units
-exists, so hold across unit boundaries and the distribution of the reset
-to the units are not timed. The gate-level checks ran on a synthesis
-netlist, not on a routed one, and not on this tree. The full build's
-netlist was not simulated. The flattened full build was synthesized by
-``make synth`` at commit a65c101 outside the project machine (462,944
-cells, worst slack -266 ps), and both runs on the project machine on later
-trees were stopped by its memory limit, so the full build of this tree has
-no figure.
+``make pnr`` has not been run as a whole, and the units without a finished
+layout are listed under Layout. No layout of the joined units exists, so
+hold across unit boundaries and the distribution of the reset to the units
+are not timed. The gate-level checks have not run on a routed netlist or
+on the joined netlist of the laid-out units. The full build's netlist was
+not simulated, and the flattened full build has no figure later than
+commit a65c101 (see Timing).
