@@ -419,10 +419,10 @@ that instruction then ends in a machine check.
 Such a micro-op has left on an issue port, in the sense of the sections
 below, once a packet of it has left after it became non-retryable, which
 for an MMIO load is an issue after its first MMIO report. The first issue
-of an MMIO load counts as well when it leaves at the head with the window
-empty in a cycle in which the head row is not read for retire, as while a
-reorder-buffer walk or an ordering-violation lookup of its thread holds the
-row's read port.
+of an MMIO load that leaves at the head with the window empty in a cycle in
+which the head row is not read for retire, as while a reorder-buffer walk or
+an ordering-violation lookup of its thread holds the row's read port, counts
+as well once its first MMIO report has come.
 
 A packet on any port is cancelled in the cycle after its issue when, in its
 issue cycle, a load that it depends on, directly or through speculatively
@@ -674,7 +674,11 @@ the access, so the thread ends in a machine check instead. No kill with
 reason ordering violation is sent and nothing of the instruction retires.
 The machine check kills in *t* + 3, and ``SYND`` logs ``ES_ORDER_NR`` with
 the ROB index of the named load. ``CNT_MCHECK`` counts it, and ``CNT_CE``
-does not, because no error was reported.
+does not, because no error was reported. While a reorder-buffer walk of the
+thread holds the head row's read port in *t* + 1, the decode part of the
+non-retryable bits that this check reads comes from the walked row, so a
+violation inside the head instruction can then end in the machine check
+where the kill would have served.
 
 Store release
 -------------

@@ -919,10 +919,11 @@ the top-level ``smoke`` test on the netlist rewritten from the cells'
 Liberty functions. The procedure is in the verification plan under
 Gate-level check.
 
-The last gate-level checks ran on the 89,195-cell netlist of ``make synth``
-of an earlier tree, with the tests that reach into engine state left out
-of the image. Both passed. ``make gate`` found no unknown control output in
-36 cycles, and ``smoke`` ran 87,695 checks with none failed.
+On the 98,790-cell netlist of ``make synth SYNTH_BUILDS=reduced`` of
+commit 586deef, ``make gate`` at commit bb897f3 passes both checks, with the
+tests that reach into engine state left out of the image. The start from X
+shows no unknown control output and no wrong value in 36 cycles after a
+one-cycle reset, and ``smoke`` runs 87,695 checks with none failed.
 
 Not run
 -------

@@ -676,9 +676,10 @@ module wb_top
 
   // Head-row lanes whose non-retryable micro-op has left, for the ordering-violation check.
   // The check falls in a cycle that hides the head row, so the lanes kept by the commit trap
-  // and this cycle's packets are taken with the non-retryable bits of the hidden row, of which
-  // the MMIO mark is a flop. A packet of a lane already marked leaves only at the head with the
-  // window empty.
+  // and this cycle's packets are taken with the non-retryable bits of the head read. The MMIO
+  // mark in them is a flop of the head row, but while a walk of the thread holds the read port
+  // their decode part belongs to the walked row. A packet of a lane already marked leaves only
+  // at the head with the window empty.
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       logic [RETIRE_W-1:0] packet_lanes;
