@@ -2348,7 +2348,10 @@ of its runs, and each unit testbench has one image per file list it runs
 on. A run
 waits only for its own image, and a planted fault waits for the image that
 it modifies. ``JOBS`` sets how many jobs run at once (all cores by default)
-and ``TOP_BUILDS`` how many of them may build a top-level image. The wall
+and ``TOP_BUILDS`` how many of them may build a top-level image. Its default
+allows one such build for every 6 GB of memory available at the start, at
+least one and at most ``JOBS``, because the compiler takes up to 6 GB for one
+file of a top-level image. The wall
 and CPU time of every job go to ``build/test/times.txt``, and the script
 ends with their sums for top-level builds, unit builds, runs and planted
 faults.

@@ -5,7 +5,10 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 out=${1:-$root/build/test}
 mutants=${MUTANTS:-}
 jobs=${JOBS:-$(nproc)}
-top_builds=${TOP_BUILDS:-$jobs}
+# a top-level image takes up to 6 GB to compile, so the memory free at the start caps how many
+# build at once
+mem_gb=$(awk '/^MemAvailable:/ { print int($2 / 1048576) }' /proc/meminfo)
+top_builds=${TOP_BUILDS:-$((mem_gb / 6 < 1 ? 1 : (mem_gb / 6 < jobs ? mem_gb / 6 : jobs)))}
 mkdir -p "$out/cov" "$out/done" "$out/building"
 cd "$root"
 
