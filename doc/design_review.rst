@@ -1627,7 +1627,10 @@ Rows 119 and 120 are open.
        has left by the cycle after the report is a machine check
        (``ES_ORDER_NR``) a cycle later, with retire held in between. The
        check uses the kept lanes of the head row and the MMIO marks, which
-       are valid while the row is hidden. Every other kill was checked
+       are flops of the head row and valid while the row is hidden. While a
+       walk holds the row's read port the decode part of the bits comes
+       from the walked row, which can add a machine check but never lose
+       one. Every other kill was checked
        against such a micro-op: a mispredict kills after its branch, which
        ends its instruction, head flushes and interrupts wait for or stop
        at such an instruction, and rollbacks need a window that is not

@@ -795,17 +795,22 @@ from the RTL:
 Four such paths remain in ``wb_recover``: the flush accept
 (``o_flush_taken``), the checkpoint lookup of a resolution (``o_ckpt_read``
 with its thread and id), the released check of a walked lane
-(``o_walk_free``) and the walk request (``o_walk_req``, ``o_walk_tid``). The
-last three met both corners in the layout of ``wb_recover``. The flush
-accept is the arbitration among the events of the cycle, and
+(``o_walk_free``) and the walk request (``o_walk_req``, ``o_walk_tid``).
+The flush accept is the arbitration among the events of the cycle, and
 ``wb_commit_trap`` registers it directly, so it can move behind a flop only
-together with that register.
+together with that register. In ``wb_commit`` the paths from the PCs of the
+retire trace to the machine-check PC (``i_rt_pc`` to ``o_mcheck_pc``, for a
+group pushed in the cycle of the oldest read), from the held room of the
+shadow queues to the held room for every value of the error hold
+(``i_shadow_held_ok`` to ``o_held_by_err``) and from the head lanes to the
+head error flag (``i_head_valid`` to ``o_head_err_nonretry``) remain.
 
 .. list-table:: Layout of the reduced build by unit (``make pnr-unit``, ``syn/pnr_report.sh``)
    :header-rows: 1
-   :widths: 16 8 9 7 6 9 9 9 9 18
+   :widths: 15 8 8 9 6 5 8 8 8 8 17
 
    * - Unit
+     - Commit
      - Cells
      - Area um²
      - Routed
@@ -816,6 +821,7 @@ together with that register.
      - BC hold
      - Result
    * - ``wb_replay_retry``
+     - cd65c4d
      - 1,000
      - 100.2
      - yes
@@ -825,17 +831,8 @@ together with that register.
      - +132.2
      - +18.1
      - clean
-   * - ``wb_ras``
-     - 3,124
-     - 389.4
-     - yes
-     - 0
-     - +143.7
-     - +80.8
-     - +227.6
-     - +16.4
-     - clean
    * - ``wb_replay``
+     - cd65c4d
      - 2,091
      - 254.8
      - yes
@@ -846,6 +843,7 @@ together with that register.
      - +18.5
      - clean
    * - ``wb_recover_err``
+     - 34b4496
      - 4,379
      - 447.4
      - yes
@@ -856,6 +854,7 @@ together with that register.
      - +18.8
      - clean
    * - ``wb_dispatch``
+     - fdfdd40
      - 10,455
      - 1,182.6
      - yes
@@ -865,40 +864,91 @@ together with that register.
      - +84.9
      - −1.3
      - hold fails
-   * - ``wb_recover``
-     - 4,161
-     - 445.1
+   * - ``wb_ras``
+     - 586deef
+     - 3,115
+     - 390.1
      - yes
      - 0
-     - −303.6
-     - +56.3
-     - −226.8
-     - −7.7
+     - +292.0
+     - +80.0
+     - +485.8
+     - +12.5
+     - clean
+   * - ``wb_recover``
+     - 586deef
+     - 4,102
+     - 433.3
+     - yes
+     - 0
+     - −35.7
+     - +80.4
+     - +53.2
+     - +17.1
+     - setup fails
+   * - ``wb_commit``
+     - 586deef
+     - 9,804
+     - 1,235.3
+     - yes
+     - 0
+     - −38.7
+     - +20.8
+     - +29.7
+     - −23.5
      - setup and hold fail
+   * - ``wb_freelist``
+     - 586deef
+     - 17,523
+     - 2,872.0
+     - yes
+     - 0
+     - +36.7
+     - +66.3
+     - +170.1
+     - +8.0
+     - clean
 
 Slack is in picoseconds, and cells and area leave out fill and tap cells.
-The first three units were laid out on commit cd65c4d with its port
-budgets, and their RTL has not changed since. ``wb_recover_err`` and
-``wb_recover`` were laid out with their present RTL against the same
-table, and ``wb_dispatch`` with its present RTL against a table made on
-its own commit. None was laid out again with the table of this tree, which
-was made after them. ``wb_dispatch`` fails on one endpoint, the path from
-``i_kill`` to ``o_d1_valid``, whose setup margin of 10.4 ps leaves no room
-for the hold buffer it needs. ``wb_recover`` fails at ``o_ckpt_restore``,
-whose point in that table lies before any flop's clock-to-Q, because a
-joined path from it through ``wb_freelist`` and ``wb_commit`` had a slack
-of -156 ps in the synthesis that made the table, and on paths from an
-input to an output (``i_err_act`` to ``o_mcheck_early``, -109.8 ps).
+The RTL of every unit is that of the commit named, and none has changed
+since, but the units above ``wb_ras`` took the port budgets of an earlier
+table. ``wb_replay_retry`` and ``wb_replay`` were laid out with the table of
+commit cd65c4d, ``wb_recover_err`` with its present RTL against that same
+table, and ``wb_dispatch`` against a table made on its own commit. The last
+five units were laid out with the table of commit d5c343c, which
+``make budgets`` made from the RTL of 586deef.
 
-``wb_rob``, ``wb_rat``, ``wb_iq_int``, ``wb_iq_mem``, ``wb_commit`` and
-``wb_freelist`` did not finish their layout on this tree. Each takes two
-to four hours on one core, and three runs were stopped by the machine's
-memory limit while test builds ran beside them. ``wb_rob`` routes
-globally without overflow at 40% utilization. After clock-tree repair
-``wb_rat`` still failed setup by 247 ps at ``o_prev_tag`` and hold by 37 ps
-at ``o_src_ready``, a path from ``i_d1_lane`` that its budgets leave 40 to
-150 ps. ``wb_iq_mem`` met setup and hold after global routing, before its
-detailed routing was stopped.
+``wb_dispatch`` fails on one endpoint, the path from ``i_kill`` to
+``o_d1_valid``, whose setup margin of 10.4 ps leaves no room for the hold
+buffer it needs. ``wb_recover`` fails setup at WC on six endpoints. Two are
+paths from an input to an output (``i_walk_seq`` to ``o_walk_free``, down
+to -35.7 ps), and four are its registered checkpoint restore
+(``o_ckpt_restore`` with its thread and id, down to -24.5 ps), whose points
+of 120 to 140 ps leave less than the unit's clock-tree delay of about
+120 ps at WC, the clock-to-Q delay and the output buffer. ``wb_commit``
+fails setup at WC on ten endpoints and hold at BC on three, all on the
+paths from an input to an output named above (-38.7 ps setup from
+``i_rt_pc`` to ``o_mcheck_pc``, -25.3 ps setup and -23.5 ps hold from
+``i_shadow_held_ok`` to ``o_held_by_err``, -7.9 ps setup from
+``i_head_valid`` to ``o_head_err_nonretry``).
+
+The same three units were laid out before at commit 2c54722, with the
+budget table of that time. ``wb_ras`` was clean (3,116 cells, WC +287.9 and
++81.1 ps, BC +406.0 and +15.9 ps). ``wb_recover`` (4,505 cells) failed
+setup at WC by 161.3 ps at ``o_ckpt_restore`` and both checks at BC
+(-85.2 ps setup, -19.2 ps hold). ``wb_commit`` (11,181 cells) failed setup
+at WC by 90.5 ps and hold at BC by 10.1 ps, with +58.3 ps hold at WC and
++31.6 ps setup at BC. All three routed with no DRC violation.
+
+``wb_rob``, ``wb_rat``, ``wb_iq_int`` and ``wb_iq_mem`` have not finished
+a layout. Each takes two to four hours on one core, and three runs were
+stopped by the machine's memory limit while test builds ran beside them.
+On earlier trees ``wb_rob`` routed globally without overflow at 40%
+utilization, ``wb_rat`` still failed setup by 247 ps at ``o_prev_tag`` and
+hold by 37 ps at ``o_src_ready`` after clock-tree repair (a path from
+``i_d1_lane`` that its budgets leave 40 to 150 ps), and ``wb_iq_mem`` met
+setup and hold after global routing, before its detailed routing was
+stopped.
 
 Gate-level check
 ----------------
