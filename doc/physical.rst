@@ -932,8 +932,8 @@ paths from an input to an output named above (-38.7 ps setup from
 ``i_shadow_held_ok`` to ``o_held_by_err``, -7.9 ps setup from
 ``i_head_valid`` to ``o_head_err_nonretry``).
 
-The same three units were laid out before at commit 2c54722, with the
-budget table of that time. ``wb_ras`` was clean (3,116 cells, WC +287.9 and
+``wb_ras``, ``wb_recover`` and ``wb_commit`` were laid out before at
+commit 2c54722, with the budget table of that time. ``wb_ras`` was clean (3,116 cells, WC +287.9 and
 +81.1 ps, BC +406.0 and +15.9 ps). ``wb_recover`` (4,505 cells) failed
 setup at WC by 161.3 ps at ``o_ckpt_restore`` and both checks at BC
 (-85.2 ps setup, -19.2 ps hold). ``wb_commit`` (11,181 cells) failed setup

@@ -8,7 +8,10 @@ jobs=${JOBS:-$(nproc)}
 # a top-level image takes up to 6 GB to compile, so the memory free at the start caps how many
 # build at once
 mem_gb=$(awk '/^MemAvailable:/ { print int($2 / 1048576) }' /proc/meminfo)
-top_builds=${TOP_BUILDS:-$((mem_gb / 6 < 1 ? 1 : (mem_gb / 6 < jobs ? mem_gb / 6 : jobs)))}
+top_builds=$((mem_gb / 6))
+((top_builds < 1)) && top_builds=1
+((top_builds > jobs)) && top_builds=$jobs
+top_builds=${TOP_BUILDS:-$top_builds}
 mkdir -p "$out/cov" "$out/done" "$out/building"
 cd "$root"
 
